@@ -1,0 +1,88 @@
+# Esbjerg-IME build and check targets
+
+SHELL      := /bin/bash
+BUILD      ?= build
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+PYTHON     ?= python3
+JOBS       ?= $(shell nproc)
+BUILDS     := large small
+
+export TMPDIR := /tmp
+
+# Landed units and the file lists that carry them
+UNIT_LISTS := rtl/common.f
+TOP_LIST   := $(BUILD)/ime.f
+
+# Verilator warnings waived for the whole design
+#   SYNCASYNCNET: assertions use the asynchronous reset in disable iff
+LINT_WAIVE := -Wno-SYNCASYNCNET
+VERILATOR_TB_FLAGS := --binary --timing --assert -Wall $(LINT_WAIVE) -Wno-fatal -j $(JOBS) \
+                      --x-assign unique --x-initial unique
+
+TESTS       :=
+KNOWN_FAIL  :=
+
+include $(sort $(wildcard dv/*/unit.mk))
+include $(wildcard model/model.mk)
+include $(wildcard syn/syn.mk)
+
+.PHONY: all lint test elab model mutants mutants-draw clean
+all: lint test elab
+
+$(TOP_LIST): $(UNIT_LISTS) rtl/top.f
+	@mkdir -p $(BUILD)
+	cat $(UNIT_LISTS) rtl/top.f > $@
+
+# Lint each shipped build with Verilator and slang, and every landed unit on its own
+lint: $(TOP_LIST)
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint: verilator ime_top_$$b"; \
+	  $(VERILATOR) --lint-only -Wall $(LINT_WAIVE) -f $(TOP_LIST) --top-module ime_top_$$b; \
+	  echo "lint: slang ime_top_$$b"; \
+	  $(SLANG) -q -f $(TOP_LIST) --top ime_top_$$b; \
+	done
+	@set -e; for u in $(LINT_UNITS); do \
+	  echo "lint: verilator $$u"; \
+	  $(VERILATOR) --lint-only -Wall $(LINT_WAIVE) -f $(TOP_LIST) --top-module $$u; \
+	done
+
+# Elaborate with Yosys, no latch, loop, undriven or multiply driven net
+elab: $(TOP_LIST)
+	@set -e; for b in $(BUILDS); do \
+	  echo "elab: yosys ime_top_$$b"; \
+	  $(YOSYS) -q -l $(BUILD)/elab_$$b.log -p "read_slang -f $(TOP_LIST) --top ime_top_$$b; \
+	    hierarchy -check -top ime_top_$$b; proc; flatten; opt_clean; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	    check -assert" ; \
+	done
+
+# Unit and top-level tests, a known failure is reported and does not fail the run
+test:
+	@mkdir -p $(BUILD)/logs
+	@pass=0; fail=0; known=0; failed=""; \
+	for t in $(TESTS); do \
+	  echo "test: $$t"; \
+	  if $(MAKE) --no-print-directory $$t > $(BUILD)/logs/$$t.log 2>&1; then \
+	    pass=$$((pass+1)); grep -E "passed, [0-9]+ failed|MEASURED" $(BUILD)/logs/$$t.log | sed 's/^/  /'; \
+	  elif echo " $(KNOWN_FAIL) " | grep -q " $$t "; then \
+	    known=$$((known+1)); echo "  known failure, see doc/known_issues.rst"; \
+	  else \
+	    fail=$$((fail+1)); failed="$$failed $$t"; tail -n 30 $(BUILD)/logs/$$t.log; \
+	  fi; \
+	done; \
+	echo "known failures: $$known"; \
+	[ -z "$$failed" ] || echo "failed:$$failed"; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ] && [ $$((pass+known)) -gt 0 ]
+
+# Mutants of landed units, drawn once into dv/mutants/table.tsv
+mutants:
+	$(PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants
+
+mutants-draw:
+	$(PYTHON) scripts/mutants.py draw --units "$(MUTANT_UNITS)"
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,3 @@
+rtl/ime_top.sv
+rtl/ime_top_large.sv
+rtl/ime_top_small.sv

@@ -1,0 +1,262 @@
+#!/usr/bin/env python3
+"""One-line RTL mutants: draw rows into dv/mutants/table.tsv once, then run them.
+
+draw: for each named unit that has no rows yet, shuf picks its share of lines from the
+unit's RTL (half control, half data), and the first operator of a fixed list that fits
+the line gives the fault. Rows are only ever added.
+run: each row of the named units is applied to a copy of the tree and its test is run
+there. A row is killed when the copy builds and its test fails (assertion, mismatch or
+the cycle watchdog). A build error or a wall-clock time-out is reported, never a kill.
+"""
+
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
+
+# Share of the 30 mutants and the test that must catch them
+UNITS = {
+    "ime_aes": (3, "test-aes"),
+    "ime_ghash": (2, "test-ghash"),
+    "ime_line_dp": (3, "test-line-dp"),
+    "ime_ctr_cache": (3, "test-ctr-cache"),
+    "ime_tree_lvl": (4, "test-tree"),
+    "ime_pverify": (3, "test-tree"),
+    "ime_root": (2, "test-root"),
+    "ime_mem_mst": (2, "test-mem-mst"),
+    "ime_axi_slv": (3, "test-axi-slv"),
+    "ime_csr": (2, "test-csr"),
+    "ime_reenc": (2, "test-reenc"),
+    "ime_recover": (1, "test-recover"),
+}
+
+# Fixed operator list, tried in a per-row order until one fits the line
+OPERATORS = [
+    ("eq-ne", r" == ", " != "),
+    ("ne-eq", r" != ", " == "),
+    ("and-or", r" && ", " || "),
+    ("or-and", r" \|\| ", " && "),
+    ("lt-le", r" < ", " <= "),
+    ("gt-ge", r" > ", " >= "),
+    ("one-zero", r"1'b1", "1'b0"),
+    ("zero-one", r"1'b0", "1'b1"),
+    ("fill-zero", r"'1\b", "'0"),
+    ("zero-fill", r"'0\b", "'1"),
+    ("drop-not", r"!(?!=)", ""),
+    ("drop-inv", r"~", ""),
+    ("xor-or", r" \^ ", " | "),
+    ("bitand-bitor", r" & ", " | "),
+    ("bitor-bitand", r" \| ", " & "),
+    ("plus-minus", r" \+ ", " - "),
+    ("minus-plus", r" - ", " + "),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|else|case|valid|ready|state|count|ptr|busy|full|empty|pending|live|lock|"
+    r"grant|gnt|req|ack|pop|push|hit|miss|seq|credit|pass|fail)\w*", re.IGNORECASE)
+SKIP = re.compile(r"^\s*(//|input|output|inout|parameter|localparam|typedef|logic|"
+                  r"module|endmodule|import|assert|assume|cover|else \$error|`|\w+ :$)")
+
+
+def unit_files(unit):
+    rtl = os.path.join(ROOT, "rtl")
+    names = sorted(os.listdir(rtl))
+    own = [n for n in names if n == unit + ".sv" or n.startswith(unit + "_")]
+    # A prefix shared with another unit (ime_aes and ime_aes_x) stays with the longer name
+    others = [u for u in UNITS if u != unit and u.startswith(unit + "_")]
+    return [os.path.join("rtl", n) for n in own
+            if n.endswith(".sv") and not any(n.startswith(o) for o in others)]
+
+
+def candidates(path):
+    rows = []
+    in_checks = False
+    with open(os.path.join(ROOT, path)) as handle:
+        for number, text in enumerate(handle, start=1):
+            line = text.rstrip("\n")
+            if "`ifndef SYNTHESIS" in line:
+                in_checks = True
+            if in_checks:
+                if "`endif" in line:
+                    in_checks = False
+                continue
+            code = line.split("//")[0]
+            if not code.strip() or SKIP.match(code):
+                continue
+            if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
+                continue
+            kind = "control" if CONTROL_WORDS.search(code) else "data"
+            rows.append((path, number, kind, line))
+    return rows
+
+
+def seeded_bytes(seed, size=1 << 16):
+    out = bytearray()
+    counter = 0
+    while len(out) < size:
+        out += hashlib.sha256(f"{seed}:{counter}".encode()).digest()
+        counter += 1
+    return bytes(out)
+
+
+def shuf_pick(items, count, seed):
+    if count <= 0 or not items:
+        return []
+    with tempfile.NamedTemporaryFile(delete=False) as source:
+        source.write(seeded_bytes(seed))
+    try:
+        text = "\n".join(str(i) for i in range(len(items))) + "\n"
+        result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source.name}"],
+                                input=text, capture_output=True, text=True, check=True)
+    finally:
+        os.unlink(source.name)
+    return [items[int(i)] for i in result.stdout.split()]
+
+
+def mutate(line, seed):
+    order = sorted(OPERATORS, key=lambda op: hashlib.sha256(f"{seed}:{op[0]}".encode()).digest())
+    code, sep, comment = line.partition("//")
+    for _, pattern, replacement in order:
+        if re.search(pattern, code):
+            return re.sub(pattern, replacement, code, count=1) + sep + comment
+    return None
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        lines = handle.read().splitlines()
+    rows = []
+    for text in lines[1:]:
+        fields = text.split("\t")
+        if len(fields) != len(COLUMNS):
+            sys.exit(f"mutants: unparsed table line: {text!r}")
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w") as handle:
+        handle.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(str(row[c]) for c in COLUMNS) + "\n")
+
+
+def draw(units):
+    rows = read_table()
+    drawn = {row["unit"] for row in rows}
+    next_id = max((int(row["id"]) for row in rows), default=0) + 1
+    for unit in units:
+        if unit in drawn:
+            print(f"mutants: {unit} already drawn, rows are never redrawn")
+            continue
+        share, test = UNITS[unit]
+        pool = [c for path in unit_files(unit) for c in candidates(path)]
+        if not pool:
+            sys.exit(f"mutants: no candidate lines for {unit}")
+        control = [c for c in pool if c[2] == "control"]
+        data = [c for c in pool if c[2] == "data"]
+        want_control = (share + 1) // 2
+        picked = shuf_pick(control, want_control, unit + ":control")
+        picked += shuf_pick(data, share - len(picked), unit + ":data")
+        if len(picked) < share:
+            rest = [c for c in pool if c not in picked]
+            picked += shuf_pick(rest, share - len(picked), unit + ":rest")
+        for path, number, kind, line in picked:
+            new = mutate(line, f"{unit}:{number}")
+            rows.append({"id": next_id, "unit": unit, "file": path, "line": number,
+                         "kind": kind, "old": line.strip(), "new": new.strip(),
+                         "test": test, "waiver": "-"})
+            next_id += 1
+        print(f"mutants: drew {len(picked)} rows for {unit}")
+    write_table(rows)
+
+
+def run_one(row, build):
+    work = os.path.join(build, f"m{int(row['id']):02d}")
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for item in ("rtl", "dv", "scripts", "Makefile"):
+        source = os.path.join(ROOT, item)
+        target = os.path.join(work, item)
+        if os.path.isdir(source):
+            shutil.copytree(source, target)
+        else:
+            shutil.copy(source, target)
+    path = os.path.join(work, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return row, "line-gone", ""
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    try:
+        result = subprocess.run(["make", "--no-print-directory", row["test"], "BUILD=build",
+                                 "JOBS=2"], cwd=work, capture_output=True, text=True,
+                                timeout=900)
+    except subprocess.TimeoutExpired:
+        return row, "timeout", ""
+    log = result.stdout + result.stderr
+    with open(os.path.join(work, "run.log"), "w") as handle:
+        handle.write(log)
+    built = "V e r i l a t i o n   R e p o r t" in log and "%Error: Exiting due to" not in log
+    if not built:
+        return row, "no-build", log[-2000:]
+    return row, ("killed" if result.returncode != 0 else "survived"), ""
+
+
+def run(units, build):
+    rows = [row for row in read_table() if row["unit"] in units]
+    missing = [u for u in units if u not in {row["unit"] for row in rows}]
+    if missing:
+        sys.exit(f"mutants: no rows drawn for {' '.join(missing)}")
+    os.makedirs(build, exist_ok=True)
+    build = os.path.abspath(build)
+    workers = max(1, min(4, (os.cpu_count() or 2) // 2))
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        for row, verdict, detail in pool.map(lambda r: run_one(r, build), rows):
+            waived = row["waiver"] != "-"
+            print(f"mutant {row['id']:>3} {row['unit']:<14} {row['file']}:{row['line']} "
+                  f"{verdict}{' (waived: ' + row['waiver'] + ')' if waived else ''}")
+            if detail:
+                print(detail)
+            results.append((row, verdict, waived))
+    killed = sum(1 for _, verdict, _ in results if verdict == "killed")
+    bad = [r for r, verdict, waived in results if verdict != "killed" and not waived]
+    print(f"{killed} passed, {len(results) - killed} failed")
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("action", choices=["draw", "run"])
+    parser.add_argument("--units", required=True)
+    parser.add_argument("--build", default="build/mutants")
+    args = parser.parse_args()
+    units = args.units.split()
+    unknown = [u for u in units if u not in UNITS]
+    if unknown or not units:
+        sys.exit(f"mutants: unknown or missing units: {' '.join(unknown) or '(none)'}")
+    if args.action == "draw":
+        draw(units)
+        return 0
+    return run(units, args.build)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
