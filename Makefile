@@ -28,7 +28,7 @@ include $(sort $(wildcard dv/*/unit.mk))
 include $(wildcard model/model.mk)
 include $(wildcard syn/syn.mk)
 
-.PHONY: all lint test elab model mutants mutants-draw clean
+.PHONY: all lint doc test elab model mutants mutants-draw clean
 all: lint test elab
 
 $(TOP_LIST): $(UNIT_LISTS) rtl/top.f
@@ -36,7 +36,7 @@ $(TOP_LIST): $(UNIT_LISTS) rtl/top.f
 	cat $(UNIT_LISTS) rtl/top.f > $@
 
 # Lint each shipped build with Verilator and slang, and every landed unit on its own
-lint: $(TOP_LIST)
+lint: $(TOP_LIST) doc
 	@set -e; for b in $(BUILDS); do \
 	  echo "lint: verilator ime_top_$$b"; \
 	  $(VERILATOR) --lint-only -Wall $(LINT_WAIVE) -f $(TOP_LIST) --top-module ime_top_$$b; \
@@ -46,6 +46,12 @@ lint: $(TOP_LIST)
 	@set -e; for u in $(LINT_UNITS); do \
 	  echo "lint: verilator $$u"; \
 	  $(VERILATOR) --lint-only -Wall $(LINT_WAIVE) -f $(TOP_LIST) --top-module $$u; \
+	done
+
+# Every document parses without a warning
+doc:
+	@set -e; for f in doc/*.rst; do \
+	  echo "doc: $$f"; $(PYTHON) -m docutils --halt=warning $$f /dev/null; \
 	done
 
 # Elaborate with Yosys, no latch, loop, undriven or multiply driven net

@@ -23,6 +23,10 @@ package ime_pkg;
   localparam int unsigned CmacMsgWidth = HeaderWidth + LineWidth;
   localparam int unsigned GenerationWidth = 16;
 
+  // Read data returned with SLVERR and DECERR
+  localparam logic [7:0] PoisonByte = 8'hde;
+  localparam logic [LineWidth-1:0] PoisonLine = {LineBytes{PoisonByte}};
+
   // Bus and tag widths
   localparam int unsigned HostAddrWidth = 48;
   localparam int unsigned MemAddrWidth = 48;

@@ -1,0 +1,406 @@
+Esbjerg-IME architecture
+========================
+
+Esbjerg-IME encrypts and authenticates every 64-byte line that a host writes to
+persistent memory, and it keeps enough state on chip to prove after a crash that nothing
+in memory was replaced. A line is encrypted with AES-256 in counter mode and tagged with
+a 64-bit GCM tag that travels in the memory's spare ECC bits. The counters behind the IVs
+are split counters, one 4 KiB page to a 64-byte counter block, and the counter blocks are
+the leaves of an 8-ary tree of CMAC entries. Only the 64-bit root of that tree is trusted
+storage, and it is committed to a non-volatile register through a two-slot record.
+
+The engine runs in one clock domain at 480 MHz. Two builds come from one configuration
+struct, ``ime_pkg::ime_cfg_t``: a large one with a 512-bit bus and regions up to
+512 GiB, for a CXL memory expander, and a small one with a 128-bit bus and regions up to
+8 GiB, for an edge SoC. The port-level behaviour, the formats and every number that
+verification needs are in the interface specification. This document explains how the
+design gets there.
+
+We take several mechanisms from "FPGA-Augmented Secure Crash-Consistent Non-Volatile
+Memory" (Yu Zou, 2021). From its ARES chapter (Chapter 3) come split counters, a separate
+tree cache for each level in which a read miss is not cached until verified, and stop-loss
+counter persistence with recovery by trial decryption. From its HERMES chapter
+(Chapter 4) come the per-level dataflow stages, the speculative buffers and the hit-aware
+parallel verifier. Sizes, ciphers and benchmarks are ours.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Job
+   * - ime_axi_slv
+     - Host AXI4 slave. Splits bursts into line requests, tracks IDs and returns responses
+       in order per ID, keeps the same-line hazard table, merges partial writes by
+       read-modify-write, and buffers read and write data
+   * - ime_ctr_cache
+     - Level 0. Non-blocking counter cache with MSHRs, the minor increment, counter-block
+       hashing, stop-loss persistence, update credits and the overflow hand-off. It numbers
+       every chain
+   * - ime_aes
+     - Round-pipelined AES-256 pipelines with stored round keys for both keys, the tagged
+       request arbiter and the CMAC sequencer
+   * - ime_ghash
+     - The GF(2^128) multipliers, three stages each, with the stored powers of H, tag
+       truncation and compare
+   * - ime_line_dp
+     - Counter-mode data path. Requests pads as soon as a counter is known, holds them
+       until the ciphertext arrives, and produces or checks the tag
+   * - ime_tree_lvl
+     - One instance for each tree level: node cache, speculative buffer, update merging,
+       node fetch and write-back, and hashing of fetched and updated nodes
+   * - ime_pverify
+     - Collects the check, expect and end records of every chain, compares them and
+       releases chains in order
+   * - ime_root
+     - Root register and root buffer, the two-slot record commit, boot record selection,
+       the power-fail drain and orderly shutdown
+   * - ime_reenc
+     - Re-encrypts one page under a new major while other pages keep flowing
+   * - ime_recover
+     - Boot recovery by trial decryption over several counter blocks at once, tree
+       rebuild and root compare. The same sweep formats a new region
+   * - ime_mem_mst
+     - Memory AXI4 master. Metadata address map, same-address ordering for metadata, and
+       QoS between data and metadata
+   * - ime_csr
+     - APB4 registers, the key port, the fault log and the interrupt
+
+RAMs sit behind the ``ime_ram_1p`` and ``ime_ram_1r1w`` wrappers, which become SRAM
+macros above 4,096 bits. The counter cache, the lower tree caches, the read reorder data
+and the pad storage are RAMs. Speculative buffer tags, MSHRs and the hazard table are
+flops so they can be compared in parallel.
+
+Read path
+---------
+
+A host read burst becomes line requests. Each line gets a slot in the reorder buffer, is
+checked against the hazard table, and looks up its counter. On a counter hit the counter
+is already trusted, and ime_line_dp asks ime_aes for the line's five blocks (the tag mask
+and four pads). The data read goes to memory at the moment those blocks win the AES
+arbiter, not before. Pads therefore finish long before a 100-cycle memory answers, even
+when the pipelines are the bottleneck, and a line never waits for its pads after its data
+lands.
+
+When the last beat arrives, the ciphertext is xored with the pads and the four GHASH
+products start on ime_ghash. The sum, the mask and the compare follow, and only a line
+whose tag matches is written to the reorder buffer. The budget from the last memory beat
+to the first host beat is 16 cycles in both builds, and about 8 are used.
+
+A counter miss waits for its verification chain (below). Its pads may be computed from
+the unverified counter, because pads never leave the engine.
+
+Write path
+----------
+
+A full-line write looks up its counter. On a hit the minor is incremented in the cache.
+On a miss the block is fetched and verified by a VERI chain, filled clean, and then
+incremented. The line is encrypted under the new counter, its tag goes into WUSER, and the
+write is issued. The counter block's new hash starts an UPD chain toward the root.
+
+A partial write first reads and checks the line, merges the new bytes into the
+plaintext, and then follows the same path. The line stays locked in the hazard table from
+the read to the write's completion, and nothing can slip in between.
+
+The host gets its B response once memory has answered the line's write and the increment
+is in the counter cache. The chain reaches the root later, and the drain makes sure it
+does so before power is lost. We return B early for throughput. Waiting for the root
+would put about ten chained hashes, some 850 cycles, into every write, and with 64 writes
+in flight that alone caps random writes below the 0.07 lines a cycle target.
+
+Every increment takes an update credit, 64 in the large build. If the level-1 node of its
+block is not on chip, the increment also takes one of 16 miss credits. The counter cache
+learns this with a probe of level 1, which pins the node until the chain has passed that
+level. A credit comes back when its chain ends. The credits bound the work that a drain
+must finish, and the miss credits bound the slow part of it (see Budgets).
+
+Metadata path
+-------------
+
+The tree is walked by chains, not by recursion. A chain starts at level 0 with a sequence
+number and climbs one level at a time, carrying (op, speculative, child fetched, node
+index, entry offset, new entry). VERI chains fetch and check a counter block or node that
+missed. UPD chains carry a changed block's new hash. Every level is a dataflow stage, in
+the manner of the HERMES chapter, that passes the operation and its caching outcome
+upward and lets a verification end at the first cached level.
+
+Each level takes messages in chain order, looks them up, allocates buffer entries and
+issues fetches in that order, and emits upward in that order. The work in between
+(fetches and hashes) overlaps freely. A chain therefore sees exactly the node versions
+that older chains made, which is what keeps the buffers and the verifier consistent. A
+level looks for its node first in its speculative buffer, which holds the newest version,
+then in its cache, and otherwise fetches it from memory.
+
+What a level does with a message:
+
+- If the child was fetched, it sends ime_pverify the parent entry it expects, taken from
+  its node before this chain's update.
+- A fetched node is hashed at once and the hash goes to ime_pverify as a check record.
+  The buffer entry is allocated in chain order and filled when memory returns.
+- A VERI chain ends at the first level where the node is cached or buffered. Otherwise
+  the level forwards VERI with child fetched set.
+- An UPD applies the new entry. A chain that is not speculative and hits in the cache
+  updates the cache line and marks it dirty. Otherwise the new version is appended to the
+  buffer and the chain is speculative from there up. Either way the level hashes the new
+  node and forwards the hash.
+
+ime_root acts as level H+1. An UPD from level H is the new root. It goes into the root
+register if the chain is trusted and into the root buffer if it is speculative. For a
+fetched level-H node, the newest root buffer entry, or the root register, supplies the
+expected entry.
+
+The tree caches follow the ARES chapter's policy. A node read on a miss is not put into
+the cache until it is verified. A verification fill is clean and an update fill is dirty.
+Each level has a cache of its own, sized for that level, and fills on one level cannot
+evict nodes of another. In the large build levels 7 to 9 hold every node they have.
+
+Speculative buffers and the verifier
+------------------------------------
+
+The speculative buffers let chains overlap without letting anything unverified into a
+cache, which is the idea of the HERMES chapter. Unverified nodes, and nodes updated on top
+of unverified ones, wait in a level's buffer until the verifier releases them.
+
+The level where a chain ends sends an end record: the first cached level for a VERI
+chain, the root for an UPD chain, and the merge level for a merged chain. ime_pverify
+handles chains strictly in sequence order. A chain passes when its end record and all its
+check records have arrived and every fetched hash equals the entry its parent expected.
+The end record matters. Without it, a chain whose only fetch checks early could pass
+before its entries at the upper levels exist, and those entries would never pop.
+
+On a pass, every buffer pops each head entry whose sequence number is older than or equal
+to the passed one. Popped entries fill the cache, clean after a VERI and dirty after an
+UPD. The counter MSHR is filled and the root buffer pops into the root register. A
+release never waits for a cache way. If the set is full, the released node is written to
+memory instead, which is safe because it is verified.
+
+Popping every older-or-equal head entry, not just one, matters once merging is in play.
+Take chains 5, 6 and 7 updating uncached nodes A, B and A at one level. Chain 7 merges
+into A's entry, so the buffer holds A with sequence 7 ahead of B with sequence 6. When
+chain 6 passes the head does not match, and a one-entry pop would leave B stranded
+behind A. With the older-or-equal rule, B pops on 6's release only once A has gone, and
+both go on 7's release.
+
+A VERI chain that ends at a trusted cache hit may fill its counter MSHR as soon as its
+own checks match, before older chains pass. Without this early fill, a counter fill waits
+behind every older update chain, and fills are already held up at random write rates near
+0.02 lines a cycle. Buffer pops stay in order.
+
+A failed check releases nothing. The fault is recorded and the region locks. The buffers
+then hold unverified state that never reaches a cache, which is the behaviour we want
+under attack.
+
+Merging
+-------
+
+The top levels have one node each, and every write passes through them. If each update
+hashed its own version, the top nodes would cost one hash per write and a speculative
+chain at the top would make every later chain queue behind it. We merge instead.
+
+ime_tree_lvl alone owns merging, and it keeps at most one hash job per node inside
+ime_aes. An update that arrives while a job is out is applied to the newest version of the
+node. A trusted update goes into the cache line. A speculative one goes into the newest
+buffer entry of that node if that entry's job has not been submitted yet, and the entry
+takes the newer chain's sequence number, so it pops only when that chain passes.
+Otherwise the update gets a new entry. When the job returns, the level forwards its hash
+and, if the node has changed since, submits one job on the newest version for the newest
+chain. The older chains merged into it end at this level, and their credits return.
+
+A merged chain that fetched the node at the merge level is the exception. Ending it there
+would drop the fetched node's check, because the newer chain's record covers only its own
+update. Such a chain instead continues upward as VERI with child fetched set, ahead of the
+newer update, and ends where a VERI would.
+
+Merging inside the level, and not in a copy of the message waiting in the AES arbiter, is
+deliberate. A copy made before a merge lacks the merged entry, and the root would lose a
+write that already has its B.
+
+Pinning
+-------
+
+A node or counter block whose newest hash has not yet been applied at its parent stays on
+chip, either in its buffer or as a pinned cache line. If it were evicted and fetched
+again, it would be checked against the stale parent entry and raise a false fault. Pins
+are released when the parent has applied the hash. The level-1 probe used for the miss
+credit pins in the same way.
+
+Persistence
+-----------
+
+The root is committed to a two-slot non-volatile record. A record holds a magic value, a
+sequence number, the root, a state, the format generation, the region size and the
+stop-loss interval. Slots alternate, a slot write is atomic, and at boot ime_root takes
+the valid record with the newer sequence number.
+
+The record state tells the next boot what memory can be trusted to hold:
+
+- CLEAN after an orderly shutdown. Every dirty block and node is in memory. The next
+  boot runs at once with empty caches that fill on demand against the root.
+- CLOSED when no write is live: after a drain, an idle commit, the end of a recovery or a
+  format, and after a lock whose chains all passed. The next boot recovers.
+- OPEN before the first increment after any commit. The next boot locks the region.
+- FORMATTING at the start of a format. The next boot asks for a format.
+
+The OPEN record is what makes an unwarned power loss safe. Without it, memory written
+after the last CLOSED commit would be ahead of the root, and a restored old memory image
+would be accepted with repeated IVs. With it, the only way back from an unwarned loss is a
+format. An idle commit of a CLOSED record, after IDLE_CYCLES with nothing live, means that
+a reset at a quiet moment recovers without a warning.
+
+Counter blocks are persisted every N updates, N from 1 to 8 and set at run time. A block
+in memory lags its lines by at most N-1 increments once the persist has landed. Recovery
+uses the N stored in the record, so a lowered N is committed only after every block dirty
+under the old N has been written back, and a raised N is committed at once.
+
+The drain is the second half of the early B response. When ``pf_warn_ni`` falls, the host
+port stops taking requests, lines that already have their increment complete, and lines
+still waiting for anything get SLVERR. Reads are not waited for. A re-encryption in
+progress completes. Every chain then ends, every write gets its B, and a CLOSED record is
+committed. Caches are not written back, because recovery makes up for them. A drain during
+format or recovery stops the sweep and commits nothing, so the next boot starts that step
+again. A drain while locked commits nothing unless the lock came from a data tag and every
+chain passes.
+
+An orderly shutdown drains in the same way, then writes back every dirty counter block and
+node and commits CLEAN.
+
+Re-encryption
+-------------
+
+A minor that would pass its largest value hands the page to ime_reenc, and the increment
+waits. One page is re-encrypted at a time, and further overflowing pages wait. The block
+gets the next major and a bitmap of moved lines. The 64 lines are pipelined, with their
+reads issued together. Each line takes its line lock ahead of requests that wait for this
+page's increment (otherwise a waiting write would hold the lock that re-encryption
+needs), is read and checked under the old counter, re-encrypted under the new major and
+minor 0, and written. Reads of the page choose the old or new counter by the bitmap. At
+the end the block is persisted at once and hashed into the tree, and the waiting
+increments continue from minor 0. Re-encryption has a limited share of the AES arbiter so
+other pages keep flowing.
+
+Recovery and format
+-------------------
+
+Recovery follows the ARES chapter, which takes it from earlier work on stop-loss counters.
+For each counter block ime_recover reads the stored block and its 64 lines. It computes
+each line's GHASH once and tries minors from the stored value up to N ahead, each trial
+costing one AES block for the tag mask. Because the tag check covers the whole ciphertext,
+a match identifies the minor without decrypting anything. A record's lag is at most N-1,
+so the last trial is a margin. Several blocks are recovered at once, one for each AES
+pipeline. The found counters are written back, the tree is rebuilt bottom up and written,
+and the new root must equal the record's. A line that matches no trial, or a root that
+differs, is an integrity fault and locks the region.
+
+Format reuses the sweep. It commits a FORMATTING record with the next generation, writes
+every line as encrypted zeros under minor zero and a major whose top 16 bits are the
+generation, writes the counter blocks, builds the tree, and commits CLOSED. Because the
+generation only grows, formatting a region again under the same key cannot repeat an IV.
+
+Errors
+------
+
+A failed tag, counter-block or node check, a failed recovery trial, a root mismatch and an
+OPEN record at boot all record the address and kind in the fault log, raise the
+interrupt, and lock the region until reset. The request that saw the failure and every
+later request get SLVERR with the poison pattern (every byte 0xDE). Writes accepted after
+the lock never reach memory. Writes that were already incremented finish and their chains
+end, and if every chain passes a CLOSED record is committed. That keeps a single bad read
+from making the region unrecoverable after reset. A failed metadata check withholds the
+commit, because the chains behind it can never pass.
+
+An error response from memory on a data line gives SLVERR and a ``FaultMemError`` report
+without a lock, since the engine cannot tell a media error from an attack on that line
+and a later read will check it anyway. On a metadata line it counts as a failed check. An
+address outside the region gets DECERR without locking.
+
+AES and GHASH sharing
+---------------------
+
+All AES work goes through ime_aes. Single blocks (recovery trials), five-block counter
+jobs (pads and tag masks) and CMAC jobs (counter blocks and nodes) are tagged requests
+from class ports. An 80-byte CMAC message is five whole blocks, and a hash is five chained
+passes with the subkey K1, which is derived at key load. The CMAC sequencer keeps each
+job's message and chaining value, and a pass returning from a pipeline re-enters before
+new work. A weighted arbiter divides the pipelines between read pads, write pads, hashes,
+re-encryption and recovery, so that no class starves and a sequential read stream gets the
+pipelines it needs.
+
+GHASH over four ciphertext blocks and the length block is written as
+C1 H^5 + C2 H^4 + C3 H^3 + C4 H^2 + L H. H^2 to H^5 and L H are computed once when the
+data key is loaded. A line then needs four independent multiplies instead of a serial chain
+of five. Each multiplier is cut into three stages. The large build has four, one line a
+cycle. The small build has one, and read products take priority on it to hold the read
+latency budget.
+
+Tags replace the truncated HMAC-SHA1 of the reference designs, which cost hundreds of
+cycles a line. Tree hashing uses CMAC on the same AES pipelines, and the engine carries no
+second hash core.
+
+Memory master
+-------------
+
+ime_mem_mst turns whole-line requests into single-line AXI4 bursts. Data lines keep their
+host addresses. Counter blocks and each tree level lie in a metadata window at a base set
+by register, with the level sizes fixed by the build's largest region. Data and metadata
+use separate ID ranges. Metadata reads that unblock chains go first, data next, and
+write-backs last, with an age limit so write-backs cannot starve. The master keeps
+same-address order for metadata: a read waits for an earlier write's B, and two writes to
+one address stay on one ID or the later replaces the queued one. Without this, two persists
+of one counter block on different IDs could land out of order and a later fetch would
+fail its check. WUSER carries the tag, on the first beat of a line on the 128-bit bus.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Item
+     - Estimate
+     - Limit
+   * - Sequential reads, warm counters
+     - 5 AES blocks and 4 multiplies a line, a ceiling of 0.8 lines a cycle with 4
+       pipelines
+     - At least 0.75 lines a cycle
+   * - Random writes, 512 GiB region, warm tree
+     - About 25 AES blocks a write plus about 0.4 blocks a cycle for the merged top
+       levels, a ceiling near 0.14 lines a cycle
+     - At least 0.07 lines a cycle
+   * - Write latency with the early B
+     - About 380 cycles on a counter miss, so 64 writes sustain about 0.16 lines a cycle
+     -
+   * - Read check latency
+     - GHASH 3, sum 1, compare 1, buffer 2, output 1, about 8 cycles, with pads ready
+       because the read is issued at the pad grant
+     - At most 16 cycles
+   * - Drain, large build
+     - 64 live chains of at most 10 hashes each, of which at most 16 miss level 1, one
+       re-encryption (about 100 + 160 + 100 cycles and its chain), the longest chain about
+       1,100 cycles, outstanding B responses and the commit, overlapping to about 2,500
+     - At most 4,096 cycles
+   * - Drain, small build
+     - 16 live chains of at most 8 hashes on one pipeline, at most 4 missing level 1, one
+       re-encryption on one pipeline
+     - At most 4,096 cycles
+   * - Small build area
+     - AES pipeline about 47k cells with a compact S-box, multiplier about 35k (less with
+       one Karatsuba level), buffer and small cache data in RAMs with tags in flops, the
+       rest about 60k
+     - Under 200k cells
+
+The miss credits exist because the update credits alone do not bound the drain. Take 64
+live chains that each miss level 1 under a different level-7 node. Each fetches and checks
+several levels, and each of the 8 buffer entries at a level is held about 695 cycles, so
+the 64 chains pass the buffers in eight rounds, about 5,600 cycles. With at most 16 such
+chains the rounds drop to two, about 1,400 cycles, inside the bound.
+
+The write target is measured with random full-line writes in a region configured at
+512 GiB, over the largest power-of-two window whose tree nodes fit every level's cache
+(64 MiB in the large build), after one warming pass. A 16 MiB window and uniform writes
+over the whole 512 GiB are reported beside it. The uniform case misses the four lowest
+tree levels on nearly every write and is capped near 0.03 lines a cycle by the speculative
+buffers.

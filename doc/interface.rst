@@ -1,0 +1,1373 @@
+Esbjerg-IME interface specification
+===================================
+
+Esbjerg-IME sits between a host AXI4 port and an untrusted persistent memory on a
+second AXI4 port. Every 64-byte line is stored encrypted with AES-256-GCM and carries a
+64-bit tag in the memory's user bits. The counters that feed the IVs are protected by an
+8-ary CMAC tree whose 64-bit root never leaves the chip, and the root is committed to a
+non-volatile record port so that the region survives power loss. Software sees the engine
+through APB4 registers, a write-only key port, a power-fail input and an interrupt.
+
+This document specifies what is visible at those ports, fully enough to verify the engine
+without reading its RTL. Where requests can meet on one line, counter block, tree node,
+metadata address or the root, it gives the outcome or says that the order is free.
+
+.. note::
+
+   Status. The RTL of re-encryption (ime_reenc), format and recovery (ime_recover), the
+   power-fail drain and the orderly shutdown is not built yet. They are specified here in
+   full, and the known issues list tracks them until they land.
+
+Builds
+------
+
+Two builds come from the configuration struct ``ime_pkg::ime_cfg_t``. A third, formal
+configuration exists only for proofs and protocol models and is never shipped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Parameter
+     - Large (``CfgLarge``)
+     - Small (``CfgSmall``)
+     - Formal (``CfgFormal``)
+   * - Host and memory data width
+     - 512
+     - 128
+     - 128
+   * - Largest region (``region_log2_max``)
+     - 2^39 bytes (512 GiB)
+     - 2^33 bytes (8 GiB)
+     - 2^18 bytes (64 blocks)
+   * - Tree levels above the counters, H
+     - 9
+     - 7
+     - 2
+   * - AES pipelines, GF(2^128) multipliers
+     - 4, 4
+     - 1, 1
+     - abstracted
+   * - Read and write lines in flight
+     - 128, 64
+     - 32, 8
+     - 2, 2
+   * - Counter cache
+     - 2,048 lines, 8 ways, 16 MSHRs
+     - 256 lines, 4 ways, 4 MSHRs
+     - 2 lines
+   * - Speculative buffer entries a level
+     - 8
+     - 4
+     - 2
+   * - Update credits, miss credits
+     - 64, 16
+     - 16, 4
+     - 2, 1
+   * - Minor counter width
+     - 7
+     - 7
+     - 3
+   * - Drain bound
+     - 4,096 cycles
+     - 4,096 cycles
+     - 1,024 cycles
+
+Conventions
+-----------
+
+Byte i of a 64-byte line, counter block or tree node is the byte at memory address
+offset i and sits in bits [8i+7:8i] of its 512-bit vector, the usual AXI little-endian
+byte lanes. A 128-bit AES or GF(2^128) block holds its byte 0 in bits [127:120]. A
+line's block b (bytes 16b to 16b+15) is therefore byte-reversed against the line vector
+(``ime_pkg::line_block``). In this document memory contents are written as hex bytes in
+address order, byte 0 first, and 128-bit blocks as hex with byte 0 first, which is also
+the block's value read as a big-endian integer. Where an SV vector is meant, it is named
+with its bit range, such as [511:0], and printed most significant bit first.
+
+The line index of a host byte address is the address divided by 64. Counter block b
+covers lines 64b to 64b+63 (one 4 KiB page), and line l sits at offset l mod 64 of block
+l / 64.
+
+Ports
+-----
+
+The top is ``ime_top`` with parameters ``Cfg``, ``host_req_t``, ``host_rsp_t``,
+``mem_req_t`` and ``mem_rsp_t``. The wrappers ``ime_top_large`` and ``ime_top_small``
+fix them for the two builds and have the same port names.
+
+.. list-table:: Top-level ports
+   :header-rows: 1
+   :widths: 16 6 22 22 34
+
+   * - Port
+     - Dir
+     - Large build type
+     - Small build type
+     - Function
+   * - ``clk_i``
+     - in
+     - logic
+     - logic
+     - The one clock, 480 MHz
+   * - ``rst_ni``
+     - in
+     - logic
+     - logic
+     - Asynchronous reset, active low
+   * - ``host_req_i``
+     - in
+     - ``host512_req_t``
+     - ``host128_req_t``
+     - Host AXI4 slave, requests
+   * - ``host_rsp_o``
+     - out
+     - ``host512_rsp_t``
+     - ``host128_rsp_t``
+     - Host AXI4 slave, responses
+   * - ``mem_req_o``
+     - out
+     - ``mem512_req_t``
+     - ``mem128_req_t``
+     - Memory AXI4 master, requests
+   * - ``mem_rsp_i``
+     - in
+     - ``mem512_rsp_t``
+     - ``mem128_rsp_t``
+     - Memory AXI4 master, responses
+   * - ``apb_req_i``
+     - in
+     - ``apb_req_t``
+     - ``apb_req_t``
+     - APB4 register requests
+   * - ``apb_rsp_o``
+     - out
+     - ``apb_rsp_t``
+     - ``apb_rsp_t``
+     - APB4 register responses
+   * - ``key_req_i``
+     - in
+     - ``key_req_t``
+     - ``key_req_t``
+     - Key port, valid and payload
+   * - ``key_ready_o``
+     - out
+     - logic
+     - logic
+     - Key port ready
+   * - ``nv_req_o``
+     - out
+     - ``nv_req_t``
+     - ``nv_req_t``
+     - Root record port, requests
+   * - ``nv_rsp_i``
+     - in
+     - ``nv_rsp_t``
+     - ``nv_rsp_t``
+     - Root record port, ready and read data
+   * - ``pf_warn_ni``
+     - in
+     - logic
+     - logic
+     - Power-fail warning, active low
+   * - ``drain_done_o``
+     - out
+     - logic
+     - logic
+     - Drain or shutdown finished
+   * - ``irq_o``
+     - out
+     - logic
+     - logic
+     - Interrupt, level, high while IRQ_STATUS and IRQ_ENABLE share a set bit
+
+Every type is in ``ime_pkg``. The AXI structs carry one field per AXI signal with the
+usual names (``aw``, ``aw_valid``, ``w``, ``w_valid``, ``b_ready``, ``ar``, ``ar_valid``,
+``r_ready`` in the request and ``aw_ready``, ``w_ready``, ``b_valid``, ``b``,
+``ar_ready``, ``r_valid``, ``r`` in the response).
+
+.. list-table:: AXI4 field widths
+   :header-rows: 1
+   :widths: 30 17 17 17 19
+
+   * - Field
+     - Host 512
+     - Host 128
+     - Memory 512
+     - Memory 128
+   * - ID (AW, AR, B, R)
+     - 8
+     - 8
+     - 10
+     - 10
+   * - ADDR (AW, AR)
+     - 48
+     - 48
+     - 48
+     - 48
+   * - LEN, SIZE, BURST, LOCK, CACHE, PROT, QOS
+     - 8, 3, 2, 1, 4, 3, 4
+     - same
+     - same
+     - same
+   * - DATA (W, R)
+     - 512
+     - 128
+     - 512
+     - 128
+   * - STRB (W)
+     - 64
+     - 16
+     - 64
+     - 16
+   * - USER (W, R)
+     - 1, ignored, zero
+     - 1, ignored, zero
+     - 64, line tag
+     - 64, line tag
+   * - RESP (B, R), LAST (W, R)
+     - 2, 1
+     - 2, 1
+     - 2, 1
+     - 2, 1
+
+The AW, AR and B channels carry no user field. The APB4 port has a 12-bit ``paddr``,
+32-bit ``pwdata`` and ``prdata``, ``pstrb``, ``pprot``, ``psel``, ``penable``,
+``pwrite``, ``pready`` and ``pslverr``.
+
+.. list-table:: Key and record port fields
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``key_req_t.valid``
+     - 1
+     - A key is offered, transferred when ``valid`` and ``key_ready_o`` are both high
+   * - ``key_req_t.sel``
+     - 1
+     - ``KeyData`` (0) or ``KeyTree`` (1)
+   * - ``key_req_t.key``
+     - 256
+     - The AES-256 key, key byte 0 (as FIPS 197 numbers it) in bits [255:248]
+   * - ``nv_req_t.valid``
+     - 1
+     - A request is offered, transferred when ``valid`` and ``nv_rsp_t.ready`` are high
+   * - ``nv_req_t.write``
+     - 1
+     - 1 writes ``data`` to the slot, 0 reads the slot
+   * - ``nv_req_t.slot``
+     - 1
+     - Slot 0 or slot 1
+   * - ``nv_req_t.data``
+     - 256
+     - Record to write (``root_record_t``)
+   * - ``nv_rsp_t.ready``
+     - 1
+     - The port takes the request this cycle
+   * - ``nv_rsp_t.rvalid``
+     - 1
+     - Read data valid, one or more cycles after a read was transferred
+   * - ``nv_rsp_t.rdata``
+     - 256
+     - The slot's record
+
+Clock and reset
+---------------
+
+The engine runs in the single clock domain of ``clk_i``. ``rst_ni`` is asynchronous and
+active low. It is synchronized on deassertion inside the engine, and the logic leaves
+reset on the second rising edge of ``clk_i`` after ``rst_ni`` rises. Every other input is
+synchronous to ``clk_i``, including ``pf_warn_ni``, which the system must synchronize.
+
+Reset clears every register to its reset value, the engine state to STOPPED, both keys
+(they must be loaded again), the counter and tree caches, the speculative buffers, the
+root register, the credits, the fault log, LOCKED, the interrupt status and
+``drain_done_o``. The memory contents and the two record slots are outside the engine
+and survive. Whatever the engine had not committed is lost, and the next start follows
+the newest record as described under Start and boot.
+
+While the logic behind a port is in reset, that port accepts no transfer and offers none.
+The host port holds AWREADY, WREADY and ARREADY low and BVALID and RVALID low. The memory
+port holds AWVALID, WVALID and ARVALID low and BREADY and RREADY low. PREADY,
+``key_ready_o`` and ``nv_req_o.valid`` are low, and so are ``drain_done_o`` and
+``irq_o``. This holds from the cycle ``rst_ni`` falls until the synchronized reset is
+released. A request presented in the first cycle after reset ends waits until its port's
+ready rises and is then answered like any request in STOPPED.
+
+A reset in mid-traffic abandons every AXI transaction in flight on both ports. The host and
+memory interconnects must be reset together with the engine, because AXI4 has no way to
+cancel a transaction. A memory write that had not received its B before the reset may or may
+not have reached memory, in whole or in part. The engine never accepts such a state
+silently (see Record states).
+
+Host port
+---------
+
+Bursts and lines
+~~~~~~~~~~~~~~~~
+
+The host port is an AXI4 slave with 8-bit IDs and 48-bit addresses. It takes every legal
+AXI4 burst: INCR, WRAP and FIXED, of any length, of any size up to the bus width, aligned
+or not. The engine maps each beat to the 64-byte line that holds its address, and each
+run of consecutive beats of one burst that fall in the same line becomes one line
+request. An aligned INCR burst of full-width beats therefore gives one line request for
+each line it touches (one beat a line on 512 bits, four on 128 bits). A FIXED burst gives
+a single line request, and a WRAP burst whose container spans several lines can return
+to its first line at the end, which gives that line a second line request.
+
+A read beat carries, on every byte lane, the bus-aligned part of the line that holds the
+beat's address. A write beat writes the bytes whose WSTRB bit is set, at the lanes of its
+bus-aligned address. The engine does not check strobes against the beat's size or start
+address. Within one line request a later beat's bytes replace an earlier beat's bytes.
+
+A write line request whose strobes together cover all 64 bytes is a full-line write. Any
+other write line request, including one with no strobe set, is a partial write, served by
+read-modify-write. The engine reads the line, checks its tag, merges the new bytes into
+the plaintext and writes the whole line under a new counter. The line stays locked
+against every other request from the read to the write's completion. If the read fails
+its check, the write gets SLVERR and nothing is written.
+
+W beats are taken only for bursts whose AW has been accepted, in AW order. AxLOCK,
+AxCACHE, AxPROT, AxQOS and the one-bit WUSER are ignored. An exclusive access is served as
+a normal one and answered OKAY, never EXOKAY, which tells the host that exclusive access
+is not supported. RUSER is zero.
+
+Responses
+~~~~~~~~~
+
+R beats of one burst return in beat order, with RLAST on the last beat. The beats of one
+line request are returned back to back, and bursts with different IDs may interleave at
+line boundaries. Bursts with one ID return in the order of their AR handshakes, and B
+responses for one ID in the order of their AW handshakes. Across IDs, responses may come
+in any order.
+
+RRESP is given per beat and is the response of the beat's line. A write burst gets one B
+after every one of its lines has finished. BRESP is SLVERR if any line got SLVERR,
+otherwise DECERR if any line got DECERR, otherwise OKAY. A read beat with SLVERR or DECERR
+carries the poison pattern on every lane.
+
+The poison pattern is the 64-byte line in which every byte is 0xDE.
+
+A write line is finished when memory has returned its B and its counter increment is in
+the counter cache. At that point the write is inside the engine's persistence domain, and
+the drain guarantees that it reaches the root before power is lost. The B response does
+not wait for the root.
+
+Limits and flow control
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Up to 128 read lines and 64 write lines are in flight in the large build, 32 and 8 in the
+small build. The limits count line requests, not bursts. The port holds ARREADY, AWREADY
+or WREADY low while it has no room, and the host may see an address accepted before all
+of its lines have been split off. Read data waits in the engine until the host takes it.
+A long stall of RREADY or BREADY holds slots and slows the port but never loses or
+reorders data.
+
+On a counter hit, the first R beat of a line is offered at most 16 cycles after the last
+memory R beat of that line, provided RREADY is high and no earlier burst of the same ID is
+still waiting.
+
+Memory port
+-----------
+
+The memory port is an AXI4 master of the bus width with 10-bit IDs, 48-bit addresses and
+64 user bits on W and R. Every request is a single-line burst.
+
+.. list-table:: Memory request attributes
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Value
+   * - AxADDR
+     - 64-byte aligned
+   * - AxBURST, AxLEN, AxSIZE
+     - INCR, one line (LEN 0 and SIZE 6 on 512 bits, LEN 3 and SIZE 4 on 128 bits)
+   * - WSTRB, WLAST
+     - Every strobe set, WLAST on the last beat of the line
+   * - AxLOCK, AxPROT
+     - 0, 0b000
+   * - AxCACHE
+     - 0b0010, normal non-bufferable, because the B response must come from the
+       persistent endpoint
+   * - AxQOS
+     - 2 for metadata reads, 1 for data reads and writes, 0 for metadata writes
+   * - AxID[9]
+     - 0 for data lines, 1 for counter blocks and tree nodes. The engine chooses
+       AxID[8:0]
+   * - WUSER
+     - The line tag on a data write (first beat only on 128 bits, later beats zero),
+       zero on a metadata write
+
+Data lines keep their host byte address. Counter blocks and tree nodes lie in the
+metadata window described under Metadata address map.
+
+The memory must store the 64 user bits with each line and return them on RUSER. The
+engine reads the tag from RUSER of the first beat of a data line and ignores RUSER on later
+beats and on metadata reads. The memory must send a write's B only once the write is
+persistent, and may reorder responses across IDs while keeping AXI4 order within one ID.
+The engine relies on no other ordering.
+
+The engine issues ready requests in this order of priority: metadata reads, then data
+reads and writes, then metadata writes (counter persists and write-backs). A metadata
+write that has waited 256 cycles goes ahead of both to keep write-backs from starving.
+
+The port itself guarantees these orderings, which a memory monitor can check:
+
+- A data line never has a write outstanding together with any other read or write of the
+  same line. Reads of one line may overlap.
+- A metadata read is not issued while a write to the same address is outstanding.
+- Two writes to one metadata address that are outstanding at the same time carry the same
+  ID and were issued in the order they were made. A queued write may instead be replaced by
+  a later write to the same address before it is issued.
+- The port issues nothing while the engine is STOPPED.
+
+A response other than OKAY (RRESP or BRESP) on a data line is a memory error. The host's
+line gets SLVERR with poison, the fault log records ``FaultMemError`` and the interrupt is
+raised, but the region is not locked. If memory did not take a write, a later read of
+that line fails its tag check. A response other than OKAY on a metadata line counts as a
+failed check of that counter block or node and locks the region.
+
+Metadata address map
+--------------------
+
+The metadata window starts at ``meta_base`` (META_BASE_LO and META_BASE_HI) and its layout
+depends only on the build's largest region, whatever region size is configured. With R the
+build's ``region_log2_max``, level 0 (the counter blocks) has 2^(R-12) entries and level k
+has 2^(R-12-3k) nodes of 64 bytes.
+
+- Counter block b is at ``meta_base + 64*b``.
+- Level k (1 to H) starts at ``meta_base + 64 * sum(j = 0 .. k-1) 2^(R-12-3j)``, and its
+  node i is at that start plus ``64*i``.
+
+.. list-table:: Metadata offsets from meta_base
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Level
+     - Large (R = 39)
+     - Small (R = 33)
+   * - 0 (counter blocks)
+     - 0x0, 134,217,728 blocks
+     - 0x0, 2,097,152 blocks
+   * - 1
+     - 0x2_0000_0000
+     - 0x800_0000
+   * - 2
+     - 0x2_4000_0000
+     - 0x900_0000
+   * - 3
+     - 0x2_4800_0000
+     - 0x920_0000
+   * - 4
+     - 0x2_4900_0000
+     - 0x924_0000
+   * - 5
+     - 0x2_4920_0000
+     - 0x924_8000
+   * - 6
+     - 0x2_4924_0000
+     - 0x924_9000
+   * - 7
+     - 0x2_4924_8000
+     - 0x924_9200 (top, one node)
+   * - 8
+     - 0x2_4924_9000
+     -
+   * - 9
+     - 0x2_4924_9200 (top, one node)
+     -
+   * - Window size
+     - 0x2_4924_9240 bytes
+     - 0x924_9240 bytes
+
+``meta_base`` is 4 KiB aligned and must be at least 2^region_log2, or START is refused
+with CONFIG_ERR. Software must also keep the window below 2^48 and outside any memory the
+host uses. Metadata of children beyond the configured region is never read or written.
+
+Registers
+---------
+
+The registers are 32 bits wide on APB4. The engine answers every access in its access
+phase (PREADY high, no wait states) outside reset. ``paddr[1:0]``, ``pstrb`` and
+``pprot`` are ignored, and every write writes the whole register. An address not listed
+reads 0 and answers PSLVERR. A write to a read-only register is ignored without an error.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 8 16 14 62
+
+   * - Addr
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x494D_4531
+   * - 0x004
+     - BUILD
+     - RO
+     - [9:0] data width, [13:10] tree levels, [17:14] AES pipelines, [21:18] multipliers
+   * - 0x008
+     - CTRL
+     - WO, pulse
+     - [0] START, [1] FORMAT, [2] SHUTDOWN
+   * - 0x00C
+     - STATUS
+     - RO
+     - [3:0] STATE, [4] DATA_KEY_LOADED, [5] TREE_KEY_LOADED, [6] KEYS_READY (H, powers,
+       K1 done), [7] LOCKED, [8] DRAIN_DONE, [9] NEED_FORMAT, [10] CONFIG_ERR,
+       [11] KEY_REFUSED, [12] CMD_REFUSED
+   * - 0x010
+     - REGION
+     - RW when STOPPED
+     - [5:0] region_log2 (16 .. build max), reset = build max
+   * - 0x014
+     - META_BASE_LO
+     - RW when STOPPED
+     - [31:12] address bits 31:12, [11:0] read 0
+   * - 0x018
+     - META_BASE_HI
+     - RW when STOPPED
+     - [15:0] address bits 47:32
+   * - 0x01C
+     - STOP_LOSS
+     - RW
+     - [3:0] N, 1..8, reset 4, other values ignored
+   * - 0x020
+     - IDLE_CYCLES
+     - RW
+     - Idle time before an idle commit, reset 1024
+   * - 0x024
+     - IRQ_STATUS
+     - RW1C
+     - [0] FAULT, [1] KEY_REFUSED, [2] DRAIN_DONE, [3] CMD_REFUSED
+   * - 0x028
+     - IRQ_ENABLE
+     - RW
+     - Same bits, reset 0
+   * - 0x030
+     - FAULT_INFO
+     - RO
+     - [3:0] kind (``ime_pkg::fault_kind_e``) of the first fault, [7:4] level,
+       [31:16] fault count (saturating)
+   * - 0x034
+     - FAULT_ADDR_LO
+     - RO
+     - Line index (data faults) or node or block index, bits 31:0
+   * - 0x038
+     - FAULT_ADDR_HI
+     - RO
+     - Bits 39:32
+   * - 0x03C
+     - ROOT_LO
+     - RO
+     - Current on-chip root (trusted register), bits 31:0
+   * - 0x040
+     - ROOT_HI
+     - RO
+     - Bits 63:32
+   * - 0x044
+     - RECORD_SEQ
+     - RO
+     - Sequence number of the last committed record
+   * - 0x048
+     - GENERATION
+     - RO
+     - [15:0] format generation
+
+Bits not listed read 0. Reset values are 0 except where the table gives one. BUILD reads
+0x0011_2600 in the large build and 0x0004_5C80 in the small one.
+
+Field details
+~~~~~~~~~~~~~
+
+- A write to REGION, META_BASE_LO or META_BASE_HI while the state is not STOPPED is
+  ignored and sets CMD_REFUSED. A REGION value outside 16 to the build maximum, and a
+  STOP_LOSS value outside 1 to 8, is ignored and leaves the register unchanged.
+- STATE takes the values of the engine states below. LOCKED, DATA_KEY_LOADED,
+  TREE_KEY_LOADED and KEYS_READY are live status. KEYS_READY rises once both keys are
+  expanded, H, its powers and K1 are derived.
+- DRAIN_DONE follows ``drain_done_o``. NEED_FORMAT is set by a boot that finds no usable
+  record and cleared when a format completes. CONFIG_ERR is set when START is refused for
+  its configuration and cleared when a START is accepted. KEY_REFUSED and CMD_REFUSED are
+  sticky until reset.
+- IRQ_STATUS bits are set by their events: FAULT by any fault report (including
+  ``FaultMemError``), KEY_REFUSED by a refused key, DRAIN_DONE when ``drain_done_o``
+  rises, CMD_REFUSED by a refused command or register write. Writing 1 clears a bit. An
+  event in the same cycle as the clear wins. ``irq_o`` is high while
+  ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+- The fault log keeps the kind, level and address of the first fault after reset and
+  counts every fault report, saturating at 0xFFFF. It is cleared only by reset.
+- ROOT_LO and ROOT_HI show the trusted root register in entry layout (see Root), so MAC
+  byte 0 is in ROOT_LO[7:0]. RECORD_SEQ and GENERATION follow the newest record read at
+  boot or committed since.
+
+Commands
+~~~~~~~~
+
+A write to CTRL with one or more bits set issues those commands. A command that is not
+allowed is ignored and sets CMD_REFUSED.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 45 40
+
+   * - Command
+     - Allowed when
+     - Effect
+   * - START
+     - STOPPED, not LOCKED, KEYS_READY
+     - Configuration check, then boot. A failed check sets CONFIG_ERR and stays STOPPED
+   * - FORMAT
+     - STOPPED with KEYS_READY, or LOCKED in STOPPED or RUNNING
+     - Format the configured region (see Format)
+   * - SHUTDOWN
+     - RUNNING, not LOCKED
+     - Orderly shutdown (see Orderly shutdown)
+
+The configuration check refuses START (CONFIG_ERR and CMD_REFUSED) when ``meta_base`` is
+below 2^region_log2. FORMAT runs the same check.
+
+Key port
+--------
+
+The key port loads the data key (``KeyData``) and the tree key (``KeyTree``) from the
+root of trust. Keys cannot be read back. A key is taken only while the engine is STOPPED.
+A key transferred in any other state is dropped and sets STATUS.KEY_REFUSED and
+IRQ_STATUS.KEY_REFUSED. ``key_ready_o`` is low in reset and may be low for some cycles
+while a key is being expanded. A key loaded again while STOPPED replaces the earlier one.
+DATA_KEY_LOADED and TREE_KEY_LOADED show which keys have been taken since reset.
+
+The engine cannot tell a wrong key from tampering. Started with a key other than the one
+the region was written with, a clean boot locks on its first read and a recovery locks on
+its first line.
+
+Root record port
+----------------
+
+Record layout
+~~~~~~~~~~~~~
+
+The record is ``ime_pkg::root_record_t``, 256 bits, written and read whole.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Field
+     - Bits
+     - Content
+   * - magic
+     - [255:224]
+     - 0x494D_4531. A slot whose magic differs holds no record
+   * - seq
+     - [223:192]
+     - Sequence number, one more than the record before it
+   * - root
+     - [191:128]
+     - The trusted root at commit, in entry layout
+   * - state
+     - [127:120]
+     - ``rec_state_e``: 0x01 CLEAN, 0x02 CLOSED, 0x03 OPEN, 0x04 FORMATTING
+   * - generation
+     - [119:104]
+     - Format generation
+   * - region_log2
+     - [103:96]
+     - Region size the record belongs to
+   * - stop_loss
+     - [95:88]
+     - The stop-loss interval N that recovery must use
+   * - zero
+     - [87:0]
+     - Written as zero, ignored on read
+
+A slot is valid when its magic matches and its state is one of the four listed. Of two
+valid slots the newer is the one whose seq is ahead in 32-bit serial order (the
+difference taken modulo 2^32 lies in 1 to 2^31-1), and slot 0 wins a tie. A commit writes
+the slot that does not hold the newest valid record (slot 0 when neither is valid) with
+seq one more than the newest (1 when neither is valid). A commit is complete when the
+write has been transferred, because the port makes it durable and atomic at that point.
+Reads are issued one at a time, slot 0 first. The engine holds a request stable until it
+is transferred.
+
+Record states
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - State
+     - Committed when
+     - Meaning at the next boot
+   * - CLEAN
+     - An orderly shutdown has written back every dirty counter block and node
+     - Memory holds all metadata. Run at once with empty caches
+   * - CLOSED
+     - No write is live: after a drain, an idle commit, the end of a recovery or a format,
+       or a lock whose chains all passed
+     - Counters in memory lag by less than N. Recover
+   * - OPEN
+     - Before the first increment after any commit
+     - Writes may have been in flight when power went. Lock
+   * - FORMATTING
+     - At the start of a format
+     - The format did not finish. Format again
+
+Before the first increment that follows any commit, the engine commits an OPEN record,
+and that increment and every later one waits until the OPEN record is durable. An
+increment that arrives while a CLOSED commit is in progress waits for it and then for
+the OPEN commit. Write-backs of verified dirty counter blocks and nodes need no OPEN
+record, because they carry the newest content, which recovery accepts.
+
+After an unwarned power loss or a reset at any time after a write since the last commit,
+the newest record is therefore OPEN, and the next boot locks the region with ``FaultOpenRecord``. This also covers an old
+memory image restored behind the engine's back, which would otherwise be accepted with
+repeated IVs. Format is the way back.
+
+The stop-loss value in a record is never below the largest lag a counter block in memory
+can have. A raised N goes into the next record. A lowered N goes into a record only once
+every counter block that was dirty when N was lowered has been written back. Until then
+records carry the old N.
+
+Engine operation
+----------------
+
+Engine states
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Value
+     - State
+     - Meaning
+   * - 0
+     - STOPPED
+     - After reset. Keys and configuration registers may be written. Host requests get
+       SLVERR
+   * - 1
+     - BOOTING
+     - Reading both record slots
+   * - 2
+     - FORMATTING
+     - Format sweep in progress
+   * - 3
+     - RECOVERING
+     - Recovery sweep in progress
+   * - 4
+     - RUNNING
+     - Serving the host, unless LOCKED
+   * - 5
+     - DRAINING
+     - Power-fail drain in progress
+   * - 6
+     - SHUTTING_DOWN
+     - Orderly shutdown in progress
+   * - 7
+     - HALTED
+     - Drain or shutdown finished, ``drain_done_o`` high until reset
+
+LOCKED is a separate flag. Host requests are answered SLVERR with poison unless the state
+is RUNNING and LOCKED is clear. An address at or above 2^region_log2 gets DECERR in every
+state. A request in STOPPED, BOOTING, FORMATTING or RECOVERING therefore gets SLVERR, or
+DECERR outside the region. In DRAINING, SHUTTING_DOWN and HALTED the host port accepts
+no new AR or AW.
+
+Start and boot
+~~~~~~~~~~~~~~
+
+The start sequence after reset is:
+
+1. Load both keys through the key port and wait for STATUS.KEYS_READY.
+2. Write REGION, META_BASE_LO, META_BASE_HI, STOP_LOSS, IDLE_CYCLES and IRQ_ENABLE.
+3. Write CTRL.START. The engine checks the configuration and enters BOOTING.
+4. The engine reads both slots and acts on the newest valid record as the table below
+   says.
+
+.. list-table:: Boot outcome
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Newest valid record
+     - Action
+     - State afterwards
+   * - None, or FORMATTING
+     - Set NEED_FORMAT
+     - STOPPED
+   * - CLEAN or CLOSED with region_log2 other than REGION
+     - Set CONFIG_ERR and CMD_REFUSED, change nothing
+     - STOPPED
+   * - CLEAN
+     - Load the root register from the record. Caches start empty and fill on demand
+       against that root
+     - RUNNING
+   * - CLOSED
+     - Load the root register and recover (see Recovery)
+     - RECOVERING, then RUNNING
+   * - OPEN
+     - Fault ``FaultOpenRecord``, LOCKED
+     - STOPPED
+
+A boot on a CLEAN record commits nothing. The record stays CLEAN until the first
+increment, which commits OPEN as described under Record states.
+
+Format
+~~~~~~
+
+FORMAT initializes the configured region. The new generation is the generation of the
+newest valid record plus one, or 1 when there is none. If the slots have not been read
+since reset, the engine first reads them (BOOTING). A FORMAT while the generation is
+0xFFFF is refused with CMD_REFUSED, because the next generation would repeat IVs. The
+region then needs a new data key and cleared record slots.
+
+The format sequence is:
+
+1. Commit a FORMATTING record with the new generation.
+2. Write every line of the region as the encryption of 64 zero bytes under major
+   ``generation << 33`` and minor 0, with its tag.
+3. Write every counter block of the region with that major and all minors zero.
+4. Build the tree bottom up over those blocks, write its nodes, and load the root register
+   with the new root.
+5. Commit a CLOSED record and clear NEED_FORMAT.
+
+A format from STOPPED ends in RUNNING. A format while LOCKED waits until no write or chain
+is live, clears the caches and the buffers, formats, and ends in STOPPED with LOCKED still
+set, because only reset clears a lock. The next reset and START then boot the new region.
+Because the generation only grows, a region formatted again under the same data key never
+repeats an IV.
+
+Recovery
+~~~~~~~~
+
+Recovery runs at a boot that finds a CLOSED record. It uses the record's stop-loss value
+N. For each counter block of the region the engine reads the stored block and its 64
+lines. For line j with stored minor m, it computes the line's GHASH once and tries the
+minors m, m+1, up to m+N (and not beyond the largest minor), each trial costing one AES
+block for the tag mask. The first minor whose tag matches the line's stored tag is the
+line's counter. The major is taken as stored. Several counter blocks are recovered at
+once.
+
+When every block is done, the found counters are written back, the tree is rebuilt bottom
+up over them with zero entries beyond the region and written, and the new root must equal
+the record's root. The engine then commits a CLOSED record and enters RUNNING.
+
+A line that matches no trial raises ``FaultRecovery`` with the line index. A rebuilt root
+that differs raises ``FaultRoot``. Either stops recovery, locks the region and leaves the
+state STOPPED with nothing committed. The next boot tries again and fails again until
+the region is formatted.
+
+Running
+~~~~~~~
+
+In RUNNING the engine serves host reads and writes. Each write increments its line's minor
+exactly once, which changes its counter block and starts an update chain that carries the
+block's new hash up the tree to the root. Counter blocks are persisted every N updates:
+each cached block counts its increments since it was last written to memory, and when the
+count reaches N (STOP_LOSS) the block is written. A block in memory therefore lags its
+lines by at most N-1 increments once that write has its B, and by at most N before.
+
+Update chains are limited by credits so that the drain stays within its bound. An
+increment takes an update credit (64 large, 16 small, 2 formal). If the level-1 node of
+its counter block is not on chip when the increment is made, it also takes a miss credit
+(16 large, 4 small, 1 formal). The engine finds this out with a probe of level 1, which
+pins that node until the chain has passed level 1. A credit returns when its chain ends,
+at the root or where it merges into a newer chain. An increment waits while the credit it
+needs is not free, and the write waits with it.
+
+When no write or chain has been live for IDLE_CYCLES cycles and the newest record is OPEN
+or the root has changed since it was committed, the engine commits a CLOSED record. A
+reset or power loss at a quiet moment therefore recovers without a warning.
+
+Re-encryption
+~~~~~~~~~~~~~
+
+An increment that finds its minor at the largest value (127, or 7 in the formal
+configuration) hands the page to re-encryption and waits. One
+page is re-encrypted at a time, and further overflowing pages wait their turn. The block
+gets major+1. Each of the 64 lines takes its line lock, ahead of requests that wait for
+this page's increment, and is read, checked under the old counter, re-encrypted under
+(major+1, 0) and written. A read of the page during re-encryption returns the line's
+current plaintext, whichever counter it is stored under. Increments to the page wait until
+the page is done. The block (major+1, all minors 0) is then persisted at once and hashed
+into the tree, and the waiting increments proceed from minor 0, so the write that
+overflowed is stored under (major+1, 1). Other pages keep flowing.
+
+A line that fails its check during re-encryption raises ``FaultDataTag`` and locks the
+region.
+
+Power-fail drain
+~~~~~~~~~~~~~~~~
+
+When ``pf_warn_ni`` is sampled low in RUNNING, the engine enters DRAINING:
+
+1. The host port accepts no new AR or AW. W beats of bursts already accepted are still
+   taken.
+2. Every write line that already has its increment completes and gets its normal
+   response. A write line still waiting for W data, a credit, a counter fill, a line
+   hazard or a page overflow gets SLVERR and never reaches memory. Its burst's B is
+   SLVERR, even if other lines of the burst landed.
+3. Reads are not waited for. A read in flight is answered OKAY or SLVERR, before or after
+   ``drain_done_o`` rises.
+4. A re-encryption in progress completes. There is at most one.
+5. Every chain reaches its end, and every metadata and data write receives its B. Caches
+   are not written back, because recovery makes up for them.
+6. The engine commits a CLOSED record, enters HALTED and raises ``drain_done_o``.
+
+From the first rising clock edge at which ``pf_warn_ni`` is sampled low to
+``drain_done_o`` high, the drain takes at most 4,096 cycles in both builds. The bound
+holds when memory answers every request within 128 cycles of its address handshake and
+the record port takes a write within 16 cycles of ``nv_req_o.valid``.
+
+In the other states a falling ``pf_warn_ni`` ends as follows, within the same bound:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - State
+     - Outcome
+   * - STOPPED, BOOTING
+     - Stop, commit nothing, HALTED
+   * - FORMATTING, RECOVERING
+     - Stop the sweep, wait for outstanding writes, commit nothing, HALTED. The next boot
+       formats or recovers again
+   * - RUNNING and LOCKED
+     - Wait for outstanding memory writes. If no counter-block or node check has
+       failed, the live chains also end and the lock's CLOSED record is committed if it
+       was not already. Otherwise nothing is committed. HALTED
+   * - SHUTTING_DOWN
+     - The shutdown becomes a drain. Write-backs stop, and the drain commits CLOSED
+   * - DRAINING, HALTED
+     - No change
+
+Once the drain has started it does not depend on ``pf_warn_ni`` any more. The engine
+stays in HALTED until reset, even if ``pf_warn_ni`` rises again.
+
+Orderly shutdown
+~~~~~~~~~~~~~~~~
+
+SHUTDOWN stops the host port like a drain, lets every live write and chain finish, then
+writes back every dirty counter block and tree node, commits a CLEAN record, enters HALTED
+and raises ``drain_done_o``. The shutdown has no cycle bound. A lock during a shutdown
+ends it as a lock does. The engine then enters HALTED and raises ``drain_done_o``.
+
+Lock
+~~~~
+
+A failed check locks the region (see Faults). From the lock on:
+
+- New host requests get SLVERR with poison. A line already past its check (read) or
+  already incremented (write) may still complete with OKAY. Every other line in flight
+  gets SLVERR, and a write that gets SLVERR never reaches memory.
+- The chains of writes that were already incremented run to their end, and their writes
+  receive their B.
+- If every chain passed, a CLOSED record is committed. If a counter-block or node
+  check failed, the chains behind it cannot pass and nothing is committed. The newest
+  record then stays as it was, which is OPEN if any write was incremented since the last
+  commit, and the next boot locks again. A CLOSED record left in place leads to a
+  recovery, which rebuilds the tree from the counters and the lines.
+
+The lock holds until reset. After a lock caused by a data tag, the CLOSED record leads the
+next boot into recovery, which reads every line. A line that is still bad in memory then
+fails recovery and locks the region again. A transient fault on the bus does not.
+
+Crypto formats
+--------------
+
+Counter block
+~~~~~~~~~~~~~
+
+A counter block (``ime_pkg::ctr_block_t``) is a 512-bit vector: 15 zero bits at
+[511:497], the 49-bit major at [496:448], and 64 seven-bit minors, minor j at
+[7j+6:7j]. Minor j belongs to line j of the page. After a format the major is
+``generation << 33``. Its top 16 bits [48:33] hold the generation, and the low 33 bits
+count re-encryptions of the page. The engine does not check a carry out of bit 32 (see
+the known issues list). In the formal configuration minors are 3 bits wide and are
+zero-extended to 7 bits wherever they enter an IV.
+
+Line encryption
+~~~~~~~~~~~~~~~
+
+A line is encrypted with AES-256-GCM under the data key, with no AAD and a 96-bit IV
+(``ime_pkg::iv_t``): the 12 bytes of the big-endian integer {line index (40 bits), major
+(49 bits), minor (7 bits)}. The GCM counter blocks are J_i = IV followed by i as a 32-bit
+big-endian integer. The tag mask is E_data(J_1), the four pads are P_1 to P_4 =
+E_data(J_2) to E_data(J_5), and ciphertext block b (bytes 16b to 16b+15) is plaintext
+block b xor P_(b+1). This is exactly AES-256-GCM with that IV.
+
+GHASH and tag
+~~~~~~~~~~~~~
+
+H = E_data(0^128). With C1 to C4 the ciphertext blocks and
+L = 0x0000_0000_0000_0000_0000_0000_0000_0200 (len(A) = 0, len(C) = 512 bits), the hash is
+
+    S = C1*H^5 + C2*H^4 + C3*H^3 + C4*H^2 + L*H
+
+in GCM's GF(2^128), where the top bit of byte 0 is the coefficient of x^0 and the field
+polynomial is x^128 + x^7 + x^2 + x + 1. H^2 to H^5 and L*H are computed once after the
+data key is loaded. A line then costs four multiplies and five AES blocks. The full tag is
+T = S xor E_data(J_1). The line tag is T's first 8 bytes, and the memory's user bits
+carry tag byte i in bits [8i+7:8i] (``ime_pkg::mac_entry(T)``).
+
+Tree entries
+~~~~~~~~~~~~
+
+Level 0 is the counter blocks and levels 1 to H are tree nodes. A node (``tree_node_t``)
+holds eight 64-bit entries, entry j in bytes 8j to 8j+7. Entry j of node i at level k
+covers the child at level k-1 with index 8i+j. Block b sits in level-1 node b >> 3 at
+offset b & 7, and its path node at level k is b >> 3k.
+
+An entry is AES-256-CMAC (NIST SP 800-38B) under the tree key over an 80-byte message:
+a 16-byte header followed by the child's 64 bytes in memory order. The header
+(``cmac_header_t``) is byte 0 = the child's level, bytes 1 to 7 = zero, and bytes 8 to 15
+= the child's index as a big-endian 64-bit integer. The message is five whole blocks, so
+the last block is xored with the subkey K1 derived from E_tree(0^128) as the standard
+says, and a hash takes five chained AES passes. The entry is the first 8 bytes of the
+MAC, stored with MAC byte 0 at the lowest address.
+
+Root
+~~~~
+
+The root is the entry for the single level-H node: the CMAC over the header {level H,
+index 0} and that node, truncated as above. It is held on chip in entry layout, as a
+64-bit value with MAC byte 0 in bits [7:0], and the record and ROOT_LO and ROOT_HI use
+the same layout.
+
+Children beyond the region
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tree always has the full height of the build. Entries for children beyond the
+configured region are zero, such children are never stored, and the zero entries are
+covered by their parent's hash like any other entry.
+
+Worked examples
+~~~~~~~~~~~~~~~
+
+The values below were computed with Python's ``cryptography`` package (AES in ECB mode,
+AESGCM and CMAC). The GHASH powers and the power form of S were computed with a
+bitwise GF(2^128) multiply and checked against the package's GCM tag, and the five-pass
+CMAC with K1 was checked against the package's CMAC. The keys are::
+
+    data key  000102030405060708090a0b0c0d0e0f101112131415161718191a1b1c1d1e1f
+    tree key  202122232425262728292a2b2c2d2e2f303132333435363738393a3b3c3d3e3f
+
+GHASH constants for this data key::
+
+    H     f29000b62a499fd0a9f39a6add2e7780
+    H^2   45fad2d9766bac97c296ea45e74b9700
+    H^3   9e19b35ce98f7ccaad7892351143faa8
+    H^4   f96c583a25b78af9394dc426fe11562a
+    H^5   4cdc4eb2786eaa02154b80125024bf81
+    L     00000000000000000000000000000200
+    L*H   70830766ae93cdd8955bc74522353fca
+
+Line at host address 0x12_3440 (line index 0x48D1), generation 1 after five
+re-encryptions (major 0x2_0000_0005), minor 3, plaintext bytes 0x00 to 0x3F::
+
+    IV    00000048d1 00010000000283        {line 0x48d1, major, minor} as 12 bytes
+    J_1   00000048d100010000000283 00000001   E_data: 1db5cd52e68b8a08b3f309ef42b82152
+    J_2   ...                      00000002   E_data: 75dab4f939d3b8108395d8ffb3d643d2
+    J_3   ...                      00000003   E_data: d6b7316b30ce338c95a0f02e471e6edb
+    J_4   ...                      00000004   E_data: bf870462e1d8c41bdddd9ff6f5c8e65e
+    J_5   ...                      00000005   E_data: 02cef39709a52e1f4c8bc3456d767472
+
+    plaintext   000102030405060708090a0b0c0d0e0f 101112131415161718191a1b1c1d1e1f
+                202122232425262728292a2b2c2d2e2f 303132333435363738393a3b3c3d3e3f
+    ciphertext  75dbb6fa3dd6be178b9cd2f4bfdb4ddd c6a6237824db259b8db9ea355b0370c4
+                9fa62641c5fde23cf5f4b5ddd9e5c871 32ffc1a43d90182874b2f97e514b4a4d
+    ciphertext as [511:0]
+                4d4a4b517ef9b2742818903da4c1ff3271c8e5d9ddb5f4f53ce2fdc54126a69f
+                c470035b35eab98d9b25db247823a6c6dd4ddbbff4d29c8b17bed63dfab6db75
+    S           4cb980d7b9818d500da5a06ae3c0d173
+    T           510c4d855f0a0758be56a985a178f021
+    line tag    510c4d855f0a0758                 (T bytes 0 to 7)
+    xUSER[63:0] 58070a5f854d0c51                 (tag byte 0 in bits 7:0)
+
+A formatted line, line index 0 under generation 1 (major 0x2_0000_0000, minor 0),
+plaintext all zero::
+
+    IV          000000000000010000000000
+    ciphertext  f88f606fae3f7ba21aebf2817903cbe5 e72f343bb62c5ba029b926caaec664a2
+                cb5440cc4008b3c667f41eddffeab228 7ebe246062cf0af38e14ef82bb59c61a
+    line tag    ef3ff869f32d5a04, xUSER[63:0] 045a2df369f83fef
+
+The counter block of the line above (block 0x123, line offset 17) with major
+0x2_0000_0005, minor[0] = 1, minor[17] = 3, minor[63] = 127 and every other minor 0::
+
+    bytes       01000000000000000000000000008001 00000000000000000000000000000000
+                00000000000000000000000000000000 00000000000000fe0500000002000000
+    as [511:0]  0000000200000005fe000000000000000000000000000000000000000000000000
+                00000000000000000000000000000001800000000000000000000000000001
+
+The CMAC of that block, level 0, index 0x123, under the tree key::
+
+    E_tree(0)   f34744ebcd337f209c19e3ac13d82dec
+    K1          e68e89d79a66fe413833c75827b05b5f
+    header      00000000000000000000000000000123
+    message     header || the 64 block bytes above (80 bytes, 5 AES blocks)
+    MAC         f05cdda302b5d9391b72c84d045f292b
+    entry       f05cdda302b5d939, as [63:0] 39d9b502a3dd5cf0
+    placed in   level-1 node 0x24, offset 3, node bytes 24 to 31
+
+A freshly formatted 64 KiB region (region_log2 = 16, 16 counter blocks, generation 1)
+shows the zero entries beyond the region. Level 1 has two full nodes, level-2 node 0 has
+entries 0 and 1 and zeros after them, and every node above has entry 0 only. The levels
+up to 3 are the same in both builds::
+
+    level-1 node 0  d3cdf50f2fc9058f4faf3b8835acb84b f9cee639c6e3e5d9a91eee43522c8092
+                    4a2b652be66cadedd37dc52413128495 e853178c9d0187633f78fe246b4369a0
+    level-2 node 0  239eb79621b65c03022e9afc271d3ca7 00000000000000000000000000000000
+                    00000000000000000000000000000000 00000000000000000000000000000000
+    level-3 node 0  eed8d5445d8c4ae30000000000000000 00000000000000000000000000000000
+                    00000000000000000000000000000000 00000000000000000000000000000000
+
+    small build, H = 7
+    level-7 node 0  31e7f9db025255de0000000000000000 (rest zero)
+    root header     07000000000000000000000000000000
+    root            e49b5971dd9f7c9e, as [63:0] 9e7c9fdd71599be4
+
+    large build, H = 9
+    level-9 node 0  ef336ae079123adc0000000000000000 (rest zero)
+    root header     09000000000000000000000000000000
+    root            fe7c68ac1deca4b5, as [63:0] b5a4ec1dac687cfe
+
+The CLOSED record at the end of that format in the small build, the second record on
+blank slots (seq 2, slot 1), with N = 4::
+
+    data[255:0]  494d4531 00000002 9e7c9fdd71599be4 02 0001 10 04 0000...0000
+                 magic    seq      root             st gen  rg N  zero (88 bits)
+
+Ordering
+--------
+
+A line request takes effect at one point between its address handshake and its
+response, and a line is never seen half written. The table settles every place where
+requests meet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Scope
+     - Requests that meet
+     - Outcome
+   * - One line
+     - Two reads
+     - Both return the line's content and may overlap
+   * - One line
+     - Two writes, any IDs
+     - Applied in the order of their AW handshakes, the later one's bytes win
+   * - One line
+     - A read and a write that overlap in time
+     - The order is free. The read returns the whole line either before or after the
+       write
+   * - One line
+     - A read whose AR follows a write's B
+     - The read returns that write's data or a later write's
+   * - One line
+     - A write whose AW follows the last R beat of a read
+     - The read does not see the write
+   * - One line
+     - A partial write and any other request
+     - The partial write holds the line from its read to its completion, so it is atomic
+   * - One line
+     - Re-encryption and waiting requests
+     - Re-encryption takes the line lock ahead of requests that wait for the page's
+       increment. Reads return the current plaintext
+   * - One counter block
+     - Writes to lines of one block
+     - Increments apply in the order the line requests reach the counter cache, each
+       minor is raised exactly once per write, and successive writes of one line use
+       strictly increasing (major, minor)
+   * - One counter block
+     - A miss and further requests to the block
+     - One fetch and one verification. The waiting requests then proceed in arrival
+       order, and increments apply after the fill
+   * - One counter block
+     - An increment and the block's hash
+     - The block's newest hash always covers its newest content
+   * - One counter block
+     - An eviction and a refetch
+     - The refetch waits for the write-back's B. A block whose newest hash is not yet
+       applied at level 1 is pinned and not evicted
+   * - One node
+     - Chains through the node
+     - At most one hash of the node is in flight. Buffer appends, releases and parent
+       updates follow chain order, and each chain sees exactly the versions that older
+       chains made
+   * - One node
+     - A speculative update and an unhashed buffer entry
+     - The update merges into the newest buffer entry of that node, which takes the
+       newer chain's seq (see Metadata chains)
+   * - One metadata address
+     - A read and an earlier write
+     - The read waits until the write has its B
+   * - One metadata address
+     - Two writes
+     - They keep their order on one ID, or the later replaces the queued one
+   * - Root
+     - Updates from level H
+     - The root register and root buffer take updates in chain order. ROOT_LO and
+       ROOT_HI show the trusted register
+   * - Record port
+     - Commits and increments
+     - Commits are serialized. The first increment after a commit waits for an OPEN
+       commit, and an increment during a CLOSED commit waits for both
+
+Metadata chains
+---------------
+
+This section gives the rules of the metadata path that the proofs and the protocol models
+check. They are internal but fix every outcome above.
+
+- Level 0 (the counter cache) starts every chain and gives it a sequence number of 10
+  bits that wraps (``ime_pkg::seq_le`` orders them). A counter miss starts a VERI chain
+  and a write's increment starts an UPD chain. Chain messages carry (op, speculative,
+  child fetched, index, entry) from level k to k+1, and ime_root is level H+1.
+- Each level takes messages, allocates buffer entries, issues fetches and emits upward in
+  seq order. It looks for its node first in its speculative buffer (newest version), then
+  in its cache, and otherwise fetches it.
+- A level that fetched its node sends the node's hash (a check record). A level that
+  receives a message with child fetched sends the entry for that child from its node
+  before this chain's update (an expect record). ime_root supplies the expect record for a
+  fetched level-H node from the newest root buffer entry, or from the root register.
+- A VERI chain ends at the first level where its node is cached (a trusted end) or
+  buffered (an untrusted end). An UPD chain ends at the root. The level where a chain
+  ends sends an end record.
+- An UPD applied to a node that hit in the cache by a chain that is not speculative
+  updates the cache line and marks it dirty. Otherwise the new version is appended to the
+  buffer and the chain is speculative from there up.
+- A chain passes when its end record and every check record have arrived and every check
+  equals its expect. Chains pass strictly in seq order. On a pass, every buffer pops each
+  head entry whose seq is older than or equal to the passed seq. A popped entry fills the
+  cache, clean after a VERI and dirty after an UPD, and a full set writes the entry to
+  memory instead, because a release never waits for a way.
+- A VERI chain with a trusted end may fill its counter MSHR as soon as its own checks
+  match, before older chains pass. Buffer pops stay in order.
+- Merging: at most one hash job per node is in flight. A speculative update merges into
+  the newest buffer entry of that node if that entry's hash job has not been submitted,
+  and the entry takes the newer seq. When the job returns, the level forwards the hash
+  and, if the node has changed since, submits one job on the newest version for the
+  newest chain. A merged older chain ends at the merge level with an end record, except
+  when it fetched the node at that level. Then it continues upward as VERI with child
+  fetched set, ahead of the newer update, and ends where a VERI would, so the fetched
+  node is still checked.
+- A node or counter block whose newest hash has not been applied at its parent is pinned
+  on chip, in its buffer or as a pinned cache line.
+- A failed check releases nothing, records the fault and locks the region.
+
+Faults and errors
+-----------------
+
+.. list-table:: Host responses
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Condition
+     - Response
+   * - Line address at or above 2^region_log2, in any state
+     - DECERR, poison on reads, no memory access, no fault, no lock
+   * - State other than RUNNING, or LOCKED
+     - SLVERR, poison on reads, no memory access
+   * - Tag, counter-block or node check failed for the line
+     - SLVERR, poison, fault, lock
+   * - Memory error on the line
+     - SLVERR, poison, ``FaultMemError``, no lock
+   * - Write line cut by a drain or a lock before its increment
+     - SLVERR, not written
+   * - Otherwise
+     - OKAY
+
+.. list-table:: Fault kinds (``ime_pkg::fault_kind_e``)
+   :header-rows: 1
+   :widths: 6 20 38 14 14 8
+
+   * - Kind
+     - Name
+     - Raised when
+     - Level
+     - Address
+     - Locks
+   * - 1
+     - ``FaultDataTag``
+     - A line's tag differs on a read, a partial write's read or a re-encryption read
+     - 0
+     - Line index
+     - Yes
+   * - 2
+     - ``FaultCounter``
+     - A fetched counter block's hash differs from its level-1 entry, or memory answers
+       an error on a counter block
+     - 0
+     - Block index
+     - Yes
+   * - 3
+     - ``FaultNode``
+     - A fetched level-k node's hash differs from its parent entry (the root for level H),
+       or memory answers an error on a node
+     - k
+     - Node index
+     - Yes
+   * - 4
+     - ``FaultRoot``
+     - The root rebuilt by recovery differs from the record
+     - H+1
+     - 0
+     - Yes
+   * - 5
+     - ``FaultRecovery``
+     - A line matches no trial minor during recovery
+     - 0
+     - Line index
+     - Yes
+   * - 6
+     - ``FaultMemError``
+     - A data line gets RRESP or BRESP other than OKAY
+     - 0
+     - Line index
+     - No
+   * - 7
+     - ``FaultOpenRecord``
+     - Boot finds an OPEN record
+     - 0
+     - 0
+     - Yes
+
+Every fault report sets IRQ_STATUS.FAULT and counts in FAULT_INFO. A locking fault sets
+LOCKED until reset. A key written outside STOPPED sets KEY_REFUSED, and a command or
+configuration write that is not allowed sets CMD_REFUSED, each with its interrupt bit.
+Neither is a fault.
+
+Performance
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Measurement
+     - Build
+     - Limit
+   * - Sequential 64-byte reads, warm counter cache, memory latency 100 cycles
+     - Large
+     - At least 0.75 lines a cycle
+   * - Random full-line writes, region configured at 512 GiB, window 64 MiB (the largest
+       power of two whose tree nodes fit every level's cache), after one warming pass
+     - Large
+     - At least 0.07 lines a cycle. The counter cache is not warmed beyond the one pass
+   * - Last memory R beat of a line to its first host R beat, counter hit
+     - Both
+     - At most 16 cycles
+   * - Power-fail drain, ``pf_warn_ni`` low to ``drain_done_o`` high
+     - Both
+     - At most 4,096 cycles
+
+Random writes over a 16 MiB window and uniform random writes over the whole 512 GiB are
+reported beside the write figure and replace nothing.
