@@ -1,0 +1,51 @@
+# ime_line_dp unit test with the real ime_ghash, both shipped builds
+
+BUILD     ?= build
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+PYTHON    ?= python3
+VERILATOR_TB_FLAGS ?= --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-fatal -j $(shell nproc)
+
+LINE_DP_BUILD := $(BUILD)/line_dp
+LINE_DP_VEC   := $(LINE_DP_BUILD)/vectors
+LINE_DP_FILES := -f rtl/common.f -f rtl/ime_ghash.f -f rtl/ime_line_dp.f
+LINE_DP_SRC   := rtl/common.f rtl/ime_ghash.f rtl/ime_line_dp.f \
+                 $(shell cat rtl/common.f rtl/ime_ghash.f rtl/ime_line_dp.f) \
+                 dv/line_dp/tb_ime_line_dp.sv
+LINE_DP_BINS  := $(LINE_DP_BUILD)/large/tb $(LINE_DP_BUILD)/small/tb
+
+TESTS += test-line-dp
+
+# 256 lines under one data key from the crypto reference
+$(LINE_DP_VEC)/pow_h.hex: dv/common/crypto_ref.py
+	@mkdir -p $(LINE_DP_VEC)
+	$(PYTHON) dv/common/crypto_ref.py gcm --count 256 --seed 201 --out $(LINE_DP_VEC)/gcm
+	$(PYTHON) dv/common/crypto_ref.py powers --seed 201 --out $(LINE_DP_VEC)/pow
+
+$(LINE_DP_BUILD)/%/tb: $(LINE_DP_SRC)
+	@mkdir -p $(LINE_DP_BUILD)
+	@echo "test-line-dp: build $*"
+	@$(VERILATOR) $(VERILATOR_TB_FLAGS) $(if $(filter small,$*),-DIME_TB_SMALL) $(LINE_DP_FILES) \
+	  dv/line_dp/tb_ime_line_dp.sv --top-module tb_ime_line_dp -Mdir $(LINE_DP_BUILD)/$* -o tb \
+	  > $(LINE_DP_BUILD)/build_$*.log 2>&1 || { tail -n 40 $(LINE_DP_BUILD)/build_$*.log; exit 1; }
+
+.PHONY: test-line-dp lint-line-dp
+test-line-dp: $(LINE_DP_VEC)/pow_h.hex
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j2 $(LINE_DP_BINS)
+	@set -e; for b in large small; do \
+	  echo "test-line-dp: run $$b"; \
+	  $(LINE_DP_BUILD)/$$b/tb +vectors=$(LINE_DP_VEC) +verilator+rand+reset+2 +verilator+seed+11; \
+	done
+
+# Verilator and slang lint and Yosys elaboration of both builds
+lint-line-dp:
+	@set -e; for s in 0 1; do \
+	  echo "lint-line-dp: Small=$$s"; \
+	  $(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET $(LINE_DP_FILES) dv/line_dp/ime_line_dp_lint.sv \
+	    --top-module ime_line_dp_lint -GSmall=$$s; \
+	  $(SLANG) -q $(LINE_DP_FILES) dv/line_dp/ime_line_dp_lint.sv --top ime_line_dp_lint -G Small=$$s; \
+	  $(YOSYS) -q -p "read_slang $(LINE_DP_FILES) dv/line_dp/ime_line_dp_lint.sv --top ime_line_dp_lint -G Small=$$s; \
+	    hierarchy -check -top ime_line_dp_lint; proc; flatten; opt_clean; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
+	done

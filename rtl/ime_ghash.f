@@ -1,0 +1,2 @@
+rtl/ime_ghash_mul.sv
+rtl/ime_ghash.sv

@@ -1,0 +1,384 @@
+// GHASH array for line tags
+//
+// A line tag is C1*H^5 + C2*H^4 + C3*H^3 + C4*H^2 + L*H xored with the mask E(J1), and
+// we compute the powers of H and L*H once per key on our own multipliers. With four
+// multipliers a line issues in one cycle, with one it takes four beats. The read port
+// wins every beat, so on the small build a write or recovery line can be split around a
+// read line, which is why every port keeps its own partial sum.
+
+module ime_ghash #(
+    parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge,
+    parameter type req_t = ime_pkg::ghash_req_t,
+    parameter type rsp_t = ime_pkg::ghash_rsp_t
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    // H from the AES unit after a data-key load
+    input  logic                           h_valid_i,
+    input  logic [ime_pkg::BlockWidth-1:0] h_i,
+    output logic                           powers_ready_o,
+    // Read port, highest priority
+    input  logic                           rd_req_valid_i,
+    output logic                           rd_req_ready_o,
+    input  req_t                           rd_req_i,
+    output logic                           rd_rsp_valid_o,
+    output rsp_t                           rd_rsp_o,
+    // Write port
+    input  logic                           wr_req_valid_i,
+    output logic                           wr_req_ready_o,
+    input  req_t                           wr_req_i,
+    output logic                           wr_rsp_valid_o,
+    output rsp_t                           wr_rsp_o,
+    // Recovery port, lowest priority
+    input  logic                           rec_req_valid_i,
+    output logic                           rec_req_ready_o,
+    input  req_t                           rec_req_i,
+    output logic                           rec_rsp_valid_o,
+    output rsp_t                           rec_rsp_o
+);
+
+  import ime_pkg::*;
+
+  localparam int unsigned Mults = Cfg.ghash_mults;
+  localparam int unsigned LineBlocks = 4;
+  localparam int unsigned Beats = LineBlocks / Mults;
+  localparam int unsigned BeatWidth = (Beats > 1) ? $clog2(Beats) : 1;
+  localparam int unsigned Ports = 3;
+  localparam int unsigned MulStages = 3;
+  localparam int unsigned Powers = 5;
+  localparam int unsigned PowerSteps = Powers;
+  localparam int unsigned StepWidth = $clog2(PowerSteps);
+  localparam logic [StepWidth-1:0] LastStep = StepWidth'(PowerSteps - 1);
+
+  // GCM length block for no AAD and 512 bits of ciphertext
+  localparam logic [BlockWidth-1:0] LengthBlock = 128'h0000_0000_0000_0000_0000_0000_0000_0200;
+
+  typedef enum logic [1:0] {
+    PortRead    = 2'd0,
+    PortWrite   = 2'd1,
+    PortRecover = 2'd2
+  } port_e;
+
+  typedef logic [BeatWidth-1:0] beat_t;
+
+  // Everything a line multiply carries besides its operands
+  typedef struct packed {
+    port_e                    port;
+    logic                     first;
+    logic                     last;
+    logic [GhashTagWidth-1:0] tag;
+    logic [BlockWidth-1:0]    mask;
+    logic                     check;
+    logic [TagWidth-1:0]      expected;
+  } side_t;
+
+  logic [Ports-1:0] req_valid;
+  req_t             req       [Ports];
+
+  assign req_valid = {rec_req_valid_i, wr_req_valid_i, rd_req_valid_i};
+  assign req[PortRead] = rd_req_i;
+  assign req[PortWrite] = wr_req_i;
+  assign req[PortRecover] = rec_req_i;
+
+  // Powers of H and L*H
+  logic [BlockWidth-1:0] power_q        [Powers];
+  logic [BlockWidth-1:0] length_hash_q;
+  logic                  powers_ready_q;
+  logic                  step_busy_q;
+  logic                  step_issue_q;
+  logic [ StepWidth-1:0] step_q;
+  logic                  step_issue;
+  logic [BlockWidth-1:0] step_operand;
+
+  assign step_issue     = step_busy_q && step_issue_q;
+  assign step_operand   = (step_q == LastStep) ? LengthBlock : power_q[step_q];
+  assign powers_ready_o = powers_ready_q;
+
+  // Port grant, one port a cycle
+  logic  [Ports-1:0] grant;
+  beat_t             beat_q     [Ports];
+  logic  [Ports-1:0] last_beat;
+  port_e             grant_port;
+  logic              line_issue;
+
+  always_comb begin
+    grant = '0;
+    if (powers_ready_q) begin
+      if (req_valid[PortRead]) begin
+        grant[PortRead] = 1'b1;
+      end else if (req_valid[PortWrite]) begin
+        grant[PortWrite] = 1'b1;
+      end else if (req_valid[PortRecover]) begin
+        grant[PortRecover] = 1'b1;
+      end
+    end
+    for (int unsigned p = 0; p < Ports; p++) begin
+      last_beat[p] = (32'(beat_q[p]) == Beats - 1);
+    end
+  end
+
+  assign line_issue = (grant != '0);
+  assign grant_port = grant[PortRead] ? PortRead : grant[PortWrite] ? PortWrite : PortRecover;
+
+  assign rd_req_ready_o = grant[PortRead] && last_beat[PortRead];
+  assign wr_req_ready_o = grant[PortWrite] && last_beat[PortWrite];
+  assign rec_req_ready_o = grant[PortRecover] && last_beat[PortRecover];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned p = 0; p < Ports; p++) beat_q[p] <= '0;
+    end else begin
+      for (int unsigned p = 0; p < Ports; p++) begin
+        if (grant[p]) begin
+          beat_q[p] <= last_beat[p] ? '0 : beat_q[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Operands, block beat*Mults+m goes to multiplier m against H^(5-block)
+  logic  [     Mults-1:0] mul_valid;
+  logic  [BlockWidth-1:0] mul_a         [Mults];
+  logic  [BlockWidth-1:0] mul_b         [Mults];
+  logic  [     Mults-1:0] mul_out_valid;
+  logic  [BlockWidth-1:0] mul_product   [Mults];
+  req_t                   granted_req;
+  beat_t                  granted_beat;
+
+  assign granted_req  = req[grant_port];
+  assign granted_beat = beat_q[grant_port];
+
+  always_comb begin
+    for (int unsigned m = 0; m < Mults; m++) begin
+      int unsigned block;
+      block = 32'(granted_beat) * Mults + m;
+      mul_valid[m] = line_issue;
+      mul_a[m] = granted_req.cipher[block];
+      mul_b[m] = power_q[Powers-1-block];
+    end
+    if (step_issue) begin
+      mul_valid[0] = 1'b1;
+      mul_a[0] = step_operand;
+      mul_b[0] = power_q[0];
+    end
+  end
+
+  for (genvar m = 0; m < Mults; m++) begin : g_mul
+    ime_ghash_mul u_mul (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (mul_valid[m]),
+        .a_i        (mul_a[m]),
+        .b_i        (mul_b[m]),
+        .out_valid_o(mul_out_valid[m]),
+        .product_o  (mul_product[m])
+    );
+  end
+
+  // Side pipeline in step with the multipliers
+  side_t                 issue_side;
+  side_t                 side_q       [MulStages];
+  logic  [MulStages-1:0] side_line_q;
+  logic  [MulStages-1:0] side_power_q;
+
+  always_comb begin
+    issue_side.port     = grant_port;
+    issue_side.first    = (granted_beat == '0);
+    issue_side.last     = last_beat[grant_port];
+    issue_side.tag      = granted_req.tag;
+    issue_side.mask     = granted_req.mask;
+    issue_side.check    = granted_req.check;
+    issue_side.expected = granted_req.expected;
+  end
+
+  // A new H drops power steps still in the multiplier
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_line_q  <= '0;
+      side_power_q <= '0;
+    end else begin
+      side_line_q  <= {side_line_q[MulStages-2:0], line_issue};
+      side_power_q <= {side_power_q[MulStages-2:0], step_issue} & {MulStages{!h_valid_i}};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (line_issue) begin
+      side_q[0] <= issue_side;
+    end
+    for (int unsigned s = 1; s < MulStages; s++) begin
+      if (side_line_q[s-1]) begin
+        side_q[s] <= side_q[s-1];
+      end
+    end
+  end
+
+  logic                   out_line;
+  logic                   out_power;
+  side_t                  out_side;
+  logic  [BlockWidth-1:0] product_sum;
+
+  assign out_side  = side_q[MulStages-1];
+  assign out_line  = side_line_q[MulStages-1];
+  assign out_power = side_power_q[MulStages-1];
+
+  always_comb begin
+    product_sum = '0;
+    for (int unsigned m = 0; m < Mults; m++) product_sum ^= mul_product[m];
+  end
+
+  // Power sequence: H^2..H^5 as H^(k+1)*H, then L*H
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      powers_ready_q <= 1'b0;
+      step_busy_q    <= 1'b0;
+      step_issue_q   <= 1'b0;
+      step_q         <= '0;
+    end else if (h_valid_i) begin
+      powers_ready_q <= 1'b0;
+      step_busy_q    <= 1'b1;
+      step_issue_q   <= 1'b1;
+      step_q         <= '0;
+    end else begin
+      if (step_issue) begin
+        step_issue_q <= 1'b0;
+      end
+      if (out_power) begin
+        if (step_q == LastStep) begin
+          step_busy_q    <= 1'b0;
+          powers_ready_q <= 1'b1;
+        end else begin
+          step_issue_q <= 1'b1;
+        end
+        step_q <= step_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (h_valid_i) begin
+      power_q[0] <= h_i;
+    end else if (out_power) begin
+      if (step_q == LastStep) begin
+        length_hash_q <= mul_product[0];
+      end else begin
+        power_q[step_q+1] <= mul_product[0];
+      end
+    end
+  end
+
+  // Sum, mask, truncate and compare
+  logic [BlockWidth-1:0] partial_sum;
+  logic [BlockWidth-1:0] full_tag;
+  logic [  TagWidth-1:0] line_tag;
+
+  if (Beats > 1) begin : g_accumulate
+    logic [BlockWidth-1:0] acc_q[Ports];
+
+    assign partial_sum = out_side.first ? '0 : acc_q[out_side.port];
+
+    always_ff @(posedge clk_i) begin
+      if (out_line && !out_side.last) begin
+        acc_q[out_side.port] <= partial_sum ^ product_sum;
+      end
+    end
+  end else begin : g_single_beat
+    logic unused_first;
+
+    // Every line is one beat, so there is no partial sum
+    assign unused_first = out_side.first;
+    assign partial_sum  = '0;
+  end
+
+  assign full_tag = partial_sum ^ product_sum ^ length_hash_q ^ out_side.mask;
+  assign line_tag = mac_entry(full_tag);
+
+  logic  rsp_valid_q;
+  port_e rsp_port_q;
+  rsp_t  rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      rsp_port_q  <= PortRead;
+    end else begin
+      rsp_valid_q <= out_line && out_side.last;
+      rsp_port_q  <= out_side.port;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_line && out_side.last) begin
+      rsp_q.tag       <= out_side.tag;
+      rsp_q.tag_value <= line_tag;
+      rsp_q.match     <= !out_side.check || (line_tag == out_side.expected);
+    end
+  end
+
+  assign rd_rsp_valid_o  = rsp_valid_q && (rsp_port_q == PortRead);
+  assign wr_rsp_valid_o  = rsp_valid_q && (rsp_port_q == PortWrite);
+  assign rec_rsp_valid_o = rsp_valid_q && (rsp_port_q == PortRecover);
+  assign rd_rsp_o        = rsp_q;
+  assign wr_rsp_o        = rsp_q;
+  assign rec_rsp_o       = rsp_q;
+
+`ifndef SYNTHESIS
+  logic line_in_flight;
+
+  always_comb begin
+    line_in_flight = rsp_valid_q;
+    line_in_flight |= (side_line_q != '0);
+    for (int unsigned p = 0; p < Ports; p++) line_in_flight |= (beat_q[p] != '0);
+  end
+
+  mults_divide_line :
+  assert property (@(posedge clk_i) (Mults == 1 || Mults == 2 || Mults == 4))
+  else $error("ime_ghash needs 1, 2 or 4 multipliers");
+
+  rd_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_req_valid_i && !rd_req_ready_o |=> rd_req_valid_i && $stable(
+      rd_req_i
+  ))
+  else $error("ime_ghash read request changed while stalled");
+
+  wr_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wr_req_valid_i && !wr_req_ready_o |=> wr_req_valid_i && $stable(
+      wr_req_i
+  ))
+  else $error("ime_ghash write request changed while stalled");
+
+  rec_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rec_req_valid_i && !rec_req_ready_o |=> rec_req_valid_i && $stable(
+      rec_req_i
+  ))
+  else $error("ime_ghash recovery request changed while stalled");
+
+  key_change_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) h_valid_i |-> !line_in_flight)
+  else $error("ime_ghash H changed with a line in flight");
+
+  no_line_before_powers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_issue |-> !step_busy_q)
+  else $error("ime_ghash line issued during the power sequence");
+
+  one_issue_per_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(line_issue && step_issue))
+  else $error("ime_ghash line and power step issued together");
+
+  products_in_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_line |-> (mul_out_valid == '1))
+  else $error("ime_ghash side pipeline out of step with the multipliers");
+
+  powers_in_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_power |-> mul_out_valid[0])
+  else $error("ime_ghash power step out of step with multiplier 0");
+
+  grant_one_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant))
+  else $error("ime_ghash grant not one-hot");
+`endif
+
+endmodule

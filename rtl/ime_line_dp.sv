@@ -1,0 +1,444 @@
+// Counter-mode line data path
+//
+// Lines arrive with their counter from the counter cache and go to the read side (reads
+// and the read half of a read-modify-write) or to the write side. Both sides number their
+// per-slot state jointly, read slots first and write slots after them. Finished and
+// refused lines meet in one registered output to the host slave, where reads win unless
+// a write or refusal has waited through a run of reads.
+
+module ime_line_dp #(
+    parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge,
+    parameter type line_ctr_t = ime_pkg::line_ctr_t,
+    parameter type line_done_t = ime_pkg::line_done_t,
+    parameter type aes_req_t = ime_pkg::aes_req_t,
+    parameter type aes_rsp_t = ime_pkg::aes_rsp_t,
+    parameter type rd_req_t = ime_pkg::data_rd_req_t,
+    parameter type rd_rsp_t = ime_pkg::data_rd_rsp_t,
+    parameter type wr_req_t = ime_pkg::data_wr_req_t,
+    parameter type wr_rsp_t = ime_pkg::data_wr_rsp_t,
+    parameter type wbuf_req_t = ime_pkg::wbuf_req_t,
+    parameter type wbuf_rsp_t = ime_pkg::wbuf_rsp_t,
+    parameter type ghash_req_t = ime_pkg::ghash_req_t,
+    parameter type ghash_rsp_t = ime_pkg::ghash_rsp_t,
+    parameter type fault_t = ime_pkg::fault_t,
+    localparam int unsigned Pipes = Cfg.aes_pipes
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    // Counters from the counter cache
+    input  logic                   line_ctr_valid_i,
+    output logic                   line_ctr_ready_o,
+    input  line_ctr_t              line_ctr_i,
+    // Read pads from ime_aes
+    output logic                   rd_pad_req_valid_o,
+    input  logic                   rd_pad_req_ready_i,
+    output aes_req_t               rd_pad_req_o,
+    input  logic       [Pipes-1:0] rd_pad_rsp_valid_i,
+    input  aes_rsp_t   [Pipes-1:0] rd_pad_rsp_i,
+    // Write pads from ime_aes
+    output logic                   wr_pad_req_valid_o,
+    input  logic                   wr_pad_req_ready_i,
+    output aes_req_t               wr_pad_req_o,
+    input  logic       [Pipes-1:0] wr_pad_rsp_valid_i,
+    input  aes_rsp_t   [Pipes-1:0] wr_pad_rsp_i,
+    // Data lines to and from ime_mem_mst
+    output logic                   data_rd_req_valid_o,
+    input  logic                   data_rd_req_ready_i,
+    output rd_req_t                data_rd_req_o,
+    input  logic                   data_rd_rsp_valid_i,
+    input  rd_rsp_t                data_rd_rsp_i,
+    output logic                   data_wr_req_valid_o,
+    input  logic                   data_wr_req_ready_i,
+    output wr_req_t                data_wr_req_o,
+    input  logic                   data_wr_rsp_valid_i,
+    input  wr_rsp_t                data_wr_rsp_i,
+    // Write data from ime_axi_slv
+    output logic                   wbuf_req_valid_o,
+    input  logic                   wbuf_req_ready_i,
+    output wbuf_req_t              wbuf_req_o,
+    input  logic                   wbuf_rsp_valid_i,
+    input  wbuf_rsp_t              wbuf_rsp_i,
+    // GHASH read and write ports
+    output logic                   ghash_rd_req_valid_o,
+    input  logic                   ghash_rd_req_ready_i,
+    output ghash_req_t             ghash_rd_req_o,
+    input  logic                   ghash_rd_rsp_valid_i,
+    input  ghash_rsp_t             ghash_rd_rsp_i,
+    output logic                   ghash_wr_req_valid_o,
+    input  logic                   ghash_wr_req_ready_i,
+    output ghash_req_t             ghash_wr_req_o,
+    input  logic                   ghash_wr_rsp_valid_i,
+    input  ghash_rsp_t             ghash_wr_rsp_i,
+    // Finished lines to ime_axi_slv
+    output logic                   line_done_valid_o,
+    input  logic                   line_done_ready_i,
+    output line_done_t             line_done_o,
+    // Data faults, FaultNone when there is none
+    output fault_t                 fault_o
+);
+
+  import ime_pkg::*;
+
+  localparam int unsigned RdSlots = Cfg.rd_outstanding;
+  localparam int unsigned WrSlots = Cfg.wr_outstanding;
+  localparam int unsigned Slots = RdSlots + WrSlots;
+  localparam int unsigned SlotIdxWidth = $clog2(Slots);
+  localparam int unsigned WrSlotIdxWidth = $clog2(WrSlots);
+
+  // Reads in a row before a waiting write or refusal takes the output
+  localparam int unsigned StarveLimit = 8;
+  localparam int unsigned StarveWidth = $clog2(StarveLimit + 1);
+
+  typedef logic [SlotIdxWidth-1:0] slot_t;
+  typedef logic [WrSlotIdxWidth-1:0] wr_slot_t;
+
+  typedef struct packed {
+    line_op_e             op;
+    logic [SlotWidth-1:0] slot;
+  } refused_t;
+
+  // Dispatch, nothing is taken before the first cycle after reset
+  logic      running_q;
+  logic      ctr_valid;
+  line_ctr_t ctr;
+  iv_t       ctr_iv;
+  slot_t     ctr_slot;
+  logic      ctr_write;
+  logic      rd_accept_ready;
+  logic      wr_accept_ready;
+  logic      refused_ready;
+  logic      ctr_accept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign ctr_valid = line_ctr_valid_i && running_q;
+  assign ctr = line_ctr_i;
+  assign ctr_write = (ctr.op == LineWrite);
+  assign ctr_slot = (ctr.op == LineRead) ? slot_t'(ctr.slot) : slot_t'(RdSlots) + slot_t'(ctr.slot);
+  assign ctr_iv = '{line: ctr.line, major: ctr.major, minor: ctr.minor};
+  assign ctr_accept = line_ctr_valid_i && line_ctr_ready_o;
+
+  assign line_ctr_ready_o = running_q && (ctr.refused ? refused_ready :
+      ctr_write ? wr_accept_ready : rd_accept_ready);
+
+  // Read side
+  logic                        rd_result_valid;
+  logic                        rd_result_ready;
+  slot_t                       rd_result_slot;
+  fault_kind_e                 rd_result_kind;
+  logic        [LineWidth-1:0] rd_result_data;
+
+  ime_line_dp_rd #(
+      .Cfg        (Cfg),
+      .aes_req_t  (aes_req_t),
+      .aes_rsp_t  (aes_rsp_t),
+      .rd_req_t   (rd_req_t),
+      .rd_rsp_t   (rd_rsp_t),
+      .ghash_req_t(ghash_req_t),
+      .ghash_rsp_t(ghash_rsp_t)
+  ) u_rd (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .accept_valid_i   (ctr_valid && !ctr.refused && !ctr_write),
+      .accept_ready_o   (rd_accept_ready),
+      .accept_slot_i    (ctr_slot),
+      .accept_iv_i      (ctr_iv),
+      .pad_req_valid_o  (rd_pad_req_valid_o),
+      .pad_req_ready_i  (rd_pad_req_ready_i),
+      .pad_req_o        (rd_pad_req_o),
+      .pad_rsp_valid_i  (rd_pad_rsp_valid_i),
+      .pad_rsp_i        (rd_pad_rsp_i),
+      .data_req_valid_o (data_rd_req_valid_o),
+      .data_req_ready_i (data_rd_req_ready_i),
+      .data_req_o       (data_rd_req_o),
+      .data_rsp_valid_i (data_rd_rsp_valid_i),
+      .data_rsp_i       (data_rd_rsp_i),
+      .ghash_req_valid_o(ghash_rd_req_valid_o),
+      .ghash_req_ready_i(ghash_rd_req_ready_i),
+      .ghash_req_o      (ghash_rd_req_o),
+      .ghash_rsp_valid_i(ghash_rd_rsp_valid_i),
+      .ghash_rsp_i      (ghash_rd_rsp_i),
+      .result_valid_o   (rd_result_valid),
+      .result_ready_i   (rd_result_ready),
+      .result_slot_o    (rd_result_slot),
+      .result_kind_o    (rd_result_kind),
+      .result_data_o    (rd_result_data)
+  );
+
+  // Write side
+  logic     wr_done_valid;
+  logic     wr_done_ready;
+  wr_slot_t wr_done_slot;
+  logic     wr_done_error;
+
+  ime_line_dp_wr #(
+      .Cfg        (Cfg),
+      .aes_req_t  (aes_req_t),
+      .aes_rsp_t  (aes_rsp_t),
+      .wbuf_req_t (wbuf_req_t),
+      .wbuf_rsp_t (wbuf_rsp_t),
+      .ghash_req_t(ghash_req_t),
+      .ghash_rsp_t(ghash_rsp_t),
+      .wr_req_t   (wr_req_t),
+      .wr_rsp_t   (wr_rsp_t)
+  ) u_wr (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .accept_valid_i   (ctr_valid && !ctr.refused && ctr_write),
+      .accept_ready_o   (wr_accept_ready),
+      .accept_slot_i    (wr_slot_t'(ctr.slot)),
+      .accept_iv_i      (ctr_iv),
+      .pad_req_valid_o  (wr_pad_req_valid_o),
+      .pad_req_ready_i  (wr_pad_req_ready_i),
+      .pad_req_o        (wr_pad_req_o),
+      .pad_rsp_valid_i  (wr_pad_rsp_valid_i),
+      .pad_rsp_i        (wr_pad_rsp_i),
+      .wbuf_req_valid_o (wbuf_req_valid_o),
+      .wbuf_req_ready_i (wbuf_req_ready_i),
+      .wbuf_req_o       (wbuf_req_o),
+      .wbuf_rsp_valid_i (wbuf_rsp_valid_i),
+      .wbuf_rsp_i       (wbuf_rsp_i),
+      .ghash_req_valid_o(ghash_wr_req_valid_o),
+      .ghash_req_ready_i(ghash_wr_req_ready_i),
+      .ghash_req_o      (ghash_wr_req_o),
+      .ghash_rsp_valid_i(ghash_wr_rsp_valid_i),
+      .ghash_rsp_i      (ghash_wr_rsp_i),
+      .data_req_valid_o (data_wr_req_valid_o),
+      .data_req_ready_i (data_wr_req_ready_i),
+      .data_req_o       (data_wr_req_o),
+      .data_rsp_valid_i (data_wr_rsp_valid_i),
+      .data_rsp_i       (data_wr_rsp_i),
+      .done_valid_o     (wr_done_valid),
+      .done_ready_i     (wr_done_ready),
+      .done_slot_o      (wr_done_slot),
+      .done_error_o     (wr_done_error)
+  );
+
+  // Refused lines skip both sides
+  refused_t refused_in;
+  refused_t refused_head;
+  logic     refused_valid;
+  logic     refused_take;
+
+  assign refused_in.op   = ctr.op;
+  assign refused_in.slot = ctr.slot;
+
+  logic [1:0] unused_refused_count;
+
+  ime_fifo #(
+      .T    (refused_t),
+      .Depth(2)
+  ) u_refused_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ctr_valid && ctr.refused),
+      .in_ready_o (refused_ready),
+      .in_data_i  (refused_in),
+      .out_valid_o(refused_valid),
+      .out_ready_i(refused_take),
+      .out_data_o (refused_head),
+      .count_o    (unused_refused_count)
+  );
+
+  // Output choice
+  logic                         out_load;
+  logic       [            1:0] other_req;
+  logic       [            1:0] other_gnt;
+  logic                         other_valid;
+  logic                         pick_other;
+  logic                         pick_read;
+  logic                         pick_write;
+  logic                         pick_refused;
+  logic                         unused_other_idx;
+  logic       [StarveWidth-1:0] starve_q;
+  logic                         starved;
+  logic                         done_valid_q;
+  line_done_t                   done_q;
+
+  assign out_load  = !done_valid_q || line_done_ready_i;
+  assign other_req = {refused_valid, wr_done_valid};
+  assign starved   = (starve_q == StarveWidth'(StarveLimit));
+
+  ime_rr_arb #(
+      .N(2)
+  ) u_other_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (other_req),
+      .ack_i    (out_load && pick_other),
+      .gnt_o    (other_gnt),
+      .gnt_idx_o(unused_other_idx),
+      .valid_o  (other_valid)
+  );
+
+  assign pick_other      = other_valid && (!rd_result_valid || starved);
+  assign pick_read       = rd_result_valid && !pick_other;
+  assign pick_write      = pick_other && other_gnt[0];
+  assign pick_refused    = pick_other && other_gnt[1];
+  assign rd_result_ready = out_load && pick_read;
+  assign wr_done_ready   = out_load && pick_write;
+  assign refused_take    = out_load && pick_refused;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      starve_q <= '0;
+    end else if (out_load) begin
+      if (pick_other) begin
+        starve_q <= '0;
+      end else if (pick_read && other_valid && !starved) begin
+        starve_q <= starve_q + 1'b1;
+      end
+    end
+  end
+
+  // Next completion
+  line_done_t  done_next;
+  slot_t       done_joint_slot;
+  logic        done_fault;
+  fault_kind_e done_fault_kind;
+
+  always_comb begin
+    done_next       = '0;
+    done_joint_slot = '0;
+    done_fault      = 1'b0;
+    done_fault_kind = FaultNone;
+    if (pick_read) begin
+      done_joint_slot = rd_result_slot;
+      if (32'(rd_result_slot) < RdSlots) begin
+        done_next.op   = LineRead;
+        done_next.slot = SlotWidth'(rd_result_slot);
+      end else begin
+        done_next.op   = LineRmwRead;
+        done_next.slot = SlotWidth'(rd_result_slot - slot_t'(RdSlots));
+      end
+      done_fault      = (rd_result_kind != FaultNone);
+      done_fault_kind = rd_result_kind;
+      done_next.resp  = done_fault ? AxiSlverr : AxiOkay;
+      done_next.data  = done_fault ? PoisonLine : rd_result_data;
+    end else if (pick_write) begin
+      done_joint_slot = slot_t'(RdSlots) + slot_t'(wr_done_slot);
+      done_fault      = wr_done_error;
+      done_fault_kind = FaultMemError;
+      done_next.op    = LineWrite;
+      done_next.slot  = SlotWidth'(wr_done_slot);
+      done_next.resp  = wr_done_error ? AxiSlverr : AxiOkay;
+    end else begin
+      done_next.op   = refused_head.op;
+      done_next.slot = refused_head.slot;
+      done_next.resp = AxiSlverr;
+      done_next.data = PoisonLine;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+    end else if (out_load) begin
+      done_valid_q <= pick_read || pick_other;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_load && (pick_read || pick_other)) begin
+      done_q <= done_next;
+    end
+  end
+
+  assign line_done_valid_o = done_valid_q;
+  assign line_done_o       = done_q;
+
+  // A fault is reported once, in the first cycle its line is offered, with the index from RAM
+  fault_kind_e                    fault_kind_q;
+  logic        [LineIdxWidth-1:0] fault_line;
+  logic                           fault_load;
+
+  assign fault_load = out_load && (pick_read || pick_write) && done_fault;
+
+  ime_ram_1r1w #(
+      .Depth(Slots),
+      .Width(LineIdxWidth)
+  ) u_line_ram (
+      .clk_i  (clk_i),
+      .we_i   (ctr_accept && !ctr.refused),
+      .waddr_i(ctr_slot),
+      .wdata_i(ctr.line),
+      .re_i   (fault_load),
+      .raddr_i(done_joint_slot),
+      .rdata_o(fault_line)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_kind_q <= FaultNone;
+    end else begin
+      fault_kind_q <= fault_load ? done_fault_kind : FaultNone;
+    end
+  end
+
+  always_comb begin
+    fault_o       = '0;
+    fault_o.kind  = fault_kind_q;
+    fault_o.level = '0;
+    fault_o.index = fault_line;
+  end
+
+`ifndef SYNTHESIS
+  logic  [Slots-1:0] live_q;
+  slot_t             done_slot_joint;
+
+  assign done_slot_joint = (done_q.op == LineRead) ? slot_t'(done_q.slot) :
+      slot_t'(RdSlots) + slot_t'(done_q.slot);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+    end else begin
+      if (ctr_accept) live_q[ctr_slot] <= 1'b1;
+      if (line_done_valid_o && line_done_ready_i) live_q[done_slot_joint] <= 1'b0;
+    end
+  end
+
+  line_ctr_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   line_ctr_valid_i && !line_ctr_ready_o |=>
+                   line_ctr_valid_i && $stable(
+      line_ctr_i
+  ))
+  else $error("ime_line_dp counter input changed while stalled");
+
+  line_done_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   line_done_valid_o && !line_done_ready_i |=>
+                   line_done_valid_o && $stable(
+      line_done_o
+  ))
+  else $error("ime_line_dp completion changed while stalled");
+
+  op_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   line_ctr_valid_i |-> ctr.op inside {LineRead, LineWrite, LineRmwRead})
+  else $error("ime_line_dp unknown line op");
+
+  slot_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   line_ctr_valid_i |-> 32'(ctr.slot) < ((ctr.op == LineRead) ? RdSlots : WrSlots))
+  else $error("ime_line_dp slot out of range");
+
+  slot_not_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctr_accept |-> !live_q[ctr_slot])
+  else $error("ime_line_dp slot reused while live");
+
+  done_for_live_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   line_done_valid_o |-> live_q[done_slot_joint])
+  else $error("ime_line_dp completion for a slot that is not live");
+`endif
+
+endmodule
