@@ -12,7 +12,9 @@ BUILDS     := large small
 export TMPDIR := /tmp
 
 # Landed units and the file lists that carry them
-UNIT_LISTS := rtl/common.f
+UNIT_LISTS := rtl/common.f rtl/ime_ghash.f rtl/ime_line_dp.f
+UNIT_LINTS := lint-ghash lint-line-dp
+MUTANT_UNITS := ime_ghash ime_line_dp
 TOP_LIST   := $(BUILD)/ime.f
 
 # Verilator warnings waived for the whole design
@@ -43,10 +45,7 @@ lint: $(TOP_LIST) doc
 	  echo "lint: slang ime_top_$$b"; \
 	  $(SLANG) -q -f $(TOP_LIST) --top ime_top_$$b; \
 	done
-	@set -e; for u in $(LINT_UNITS); do \
-	  echo "lint: verilator $$u"; \
-	  $(VERILATOR) --lint-only -Wall $(LINT_WAIVE) -f $(TOP_LIST) --top-module $$u; \
-	done
+	@$(MAKE) --no-print-directory $(UNIT_LINTS)
 
 # Every document parses without a warning
 doc:
@@ -64,13 +63,18 @@ elab: $(TOP_LIST)
 	    check -assert" ; \
 	done
 
-# Unit and top-level tests, a known failure is reported and does not fail the run
+# Unit and top-level tests run side by side, a known failure is reported and does not
+# fail the run
+TEST_JOBS ?= 4
 test:
-	@mkdir -p $(BUILD)/logs
+	@rm -rf $(BUILD)/logs; mkdir -p $(BUILD)/logs
+	@printf '%s\n' $(TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
+	  '$(MAKE) --no-print-directory {} > $(BUILD)/logs/{}.log 2>&1; echo $$? > $(BUILD)/logs/{}.rc'
 	@pass=0; fail=0; known=0; failed=""; \
 	for t in $(TESTS); do \
+	  rc=$$(cat $(BUILD)/logs/$$t.rc 2>/dev/null || echo missing); \
 	  echo "test: $$t"; \
-	  if $(MAKE) --no-print-directory $$t > $(BUILD)/logs/$$t.log 2>&1; then \
+	  if [ "$$rc" = 0 ]; then \
 	    pass=$$((pass+1)); grep -E "passed, [0-9]+ failed|MEASURED" $(BUILD)/logs/$$t.log | sed 's/^/  /'; \
 	  elif echo " $(KNOWN_FAIL) " | grep -q " $$t "; then \
 	    known=$$((known+1)); echo "  known failure, see doc/known_issues.rst"; \

@@ -60,10 +60,12 @@ OPERATORS = [
     ("minus-plus", r" - ", " + "),
 ]
 
-CONTROL_WORDS = re.compile(
-    r"\b(if|else|case|valid|ready|state|count|ptr|busy|full|empty|pending|live|lock|"
-    r"grant|gnt|req|ack|pop|push|hit|miss|seq|credit|pass|fail)\w*", re.IGNORECASE)
-SKIP = re.compile(r"^\s*(//|input|output|inout|parameter|localparam|typedef|logic|"
+# Data lines move wide values (blocks, keys, pads, tags, hashes, counters), every other
+# logic line is control. Port connections and reset branches are not drawn.
+DATA_WORDS = re.compile(
+    r"(data|block|key|pad|cipher|tag|hash|entry|mask|msg|sum|prod|power|round|sbox|word|"
+    r"line|node|major|minor|mac|chain_value|xor)", re.IGNORECASE)
+SKIP = re.compile(r"^\s*(//|\.|input|output|inout|parameter|localparam|typedef|logic|"
                   r"module|endmodule|import|assert|assume|cover|else \$error|`|\w+ :$)")
 
 
@@ -90,11 +92,12 @@ def candidates(path):
                     in_checks = False
                 continue
             code = line.split("//")[0]
-            if not code.strip() or SKIP.match(code):
+            if not code.strip() or SKIP.match(code) or "rst_n" in code:
                 continue
             if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
                 continue
-            kind = "control" if CONTROL_WORDS.search(code) else "data"
+            kind = "data" if DATA_WORDS.search(code) and not re.search(r"\b(if|case)\b", code) \
+                else "control"
             rows.append((path, number, kind, line))
     return rows
 
