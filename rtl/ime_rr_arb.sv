@@ -38,7 +38,7 @@ module ime_rr_arb #(
     if (!rst_ni) begin
       mask_q <= '1;
     end else if (ack_i && valid_o) begin
-      mask_q <= ~((gnt_o << 1) - 1'b1) & ~gnt_o;
+      mask_q <= ~(gnt_o | (gnt_o - 1'b1));
     end
   end
 

@@ -216,8 +216,9 @@ def run_one(row, build):
     log = result.stdout + result.stderr
     with open(os.path.join(work, "run.log"), "w") as handle:
         handle.write(log)
-    built = "V e r i l a t i o n   R e p o r t" in log and "%Error: Exiting due to" not in log
-    if not built:
+    # The test ran when its testbench printed a verdict, an assertion or its watchdog fired
+    ran = re.search(r"\d+ passed, \d+ failed|Assertion failed|Verilog \$stop|watchdog", log)
+    if not ran:
         return row, "no-build", log[-2000:]
     return row, ("killed" if result.returncode != 0 else "survived"), ""
 

@@ -16,6 +16,7 @@ Commands, with their input fields and then their output fields:
 Every case draws its inputs from a generator seeded with --seed. The key is drawn first and
 kept for all --count cases, so two commands run with the same seed share one key. An option
 named after an input field (for example --key or --minor) fixes that field for every case.
+Random CMAC levels are below 10 and random child indices below 2^34.
 With --in, each non-blank line of FILE is one case and holds all input fields, in the order
 above, as whitespace-separated hex; lines starting with '#' are skipped.
 
@@ -27,8 +28,8 @@ Every value is unsigned hex, zero-padded to its width, in the bit order of the R
 
     key                 256 bits, key byte 0 in bits [255:248]
     block cipher mask   128-bit AES or GF(2^128) blocks, byte 0 in bits [127:120]
-    pad1..pad4 ghash    (GHASH values are in GCM's own bit order, so H, H^2 and so on
-    fulltag header mac   are simply the 16 bytes of the block read as a big-endian number)
+    pad1..pad4 ghash
+    fulltag header mac
     h k1 h2..h5 lh
     iv                  96 bits, {line 40, major 49, minor 7}, the 12 IV bytes big-endian
     line major minor    40, 49 and 7 bits
@@ -39,14 +40,17 @@ Every value is unsigned hex, zero-padded to its width, in the bit order of the R
     level index         8 and 64 bits, the child's level and index in the CMAC header
     msg                 640 bits, header above child, as aes_req_t.msg for a Cmac request
 
+GF(2^128) values keep GCM's own bit order, so H, H^2 and the rest are simply the 16 bytes of
+the block read as a big-endian number.
+
 GCM follows the line format: AES-256-GCM under the given key, no AAD, the 96-bit IV above,
 mask = E(IV || 1) and pad k = E(IV || k+1). ghash is S = C1 H^5 + C2 H^4 + C3 H^3 + C4 H^2 +
 L H with L = 0x200, and fulltag = S xor mask. CMAC is AES-256-CMAC over the 80-byte message
 header || child. k1 is the CMAC subkey K1 = dbl(E(0)) and h = E(0).
 
 Values the package does not expose (pads, mask, GHASH, powers, K1) are derived here from
-its AES-ECB and checked against its GCM and CMAC results before anything is written; a
-mismatch stops the script with an error.
+its AES-ECB and checked against its GCM and CMAC results before anything is written. A
+mismatch stops the script with an error and exit status 1.
 """
 
 import argparse

@@ -1,0 +1,73 @@
+# ime_aes unit test, lint and elaboration for both shipped builds
+
+BUILD ?= build
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+AES_JOBS ?= $(shell nproc)
+
+AES_OUT := $(BUILD)/aes
+AES_VECTORS := $(AES_OUT)/vectors
+AES_RTL := rtl/common.f rtl/ime_aes.f
+AES_SOURCES := $(shell cat $(AES_RTL)) $(AES_RTL) dv/aes/tb_ime_aes.sv
+
+# SYNCASYNCNET: assertions use the asynchronous reset in disable iff
+AES_WAIVE := -Wno-SYNCASYNCNET
+
+# The bench runs a few thousand cycles, so we compile the C++ without optimization
+AES_TB_FLAGS := --binary --timing --assert -Wall $(AES_WAIVE) --timescale 1ns/1ps -j $(AES_JOBS) \
+                --x-assign unique --x-initial unique \
+                -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# Two key sets, each with a data key and a tree key, one seed each
+AES_KEY_SEEDS := s0_data:11 s0_tree:12 s1_data:21 s1_tree:22
+AES_VECTOR_COUNT := 64
+
+TESTS += test-aes
+
+.PHONY: test-aes lint-aes elab-aes
+
+$(AES_VECTORS)/done: dv/common/crypto_ref.py dv/aes/unit.mk
+	@mkdir -p $(AES_VECTORS)
+	@set -e; for pair in $(AES_KEY_SEEDS); do \
+	  name=$${pair%%:*}; seed=$${pair##*:}; \
+	  for cmd in aes gcm cmac; do \
+	    $(PYTHON) dv/common/crypto_ref.py $$cmd --count $(AES_VECTOR_COUNT) --seed $$seed \
+	      --out $(AES_VECTORS)/$${name}_$$cmd; \
+	  done; \
+	  $(PYTHON) dv/common/crypto_ref.py subkeys --seed $$seed --out $(AES_VECTORS)/$${name}_subkeys; \
+	done
+	@touch $@
+
+$(AES_OUT)/large/Vtb: $(AES_SOURCES)
+	$(VERILATOR) $(AES_TB_FLAGS) -f rtl/common.f -f rtl/ime_aes.f dv/aes/tb_ime_aes.sv \
+	  --top-module tb_ime_aes -GSmall=0 -Mdir $(AES_OUT)/large -o Vtb
+
+$(AES_OUT)/small/Vtb: $(AES_SOURCES)
+	$(VERILATOR) $(AES_TB_FLAGS) -f rtl/common.f -f rtl/ime_aes.f dv/aes/tb_ime_aes.sv \
+	  --top-module tb_ime_aes -GSmall=1 -Mdir $(AES_OUT)/small -o Vtb
+
+test-aes: $(AES_VECTORS)/done $(AES_OUT)/large/Vtb $(AES_OUT)/small/Vtb
+	$(AES_OUT)/large/Vtb +vectors=$(AES_VECTORS) +verilator+seed+7 +verilator+rand+reset+2
+	$(AES_OUT)/small/Vtb +vectors=$(AES_VECTORS) +verilator+seed+7 +verilator+rand+reset+2
+
+lint-aes:
+	@set -e; for small in 0 1; do \
+	  echo "lint: verilator ime_aes Small=$$small"; \
+	  $(VERILATOR) --lint-only -Wall $(AES_WAIVE) -f rtl/common.f -f rtl/ime_aes.f \
+	    dv/aes/ime_aes_lint.sv --top-module ime_aes_lint -GSmall=$$small; \
+	  echo "lint: slang ime_aes Small=$$small"; \
+	  $(SLANG) -q -f rtl/common.f -f rtl/ime_aes.f dv/aes/ime_aes_lint.sv --top ime_aes_lint \
+	    -G Small=$$small; \
+	done
+
+elab-aes:
+	@mkdir -p $(AES_OUT)
+	@set -e; for small in 0 1; do \
+	  echo "elab: yosys ime_aes Small=$$small"; \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(AES_OUT)/elab_$$small.log -p "read_slang -f rtl/common.f \
+	    -f rtl/ime_aes.f dv/aes/ime_aes_lint.sv --top ime_aes_lint -G Small=$$small; \
+	    hierarchy -check -top ime_aes_lint; proc; flatten; opt_clean; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
+	done
