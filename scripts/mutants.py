@@ -92,7 +92,8 @@ def candidates(path):
                     in_checks = False
                 continue
             code = line.split("//")[0]
-            if not code.strip() or SKIP.match(code) or "rst_n" in code:
+            if not code.strip() or SKIP.match(code) or "rst_n" in code or \
+                    re.match(r"\s*for\s*\(", code):
                 continue
             if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
                 continue
