@@ -1,0 +1,54 @@
+# ime_tree_lvl and ime_pverify together, formal-size and small builds in test-tree, the
+# large build in test-tree-large (its bench takes several minutes to compile)
+
+BUILD     ?= build
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+VERILATOR_TB_FLAGS ?= --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-fatal
+
+TREE_BUILD   := $(BUILD)/tree
+TREE_FILES   := -f rtl/common.f -f rtl/ime_tree.f
+TREE_BENCH   := dv/tree/tb_tree_pkg.sv dv/tree/tb_tree.sv
+TREE_CONFIGS ?= formal small
+TREE_SEEDS   ?= 1 2 3
+
+TESTS += test-tree
+
+.PHONY: test-tree test-tree-large lint-tree
+
+# Build and run one configuration per word of $(1)
+define tree_bench
+	@mkdir -p $(TREE_BUILD)
+	@set -e; for c in $(1); do \
+	  case $$c in formal) d= ;; small) d=-DTB_SMALL ;; large) d=-DTB_LARGE ;; esac; \
+	  echo "test-tree: build $$c"; \
+	  $(VERILATOR) $(VERILATOR_TB_FLAGS) $$d $(TREE_FILES) $(TREE_BENCH) --top-module tb_tree \
+	    -Mdir $(TREE_BUILD)/$$c -o tb > $(TREE_BUILD)/build_$$c.log 2>&1 \
+	    || { tail -n 40 $(TREE_BUILD)/build_$$c.log; exit 1; }; \
+	  for s in $(TREE_SEEDS); do \
+	    echo "test-tree: run $$c seed $$s"; \
+	    $(TREE_BUILD)/$$c/tb +seed=$$s +verilator+rand+reset+2 +verilator+seed+$$s; \
+	  done; \
+	done
+endef
+
+test-tree:
+	$(call tree_bench,$(TREE_CONFIGS))
+
+test-tree-large:
+	$(call tree_bench,large)
+
+# Every level of each build with ime_pverify: Verilator, slang, and Yosys elaboration
+lint-tree:
+	@mkdir -p $(TREE_BUILD)
+	@set -e; for b in 0 1 2; do \
+	  echo "lint-tree: build $$b"; \
+	  $(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET $(TREE_FILES) dv/tree/ime_tree_lint.sv \
+	    --top-module ime_tree_lint -GBuild=$$b; \
+	  $(SLANG) -q $(TREE_FILES) dv/tree/ime_tree_lint.sv --top ime_tree_lint -G Build=$$b; \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(TREE_BUILD)/elab_$$b.log -p "read_slang $(TREE_FILES) \
+	    dv/tree/ime_tree_lint.sv --top ime_tree_lint -G Build=$$b; \
+	    hierarchy -check -top ime_tree_lint; proc; flatten; opt_clean; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
+	done
