@@ -12,9 +12,9 @@ BUILDS     := large small
 export TMPDIR := /tmp
 
 # Landed units and the file lists that carry them
-UNIT_LISTS := rtl/common.f rtl/ime_aes.f rtl/ime_ghash.f rtl/ime_line_dp.f
-UNIT_LINTS := lint-aes elab-aes lint-ghash lint-line-dp
-MUTANT_UNITS := ime_aes ime_ghash ime_line_dp
+UNIT_LISTS := rtl/common.f rtl/ime_aes.f rtl/ime_ghash.f rtl/ime_line_dp.f rtl/ime_tree.f
+UNIT_LINTS := lint-aes elab-aes lint-ghash lint-line-dp lint-tree
+MUTANT_UNITS := ime_aes ime_ghash ime_line_dp ime_tree_lvl ime_pverify
 TOP_LIST   := $(BUILD)/ime.f
 
 # Verilator warnings waived for the whole design
