@@ -1,0 +1,58 @@
+# ime_ctr_cache unit test, lint and elaboration for both shipped builds
+
+BUILD ?= build
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+CTR_CACHE_OUT := $(BUILD)/ctr_cache
+CTR_CACHE_RTL := rtl/common.f rtl/ime_meta.f
+CTR_CACHE_BENCH := dv/mem_mst/ime_mem_model.sv dv/ctr_cache/tb_ime_ctr_cache.sv
+CTR_CACHE_SOURCES := $(shell cat $(CTR_CACHE_RTL)) $(CTR_CACHE_RTL) $(CTR_CACHE_BENCH)
+
+# SYNCASYNCNET: assertions use the asynchronous reset in disable iff
+CTR_CACHE_WAIVE := -Wno-SYNCASYNCNET
+
+# The bench runs some fifty thousand cycles, so the C++ is compiled without optimization
+CTR_CACHE_TB_FLAGS := --binary --timing --assert -Wall $(CTR_CACHE_WAIVE) -Wno-fatal \
+                      --timescale 1ns/1ps -j $(shell nproc) --x-assign unique --x-initial unique \
+                      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+TESTS += test-ctr-cache
+
+.PHONY: test-ctr-cache lint-ctr-cache elab-ctr-cache
+
+$(CTR_CACHE_OUT)/large/Vtb: $(CTR_CACHE_SOURCES)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(CTR_CACHE_TB_FLAGS) -f rtl/common.f -f rtl/ime_meta.f $(CTR_CACHE_BENCH) \
+	  --top-module tb_ime_ctr_cache -Mdir $(CTR_CACHE_OUT)/large -o Vtb
+
+$(CTR_CACHE_OUT)/small/Vtb: $(CTR_CACHE_SOURCES)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(CTR_CACHE_TB_FLAGS) -DSMALL -f rtl/common.f -f rtl/ime_meta.f \
+	  $(CTR_CACHE_BENCH) --top-module tb_ime_ctr_cache -Mdir $(CTR_CACHE_OUT)/small -o Vtb
+
+test-ctr-cache: $(CTR_CACHE_OUT)/large/Vtb $(CTR_CACHE_OUT)/small/Vtb
+	$(CTR_CACHE_OUT)/large/Vtb +verilator+seed+7 +verilator+rand+reset+2
+	$(CTR_CACHE_OUT)/small/Vtb +verilator+seed+7 +verilator+rand+reset+2
+
+lint-ctr-cache:
+	@set -e; for small in 0 1; do \
+	  echo "lint: verilator ime_ctr_cache Small=$$small"; \
+	  $(VERILATOR) --lint-only -Wall $(CTR_CACHE_WAIVE) -f rtl/common.f -f rtl/ime_meta.f \
+	    dv/ctr_cache/ime_ctr_cache_lint.sv --top-module ime_ctr_cache_lint -GSmall=$$small; \
+	  echo "lint: slang ime_ctr_cache Small=$$small"; \
+	  $(SLANG) -q -f rtl/common.f -f rtl/ime_meta.f dv/ctr_cache/ime_ctr_cache_lint.sv \
+	    --top ime_ctr_cache_lint -G Small=$$small; \
+	done
+
+elab-ctr-cache:
+	@mkdir -p $(CTR_CACHE_OUT)
+	@set -e; for small in 0 1; do \
+	  echo "elab: yosys ime_ctr_cache Small=$$small"; \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(CTR_CACHE_OUT)/elab_$$small.log -p "read_slang \
+	    -f rtl/common.f -f rtl/ime_meta.f dv/ctr_cache/ime_ctr_cache_lint.sv \
+	    --top ime_ctr_cache_lint -G Small=$$small; hierarchy -check -top ime_ctr_cache_lint; \
+	    proc; flatten; opt_clean; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
+	done

@@ -1,0 +1,748 @@
+// Unit bench for ime_mem_mst against a reordering AXI4 memory
+
+// Bench code: processes use blocking assignments and loose integer widths on purpose, and
+// some unit outputs are left open or unread
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off PINCONNECTEMPTY */
+
+`timescale 1ns / 1ps
+
+module tb_ime_mem_mst;
+  import ime_pkg::*;
+
+`ifdef SMALL
+  localparam ime_cfg_t Cfg = CfgSmall;
+  typedef mem128_req_t mem_req_t;
+  typedef mem128_rsp_t mem_rsp_t;
+`else
+  localparam ime_cfg_t Cfg = CfgLarge;
+  typedef mem512_req_t mem_req_t;
+  typedef mem512_rsp_t mem_rsp_t;
+`endif
+
+  localparam int unsigned NumData = 2;
+  localparam int unsigned NumMeta = 3;
+  localparam int unsigned AgeLimit = 256;
+  localparam int unsigned Watchdog = 400000;
+  localparam logic [MemAddrWidth-1:0] MetaBase = (Cfg.data_width == 512) ? 48'h80_0000_0000
+                                                                         : 48'h2_0000_0000;
+
+  typedef logic [MemAddrWidth-1:0] addr_t;
+  typedef logic [LineWidth-1:0] line_t;
+
+  // Level start offsets from the specification's metadata map table
+  function automatic addr_t spec_level_start(int unsigned level);
+    addr_t large_start[10] = '{
+        48'h0,
+        48'h2_0000_0000,
+        48'h2_4000_0000,
+        48'h2_4800_0000,
+        48'h2_4900_0000,
+        48'h2_4920_0000,
+        48'h2_4924_0000,
+        48'h2_4924_8000,
+        48'h2_4924_9000,
+        48'h2_4924_9200
+    };
+    addr_t small_start[8] = '{
+        48'h0,
+        48'h800_0000,
+        48'h900_0000,
+        48'h920_0000,
+        48'h924_0000,
+        48'h924_8000,
+        48'h924_9000,
+        48'h924_9200
+    };
+    return (Cfg.data_width == 512) ? large_start[level] : small_start[level];
+  endfunction
+
+  function automatic addr_t spec_meta_addr(int unsigned level, longint unsigned index);
+    return MetaBase + spec_level_start(level) + addr_t'(index * 64);
+  endfunction
+
+  function automatic longint unsigned level_nodes(int unsigned level);
+    return longint'(1) << (Cfg.region_log2_max - 12 - 3 * level);
+  endfunction
+
+  logic clk;
+  logic rst_n;
+  ctl_t ctl;
+
+  logic         [NumData-1:0] data_rd_valid;
+  data_rd_req_t [NumData-1:0] data_rd_req;
+  logic         [NumData-1:0] data_rd_ready;
+  logic         [NumData-1:0] data_rd_rsp_valid;
+  data_rd_rsp_t [NumData-1:0] data_rd_rsp;
+  logic         [NumData-1:0] data_wr_valid;
+  data_wr_req_t [NumData-1:0] data_wr_req;
+  logic         [NumData-1:0] data_wr_ready;
+  logic         [NumData-1:0] data_wr_rsp_valid;
+  data_wr_rsp_t [NumData-1:0] data_wr_rsp;
+  logic         [NumMeta-1:0] meta_valid;
+  meta_req_t    [NumMeta-1:0] meta_req;
+  logic         [NumMeta-1:0] meta_ready;
+  logic         [NumMeta-1:0] meta_rsp_valid;
+  meta_rsp_t    [NumMeta-1:0] meta_rsp;
+  mem_req_t                   mem_req;
+  mem_rsp_t                   mem_rsp;
+  logic                       idle;
+  logic                       writes_idle;
+
+  ime_mem_mst #(
+      .Cfg              (Cfg),
+      .mem_req_t        (mem_req_t),
+      .mem_rsp_t        (mem_rsp_t),
+      .NumDataPorts     (NumData),
+      .NumMetaPorts     (NumMeta),
+      .MetaWriteEntries (8),
+      .WriteBackAgeLimit(AgeLimit)
+  ) u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .ctl_i              (ctl),
+      .data_rd_valid_i    (data_rd_valid),
+      .data_rd_req_i      (data_rd_req),
+      .data_rd_ready_o    (data_rd_ready),
+      .data_rd_rsp_valid_o(data_rd_rsp_valid),
+      .data_rd_rsp_o      (data_rd_rsp),
+      .data_wr_valid_i    (data_wr_valid),
+      .data_wr_req_i      (data_wr_req),
+      .data_wr_ready_o    (data_wr_ready),
+      .data_wr_rsp_valid_o(data_wr_rsp_valid),
+      .data_wr_rsp_o      (data_wr_rsp),
+      .meta_valid_i       (meta_valid),
+      .meta_req_i         (meta_req),
+      .meta_ready_o       (meta_ready),
+      .meta_rsp_valid_o   (meta_rsp_valid),
+      .meta_rsp_o         (meta_rsp),
+      .mem_req_o          (mem_req),
+      .mem_rsp_i          (mem_rsp),
+      .idle_o             (idle),
+      .writes_idle_o      (writes_idle)
+  );
+
+  ime_mem_model #(
+      .mem_req_t(mem_req_t),
+      .mem_rsp_t(mem_rsp_t),
+      .DataWidth(Cfg.data_width)
+  ) u_mem (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .mem_req_i(mem_req),
+      .mem_rsp_o(mem_rsp)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Bench state
+  // ---------------------------------------------------------------------------------------
+
+  int unsigned passed;
+  int unsigned failed;
+  initial begin
+    cov_replace = 0;
+    cov_wait = 0;
+    cov_read_blocked = 0;
+  end
+  int unsigned errors;
+  longint unsigned cycle;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > Watchdog) begin
+      $display("FAIL: watchdog expired at cycle %0d", cycle);
+      failed++;
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("[%0t] ERROR: %s", $time, msg);
+  endfunction
+
+  task automatic finish_test(string name, int unsigned errors_before, int unsigned mem_before);
+    int unsigned found;
+    found = (errors - errors_before) + (u_mem.errors - mem_before);
+    if (found == 0) begin
+      passed++;
+      $display("PASS: %s", name);
+    end else begin
+      failed++;
+      $display("FAIL: %s (%0d errors)", name, found);
+    end
+  endtask
+
+  // Reference contents
+  line_t               ref_line[addr_t];
+  logic [TagWidth-1:0] ref_user[addr_t];
+  line_t               ref_meta[addr_t];
+
+  // Outstanding requests by port and tag
+  typedef struct {
+    bit                  write;
+    addr_t               addr;
+    line_t               data;
+    logic [TagWidth-1:0] user;
+  } pending_t;
+
+  pending_t data_pending[NumData][int];
+  pending_t meta_pending[NumMeta][int];
+  bit       line_busy[addr_t];
+  int       meta_reads_out[NumMeta][addr_t];
+  int unsigned meta_writes_made[NumMeta];
+  int unsigned meta_acks[NumMeta];
+  bit       stop_traffic;
+
+  // AXI request log for ordering checks
+  typedef struct {
+    longint unsigned     cycle;
+    logic [MemIdWidth-1:0] id;
+    addr_t               addr;
+  } log_t;
+  log_t ar_log[$];
+  log_t aw_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (mem_req.ar_valid && mem_rsp.ar_ready) begin
+        ar_log.push_back('{cycle, mem_req.ar.id, mem_req.ar.addr});
+      end
+      if (mem_req.aw_valid && mem_rsp.aw_ready) begin
+        aw_log.push_back('{cycle, mem_req.aw.id, mem_req.aw.addr});
+      end
+    end
+  end
+
+  // Events of interest inside the unit, so a test can show it reached them
+  int unsigned cov_replace;
+  int unsigned cov_wait;
+  int unsigned cov_read_blocked;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.wr_take && u_dut.wr_replace) cov_replace++;
+      if (u_dut.wr_alloc && u_dut.wr_in_flight != '0) cov_wait++;
+      for (int p = 0; p < NumMeta; p++) begin
+        if (meta_valid[p] && !meta_req[p].write && u_dut.meta_rd_blocked[p]) cov_read_blocked++;
+      end
+    end
+  end
+
+  // Responses
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NumData; p++) begin
+        if (data_rd_rsp_valid[p]) begin
+          int t;
+          t = int'(data_rd_rsp[p].tag);
+          if (!data_pending[p].exists(t) || data_pending[p][t].write) begin
+            fail($sformatf("data read response on port %0d for unknown tag %0d", p, t));
+          end else begin
+            pending_t pend;
+            pend = data_pending[p][t];
+            if (data_rd_rsp[p].error != u_mem.is_error_addr(pend.addr)) begin
+              fail($sformatf("data read %h error flag %0b", pend.addr, data_rd_rsp[p].error));
+            end else if (!data_rd_rsp[p].error &&
+                         (data_rd_rsp[p].data != pend.data || data_rd_rsp[p].user != pend.user)) begin
+              fail($sformatf("data read %h returned wrong data or tag: %h %h exp %h %h", pend.addr, data_rd_rsp[p].data[63:0], data_rd_rsp[p].user, pend.data[63:0], pend.user));
+            end
+            line_busy.delete(pend.addr);
+            data_pending[p].delete(t);
+          end
+        end
+        if (data_wr_rsp_valid[p]) begin
+          int t;
+          t = int'(data_wr_rsp[p].tag);
+          if (!data_pending[p].exists(t) || !data_pending[p][t].write) begin
+            fail($sformatf("data write response on port %0d for unknown tag %0d", p, t));
+          end else begin
+            pending_t pend;
+            pend = data_pending[p][t];
+            if (data_wr_rsp[p].error != u_mem.is_error_addr(pend.addr)) begin
+              fail($sformatf("data write %h error flag %0b", pend.addr, data_wr_rsp[p].error));
+            end
+            line_busy.delete(pend.addr);
+            data_pending[p].delete(t);
+          end
+        end
+      end
+      for (int p = 0; p < NumMeta; p++) begin
+        if (meta_rsp_valid[p]) begin
+          int t;
+          t = int'(meta_rsp[p].tag);
+          if (!meta_pending[p].exists(t) || meta_pending[p][t].write != meta_rsp[p].write) begin
+            fail($sformatf("metadata response on port %0d for unknown tag %0d", p, t));
+          end else begin
+            pending_t pend;
+            pend = meta_pending[p][t];
+            if (pend.write) begin
+              meta_acks[p]++;
+              if (meta_rsp[p].error && !u_mem.is_error_addr(pend.addr)) begin
+                fail($sformatf("metadata write %h answered with an error", pend.addr));
+              end
+            end else begin
+              if (meta_rsp[p].error != u_mem.is_error_addr(pend.addr)) begin
+                fail($sformatf("metadata read %h error flag %0b", pend.addr, meta_rsp[p].error));
+              end else if (!meta_rsp[p].error && meta_rsp[p].data != pend.data) begin
+                fail($sformatf("metadata read %h returned stale or wrong data", pend.addr));
+              end
+              meta_reads_out[p][pend.addr]--;
+            end
+            meta_pending[p].delete(t);
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Drivers, inputs change on the falling edge
+  // ---------------------------------------------------------------------------------------
+
+  function automatic line_t random_line();
+    line_t value;
+    for (int i = 0; i < LineWidth / 32; i++) value[32*i+:32] = $urandom;
+    return value;
+  endfunction
+
+  function automatic int free_tag(int p, bit meta);
+    for (int tries = 0; tries < 1000; tries++) begin
+      int t;
+      t = $urandom % 256;
+      if (meta ? !meta_pending[p].exists(t) : !data_pending[p].exists(t)) return t;
+    end
+    return -1;
+  endfunction
+
+  task automatic data_read(int p, logic [LineIdxWidth-1:0] line);
+    addr_t    addr;
+    int       t;
+    pending_t pend;
+    addr = addr_t'({line, 6'b0});
+    t    = free_tag(p, 1'b0);
+    pend.write = 1'b0;
+    pend.addr  = addr;
+    pend.data  = ref_line.exists(addr) ? ref_line[addr] : '0;
+    pend.user  = ref_user.exists(addr) ? ref_user[addr] : '0;
+    data_pending[p][t] = pend;
+    line_busy[addr]    = 1'b1;
+    data_rd_valid[p]    = 1'b1;
+    data_rd_req[p].tag  = MemTagWidth'(t);
+    data_rd_req[p].line = line;
+    do @(posedge clk); while (!data_rd_ready[p] && rst_n);
+    @(negedge clk);
+    data_rd_valid[p] = 1'b0;
+  endtask
+
+  task automatic data_write(int p, logic [LineIdxWidth-1:0] line);
+    addr_t    addr;
+    int       t;
+    pending_t pend;
+    addr = addr_t'({line, 6'b0});
+    t    = free_tag(p, 1'b0);
+    pend.write = 1'b1;
+    pend.addr  = addr;
+    pend.data  = random_line();
+    pend.user  = {$urandom, $urandom};
+    data_pending[p][t] = pend;
+    line_busy[addr]    = 1'b1;
+    if (!u_mem.is_error_addr(addr)) begin
+      ref_line[addr] = pend.data;
+      ref_user[addr] = pend.user;
+    end
+    data_wr_valid[p]    = 1'b1;
+    data_wr_req[p].tag  = MemTagWidth'(t);
+    data_wr_req[p].line = line;
+    data_wr_req[p].data = pend.data;
+    data_wr_req[p].user = pend.user;
+    do @(posedge clk); while (!data_wr_ready[p] && rst_n);
+    @(negedge clk);
+    data_wr_valid[p] = 1'b0;
+  endtask
+
+  task automatic meta_access(int p, bit write, int unsigned level, longint unsigned index);
+    addr_t    addr;
+    int       t;
+    pending_t pend;
+    addr = spec_meta_addr(level, index);
+    t    = free_tag(p, 1'b1);
+    pend.write = write;
+    pend.addr  = addr;
+    if (write) begin
+      pend.data = random_line();
+      if (!u_mem.is_error_addr(addr)) ref_meta[addr] = pend.data;
+      meta_writes_made[p]++;
+    end else begin
+      pend.data = ref_meta.exists(addr) ? ref_meta[addr] : '0;
+      if (!meta_reads_out[p].exists(addr)) meta_reads_out[p][addr] = 0;
+      meta_reads_out[p][addr]++;
+    end
+    meta_pending[p][t] = pend;
+    meta_valid[p]       = 1'b1;
+    meta_req[p].write   = write;
+    meta_req[p].tag     = MemTagWidth'(t);
+    meta_req[p].level   = LevelWidth'(level);
+    meta_req[p].index   = BlockIdxWidth'(index);
+    meta_req[p].data    = pend.data;
+    do @(posedge clk); while (!meta_ready[p] && rst_n);
+    @(negedge clk);
+    meta_valid[p] = 1'b0;
+  endtask
+
+  task automatic wait_idle(int unsigned limit);
+    int unsigned n;
+    n = 0;
+    while (n < limit) begin
+      @(posedge clk);
+      if (idle && data_pending[0].size() == 0 && data_pending[1].size() == 0 &&
+          meta_pending[0].size() == 0 && meta_pending[1].size() == 0 &&
+          meta_pending[2].size() == 0) begin
+        break;
+      end
+      n++;
+    end
+    if (n == limit) fail("traffic did not drain");
+    repeat (4) @(negedge clk);
+  endtask
+
+  // Random data traffic on one port over lines no other request holds
+  task automatic data_traffic(int p, int unsigned count, int unsigned lines);
+    for (int unsigned i = 0; i < count && !stop_traffic; i++) begin
+      logic [LineIdxWidth-1:0] line;
+      int tries;
+      tries = 0;
+      do begin
+        line = LineIdxWidth'($urandom % lines);
+        tries++;
+      end while (line_busy.exists(addr_t'({line, 6'b0})) && tries < 50);
+      if (line_busy.exists(addr_t'({line, 6'b0}))) begin
+        @(negedge clk);
+        continue;
+      end
+      while (data_pending[p].size() > 40 && !stop_traffic) @(negedge clk);
+      if ($urandom % 2) data_write(p, line);
+      else data_read(p, line);
+      if ($urandom % 4 == 0) repeat ($urandom % 5) @(negedge clk);
+    end
+  endtask
+
+  // Metadata traffic on a few hot addresses of one level
+  task automatic meta_traffic(int p, int unsigned level, int unsigned count, int unsigned hot);
+    longint unsigned base;
+    base = (level_nodes(level) > hot) ? longint'($urandom) % (level_nodes(level) - hot) : 0;
+    for (int unsigned i = 0; i < count && !stop_traffic; i++) begin
+      longint unsigned index;
+      addr_t           addr;
+      bit              write;
+      index = base + longint'($urandom % hot);
+      addr  = spec_meta_addr(level, index);
+      write = ($urandom % 3) != 0;
+      // A client never writes an address it is still reading
+      if (write && meta_reads_out[p].exists(addr) && meta_reads_out[p][addr] > 0) write = 1'b0;
+      while (meta_pending[p].size() > 30 && !stop_traffic) @(negedge clk);
+      meta_access(p, write, level, index);
+      if ($urandom % 3 == 0) repeat ($urandom % 4) @(negedge clk);
+    end
+  endtask
+
+  task automatic reset_dut(bit release_now);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    for (int p = 0; p < NumData; p++) begin
+      data_pending[p].delete();
+    end
+    for (int p = 0; p < NumMeta; p++) begin
+      meta_pending[p].delete();
+      meta_reads_out[p].delete();
+      meta_writes_made[p] = 0;
+      meta_acks[p] = 0;
+    end
+    line_busy.delete();
+    data_rd_valid = '0;
+    data_wr_valid = '0;
+    meta_valid    = '0;
+    if (release_now) rst_n = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------------------
+
+  // Every level's start and a node inside it land where the map table says
+  task automatic test_address_map();
+    int unsigned e0;
+    int unsigned m0;
+    e0 = errors;
+    m0 = u_mem.errors;
+    u_mem.ready_pct = 100;
+    for (int unsigned level = 0; level <= Cfg.tree_levels; level++) begin
+      longint unsigned index;
+      index = (level_nodes(level) > 1) ? level_nodes(level) - 1 : 0;
+      if (index != 0) begin
+        meta_access(0, 1'b1, level, 0);
+        wait_idle(2000);
+        if (aw_log[$].addr != spec_meta_addr(level, 0)) begin
+          fail($sformatf("level %0d start address %h", level, aw_log[$].addr));
+        end
+      end
+      meta_access(0, 1'b1, level, index);
+      wait_idle(2000);
+      if (aw_log[$].addr != spec_meta_addr(level, index)) begin
+        fail($sformatf("level %0d node %0d address %h", level, index, aw_log[$].addr));
+      end
+      if (u_mem.peek(spec_meta_addr(level, index)) != ref_meta[spec_meta_addr(level, index)]) begin
+        fail($sformatf("level %0d node %0d not stored at its address", level, index));
+      end
+      meta_access(0, 1'b0, level, index);
+      wait_idle(2000);
+      if (ar_log[$].addr != spec_meta_addr(level, index)) begin
+        fail($sformatf("level %0d read address", level));
+      end
+    end
+    // A data line keeps its host address
+    data_write(0, 40'h12_3456);
+    wait_idle(2000);
+    if (aw_log[$].addr != 48'h48d_1580 || aw_log[$].id[MemIdWidth-1] != 1'b0) begin
+      fail("data line address or ID range");
+    end
+    if (ar_log.size() > 0 && ar_log[$].id[MemIdWidth-1] != 1'b1) fail("metadata ID range");
+    finish_test("address_map", e0, m0);
+  endtask
+
+  // Whole lines over one or four beats with the tag in the first beat
+  task automatic test_data_lines();
+    int unsigned e0;
+    int unsigned m0;
+    e0 = errors;
+    m0 = u_mem.errors;
+    u_mem.ready_pct   = 60;
+    u_mem.rsp_pct     = 70;
+    u_mem.interleave  = 1'b1;
+    u_mem.min_latency = 2;
+    u_mem.max_latency = 60;
+    fork
+      data_traffic(0, 1500, 256);
+      data_traffic(1, 1500, 256);
+    join
+    wait_idle(20000);
+    finish_test("data_lines_beats_and_tags", e0, m0);
+  endtask
+
+  // Same-address metadata order against a memory that reorders across IDs
+  task automatic test_meta_order();
+    int unsigned e0;
+    int unsigned m0;
+    e0 = errors;
+    m0 = u_mem.errors;
+    u_mem.ready_pct   = 50;
+    u_mem.rsp_pct     = 60;
+    u_mem.min_latency = 1;
+    u_mem.max_latency = 80;
+    fork
+      meta_traffic(0, 0, 1200, 3);
+      meta_traffic(1, 1, 1200, 2);
+      meta_traffic(2, Cfg.tree_levels, 600, 1);
+      data_traffic(0, 600, 128);
+    join
+    wait_idle(20000);
+    for (int p = 0; p < NumMeta; p++) begin
+      if (meta_acks[p] != meta_writes_made[p]) begin
+        fail($sformatf("port %0d: %0d writes made, %0d answered", p, meta_writes_made[p],
+                       meta_acks[p]));
+      end
+    end
+    foreach (ref_meta[a]) begin
+      if (!u_mem.is_error_addr(a) && u_mem.peek(a) != ref_meta[a]) begin
+        fail($sformatf("metadata %h does not hold its last write", a));
+      end
+    end
+    if (u_mem.meta_read_after_write != 0) fail("metadata read issued behind an open write");
+    $display("  replaced writes %0d, writes behind one in flight %0d, read cycles held %0d",
+             cov_replace, cov_wait, cov_read_blocked);
+    if (cov_replace == 0 || cov_wait == 0 || cov_read_blocked == 0) begin
+      fail("same-address cases not reached");
+    end
+    finish_test("meta_same_address_order", e0, m0);
+  endtask
+
+  // Metadata reads before data reads, data writes before write-backs, write-back age limit
+  task automatic test_qos();
+    int unsigned     e0;
+    int unsigned     m0;
+    int              meta_pos;
+    int              data_pos;
+    int unsigned     first;
+    longint unsigned start;
+    longint unsigned issued;
+    e0 = errors;
+    m0 = u_mem.errors;
+
+    // Fill the read path while AR is held, then offer both classes at once
+    u_mem.ready_pct = 0;
+    repeat (4) @(negedge clk);
+    first = ar_log.size();
+    for (int i = 0; i < 3; i++) data_read(0, LineIdxWidth'(1000 + i));
+    fork
+      data_read(1, LineIdxWidth'(2000));
+      meta_access(1, 1'b0, 1, 7);
+    join_none
+    repeat (10) @(negedge clk);
+    u_mem.ready_pct = 100;
+    wait fork;
+    wait_idle(2000);
+    meta_pos = -1;
+    data_pos = -1;
+    for (int i = int'(first); i < ar_log.size(); i++) begin
+      if (ar_log[i].addr == spec_meta_addr(1, 7)) meta_pos = i;
+      if (ar_log[i].addr == addr_t'({40'd2000, 6'b0})) data_pos = i;
+    end
+    if (meta_pos < 0 || data_pos < 0 || meta_pos > data_pos) begin
+      fail($sformatf("metadata read not ahead of data read (%0d, %0d)", meta_pos, data_pos));
+    end
+
+    // Saturate data writes and offer one write-back
+    u_mem.min_latency = 1;
+    u_mem.max_latency = 8;
+    u_mem.rsp_pct     = 100;
+    stop_traffic = 1'b0;
+    first = aw_log.size();
+    fork
+      begin
+        for (int i = 0; i < 800; i++) begin
+          while (data_pending[0].size() > 20) @(negedge clk);
+          data_write(0, LineIdxWidth'(3000 + i));
+        end
+      end
+      begin
+        repeat (40) @(negedge clk);
+        start = cycle;
+        meta_access(2, 1'b1, 0, 77);
+      end
+    join
+    wait_idle(20000);
+    issued = 0;
+    for (int i = int'(first); i < aw_log.size(); i++) begin
+      if (aw_log[i].addr == spec_meta_addr(0, 77)) issued = aw_log[i].cycle;
+    end
+    $display("  write-back issued %0d cycles after it was offered", issued - start);
+    if (issued == 0 || issued - start < AgeLimit - 16 || issued - start > AgeLimit + 40) begin
+      fail($sformatf("write-back age limit: issued after %0d cycles", issued - start));
+    end
+    finish_test("qos_and_age_limit", e0, m0);
+  endtask
+
+  // Error responses reach the requester
+  task automatic test_errors();
+    int unsigned e0;
+    int unsigned m0;
+    e0 = errors;
+    m0 = u_mem.errors;
+    u_mem.ready_pct = 80;
+    u_mem.error_addr.push_back(addr_t'({40'd5555, 6'b0}));
+    u_mem.error_addr.push_back(spec_meta_addr(1, 33));
+    data_write(0, 40'd5555);
+    wait_idle(2000);
+    data_read(1, 40'd5555);
+    meta_access(1, 1'b1, 1, 33);
+    wait_idle(2000);
+    meta_access(1, 1'b0, 1, 33);
+    wait_idle(2000);
+    u_mem.error_addr.delete();
+    finish_test("error_responses", e0, m0);
+  endtask
+
+  // Reset with traffic in flight, then requests in the first cycle after reset
+  task automatic test_reset();
+    int unsigned e0;
+    int unsigned m0;
+    e0 = errors;
+    m0 = u_mem.errors;
+    u_mem.ready_pct = 60;
+    stop_traffic = 1'b0;
+    fork
+      data_traffic(0, 100000, 256);
+      meta_traffic(0, 0, 100000, 4);
+      begin
+        repeat (300) @(negedge clk);
+        stop_traffic = 1'b1;
+      end
+    join_any
+    // Reset lands while drivers may still hold a request, which reset abandons
+    rst_n = 1'b0;
+    wait fork;
+    reset_dut(1'b0);
+    stop_traffic = 1'b0;
+    // Drop what memory held for abandoned writes, they may or may not have landed
+    ref_meta.delete();
+    ref_line.delete();
+    ref_user.delete();
+    u_mem.store.delete();
+    u_mem.user_store.delete();
+    // Both requests are offered in the first cycle with reset released
+    @(negedge clk);
+    rst_n = 1'b1;
+    fork
+      data_write(0, 40'd42);
+      meta_access(0, 1'b1, 0, 9);
+    join
+    wait_idle(2000);
+    fork
+      data_read(1, 40'd42);
+      meta_access(0, 1'b0, 0, 9);
+    join
+    wait_idle(2000);
+    if (meta_acks[0] != 1) fail("write after reset not answered once");
+    finish_test("reset_mid_traffic", e0, m0);
+  endtask
+
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b0;
+    cycle = 0;
+    passed = 0;
+    failed = 0;
+    errors = 0;
+    stop_traffic = 1'b0;
+    ctl = '0;
+    ctl.meta_base = MetaBase;
+    ctl.region_log2 = 6'(Cfg.region_log2_max);
+    data_rd_valid = '0;
+    data_rd_req   = '0;
+    data_wr_valid = '0;
+    data_wr_req   = '0;
+    meta_valid    = '0;
+    meta_req      = '0;
+    for (int p = 0; p < NumMeta; p++) begin
+      meta_writes_made[p] = 0;
+      meta_acks[p] = 0;
+    end
+    reset_dut(1'b1);
+    @(negedge clk);
+
+    test_address_map();
+    test_data_lines();
+    test_meta_order();
+    test_qos();
+    test_errors();
+    test_reset();
+
+    if (!idle) fail("not idle at the end");
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "ime_mem_mst bench failed");
+    $finish;
+  end
+
+endmodule
+
+/* verilator lint_on PINCONNECTEMPTY */
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on WIDTHTRUNC */
+/* verilator lint_on WIDTHEXPAND */
+/* verilator lint_on BLKSEQ */

@@ -1,0 +1,60 @@
+# ime_mem_mst unit test, lint and elaboration for both shipped builds
+
+BUILD ?= build
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+MEM_MST_OUT := $(BUILD)/mem_mst
+MEM_MST_RTL := rtl/common.f rtl/ime_meta.f
+MEM_MST_SOURCES := $(shell cat $(MEM_MST_RTL)) $(MEM_MST_RTL) dv/mem_mst/ime_mem_model.sv \
+                   dv/mem_mst/tb_ime_mem_mst.sv
+MEM_MST_LINT_TOPS := dv/mem_mst/ime_mem_mst_lint_large.sv dv/mem_mst/ime_mem_mst_lint_small.sv
+
+# SYNCASYNCNET: assertions use the asynchronous reset in disable iff
+MEM_MST_WAIVE := -Wno-SYNCASYNCNET
+
+# The bench runs a few ten thousand cycles, so the C++ is compiled without optimization
+MEM_MST_TB_FLAGS := --binary --timing --assert -Wall $(MEM_MST_WAIVE) -Wno-fatal \
+                    --timescale 1ns/1ps -j $(shell nproc) --x-assign unique --x-initial unique \
+                    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+TESTS += test-mem-mst
+
+.PHONY: test-mem-mst lint-mem-mst elab-mem-mst
+
+$(MEM_MST_OUT)/large/Vtb: $(MEM_MST_SOURCES)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(MEM_MST_TB_FLAGS) -f rtl/common.f -f rtl/ime_meta.f \
+	  dv/mem_mst/ime_mem_model.sv dv/mem_mst/tb_ime_mem_mst.sv \
+	  --top-module tb_ime_mem_mst -Mdir $(MEM_MST_OUT)/large -o Vtb
+
+$(MEM_MST_OUT)/small/Vtb: $(MEM_MST_SOURCES)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(MEM_MST_TB_FLAGS) -DSMALL -f rtl/common.f -f rtl/ime_meta.f \
+	  dv/mem_mst/ime_mem_model.sv dv/mem_mst/tb_ime_mem_mst.sv \
+	  --top-module tb_ime_mem_mst -Mdir $(MEM_MST_OUT)/small -o Vtb
+
+test-mem-mst: $(MEM_MST_OUT)/large/Vtb $(MEM_MST_OUT)/small/Vtb
+	$(MEM_MST_OUT)/large/Vtb +verilator+seed+7 +verilator+rand+reset+2
+	$(MEM_MST_OUT)/small/Vtb +verilator+seed+7 +verilator+rand+reset+2
+
+lint-mem-mst:
+	@set -e; for b in large small; do \
+	  echo "lint: verilator ime_mem_mst $$b"; \
+	  $(VERILATOR) --lint-only -Wall $(MEM_MST_WAIVE) -f rtl/common.f -f rtl/ime_meta.f \
+	    $(MEM_MST_LINT_TOPS) --top-module ime_mem_mst_lint_$$b; \
+	  echo "lint: slang ime_mem_mst $$b"; \
+	  $(SLANG) -q -f rtl/common.f -f rtl/ime_meta.f $(MEM_MST_LINT_TOPS) \
+	    --top ime_mem_mst_lint_$$b; \
+	done
+
+elab-mem-mst:
+	@mkdir -p $(MEM_MST_OUT)
+	@set -e; for b in large small; do \
+	  echo "elab: yosys ime_mem_mst $$b"; \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(MEM_MST_OUT)/elab_$$b.log -p "read_slang -f rtl/common.f \
+	    -f rtl/ime_meta.f $(MEM_MST_LINT_TOPS) --top ime_mem_mst_lint_$$b; \
+	    hierarchy -check -top ime_mem_mst_lint_$$b; proc; flatten; opt_clean; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
+	done

@@ -1,0 +1,56 @@
+# ime_root unit test, lint and elaboration for both shipped builds
+
+BUILD ?= build
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+ROOT_OUT := $(BUILD)/root
+ROOT_RTL := rtl/common.f rtl/ime_meta.f
+ROOT_SOURCES := $(shell cat $(ROOT_RTL)) $(ROOT_RTL) dv/root/tb_ime_root.sv
+
+# SYNCASYNCNET: assertions use the asynchronous reset in disable iff
+ROOT_WAIVE := -Wno-SYNCASYNCNET
+
+# The bench runs a few ten thousand cycles, so the C++ is compiled without optimization
+ROOT_TB_FLAGS := --binary --timing --assert -Wall $(ROOT_WAIVE) -Wno-fatal \
+                 --timescale 1ns/1ps -j $(shell nproc) --x-assign unique --x-initial unique \
+                 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+TESTS += test-root
+
+.PHONY: test-root lint-root elab-root
+
+$(ROOT_OUT)/large/Vtb: $(ROOT_SOURCES)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(ROOT_TB_FLAGS) -f rtl/common.f -f rtl/ime_meta.f dv/root/tb_ime_root.sv \
+	  --top-module tb_ime_root -Mdir $(ROOT_OUT)/large -o Vtb
+
+$(ROOT_OUT)/small/Vtb: $(ROOT_SOURCES)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(ROOT_TB_FLAGS) -DSMALL -f rtl/common.f -f rtl/ime_meta.f \
+	  dv/root/tb_ime_root.sv --top-module tb_ime_root -Mdir $(ROOT_OUT)/small -o Vtb
+
+test-root: $(ROOT_OUT)/large/Vtb $(ROOT_OUT)/small/Vtb
+	$(ROOT_OUT)/large/Vtb +verilator+seed+7 +verilator+rand+reset+2
+	$(ROOT_OUT)/small/Vtb +verilator+seed+7 +verilator+rand+reset+2
+
+lint-root:
+	@set -e; for small in 0 1; do \
+	  echo "lint: verilator ime_root Small=$$small"; \
+	  $(VERILATOR) --lint-only -Wall $(ROOT_WAIVE) -f rtl/common.f -f rtl/ime_meta.f \
+	    dv/root/ime_root_lint.sv --top-module ime_root_lint -GSmall=$$small; \
+	  echo "lint: slang ime_root Small=$$small"; \
+	  $(SLANG) -q -f rtl/common.f -f rtl/ime_meta.f dv/root/ime_root_lint.sv \
+	    --top ime_root_lint -G Small=$$small; \
+	done
+
+elab-root:
+	@mkdir -p $(ROOT_OUT)
+	@set -e; for small in 0 1; do \
+	  echo "elab: yosys ime_root Small=$$small"; \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(ROOT_OUT)/elab_$$small.log -p "read_slang \
+	    -f rtl/common.f -f rtl/ime_meta.f dv/root/ime_root_lint.sv --top ime_root_lint \
+	    -G Small=$$small; hierarchy -check -top ime_root_lint; proc; flatten; opt_clean; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
+	done

@@ -1,0 +1,239 @@
+// Entry of the counter cache pipeline: replays, the write gate, the level-1 probe, admission
+
+// Replays and new writes wait in separate queues, so a new write that waits for a free MSHR
+// never holds up the replays that free one. A write is admitted once the record is OPEN, its
+// probe of level 1 has been answered and its credits are free. Reads from the host slave go
+// straight to the pipeline. Every admission checks the room its operation may need later.
+module ime_ctr_cache_issue
+  import ime_pkg::*;
+#(
+    parameter int unsigned ListIdxWidth = 3,
+    parameter int unsigned ReplayDepth = 4,
+    parameter int unsigned GateDepth = 4
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          init_i,
+    input  logic                          lock_i,
+    output logic                          inc_pending_o,
+    // Line requests from the host slave
+    input  logic                          req_valid_i,
+    input  line_req_t                     req_i,
+    output logic                          req_ready_o,
+    // Replays popped from the waiting lists, one cycle after the pop
+    input  logic                          replay_valid_i,
+    input  line_req_t                     replay_req_i,
+    input  logic      [ ListIdxWidth-1:0] replay_list_i,
+    output logic                          replay_room_o,
+    // Probe of level 1
+    output logic                          probe_valid_o,
+    output logic      [BlockIdxWidth-1:0] probe_node_o,
+    input  logic                          probe_ready_i,
+    input  logic                          probe_rsp_valid_i,
+    input  logic                          probe_on_chip_i,
+    // Room downstream
+    input  logic                          room_req_i,
+    input  logic                          room_meta_i,
+    input  logic                          room_mshr_i,
+    input  logic                          room_write_i,
+    input  logic                          room_miss_i,
+    // Other operations that compete for the pipeline
+    input  logic                          fill_valid_i,
+    input  logic                          sweep_want_i,
+    input  logic                          sweep_turn_i,
+    // Admission
+    output logic                          take_fill_o,
+    output logic                          take_sweep_o,
+    output logic                          take_request_o,
+    output line_req_t                     take_req_o,
+    output logic                          take_replay_o,
+    output logic      [ ListIdxWidth-1:0] take_list_o,
+    output logic                          take_credit_o,
+    output logic                          take_miss_credit_o,
+    output logic                          idle_o
+);
+
+  localparam logic ProbeReplay = 1'b0;
+  localparam logic ProbeGate = 1'b1;
+
+  typedef struct packed {
+    line_req_t               req;
+    logic [ListIdxWidth-1:0] list;
+  } replay_entry_t;
+
+  function automatic logic [BlockIdxWidth-1:0] node_of(logic [LineIdxWidth-1:0] line);
+    return BlockIdxWidth'(line >> (PageOffsetWidth + 3));
+  endfunction
+
+  logic                                      input_read;
+  replay_entry_t                             replay_in;
+  logic                                      replay_in_ready;
+  logic                                      rq_valid;
+  replay_entry_t                             rq_head;
+  logic          [$clog2(ReplayDepth+1)-1:0] rq_count;
+  logic                                      rq_write;
+  logic                                      gate_in_ready;
+  logic                                      gate_valid;
+  line_req_t                                 gate_head;
+  logic          [  $clog2(GateDepth+1)-1:0] unused_gate_count;
+  logic                                      probe_offer_q;
+  logic                                      probe_sent_q;
+  logic                                      probe_done_q;
+  logic                                      probe_on_chip_q;
+  logic                                      probe_owner_q;
+  logic                                      probe_owner;
+  logic                                      probe_now;
+  logic                                      probe_on_chip;
+  logic                                      probe_done_rq;
+  logic                                      probe_done_gt;
+  logic                                      replay_ok;
+  logic                                      gate_ok;
+  logic                                      take_replay;
+  logic                                      take_gate;
+  logic                                      take_read;
+
+  assign input_read = (req_i.op != LineWrite);
+
+  // Replays
+  assign replay_in.req = replay_req_i;
+  assign replay_in.list = replay_list_i;
+
+  ime_fifo #(
+      .T    (replay_entry_t),
+      .Depth(ReplayDepth)
+  ) u_replay (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (replay_valid_i),
+      .in_ready_o (replay_in_ready),
+      .in_data_i  (replay_in),
+      .out_valid_o(rq_valid),
+      .out_ready_i(take_replay),
+      .out_data_o (rq_head),
+      .count_o    (rq_count)
+  );
+
+  // A pop lands one cycle later, so room is kept for it
+  assign replay_room_o = (32'(rq_count) + 2 <= ReplayDepth);
+
+  // New writes
+  assign req_ready_o   = !init_i && (input_read ? take_read : gate_in_ready);
+
+  ime_fifo #(
+      .T    (line_req_t),
+      .Depth(GateDepth)
+  ) u_gate (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (!init_i && req_valid_i && !input_read),
+      .in_ready_o (gate_in_ready),
+      .in_data_i  (req_i),
+      .out_valid_o(gate_valid),
+      .out_ready_i(take_gate),
+      .out_data_o (gate_head),
+      .count_o    (unused_gate_count)
+  );
+
+  assign rq_write = rq_valid && (rq_head.req.op == LineWrite);
+
+  // One probe at a time, for a replayed write first, the answer may come in the same cycle
+  assign probe_owner = (probe_offer_q || probe_sent_q || probe_done_q) ? probe_owner_q : !rq_write;
+  assign probe_valid_o = probe_offer_q ||
+                         (!lock_i && !probe_sent_q && !probe_done_q && (rq_write || gate_valid));
+  assign probe_node_o = (probe_owner == ProbeReplay) ? node_of(
+      rq_head.req.line
+  ) : node_of(
+      gate_head.line
+  );
+  assign probe_now = probe_rsp_valid_i && (probe_sent_q || (probe_valid_o && probe_ready_i));
+  assign probe_on_chip = probe_done_q ? probe_on_chip_q : probe_on_chip_i;
+  assign probe_done_rq = (probe_done_q || probe_now) && (probe_owner == ProbeReplay);
+  assign probe_done_gt = (probe_done_q || probe_now) && (probe_owner == ProbeGate);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probe_offer_q   <= 1'b0;
+      probe_sent_q    <= 1'b0;
+      probe_done_q    <= 1'b0;
+      probe_on_chip_q <= 1'b0;
+      probe_owner_q   <= ProbeReplay;
+    end else if ((take_replay && rq_write && probe_owner == ProbeReplay) ||
+                 (take_gate && probe_owner == ProbeGate) ||
+                 (rq_write && probe_done_q && probe_owner_q == ProbeGate)) begin
+      // A replayed write takes the probe from a new write, which may be the one waiting for
+      // the MSHR that the replay frees
+      probe_offer_q   <= 1'b0;
+      probe_sent_q    <= 1'b0;
+      probe_done_q    <= 1'b0;
+      probe_on_chip_q <= 1'b0;
+    end else begin
+      // An offered probe keeps its owner until it is taken
+      probe_offer_q <= probe_valid_o && !probe_ready_i;
+      if (probe_valid_o) probe_owner_q <= probe_owner;
+      if (probe_valid_o && probe_ready_i) probe_sent_q <= 1'b1;
+      if (probe_now) begin
+        probe_done_q    <= 1'b1;
+        probe_on_chip_q <= probe_on_chip_i;
+      end
+    end
+  end
+
+  assign inc_pending_o = (rq_write || gate_valid) && !lock_i;
+
+  // A write needs the OPEN record, an answered probe and its credits, under lock it is refused
+  assign replay_ok = room_req_i &&
+                     (!rq_write || lock_i || (probe_done_rq && room_write_i &&
+                                              (probe_on_chip || room_miss_i)));
+  assign gate_ok   = room_req_i && room_mshr_i &&
+                     (lock_i || (probe_done_gt && room_write_i && (probe_on_chip || room_miss_i)));
+
+  // Fills first, then replays, new writes, reads and sweeps, a sweep gets every other turn
+  assign take_fill_o = !init_i && fill_valid_i && room_meta_i;
+  assign take_replay = !init_i && !take_fill_o && rq_valid && replay_ok;
+  assign take_gate = !init_i && !take_fill_o && !take_replay && gate_valid && gate_ok;
+  assign take_read    = !init_i && !take_fill_o && !take_replay && !take_gate && req_valid_i &&
+                        input_read && room_req_i && room_mshr_i && !(sweep_want_i && sweep_turn_i);
+  assign take_sweep_o = !init_i && sweep_want_i && room_meta_i && !take_fill_o && !take_replay &&
+                        !take_gate && !take_read;
+
+  assign take_request_o = take_replay || take_gate || take_read;
+  assign take_replay_o = take_replay;
+  assign take_list_o = rq_head.list;
+  assign take_credit_o = !lock_i && ((take_replay && rq_write) || take_gate);
+  assign take_miss_credit_o = take_credit_o && !probe_on_chip;
+
+  always_comb begin
+    if (take_replay) take_req_o = rq_head.req;
+    else if (take_gate) take_req_o = gate_head;
+    else take_req_o = req_i;
+  end
+
+  assign idle_o = !rq_valid && !gate_valid;
+
+`ifndef SYNTHESIS
+  replay_lands :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) replay_valid_i |-> replay_in_ready)
+  else $error("replayed request found its queue full");
+
+  probe_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   probe_valid_o && !probe_ready_i |=> probe_valid_o && $stable(
+      probe_node_o
+  ))
+  else $error("probe changed before it was taken");
+
+  request_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   req_valid_i && !req_ready_o |=> req_valid_i && $stable(
+      req_i
+  ))
+  else $error("line request changed before it was taken");
+
+  no_request_in_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) init_i |-> !req_ready_o)
+  else $error("line request taken before the tag sets were cleared");
+`endif
+
+endmodule

@@ -1,0 +1,9 @@
+rtl/ime_mem_mst.sv
+rtl/ime_ctr_cache_wait.sv
+rtl/ime_ctr_cache_chain.sv
+rtl/ime_ctr_cache_mshr.sv
+rtl/ime_ctr_cache_issue.sv
+rtl/ime_ctr_cache_hash.sv
+rtl/ime_ctr_cache_sweep.sv
+rtl/ime_ctr_cache.sv
+rtl/ime_root.sv
