@@ -12,9 +12,12 @@ BUILDS     := large small
 export TMPDIR := /tmp
 
 # Landed units and the file lists that carry them
-UNIT_LISTS := rtl/common.f rtl/ime_aes.f rtl/ime_ghash.f rtl/ime_line_dp.f rtl/ime_tree.f
-UNIT_LINTS := lint-aes elab-aes lint-ghash lint-line-dp lint-tree
-MUTANT_UNITS := ime_aes ime_ghash ime_line_dp ime_tree_lvl ime_pverify
+UNIT_LISTS := rtl/common.f rtl/ime_aes.f rtl/ime_ghash.f rtl/ime_line_dp.f rtl/ime_tree.f \
+              rtl/ime_meta.f
+UNIT_LINTS := lint-aes elab-aes lint-ghash lint-line-dp lint-tree lint-mem-mst elab-mem-mst \
+              lint-ctr-cache elab-ctr-cache lint-root elab-root
+MUTANT_UNITS := ime_aes ime_ghash ime_line_dp ime_tree_lvl ime_pverify ime_ctr_cache \
+                ime_mem_mst ime_root
 TOP_LIST   := $(BUILD)/ime.f
 
 # Verilator warnings waived for the whole design
