@@ -1,0 +1,439 @@
+// Host AXI4 slave. Every burst is decided at its address handshake (served, DECERR
+// outside the region, SLVERR while not running, locked or malformed) and cut into
+// per-line segments. Read and write segments go to ime_ctr_cache as line requests, one a
+// cycle, once the hazard table shows no conflicting request on their line, and a stream
+// whose head waits holds the segments behind it. Responses return in order per ID through
+// the read reorder buffer and the write burst table.
+
+module ime_axi_slv
+  import ime_axi_slv_pkg::*;
+#(
+    parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge,
+    parameter type host_req_t = ime_pkg::host512_req_t,
+    parameter type host_rsp_t = ime_pkg::host512_rsp_t
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    // Host port
+    input  host_req_t           host_req_i,
+    output host_rsp_t           host_rsp_o,
+    // Engine state
+    input  ime_pkg::ctl_t       ctl_i,
+    input  logic                running_i,
+    input  logic                lock_i,
+    input  logic                accept_i,
+    // Line requests to ime_ctr_cache
+    output logic                line_req_valid_o,
+    input  logic                line_req_ready_i,
+    output ime_pkg::line_req_t  line_req_o,
+    // Finished lines from ime_line_dp
+    input  logic                line_done_valid_i,
+    output logic                line_done_ready_o,
+    input  ime_pkg::line_done_t line_done_i,
+    // Write buffer reads from ime_line_dp
+    input  logic                wbuf_req_valid_i,
+    output logic                wbuf_req_ready_o,
+    input  ime_pkg::wbuf_req_t  wbuf_req_i,
+    output logic                wbuf_rsp_valid_o,
+    output ime_pkg::wbuf_rsp_t  wbuf_rsp_o
+);
+
+  localparam int unsigned DataWidth = Cfg.data_width;
+  localparam int unsigned BusSizeLog2 = $clog2(DataWidth / 8);
+  localparam int unsigned RdSlotWidth = $clog2(Cfg.rd_outstanding);
+  localparam int unsigned WrSlotWidth = $clog2(Cfg.wr_outstanding);
+
+  // Ready rises on the first clock edge after reset
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Outcome of an address phase
+  function automatic ime_pkg::axi_resp_e decide(
+      logic [ime_pkg::HostAddrWidth-1:0] addr, logic [7:0] len, logic [2:0] size, logic [1:0] burst,
+      logic [5:0] region_log2, logic engine_running, logic engine_locked);
+    logic outside;
+    logic malformed;
+    outside   = ((addr >> region_log2) != '0);
+    malformed = (32'(size) > BusSizeLog2) || (burst == 2'b11);
+    if (burst == ime_pkg::AxiBurstWrap) begin
+      malformed |= !(len == 8'd1 || len == 8'd3 || len == 8'd7 || len == 8'd15);
+      malformed |= ((addr[5:0] & ~(6'h3f << size)) != '0);
+    end
+    if (outside) begin
+      return ime_pkg::AxiDecerr;
+    end else if (!engine_running || engine_locked || malformed) begin
+      return ime_pkg::AxiSlverr;
+    end
+    return ime_pkg::AxiOkay;
+  endfunction
+
+  // Address intake
+  burst_t ar_burst;
+  burst_t aw_burst;
+  logic ar_space;
+  logic aw_space;
+  logic ar_push;
+  logic aw_push;
+
+  ime_pkg::axi_resp_e ar_resp;
+  ime_pkg::axi_resp_e aw_resp;
+
+  assign ar_resp = decide(
+      host_req_i.ar.addr,
+      host_req_i.ar.len,
+      host_req_i.ar.size,
+      host_req_i.ar.burst,
+      ctl_i.region_log2,
+      running_i,
+      lock_i
+  );
+  assign aw_resp = decide(
+      host_req_i.aw.addr,
+      host_req_i.aw.len,
+      host_req_i.aw.size,
+      host_req_i.aw.burst,
+      ctl_i.region_log2,
+      running_i,
+      lock_i
+  );
+
+  assign ar_burst = '{
+          id: host_req_i.ar.id,
+          addr: host_req_i.ar.addr,
+          len: host_req_i.ar.len,
+          size: host_req_i.ar.size,
+          burst: host_req_i.ar.burst,
+          resp: ar_resp
+      };
+
+  assign aw_burst = '{
+          id: host_req_i.aw.id,
+          addr: host_req_i.aw.addr,
+          len: host_req_i.aw.len,
+          size: host_req_i.aw.size,
+          burst: host_req_i.aw.burst,
+          resp: aw_resp
+      };
+
+  assign host_rsp_o.ar_ready = active_q && accept_i && ar_space;
+  assign host_rsp_o.aw_ready = active_q && accept_i && aw_space;
+  assign ar_push = host_req_i.ar_valid && host_rsp_o.ar_ready;
+  assign aw_push = host_req_i.aw_valid && host_rsp_o.aw_ready;
+
+  logic [1:0] unused_ar_count;
+  logic [1:0] unused_aw_count;
+  logic ar_valid;
+  logic ar_ready;
+  burst_t ar_head;
+  logic aw_valid;
+  logic aw_ready;
+  burst_t aw_head;
+
+  ime_fifo #(
+      .T    (burst_t),
+      .Depth(2)
+  ) u_ar_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ar_push),
+      .in_ready_o (ar_space),
+      .in_data_i  (ar_burst),
+      .out_valid_o(ar_valid),
+      .out_ready_i(ar_ready),
+      .out_data_o (ar_head),
+      .count_o    (unused_ar_count)
+  );
+
+  ime_fifo #(
+      .T    (burst_t),
+      .Depth(2)
+  ) u_aw_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (aw_push),
+      .in_ready_o (aw_space),
+      .in_data_i  (aw_burst),
+      .out_valid_o(aw_valid),
+      .out_ready_i(aw_ready),
+      .out_data_o (aw_head),
+      .count_o    (unused_aw_count)
+  );
+
+  // Read segments
+  logic     rd_valid;
+  logic     rd_ready;
+  segment_t rd_segment;
+
+  ime_axi_slv_split u_rd_split (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .burst_valid_i  (ar_valid),
+      .burst_ready_o  (ar_ready),
+      .burst_i        (ar_head),
+      .segment_valid_o(rd_valid),
+      .segment_ready_i(rd_ready),
+      .segment_o      (rd_segment)
+  );
+
+  // Routing of line_done
+  logic line_done;
+  logic rd_done;
+  logic wr_done;
+  logic wr_release;
+
+  assign line_done_ready_o = active_q;
+  assign line_done = line_done_valid_i && line_done_ready_o;
+  assign rd_done = line_done && (line_done_i.op == ime_pkg::LineRead);
+  assign wr_done = line_done && (line_done_i.op != ime_pkg::LineRead);
+  assign wr_release = wr_done && !((line_done_i.op == ime_pkg::LineRmwRead) &&
+                                   (line_done_i.resp == ime_pkg::AxiOkay));
+
+  // Read reorder buffer and R
+  logic                   rd_free_valid;
+  logic [RdSlotWidth-1:0] rd_free_slot;
+  logic                   rd_alloc;
+
+  ime_axi_slv_rob #(
+      .Cfg(Cfg)
+  ) u_rob (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .free_valid_o   (rd_free_valid),
+      .free_slot_o    (rd_free_slot),
+      .alloc_i        (rd_alloc),
+      .alloc_segment_i(rd_segment),
+      .done_i         (rd_done),
+      .done_slot_i    (RdSlotWidth'(line_done_i.slot)),
+      .done_resp_i    (line_done_i.resp),
+      .done_data_i    (line_done_i.data),
+      .r_valid_o      (host_rsp_o.r_valid),
+      .r_ready_i      (host_req_i.r_ready),
+      .r_id_o         (host_rsp_o.r.id),
+      .r_data_o       (host_rsp_o.r.data),
+      .r_resp_o       (host_rsp_o.r.resp),
+      .r_last_o       (host_rsp_o.r.last)
+  );
+
+  assign host_rsp_o.r.user = '0;
+
+  // Write buffer, W and B
+  logic                                 wr_valid;
+  logic                                 wr_ready;
+  write_line_t                          wr_line;
+  logic                                 merged_valid;
+  logic        [       WrSlotWidth-1:0] merged_slot;
+  logic        [Cfg.wr_outstanding-1:0] merged_grant;
+  logic                                 merged_take;
+
+  ime_axi_slv_wbuf #(
+      .Cfg(Cfg)
+  ) u_wbuf (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .active_i        (active_q),
+      .burst_valid_i   (aw_valid),
+      .burst_ready_o   (aw_ready),
+      .burst_i         (aw_head),
+      .w_valid_i       (host_req_i.w_valid),
+      .w_ready_o       (host_rsp_o.w_ready),
+      .w_data_i        (host_req_i.w.data),
+      .w_strb_i        (host_req_i.w.strb),
+      .w_last_i        (host_req_i.w.last),
+      .line_valid_o    (wr_valid),
+      .line_ready_i    (wr_ready),
+      .line_o          (wr_line),
+      .merged_valid_o  (merged_valid),
+      .merged_slot_o   (merged_slot),
+      .merged_grant_o  (merged_grant),
+      .merged_take_i   (merged_take),
+      .done_i          (wr_done),
+      .done_op_i       (line_done_i.op),
+      .done_slot_i     (WrSlotWidth'(line_done_i.slot)),
+      .done_resp_i     (line_done_i.resp),
+      .done_data_i     (line_done_i.data),
+      .wbuf_req_valid_i(wbuf_req_valid_i),
+      .wbuf_req_ready_o(wbuf_req_ready_o),
+      .wbuf_req_i      (wbuf_req_i),
+      .wbuf_rsp_valid_o(wbuf_rsp_valid_o),
+      .wbuf_rsp_o      (wbuf_rsp_o),
+      .b_valid_o       (host_rsp_o.b_valid),
+      .b_ready_i       (host_req_i.b_ready),
+      .b_id_o          (host_rsp_o.b.id),
+      .b_resp_o        (host_rsp_o.b.resp)
+  );
+
+  // Same-line hazards
+  logic                             rd_conflict;
+  logic                             wr_conflict;
+  logic [ime_pkg::LineIdxWidth-1:0] wr_slot_line[Cfg.wr_outstanding];
+  logic                             rd_issue;
+  logic                             wr_issue;
+
+  ime_axi_slv_hazard #(
+      .Cfg(Cfg)
+  ) u_hazard (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rd_line_i      (rd_segment.line),
+      .rd_conflict_o  (rd_conflict),
+      .wr_line_i      (wr_line.line),
+      .wr_conflict_o  (wr_conflict),
+      .rd_set_i       (rd_issue),
+      .rd_set_slot_i  (rd_free_slot),
+      .rd_clear_i     (rd_done),
+      .rd_clear_slot_i(RdSlotWidth'(line_done_i.slot)),
+      .wr_set_i       (wr_issue),
+      .wr_set_slot_i  (WrSlotWidth'(wr_line.slot)),
+      .wr_clear_i     (wr_release),
+      .wr_clear_slot_i(WrSlotWidth'(line_done_i.slot)),
+      .wr_slot_line_o (wr_slot_line)
+  );
+
+  // Line of the merged slot, one OR tree a bit of its one-hot pick
+  wire [ime_pkg::LineIdxWidth-1:0] merged_line;
+
+  for (genvar b = 0; b < ime_pkg::LineIdxWidth; b++) begin : g_merged_line
+    logic [Cfg.wr_outstanding-1:0] column;
+    for (genvar s = 0; s < Cfg.wr_outstanding; s++) begin : g_slot
+      assign column[s] = wr_slot_line[s][b];
+    end
+    assign merged_line[b] = |(merged_grant & column);
+  end
+
+  // Issue, one line request a cycle
+  localparam int unsigned SourceMerged = 0;
+  localparam int unsigned SourceWrite = 1;
+  localparam int unsigned SourceRead = 2;
+  localparam int unsigned Sources = 3;
+
+  logic               [Sources-1:0] eligible;
+  logic               [Sources-1:0] grant;
+  logic                             grant_valid;
+  logic                             out_space;
+  logic                             issue;
+  logic                             rd_error;
+  ime_pkg::line_req_t               request;
+  logic               [        1:0] unused_grant_index;
+  logic               [        1:0] unused_line_req_count;
+  logic                             unused_ctl;
+
+  assign unused_ctl = ^{ctl_i.meta_base, ctl_i.stop_loss, ctl_i.idle_cycles};
+
+  assign rd_error = (rd_segment.resp != ime_pkg::AxiOkay);
+
+  assign eligible[SourceMerged] = merged_valid;
+  assign eligible[SourceWrite] = wr_valid && !wr_conflict;
+  assign eligible[SourceRead] = rd_valid && !rd_error && rd_free_valid && !rd_conflict;
+
+  ime_rr_arb #(
+      .N(Sources)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (eligible),
+      .ack_i    (issue),
+      .gnt_o    (grant),
+      .gnt_idx_o(unused_grant_index),
+      .valid_o  (grant_valid)
+  );
+
+  assign issue = grant_valid && out_space;
+  assign rd_issue = issue && grant[SourceRead];
+  assign wr_issue = issue && grant[SourceWrite];
+  assign merged_take = issue && grant[SourceMerged];
+  assign wr_ready = wr_issue;
+
+  // Error segments need a slot for ordering but no line request
+  assign rd_alloc = rd_issue || (rd_valid && rd_error && rd_free_valid);
+  assign rd_ready = rd_alloc;
+
+  always_comb begin
+    if (grant[SourceMerged]) begin
+      request = '{
+          op: ime_pkg::LineWrite,
+          slot: ime_pkg::SlotWidth'(merged_slot),
+          line: merged_line
+      };
+    end else if (grant[SourceWrite]) begin
+      request = '{
+          op: wr_line.partial ? ime_pkg::LineRmwRead : ime_pkg::LineWrite,
+          slot: wr_line.slot,
+          line: wr_line.line
+      };
+    end else begin
+      request = '{
+          op: ime_pkg::LineRead,
+          slot: ime_pkg::SlotWidth'(rd_free_slot),
+          line: rd_segment.line
+      };
+    end
+  end
+
+  ime_fifo #(
+      .T    (ime_pkg::line_req_t),
+      .Depth(2)
+  ) u_line_req (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (issue),
+      .in_ready_o (out_space),
+      .in_data_i  (request),
+      .out_valid_o(line_req_valid_o),
+      .out_ready_i(line_req_ready_i),
+      .out_data_o (line_req_o),
+      .count_o    (unused_line_req_count)
+  );
+
+`ifndef SYNTHESIS
+  initial begin
+    assert ($bits(host_req_i.w.data) == DataWidth)
+    else $fatal(1, "host data width differs from Cfg.data_width");
+    assert (ime_pkg::LineBytes % (DataWidth / 8) == 0)
+    else $fatal(1, "a line must be a whole number of beats");
+  end
+
+  ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   host_req_i.ar_valid && !host_rsp_o.ar_ready |=> host_req_i.ar_valid)
+  else $error("host dropped ARVALID before ARREADY");
+
+  aw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   host_req_i.aw_valid && !host_rsp_o.aw_ready |=> host_req_i.aw_valid)
+  else $error("host dropped AWVALID before AWREADY");
+
+  line_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   line_req_valid_o && !line_req_ready_i |=> line_req_valid_o && $stable(
+      line_req_o
+  ))
+  else $error("line request changed while stalled");
+
+  no_accept_when_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !accept_i |-> !host_rsp_o.ar_ready && !host_rsp_o.aw_ready)
+  else $error("address accepted while accept_i is low");
+
+  line_done_slot_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   line_done |-> (line_done_i.op == ime_pkg::LineRead) ?
+                   (32'(line_done_i.slot) < Cfg.rd_outstanding) :
+                   (32'(line_done_i.slot) < Cfg.wr_outstanding))
+  else $error("line_done slot out of range");
+
+  one_line_request_a_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant & {Sources{issue}}))
+  else $error("two line requests in one cycle");
+`endif
+
+endmodule
