@@ -13,16 +13,18 @@ export TMPDIR := /tmp
 
 # Landed units and the file lists that carry them
 UNIT_LISTS := rtl/common.f rtl/ime_aes.f rtl/ime_ghash.f rtl/ime_line_dp.f rtl/ime_tree.f \
-              rtl/ime_meta.f
+              rtl/ime_meta.f rtl/ime_host.f
 UNIT_LINTS := lint-aes elab-aes lint-ghash lint-line-dp lint-tree lint-mem-mst elab-mem-mst \
-              lint-ctr-cache elab-ctr-cache lint-root elab-root
+              lint-ctr-cache elab-ctr-cache lint-root elab-root lint-axi-slv elab-axi-slv \
+              lint-csr elab-csr
 MUTANT_UNITS := ime_aes ime_ghash ime_line_dp ime_tree_lvl ime_pverify ime_ctr_cache \
-                ime_mem_mst ime_root
+                ime_mem_mst ime_root ime_axi_slv ime_csr
 TOP_LIST   := $(BUILD)/ime.f
 
 # Verilator warnings waived for the whole design
 #   SYNCASYNCNET: assertions use the asynchronous reset in disable iff
-LINT_WAIVE := -Wno-SYNCASYNCNET
+#   PINCONNECTEMPTY: outputs left open on purpose are connected as ()
+LINT_WAIVE := -Wno-SYNCASYNCNET -Wno-PINCONNECTEMPTY
 VERILATOR_TB_FLAGS := --binary --timing --assert -Wall $(LINT_WAIVE) -Wno-fatal -j $(JOBS) \
                       --x-assign unique --x-initial unique
 

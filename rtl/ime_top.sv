@@ -1,36 +1,673 @@
 // Esbjerg-IME top level
 
-module ime_top #(
-    parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge,
-    parameter type host_req_t = ime_pkg::host512_req_t,
-    parameter type host_rsp_t = ime_pkg::host512_rsp_t,
-    parameter type mem_req_t = ime_pkg::mem512_req_t,
-    parameter type mem_rsp_t = ime_pkg::mem512_rsp_t
+// The host slave splits bursts into lines, the counter cache gives each line its counter,
+// and the line data path encrypts or checks it with pads from the AES pipelines and tags
+// from the GHASH multipliers. Counter changes and misses start chains that climb the tree
+// levels to the root, and the verifier releases them in order. Everything shares one
+// memory master and one reset, synchronized here.
+module ime_top
+  import ime_pkg::*;
+#(
+    parameter ime_cfg_t Cfg = CfgLarge,
+    parameter type host_req_t = host512_req_t,
+    parameter type host_rsp_t = host512_rsp_t,
+    parameter type mem_req_t = mem512_req_t,
+    parameter type mem_rsp_t = mem512_rsp_t
 ) (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  host_req_t         host_req_i,
-    output host_rsp_t         host_rsp_o,
-    output mem_req_t          mem_req_o,
-    input  mem_rsp_t          mem_rsp_i,
-    input  ime_pkg::apb_req_t apb_req_i,
-    output ime_pkg::apb_rsp_t apb_rsp_o,
-    input  ime_pkg::key_req_t key_req_i,
-    output logic              key_ready_o,
-    output ime_pkg::nv_req_t  nv_req_o,
-    input  ime_pkg::nv_rsp_t  nv_rsp_i,
-    input  logic              pf_warn_ni,
-    output logic              drain_done_o,
-    output logic              irq_o
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  host_req_t host_req_i,
+    output host_rsp_t host_rsp_o,
+    output mem_req_t  mem_req_o,
+    input  mem_rsp_t  mem_rsp_i,
+    input  apb_req_t  apb_req_i,
+    output apb_rsp_t  apb_rsp_o,
+    input  key_req_t  key_req_i,
+    output logic      key_ready_o,
+    output nv_req_t   nv_req_o,
+    input  nv_rsp_t   nv_rsp_i,
+    input  logic      pf_warn_ni,
+    output logic      drain_done_o,
+    output logic      irq_o
 );
 
-  // Units are wired in as they land
-  assign host_rsp_o   = '0;
-  assign mem_req_o    = '0;
-  assign apb_rsp_o    = '0;
-  assign key_ready_o  = 1'b0;
-  assign nv_req_o     = '0;
-  assign drain_done_o = 1'b0;
-  assign irq_o        = 1'b0;
+  localparam int unsigned Levels = Cfg.tree_levels;
+  localparam int unsigned Pipes = Cfg.aes_pipes;
+  localparam int unsigned HashPorts = Levels + 1;
+  localparam int unsigned MetaPorts = Levels + 1;
+  localparam int unsigned FaultPorts = Levels + 4;
+  localparam int unsigned PinWidth = $clog2(Cfg.upd_credits + 1);
+
+  // Reset
+  logic rst_n;
+
+  ime_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // Control and status
+  ctl_t                                             ctl;
+  key_req_t                                         aes_key;
+  logic                                             cmd_start;
+  logic                                             cmd_format;
+  logic                                             cmd_shutdown;
+  logic                                             mode_refused;
+  logic         [                3:0]               mode_state;
+  logic                                             running;
+  logic                                             accept;
+  logic                                             need_format;
+  logic                                             config_err;
+  logic                                             lock;
+  logic                                             data_key_loaded;
+  logic                                             tree_key_loaded;
+  logic                                             aes_keys_ready;
+  logic                                             powers_ready;
+  logic                                             keys_ready;
+  fault_t                                           faults             [FaultPorts];
+
+  // Boot and commit
+  logic                                             boot_start;
+  logic                                             boot_done;
+  logic                                             boot_need_format;
+  logic                                             boot_config_err;
+  logic                                             boot_run;
+  logic                                             boot_recover;
+  logic                                             commit_valid;
+  rec_state_e                                       commit_state;
+  logic                                             commit_ready;
+  logic                                             flush;
+  logic                                             quiet;
+  logic         [     EntryWidth-1:0]               root;
+  logic         [GenerationWidth-1:0]               generation;
+  logic         [               31:0]               record_seq;
+
+  // Host lines
+  logic                                             line_req_valid;
+  logic                                             line_req_ready;
+  line_req_t                                        line_req;
+  logic                                             line_ctr_valid;
+  logic                                             line_ctr_ready;
+  line_ctr_t                                        line_ctr;
+  logic                                             line_done_valid;
+  logic                                             line_done_ready;
+  line_done_t                                       line_done;
+  logic                                             wbuf_req_valid;
+  logic                                             wbuf_req_ready;
+  wbuf_req_t                                        wbuf_req;
+  logic                                             wbuf_rsp_valid;
+  wbuf_rsp_t                                        wbuf_rsp;
+  logic                                             write_ctr;
+  logic                                             write_done;
+
+  // AES and GHASH
+  logic                                             h_valid;
+  logic         [     BlockWidth-1:0]               h_value;
+  logic                                             rd_pad_valid;
+  logic                                             rd_pad_ready;
+  aes_req_t                                         rd_pad_req;
+  logic         [          Pipes-1:0]               rd_pad_rsp_valid;
+  aes_rsp_t     [          Pipes-1:0]               rd_pad_rsp;
+  logic                                             wr_pad_valid;
+  logic                                             wr_pad_ready;
+  aes_req_t                                         wr_pad_req;
+  logic         [          Pipes-1:0]               wr_pad_rsp_valid;
+  aes_rsp_t     [          Pipes-1:0]               wr_pad_rsp;
+  logic         [      HashPorts-1:0]               hash_valid;
+  aes_req_t     [      HashPorts-1:0]               hash_req;
+  logic         [      HashPorts-1:0]               hash_ready;
+  logic         [      HashPorts-1:0]               hash_rsp_valid;
+  aes_rsp_t     [      HashPorts-1:0]               hash_rsp;
+  logic                                             ghash_rd_valid;
+  logic                                             ghash_rd_ready;
+  ghash_req_t                                       ghash_rd_req;
+  logic                                             ghash_rd_rsp_valid;
+  ghash_rsp_t                                       ghash_rd_rsp;
+  logic                                             ghash_wr_valid;
+  logic                                             ghash_wr_ready;
+  ghash_req_t                                       ghash_wr_req;
+  logic                                             ghash_wr_rsp_valid;
+  ghash_rsp_t                                       ghash_wr_rsp;
+
+  // Memory clients
+  logic                                             data_rd_valid;
+  logic                                             data_rd_ready;
+  data_rd_req_t                                     data_rd_req;
+  logic                                             data_rd_rsp_valid;
+  data_rd_rsp_t                                     data_rd_rsp;
+  logic                                             data_wr_valid;
+  logic                                             data_wr_ready;
+  data_wr_req_t                                     data_wr_req;
+  logic                                             data_wr_rsp_valid;
+  data_wr_rsp_t                                     data_wr_rsp;
+  logic         [      MetaPorts-1:0]               meta_valid;
+  meta_req_t    [      MetaPorts-1:0]               meta_req;
+  logic         [      MetaPorts-1:0]               meta_ready;
+  logic         [      MetaPorts-1:0]               meta_rsp_valid;
+  meta_rsp_t    [      MetaPorts-1:0]               meta_rsp;
+  logic                                             mem_idle;
+  logic                                             mem_writes_idle;
+
+  // Chains, index k is the message leaving level k (level 0 is the counter cache)
+  logic         [           Levels:0]               chain_valid;
+  chain_msg_t   [           Levels:0]               chain;
+  logic         [           Levels:0]               chain_ready;
+
+  // Verifier records, pair j is the check of level j and the expectation of level j+1
+  logic         [           Levels:0]               check_valid;
+  check_rec_t   [           Levels:0]               check;
+  logic         [           Levels:0]               check_bad;
+  logic         [           Levels:0]               expect_valid;
+  expect_rec_t  [           Levels:0]               expect_rec;
+  logic         [           Levels:0]               due_valid;
+  logic         [           Levels:0][SeqWidth-1:0] due_seq;
+  logic         [         Levels+1:0]               end_valid;
+  end_rec_t     [         Levels+1:0]               end_rec;
+  logic                                             release_valid;
+  release_t                                         release_msg;
+  logic         [       SeqWidth-1:0]               head_seq;
+  logic                                             verify_fail;
+  logic                                             verify_fault_valid;
+  fault_t                                           verify_fault;
+  logic                                             verify_lock;
+
+  // Counter cache side ports
+  logic                                             inc_pending;
+  logic                                             writes_open;
+  logic                                             probe_valid;
+  logic         [  BlockIdxWidth-1:0]               probe_node;
+  logic                                             probe_ready;
+  logic                                             probe_rsp_valid;
+  logic                                             probe_on_chip;
+  logic         [                3:0]               stop_loss_bound;
+  logic                                             ctr_flush_done;
+  logic                                             chains_live;
+  logic                                             ctr_idle;
+  logic                                             ctr_fault_valid;
+  fault_t                                           ctr_fault;
+  fault_t                                           line_fault;
+
+  // Tree level side ports
+  logic         [         Levels-1:0]               level_idle;
+  logic         [         Levels-1:0]               level_flush_busy;
+  logic         [         Levels-1:0]               level_fault_valid;
+  fault_t       [         Levels-1:0]               level_fault;
+  logic                                             root_busy;
+  logic                                             root_fault_valid;
+  fault_t                                           root_fault;
+
+  assign keys_ready = aes_keys_ready && powers_ready;
+
+  // Register block
+  ime_csr #(
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
+      .NumFaults(FaultPorts)
+  ) u_csr (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .apb_req_i        (apb_req_i),
+      .apb_rsp_o        (apb_rsp_o),
+      .key_req_i        (key_req_i),
+      .key_ready_o      (key_ready_o),
+      .aes_key_o        (aes_key),
+      .ctl_o            (ctl),
+      .start_o          (cmd_start),
+      .format_o         (cmd_format),
+      .shutdown_o       (cmd_shutdown),
+      .state_i          (mode_state),
+      .data_key_loaded_i(data_key_loaded),
+      .tree_key_loaded_i(tree_key_loaded),
+      .keys_ready_i     (keys_ready),
+      .lock_i           (verify_lock),
+      .drain_done_i     (drain_done_o),
+      .need_format_i    (need_format),
+      .root_i           (root),
+      .record_seq_i     (record_seq),
+      .generation_i     (generation),
+      .config_err_i     (config_err),
+      .cmd_refused_i    (mode_refused),
+      .fault_i          (faults),
+      .lock_o           (lock),
+      .irq_o            (irq_o)
+  );
+
+  // Faults from every unit, a report is any kind other than none
+  assign faults[0] = line_fault;
+  assign faults[1] = ctr_fault_valid ? ctr_fault : '0;
+  assign faults[2] = verify_fault_valid ? verify_fault : '0;
+  assign faults[3] = root_fault_valid ? root_fault : '0;
+  for (genvar k = 0; k < Levels; k++) begin : g_level_fault
+    assign faults[4+k] = level_fault_valid[k] ? level_fault[k] : '0;
+  end
+
+  // Engine mode
+  ime_mode #(
+      .Cfg(Cfg)
+  ) u_mode (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .start_i           (cmd_start),
+      .format_i          (cmd_format),
+      .shutdown_i        (cmd_shutdown),
+      .keys_ready_i      (keys_ready),
+      .cmd_refused_o     (mode_refused),
+      .boot_start_o      (boot_start),
+      .boot_done_i       (boot_done),
+      .boot_need_format_i(boot_need_format),
+      .boot_config_err_i (boot_config_err),
+      .boot_run_i        (boot_run),
+      .boot_recover_i    (boot_recover),
+      .lock_i            (lock),
+      .pf_warn_ni        (pf_warn_ni),
+      .write_ctr_i       (write_ctr),
+      .write_done_i      (write_done),
+      .quiet_i           (quiet),
+      .flush_o           (flush),
+      .flush_done_i      (ctr_flush_done && (level_flush_busy == '0)),
+      .commit_valid_o    (commit_valid),
+      .commit_state_o    (commit_state),
+      .commit_ready_i    (commit_ready),
+      .state_o           (mode_state),
+      .running_o         (running),
+      .accept_o          (accept),
+      .need_format_o     (need_format),
+      .config_err_o      (config_err),
+      .drain_done_o      (drain_done_o)
+  );
+
+  assign write_ctr  = line_ctr_valid && line_ctr_ready && (line_ctr.op == LineWrite);
+  assign write_done = line_done_valid && line_done_ready && (line_done.op == LineWrite);
+  assign quiet      = ctr_idle && !chains_live && (level_idle == '1) && mem_idle;
+
+  // Status kept for the drain bound and the chain window, not used by any unit yet
+  logic unused_status;
+  assign unused_status = ^{mem_writes_idle, root_busy, head_seq, verify_fail, probe_node};
+
+  // Host slave
+  ime_axi_slv #(
+      .Cfg       (Cfg),
+      .host_req_t(host_req_t),
+      .host_rsp_t(host_rsp_t)
+  ) u_axi_slv (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .host_req_i       (host_req_i),
+      .host_rsp_o       (host_rsp_o),
+      .ctl_i            (ctl),
+      .running_i        (running),
+      .lock_i           (lock),
+      .accept_i         (accept),
+      .line_req_valid_o (line_req_valid),
+      .line_req_ready_i (line_req_ready),
+      .line_req_o       (line_req),
+      .line_done_valid_i(line_done_valid),
+      .line_done_ready_o(line_done_ready),
+      .line_done_i      (line_done),
+      .wbuf_req_valid_i (wbuf_req_valid),
+      .wbuf_req_ready_o (wbuf_req_ready),
+      .wbuf_req_i       (wbuf_req),
+      .wbuf_rsp_valid_o (wbuf_rsp_valid),
+      .wbuf_rsp_o       (wbuf_rsp)
+  );
+
+  // Level 0, the counter cache
+  ime_ctr_cache #(
+      .Cfg(Cfg)
+  ) u_ctr_cache (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .ctl_i            (ctl),
+      .lock_i           (lock),
+      .writes_open_i    (writes_open),
+      .inc_pending_o    (inc_pending),
+      .req_valid_i      (line_req_valid),
+      .req_i            (line_req),
+      .req_ready_o      (line_req_ready),
+      .ctr_valid_o      (line_ctr_valid),
+      .ctr_o            (line_ctr),
+      .ctr_ready_i      (line_ctr_ready),
+      .meta_valid_o     (meta_valid[0]),
+      .meta_req_o       (meta_req[0]),
+      .meta_ready_i     (meta_ready[0]),
+      .meta_rsp_valid_i (meta_rsp_valid[0]),
+      .meta_rsp_i       (meta_rsp[0]),
+      .hash_valid_o     (hash_valid[0]),
+      .hash_req_o       (hash_req[0]),
+      .hash_ready_i     (hash_ready[0]),
+      .hash_rsp_valid_i (hash_rsp_valid[0]),
+      .hash_rsp_i       (hash_rsp[0]),
+      .chain_valid_o    (chain_valid[0]),
+      .chain_o          (chain[0]),
+      .chain_ready_i    (chain_ready[0]),
+      .check_valid_o    (check_valid[0]),
+      .check_o          (check[0]),
+      .check_ready_i    (1'b1),
+      .release_valid_i  (release_valid),
+      .release_i        (release_msg),
+      .end_valid_i      (end_valid[Levels+1:1]),
+      .end_i            (end_rec[Levels+1:1]),
+      .probe_valid_o    (probe_valid),
+      .probe_node_o     (probe_node),
+      .probe_ready_i    (probe_ready),
+      .probe_rsp_valid_i(probe_rsp_valid),
+      .probe_on_chip_i  (probe_on_chip),
+      .overflow_valid_o (),
+      .overflow_block_o (),
+      .overflow_major_o (),
+      .overflow_ready_i (1'b0),
+      .stop_loss_bound_o(stop_loss_bound),
+      .flush_i          (flush),
+      .flush_done_o     (ctr_flush_done),
+      .chains_live_o    (chains_live),
+      .idle_o           (ctr_idle),
+      .fault_valid_o    (ctr_fault_valid),
+      .fault_o          (ctr_fault)
+  );
+
+  assign check_bad[0] = 1'b0;
+  assign end_valid[0] = 1'b0;
+  assign end_rec[0]   = '0;
+
+  // Levels 1 to H
+  for (genvar k = 1; k <= Levels; k++) begin : g_level
+    localparam int unsigned NodeBits = Cfg.region_log2_max - 12 - 3 * k;
+    localparam int unsigned NodeWidth = (NodeBits > 0) ? NodeBits : 1;
+
+    logic                 level_probe_valid;
+    logic [NodeWidth-1:0] level_probe_node;
+    logic                 level_probe_ready;
+    logic                 level_probe_rsp_valid;
+    logic                 level_probe_on_chip;
+
+    if (k == 1) begin : g_probe
+      assign level_probe_valid = probe_valid;
+      assign level_probe_node  = NodeWidth'(probe_node);
+      assign probe_ready       = level_probe_ready;
+      assign probe_rsp_valid   = level_probe_rsp_valid;
+      assign probe_on_chip     = level_probe_on_chip;
+    end else begin : g_no_probe
+      // Only level 1 answers probes
+      logic unused_probe;
+      assign level_probe_valid = 1'b0;
+      assign level_probe_node = '0;
+      assign unused_probe = ^{level_probe_ready, level_probe_rsp_valid, level_probe_on_chip};
+    end
+
+    ime_tree_lvl #(
+        .Cfg  (Cfg),
+        .Level(k)
+    ) u_level (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_n),
+        .chain_valid_i   (chain_valid[k-1]),
+        .chain_i         (chain[k-1]),
+        .chain_pins_i    (PinWidth'(0)),
+        .chain_ready_o   (chain_ready[k-1]),
+        .chain_valid_o   (chain_valid[k]),
+        .chain_o         (chain[k]),
+        .chain_ready_i   (chain_ready[k]),
+        .meta_valid_o    (meta_valid[k]),
+        .meta_req_o      (meta_req[k]),
+        .meta_ready_i    (meta_ready[k]),
+        .meta_rsp_valid_i(meta_rsp_valid[k]),
+        .meta_rsp_i      (meta_rsp[k]),
+        .hash_valid_o    (hash_valid[k]),
+        .hash_req_o      (hash_req[k]),
+        .hash_ready_i    (hash_ready[k]),
+        .hash_rsp_valid_i(hash_rsp_valid[k]),
+        .hash_rsp_i      (hash_rsp[k]),
+        .due_valid_o     (due_valid[k-1]),
+        .due_seq_o       (due_seq[k-1]),
+        .check_valid_o   (check_valid[k]),
+        .check_o         (check[k]),
+        .check_bad_o     (check_bad[k]),
+        .expect_valid_o  (expect_valid[k-1]),
+        .expect_o        (expect_rec[k-1]),
+        .end_valid_o     (end_valid[k]),
+        .end_o           (end_rec[k]),
+        .release_valid_i (release_valid),
+        .release_i       (release_msg),
+        .probe_valid_i   (level_probe_valid),
+        .probe_node_i    (level_probe_node),
+        .probe_ready_o   (level_probe_ready),
+        .probe_valid_o   (level_probe_rsp_valid),
+        .probe_on_chip_o (level_probe_on_chip),
+        .flush_i         (flush),
+        .flush_busy_o    (level_flush_busy[k-1]),
+        .idle_o          (level_idle[k-1]),
+        .fault_valid_o   (level_fault_valid[k-1]),
+        .fault_o         (level_fault[k-1])
+    );
+  end
+
+  // Level H+1, the root, announces the pair of a fetched level-H node at intake
+  assign due_valid[Levels] = chain_valid[Levels] && chain_ready[Levels] &&
+                             chain[Levels].child_fetched;
+  assign due_seq[Levels] = chain[Levels].seq;
+
+  ime_root #(
+      .Cfg(Cfg)
+  ) u_root (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .ctl_i             (ctl),
+      .start_i           (boot_start),
+      .boot_done_o       (boot_done),
+      .boot_need_format_o(boot_need_format),
+      .boot_config_err_o (boot_config_err),
+      .boot_run_o        (boot_run),
+      .boot_recover_o    (boot_recover),
+      .boot_open_fault_o (),
+      .record_o          (),
+      .slots_read_o      (),
+      .chain_valid_i     (chain_valid[Levels]),
+      .chain_i           (chain[Levels]),
+      .chain_ready_o     (chain_ready[Levels]),
+      .expect_valid_o    (expect_valid[Levels]),
+      .expect_o          (expect_rec[Levels]),
+      .expect_ready_i    (1'b1),
+      .end_valid_o       (end_valid[Levels+1]),
+      .end_o             (end_rec[Levels+1]),
+      .end_ready_i       (1'b1),
+      .release_valid_i   (release_valid),
+      .release_i         (release_msg),
+      .root_o            (root),
+      .root_load_i       (1'b0),
+      .root_value_i      ('0),
+      .running_i         (running),
+      .lock_i            (lock),
+      .meta_fail_i       (verify_lock),
+      .inc_pending_i     (inc_pending),
+      .writes_open_o     (writes_open),
+      .quiet_i           (quiet),
+      .stop_loss_bound_i (stop_loss_bound),
+      .commit_valid_i    (commit_valid),
+      .commit_state_i    (commit_state),
+      .commit_ready_o    (commit_ready),
+      .nv_req_o          (nv_req_o),
+      .nv_rsp_i          (nv_rsp_i),
+      .generation_o      (generation),
+      .record_seq_o      (record_seq),
+      .busy_o            (root_busy),
+      .fault_valid_o     (root_fault_valid),
+      .fault_o           (root_fault)
+  );
+
+  // Verifier
+  ime_pverify #(
+      .Cfg(Cfg)
+  ) u_pverify (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .check_valid_i  (check_valid),
+      .check_i        (check),
+      .check_bad_i    (check_bad),
+      .expect_valid_i (expect_valid),
+      .expect_i       (expect_rec),
+      .due_valid_i    (due_valid),
+      .due_seq_i      (due_seq),
+      .end_valid_i    (end_valid),
+      .end_i          (end_rec),
+      .release_valid_o(release_valid),
+      .release_o      (release_msg),
+      .head_seq_o     (head_seq),
+      .fail_o         (verify_fail),
+      .fault_valid_o  (verify_fault_valid),
+      .fault_o        (verify_fault),
+      .lock_o         (verify_lock)
+  );
+
+  // Line data path
+  ime_line_dp #(
+      .Cfg(Cfg)
+  ) u_line_dp (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .line_ctr_valid_i    (line_ctr_valid),
+      .line_ctr_ready_o    (line_ctr_ready),
+      .line_ctr_i          (line_ctr),
+      .rd_pad_req_valid_o  (rd_pad_valid),
+      .rd_pad_req_ready_i  (rd_pad_ready),
+      .rd_pad_req_o        (rd_pad_req),
+      .rd_pad_rsp_valid_i  (rd_pad_rsp_valid),
+      .rd_pad_rsp_i        (rd_pad_rsp),
+      .wr_pad_req_valid_o  (wr_pad_valid),
+      .wr_pad_req_ready_i  (wr_pad_ready),
+      .wr_pad_req_o        (wr_pad_req),
+      .wr_pad_rsp_valid_i  (wr_pad_rsp_valid),
+      .wr_pad_rsp_i        (wr_pad_rsp),
+      .data_rd_req_valid_o (data_rd_valid),
+      .data_rd_req_ready_i (data_rd_ready),
+      .data_rd_req_o       (data_rd_req),
+      .data_rd_rsp_valid_i (data_rd_rsp_valid),
+      .data_rd_rsp_i       (data_rd_rsp),
+      .data_wr_req_valid_o (data_wr_valid),
+      .data_wr_req_ready_i (data_wr_ready),
+      .data_wr_req_o       (data_wr_req),
+      .data_wr_rsp_valid_i (data_wr_rsp_valid),
+      .data_wr_rsp_i       (data_wr_rsp),
+      .wbuf_req_valid_o    (wbuf_req_valid),
+      .wbuf_req_ready_i    (wbuf_req_ready),
+      .wbuf_req_o          (wbuf_req),
+      .wbuf_rsp_valid_i    (wbuf_rsp_valid),
+      .wbuf_rsp_i          (wbuf_rsp),
+      .ghash_rd_req_valid_o(ghash_rd_valid),
+      .ghash_rd_req_ready_i(ghash_rd_ready),
+      .ghash_rd_req_o      (ghash_rd_req),
+      .ghash_rd_rsp_valid_i(ghash_rd_rsp_valid),
+      .ghash_rd_rsp_i      (ghash_rd_rsp),
+      .ghash_wr_req_valid_o(ghash_wr_valid),
+      .ghash_wr_req_ready_i(ghash_wr_ready),
+      .ghash_wr_req_o      (ghash_wr_req),
+      .ghash_wr_rsp_valid_i(ghash_wr_rsp_valid),
+      .ghash_wr_rsp_i      (ghash_wr_rsp),
+      .line_done_valid_o   (line_done_valid),
+      .line_done_ready_i   (line_done_ready),
+      .line_done_o         (line_done),
+      .fault_o             (line_fault)
+  );
+
+  // AES pipelines, hash port 0 is the counter cache and port k is level k
+  ime_aes #(
+      .Cfg         (Cfg),
+      .NumHashPorts(HashPorts)
+  ) u_aes (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .key_valid_i        (aes_key.valid),
+      .key_sel_i          (aes_key.sel),
+      .key_i              (aes_key.key),
+      .data_key_loaded_o  (data_key_loaded),
+      .tree_key_loaded_o  (tree_key_loaded),
+      .keys_ready_o       (aes_keys_ready),
+      .h_valid_o          (h_valid),
+      .h_o                (h_value),
+      .rd_pad_valid_i     (rd_pad_valid),
+      .rd_pad_req_i       (rd_pad_req),
+      .rd_pad_ready_o     (rd_pad_ready),
+      .rd_pad_rsp_valid_o (rd_pad_rsp_valid),
+      .rd_pad_rsp_o       (rd_pad_rsp),
+      .wr_pad_valid_i     (wr_pad_valid),
+      .wr_pad_req_i       (wr_pad_req),
+      .wr_pad_ready_o     (wr_pad_ready),
+      .wr_pad_rsp_valid_o (wr_pad_rsp_valid),
+      .wr_pad_rsp_o       (wr_pad_rsp),
+      .reenc_valid_i      (1'b0),
+      .reenc_req_i        ('0),
+      .reenc_ready_o      (),
+      .reenc_rsp_valid_o  (),
+      .reenc_rsp_o        (),
+      .recover_valid_i    (1'b0),
+      .recover_req_i      ('0),
+      .recover_ready_o    (),
+      .recover_rsp_valid_o(),
+      .recover_rsp_o      (),
+      .hash_valid_i       (hash_valid),
+      .hash_req_i         (hash_req),
+      .hash_ready_o       (hash_ready),
+      .hash_rsp_valid_o   (hash_rsp_valid),
+      .hash_rsp_o         (hash_rsp)
+  );
+
+  // GHASH multipliers
+  ime_ghash #(
+      .Cfg(Cfg)
+  ) u_ghash (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .h_valid_i      (h_valid),
+      .h_i            (h_value),
+      .powers_ready_o (powers_ready),
+      .rd_req_valid_i (ghash_rd_valid),
+      .rd_req_ready_o (ghash_rd_ready),
+      .rd_req_i       (ghash_rd_req),
+      .rd_rsp_valid_o (ghash_rd_rsp_valid),
+      .rd_rsp_o       (ghash_rd_rsp),
+      .wr_req_valid_i (ghash_wr_valid),
+      .wr_req_ready_o (ghash_wr_ready),
+      .wr_req_i       (ghash_wr_req),
+      .wr_rsp_valid_o (ghash_wr_rsp_valid),
+      .wr_rsp_o       (ghash_wr_rsp),
+      .rec_req_valid_i(1'b0),
+      .rec_req_ready_o(),
+      .rec_req_i      ('0),
+      .rec_rsp_valid_o(),
+      .rec_rsp_o      ()
+  );
+
+  // Memory master
+  ime_mem_mst #(
+      .Cfg         (Cfg),
+      .mem_req_t   (mem_req_t),
+      .mem_rsp_t   (mem_rsp_t),
+      .NumDataPorts(1),
+      .NumMetaPorts(MetaPorts)
+  ) u_mem_mst (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .ctl_i              (ctl),
+      .data_rd_valid_i    (data_rd_valid),
+      .data_rd_req_i      (data_rd_req),
+      .data_rd_ready_o    (data_rd_ready),
+      .data_rd_rsp_valid_o(data_rd_rsp_valid),
+      .data_rd_rsp_o      (data_rd_rsp),
+      .data_wr_valid_i    (data_wr_valid),
+      .data_wr_req_i      (data_wr_req),
+      .data_wr_ready_o    (data_wr_ready),
+      .data_wr_rsp_valid_o(data_wr_rsp_valid),
+      .data_wr_rsp_o      (data_wr_rsp),
+      .meta_valid_i       (meta_valid),
+      .meta_req_i         (meta_req),
+      .meta_ready_o       (meta_ready),
+      .meta_rsp_valid_o   (meta_rsp_valid),
+      .meta_rsp_o         (meta_rsp),
+      .mem_req_o          (mem_req_o),
+      .mem_rsp_i          (mem_rsp_i),
+      .idle_o             (mem_idle),
+      .writes_idle_o      (mem_writes_idle)
+  );
 
 endmodule

@@ -1,3 +1,4 @@
+rtl/ime_mode.sv
 rtl/ime_top.sv
 rtl/ime_top_large.sv
 rtl/ime_top_small.sv

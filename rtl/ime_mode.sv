@@ -1,0 +1,211 @@
+// Engine mode: start, boot outcome, run, drain and orderly shutdown
+
+// The mode follows the register commands and the boot outcome from ime_root. A drain stops
+// the host port, waits until every write that has its counter is in memory and every chain
+// has ended, and then asks ime_root for a CLOSED record. Shutdown flushes the caches first
+// and asks for a CLEAN one. Format and recovery are refused or parked until their sweep
+// units exist.
+module ime_mode
+  import ime_pkg::*;
+#(
+    parameter ime_cfg_t Cfg = CfgLarge,
+    localparam int unsigned LiveWidth = $clog2(Cfg.wr_outstanding + 1) + 1
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    // Register commands
+    input  logic             start_i,
+    input  logic             format_i,
+    input  logic             shutdown_i,
+    input  logic             keys_ready_i,
+    output logic             cmd_refused_o,
+    // Boot outcome from ime_root
+    output logic             boot_start_o,
+    input  logic             boot_done_i,
+    input  logic             boot_need_format_i,
+    input  logic             boot_config_err_i,
+    input  logic             boot_run_i,
+    input  logic             boot_recover_i,
+    // Live work
+    input  logic             lock_i,
+    input  logic             pf_warn_ni,
+    input  logic             write_ctr_i,
+    input  logic             write_done_i,
+    input  logic             quiet_i,
+    // Commit and flush requests
+    output logic             flush_o,
+    input  logic             flush_done_i,
+    output logic             commit_valid_o,
+    output rec_state_e       commit_state_o,
+    input  logic             commit_ready_i,
+    // Status
+    output logic       [3:0] state_o,
+    output logic             running_o,
+    output logic             accept_o,
+    output logic             need_format_o,
+    output logic             config_err_o,
+    output logic             drain_done_o
+);
+
+  typedef enum logic [3:0] {
+    ModeStopped    = 4'd0,
+    ModeBooting    = 4'd1,
+    ModeFormatting = 4'd2,
+    ModeRecovering = 4'd3,
+    ModeRunning    = 4'd4,
+    ModeDraining   = 4'd5,
+    ModeShutdown   = 4'd6,
+    ModeHalted     = 4'd7
+  } mode_e;
+
+  typedef enum logic [1:0] {
+    StepWait   = 2'd0,
+    StepFlush  = 2'd1,
+    StepCommit = 2'd2
+  } step_e;
+
+  mode_e                 mode_q;
+  step_e                 step_q;
+  logic                  need_format_q;
+  logic                  config_err_q;
+  logic                  drain_done_q;
+  logic                  refused_q;
+  logic  [LiveWidth-1:0] live_writes_q;
+  logic                  writes_settled;
+  logic                  pf_warn;
+
+  assign pf_warn        = !pf_warn_ni;
+  assign writes_settled = (live_writes_q == '0) && quiet_i;
+
+  // Writes that hold a counter and have not reached memory
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_writes_q <= '0;
+    end else begin
+      live_writes_q <= live_writes_q + LiveWidth'(write_ctr_i) - LiveWidth'(write_done_i);
+    end
+  end
+
+  // Mode and step
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q        <= ModeStopped;
+      step_q        <= StepWait;
+      need_format_q <= 1'b0;
+      config_err_q  <= 1'b0;
+      drain_done_q  <= 1'b0;
+      refused_q     <= 1'b0;
+    end else begin
+      refused_q <= 1'b0;
+      unique case (mode_q)
+        ModeStopped: begin
+          if (start_i && keys_ready_i) begin
+            mode_q        <= ModeBooting;
+            need_format_q <= 1'b0;
+            config_err_q  <= 1'b0;
+          end else if (start_i || format_i || shutdown_i) begin
+            refused_q <= 1'b1;
+          end
+        end
+        ModeBooting: begin
+          if (boot_done_i) begin
+            if (boot_run_i) begin
+              mode_q <= ModeRunning;
+            end else if (boot_recover_i) begin
+              mode_q <= ModeRecovering;
+            end else begin
+              mode_q        <= ModeStopped;
+              need_format_q <= boot_need_format_i;
+              config_err_q  <= boot_config_err_i;
+            end
+          end
+        end
+        ModeRunning: begin
+          if (pf_warn) begin
+            mode_q <= ModeDraining;
+            step_q <= StepWait;
+          end else if (shutdown_i && !lock_i) begin
+            mode_q <= ModeShutdown;
+            step_q <= StepFlush;
+          end else if (start_i || format_i || shutdown_i) begin
+            refused_q <= 1'b1;
+          end
+        end
+        ModeDraining: begin
+          unique case (step_q)
+            StepWait: begin
+              if (writes_settled) begin
+                step_q <= lock_i ? StepWait : StepCommit;
+                if (lock_i) begin
+                  mode_q       <= ModeHalted;
+                  drain_done_q <= 1'b1;
+                end
+              end
+            end
+            StepCommit: begin
+              if (commit_ready_i) begin
+                mode_q       <= ModeHalted;
+                drain_done_q <= 1'b1;
+              end
+            end
+            default: step_q <= StepWait;
+          endcase
+        end
+        ModeShutdown: begin
+          if (pf_warn) begin
+            mode_q <= ModeDraining;
+            step_q <= StepWait;
+          end else begin
+            unique case (step_q)
+              StepFlush: begin
+                if (writes_settled && flush_done_i) step_q <= StepCommit;
+              end
+              StepCommit: begin
+                if (commit_ready_i) begin
+                  mode_q       <= ModeHalted;
+                  drain_done_q <= 1'b1;
+                end
+              end
+              default: step_q <= StepFlush;
+            endcase
+          end
+        end
+        ModeRecovering, ModeFormatting, ModeHalted: begin
+          if (start_i || format_i || shutdown_i) refused_q <= 1'b1;
+        end
+        default: mode_q <= ModeStopped;
+      endcase
+    end
+  end
+
+  assign boot_start_o = (mode_q == ModeStopped) && start_i && keys_ready_i;
+  assign flush_o = (mode_q == ModeShutdown) && (step_q == StepFlush);
+  assign commit_valid_o = (mode_q == ModeDraining || mode_q == ModeShutdown) &&
+                          (step_q == StepCommit);
+  assign commit_state_o = (mode_q == ModeShutdown) ? RecClean : RecClosed;
+
+  assign state_o = mode_q;
+  assign running_o = (mode_q == ModeRunning);
+  assign accept_o = (mode_q == ModeRunning) && pf_warn_ni;
+  assign need_format_o = need_format_q;
+  assign config_err_o = config_err_q;
+  assign drain_done_o = drain_done_q;
+  assign cmd_refused_o = refused_q;
+
+`ifndef SYNTHESIS
+  live_writes_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   write_done_i && !write_ctr_i |-> live_writes_q != '0)
+  else $error("ime_mode write completion without a live write");
+
+  commit_only_when_asked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_valid_o |-> (mode_q == ModeDraining || mode_q == ModeShutdown))
+  else $error("ime_mode commit request outside drain or shutdown");
+
+  drain_done_stays :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_done_q |=> drain_done_q)
+  else $error("ime_mode drain_done dropped before reset");
+`endif
+
+endmodule
