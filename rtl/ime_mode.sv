@@ -186,7 +186,7 @@ module ime_mode
 
   assign state_o = mode_q;
   assign running_o = (mode_q == ModeRunning);
-  assign accept_o = (mode_q == ModeRunning) && pf_warn_ni;
+  assign accept_o = pf_warn_ni && !(mode_q inside {ModeDraining, ModeShutdown, ModeHalted});
   assign need_format_o = need_format_q;
   assign config_err_o = config_err_q;
   assign drain_done_o = drain_done_q;
