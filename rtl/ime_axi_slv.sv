@@ -168,10 +168,14 @@ module ime_axi_slv
       .count_o    (unused_aw_count)
   );
 
-  // Read segments
-  logic     rd_valid;
-  logic     rd_ready;
-  segment_t rd_segment;
+  // Read segments, queued so the issue decision does not reach back into the splitter
+  logic           split_valid;
+  logic           split_ready;
+  segment_t       split_segment;
+  logic           rd_valid;
+  logic           rd_ready;
+  segment_t       rd_segment;
+  logic     [1:0] unused_rd_count;
 
   ime_axi_slv_split u_rd_split (
       .clk_i          (clk_i),
@@ -179,9 +183,25 @@ module ime_axi_slv
       .burst_valid_i  (ar_valid),
       .burst_ready_o  (ar_ready),
       .burst_i        (ar_head),
-      .segment_valid_o(rd_valid),
-      .segment_ready_i(rd_ready),
-      .segment_o      (rd_segment)
+      .segment_valid_o(split_valid),
+      .segment_ready_i(split_ready),
+      .segment_o      (split_segment)
+  );
+
+  ime_fifo #(
+      .T    (segment_t),
+      .Depth(2)
+  ) u_rd_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (split_valid),
+      .in_ready_o (split_ready),
+      .in_data_i  (split_segment),
+      .out_valid_o(rd_valid),
+      .out_ready_i(rd_ready),
+      .out_data_o (rd_segment),
+      .count_o    (unused_rd_count)
   );
 
   // Routing of line_done
