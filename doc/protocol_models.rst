@@ -1,0 +1,513 @@
+Protocol models
+===============
+
+The metadata chain protocol between the counter cache, the tree levels, the
+root and the parallel verifier is checked with two Murphi models. The chain
+model, ``model/ime_chain.m``, follows whole chains across two tree levels and
+the root, one message or event at a time. The level pipeline model,
+``model/ime_level_pipe.m``, follows one ``ime_tree_lvl`` cycle by cycle with
+its tables. Both run in Rumur (the Debian ``rumur`` package) under
+``make model``.
+
+The rules below are the ones the models needed in order to pass. Some were
+open in the architecture and are decided here, and some are stalls and
+bypasses that the architecture does not mention. ``ime_tree_lvl`` and
+``ime_pverify`` must follow all of them. Seven rules of the chain model and
+the five stalls and bypasses of the pipeline model have a constant in their
+model, and clearing the constant gives the counterexample listed further
+down.
+
+Chain model
+-----------
+
+Contents
+~~~~~~~~
+
+The model holds the formal-size tree, cut down to the nodes on which chains
+collide.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - Contents
+   * - Counter level
+     - Counter blocks 0 and 1, each on chip or not, one outstanding miss
+       (MSHR) per block, the hash of a fetched block as its own step
+   * - Level 1
+     - Node A over block 0 and node B over block 1, a cache of one line, a
+       speculative buffer of two entries, one hash job per node
+   * - Level 2
+     - Node X over A and B, a cache of one line, a speculative buffer of two
+       entries, one hash job
+   * - Root
+     - Root register and a root buffer of two entries
+   * - Verifier
+     - Check, expect, due and end records of each chain, in-order release,
+       early counter fill, lock on a mismatch
+   * - Chains
+     - Three, each a write hit (UPD) or a read or write miss (VERI) on either
+       block, started in sequence order
+
+A hash is modelled as the content it covers. A counter block is its counter
+value, A and B hold the value of their block, X holds the values of A and B,
+and the root holds X. Equal content then gives an equal hash and different
+content a different one, which is all the protocol relies on. A run starts
+with every counter at 1 and a consistent tree, from any of 24 combinations of
+what is on chip (each counter block, A or B or nothing at level 1, X or
+nothing at level 2).
+
+Memory answers a fetch with the stored node or counter block. Once per run it
+may instead return the previous version (one entry one step back), which is
+the replay an attacker can mount. One cache eviction may happen at any point
+of a run, on any level, so that pins are exercised in the middle of a chain.
+A power-fail warning may come at any point, after which no chain starts.
+
+Each level takes the head message of its input queue only, looks for the node
+in the buffer (newest entry first) and then in the cache, and otherwise
+fetches it. A message that needs a new buffer entry waits while the buffer is
+full. Fetch responses, hash results, emissions, releases and evictions are
+separate steps, so the model explores every order in which they can happen.
+Memory answers fetches in any order.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Check
+   * - Ownership
+     - A buffer entry pops only when every chain merged into it has passed,
+       its check is done and its content does not come from a stale fetch. A
+       counter fill happens only after the chain's own pairs matched. A
+       trusted update never carries unverified data
+   * - Stale fetch
+     - A chain that holds a stale check never passes or fills, and a mismatch
+       locks the region at once. A lock without a stale fetch is a false fault
+       and fails the model
+   * - Order
+     - Buffers and the root buffer pop from the head only, on the release of
+       an older or equal sequence number, and a release never replaces a newer
+       cached version
+   * - Data
+     - Whenever every chain has passed, the root equals the fold of the
+       current counters. After a drain the buffers are empty and the newest
+       copy of each node (cache line or memory) equals the fold
+   * - Deadlock
+     - A state with no step left that is neither drained nor locked fails
+       (Rumur's stuck detection)
+   * - Drain
+     - From every reachable state, a drained or locked state can still be
+       reached (a liveness property)
+   * - Early fill
+     - A VERI chain that ended at a trusted cache hit and whose pairs all
+       matched never waits for an older chain
+
+Cover points confirm that the run reaches the cases of interest: an update
+merged into a node still being fetched, a merged chain that fetched the node
+going on as VERI, an entry of an older chain popped behind a newer one, a
+released node written to memory because its way was pinned, a counter filled
+before an older chain passed, a full buffer with a chain waiting, two
+speculative roots buffered, a stale counter block, level-1 node and level-2
+node returned, and a stale fetch detected.
+
+Rules
+~~~~~
+
+The chain model takes the following rules. Rules 3, 9 and 14 restate the
+architecture and the chain protocol decisions, and the others settle points
+that they leave open.
+
+#. The verifier must know which check and expect pairs a chain owes. A level
+   that takes a message with child fetched announces the pair for the level
+   below with a due record in the same step, before the chain can end
+   anywhere above it, and ``ime_root`` does the same for level H. A chain
+   passes when its end record is in and every announced pair holds a check
+   and an expect that are equal. A record of a pair that was never announced
+   is an error.
+#. A mismatching pair locks at once, whichever chain it belongs to. Nothing
+   is released after the lock.
+#. Each level takes, allocates, fetches and emits in sequence order, and a
+   chain passes only with its end record (the architecture's rules, kept).
+#. A speculative update merges into the newest buffer entry of its node when
+   no update hash has been submitted for that entry. That includes an entry
+   filled by a VERI fetch and an entry whose fetch has not returned. The entry
+   takes the newer sequence number and becomes an update (dirty) fill.
+#. While a fetch is pending, merged entry values are held beside the entry
+   and laid over the data when memory returns. The check hashes the data as
+   fetched, never the merged version.
+#. A fetched node that carries updates needs two hash jobs on its node, the
+   check first and then the new version. The one-job rule covers both.
+#. The expected entry for a fetched child comes from the node version before
+   this chain's update. When that node is itself being fetched, it is the
+   value an older chain merged into the slot if there is one, and otherwise
+   the fetched value of the slot when memory returns.
+#. A level requests a hash job as soon as the node has none out. The job
+   takes the newest version as it is in the grant cycle, for the newest chain
+   waiting on the node, and that version is closed to merging from then on.
+   At the grant every older chain waiting on the node is resolved. One that
+   fetched the node at this level goes on upward as VERI with child fetched
+   set, and the others end here with an untrusted end record. (The chain
+   model grants at once, the pipeline model at any later cycle.)
+#. Every release pops each head entry whose sequence number is older than or
+   equal to the released one (the chain protocol decision, kept).
+#. An end record is trusted only for a VERI chain that ends at a cache hit,
+   or at the root while the root buffer is empty. Only a chain that started
+   as VERI at the counter level can get an early fill, because only it owns a
+   counter MSHR.
+#. A cache line is pinned while a chain that updated its node has been taken
+   in by the level and not yet emitted upward.
+#. A released entry replaces the cache line when the line holds the same
+   node, is free or is not pinned (a dirty victim is written back). If the
+   line is pinned, a released update is written to memory and a released VERI
+   fill is dropped.
+#. An update that reaches the root without the speculative flag writes the
+   root register, and the root buffer is then empty. A speculative one takes
+   a root buffer entry and waits while the root buffer is full.
+#. A metadata write reaches memory before a later read of the same address is
+   answered. The memory master's same-address rule provides this.
+
+One finding goes against the wording of the architecture. A node does not have
+to stay pinned until its newest hash is applied at the parent. Because every
+level takes and emits chains in order, a chain that refetches an evicted node
+reaches the parent behind the chain that carries the node's new hash, so its
+expected entry is already the new one. With ``PIN_SCOPE = 1`` the model pins a
+line only while a chain on it waits for its hash job, and it still passes
+(``make model-variants``, 1,883,888 states). That shorter pin is needed,
+because the waiting job hashes the line. The RTL may keep the longer pin of
+rule 11, which is simpler.
+
+Level pipeline model
+--------------------
+
+Pipeline
+~~~~~~~~
+
+The model is one tree level with two nodes (node 0 over children 0 and 1,
+node 1 over child 2), a cache of one line, a speculative buffer of two
+entries kept as a ring, an input queue of two messages and one hash port.
+Chains arrive from the level below as a VERI of any child, as a trusted UPD,
+speculative UPD or speculative UPD with child fetched of child 0 or 1, and as
+a speculative UPD of child 2. Up to three chains are modelled. Each step of
+the model is one clock cycle.
+
+The pipeline has two stages. The lookup stage reads the node store (the cache
+line data, a RAM with a cycle of read latency). The apply stage makes the
+intake decision of the chain model with the tag, buffer and job tables as
+they are in its own cycle (flops) and with the line data that the lookup read.
+Everything else that happens in a cycle decides on the state at the start of
+the cycle and writes at its end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Step
+     - Reads
+     - Writes
+   * - Lookup
+     - Node store at the message's node
+     - Store data into the apply stage
+   * - Apply
+     - Buffer tags and data, cache tag, job table, store data
+     - Cache line, buffer entry, chain queue, fetch request, records
+   * - Fetch response
+     - Memory data, merged values of the entry
+     - Entry data, check job queued, pending expects
+   * - Hash result
+     - Job table
+     - Chain ready or check record, job slot freed
+   * - Hash grant
+     - Newest version of the granted node
+     - Job, version closed to merging, older waiting chains resolved
+   * - Release
+     - Head entries
+     - Buffer, cache line, memory
+   * - Emission
+     - Oldest chain in the level
+     - Message to the parent
+
+In one cycle the environment may deliver a new message, one fetch response or
+one hash result, a hash grant for either node and the next release. A release
+is offered only once the chain has left the level with its check and expect
+records. The oldest chain is emitted as soon as it is ready. The model starts
+with the line holding node 0, node 1 or nothing.
+
+The model checks that every expected entry equals the child's version before
+the chain, that every fetched node equals the version the parent holds, that
+every emitted hash equals the node after all updates up to its chain, that
+releases pop only entries whose chains all passed and whose check and hash
+are done, that emission is in sequence order, and that after the drain the
+buffer is empty and the line or memory holds the current node. Every step
+changes the state, so a state with nothing left to do before the drain is
+complete is reported as a deadlock.
+
+Stalls and bypasses
+~~~~~~~~~~~~~~~~~~~
+
+The plan names three stalls and bypasses: one hash job per node (a later
+update merges or takes a new entry), a fetch in flight (the entry is
+allocated at intake and filled when memory returns), and intake order. With
+only these the pipeline loses updates and deadlocks. The model adds five
+rules, each a constant in ``model/ime_level_pipe.m``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Constant
+     - Rule
+   * - ``STORE_REREAD``
+     - The apply stage uses store data only if the line was not written in
+       the cycle of the read or later. Otherwise it reads the line again,
+       which costs a cycle. This covers a write by the message ahead, a
+       release that installs or evicts the line, and a stage held on a full
+       buffer
+   * - ``PIN_APPLY``
+     - The line of the node in the apply stage is pinned, so a release in that
+       cycle writes its node to memory instead of evicting it
+   * - ``SUBMIT_YIELDS``
+     - The hash port is not granted to the node that the apply stage works on
+       in the same cycle
+   * - ``FILL_SEES_MERGE``
+     - A fetch response lays the merged values over the data, including one
+       the apply stage merges in the same cycle, and serves an expect that the
+       apply stage leaves pending in that cycle
+   * - ``POP_SEES_MERGE``
+     - A release compares the sequence number of an entry as the apply stage
+       leaves it in the same cycle, so an entry that takes a newer chain in
+       that cycle does not pop
+
+A level that lets only one operation change its tables in a cycle meets the
+last four by construction, as long as the operations it defers are never
+lost, but it still needs the first for any RAM it reads.
+
+Counterexamples and tests
+-------------------------
+
+``make model-variants`` clears each rule in turn and requires the model to
+fail with the stated error. The traces are the shortest that Rumur finds
+(breadth first, on one thread so that every run prints the same trace), with
+the stale fetch switched off where the failure does not need it. Every test
+below ends with the check that the root equals the tree folded
+over the testbench model's counters, and every test on the level runs with a
+monitor that the messages to the parent carry rising sequence numbers.
+
+Chain model
+~~~~~~~~~~~
+
+**In-order emission** (``IN_ORDER_EMIT``, fails with ``no false fault``).
+Counter block 1 on chip, level 1 holds A, level 2 empty. Chains 0 and 1 write
+block 1. At level 1, chain 0 misses B and fetches it, and chain 1 merges into
+B's entry. When B's check and update hashes are done, chain 0 goes on as VERI
+and chain 1 as UPD. If level 1 emits chain 1 first, level 2 applies chain 1's
+hash of B to X, and chain 0's expected entry for B is then the new hash while
+its check is the hash of B as fetched. The region locks with no attack.
+Test ``emit_order_two_writes``: two writes to one counter block whose level-1
+and level-2 nodes are uncached. Expected: no fault, seq 0 reaches level 2
+before seq 1, the root is current. At the top level this is also design review
+row 1 (``top_upd_then_veri_same_node``).
+
+**End records** (``END_RECORDS``, fails with ``root register current once
+every chain passed``). Counter block 1 on chip, level 1 holds A, level 2
+empty. Chain 0 writes block 1. Without end records the verifier has nothing
+to wait for, because no pair has been announced yet, and the chain passes at
+once, before its update has reached level 1. Its release has gone by before
+the entries it creates at levels 1 and 2 and at the root exist. Test
+``end_record_write_hit``: one write whose level-1 node is cached and one whose
+level-1 node is not, with the level-2 fetch delayed. Expected: no release of
+either chain before the end record from ``ime_root``, the root current after
+the release.
+
+**Due records** (``DUE_RECORDS``, fails with ``unverified counter block
+filled``). Counter block 0 off chip, level 1 holds A, level 2 empty. Chain 0
+is a read miss on block 0 and memory returns the previous version of the
+counter block. Level 1 hits A in its cache and at once sends the expected
+entry for block 0 and a trusted end record, while the block's own hash is
+still in the AES pipeline. Under the rule "end record in and every check
+present equal to its expect" the chain passes with no check, and the stale
+block is filled. Test ``due_counter_replay``: a read miss on a counter block
+whose level-1 node is cached, memory replaying the previous counter block,
+the block's hash held back. Expected: no fill, ``FaultCounter``, SLVERR with
+poison, the region locked.
+
+**Pop on older or equal** (``POP_OLDER_OR_EQUAL``, fails with ``drain ends
+with every buffer empty``). Counter block 1 on chip, block 0 off chip, level 1
+empty, level 2 holds X. Chain 0 writes block 1, chain 1 reads block 0 (a
+miss), chain 2 writes block 1. At level 1, chain 0 misses B and fetches it
+(entry B(0)), chain 1 misses A and fetches it (entry A(1)), and chain 2 merges
+into B's entry, whose update hash waits for B's check, so the entry becomes
+B(2). The buffer now holds B(2) ahead of A(1). Release 0 pops nothing, release
+1 finds B(2) at the head, and release 2 pops B(2). If a release pops only an
+equal sequence number, A(1) stays in the buffer for good. With the rule,
+release 2 pops B(2) and then A(1). Design review row S3 (chains 5, 6 and 7
+writing under uncached A, B and A) is the same pattern. Tests ``pop_bab`` and
+``case3_aba``: the two sequences with both level-1 nodes uncached, then a
+drain. Expected: both buffers empty after the drain, the released versions in
+the cache or in memory, the root current.
+
+**Merged chain that fetched the node** (``MERGED_FETCHER_VERI``, fails with
+``record of a pair that was never announced``). Counter block 1 on chip,
+level 1 holds A, level 2 empty. Chains 0 and 1 write block 1. Chain 0 misses B
+and fetches it, chain 1 merges into B's entry, memory returns B and its check
+hash comes back. If chain 0 now ends at level 1, no level announces or sends
+B's expected entry, so B's check is never compared and chain 0 passes with B
+unchecked, and chain 1's update is built on it. With the rule, chain 0 goes on
+to level 2 as VERI with child fetched, and level 2 announces pair 1 and sends
+B's entry from X. Tests ``case2_merged_fetcher`` and ``case2_tampered``
+(design review row S2): chain 5 misses level-1 W and level-2 X, chain 6 merges
+into X's entry while X is being fetched, once with X returned correctly and
+once with the previous version of X. Expected: no fault and a current root in
+the first, ``FaultNode`` at level 2 and nothing released in the second.
+
+**Early counter fill** (``EARLY_FILL``, fails with ``counter fill never waits
+for an older chain``). Both counter blocks off chip, level 1 holds A, level 2
+empty. Chain 0 is a read miss on block 1 and chain 1 a read miss on block 0.
+Chain 0 misses B and waits for its fetch. Chain 1 hits A in the cache, its
+end record is trusted and its pair matches, but without the rule its counter
+waits for chain 0 to pass. The model can only show the wait. Its cost is that
+such a miss waits for every older chain, up to the roughly 1,100 cycles of a
+full chain in the large build (design review row S6). Test
+``early_two_reads``: the two reads with chain 0's fetch delayed. Expected: the
+early release and the counter fill of chain 1 before the release of chain 0,
+buffer pops still in order.
+
+**Pinned lines** (``PIN_SCOPE = 0``, fails with ``trusted update without its
+line``). Counter block 1 on chip, level 1 holds B. Chains 0 and 1 write block
+1. Chain 0 updates B in the cache and its hash job goes out. Chain 1 updates B
+in the cache while the job is out, so its version exists only in the line.
+Without a pin the line is evicted, and when chain 0's job returns the level
+has no copy of the version that chain 1 must hash. Test ``pinned_line``: two
+writes to one block with the level-1 node cached and a fill into the same set
+while the first hash is out. Expected: the line is not the victim, the filled
+node goes to another way or to memory, the root is current.
+
+Level pipeline model
+~~~~~~~~~~~~~~~~~~~~
+
+These cases depend on two events meeting in one cycle. Each test sweeps the
+delay of the second event over a few cycles so that one run of the sweep hits
+the cycle, and a cover point in the testbench confirms it.
+
+**Store re-read** (``STORE_REREAD``, fails with ``expected entry is not the
+child's version before this chain``). The line holds node 0. Chain 0 is a
+trusted update of child 0 and chain 1 a VERI of child 0 right behind it. Chain
+1's lookup reads the line in the cycle in which chain 0's apply stage writes
+it, so chain 1 takes its expected entry from the old line. The same failure
+comes from an apply stage held on a full buffer while a release installs its
+node in the line. Test ``pipe_store_reread``: a trusted write to a cached node
+followed on the next cycle by a message with child fetched under the same
+node, and a full buffer with a release of that node while a message waits.
+Expected: the expected entry is the new one, no fault.
+
+**Pin of the apply stage** (``PIN_APPLY``, fails with a deadlock). The line
+holds node 0. Chain 1's VERI fetched node 1, and its release comes in the
+cycle in which chain 2's trusted update of node 0 is applied to the line. The
+release evicts node 0 to install node 1, and chain 2 waits for a hash of a
+node that is no longer on chip. Test ``pipe_pin_apply``: a trusted write to
+the cached node of a one-way set in the cycle of a release of another node of
+that set. Expected: the released node goes to memory, both chains finish, no
+hang.
+
+**Grant yields to the apply stage** (``SUBMIT_YIELDS``, fails with a
+deadlock). The line holds node 0. Chain 0, a speculative update of child 0,
+puts a new version of node 0 in the buffer. Chain 1, an update of the same
+child, merges into that entry in the cycle in which the hash port is granted
+for chain 0, so the job hashes the version without the merge, and the entry
+is closed while chain 1 still waits for a job. Test
+``pipe_grant_yields``: two speculative writes to one node with the hash port
+free. Expected: the hash emitted for the second chain covers both updates, no
+hang. This is design review row 3 at the level's own hash port
+(``top_merge_one_block_aes_loaded``).
+
+**Fill sees the merge** (``FILL_SEES_MERGE``, fails with ``expected entry is
+not the child's version before this chain`` or ``emitted hash misses an
+update``). Chain 0's VERI of child 2 fetches node 1. Chain 1's speculative
+update of child 2 merges into the pending entry in the cycle in which memory
+returns the node, and the fill lays only the merged values it saw at the start
+of the cycle over the data, so the update is lost. Chain 2's VERI of child 2
+then gets the old entry as its expected value. An expect that the apply stage
+leaves pending in that cycle is lost in the same way. Test
+``pipe_fill_merge``: two speculative writes to an uncached node with the fetch
+response timed against the second. Expected: the emitted hash covers both
+updates.
+
+**Pop sees the merge** (``POP_SEES_MERGE``, fails with ``entry released
+before every chain in it passed``). Chain 0's VERI fetched node 1. A
+speculative update of node 1 merges into that entry in the cycle in which
+chain 0's release pops it, so the merged update reaches the cache before its
+chain passed. Test ``pipe_pop_merge``: a read miss on an uncached node, then a
+speculative write to it, with the release of the read timed against the
+write. Expected: the entry stays in the buffer until the write's chain
+passes, and the cache never holds the new version before that.
+
+Running the models
+------------------
+
+``make model`` generates each verifier with ``rumur --deadlock-detection
+stuck``, compiles it with ``cc -O2 -mcx16 -lpthread`` and runs it into
+``$(MODEL_BUILD)`` (``build/model`` unless set). It fails when a model reports
+an error, a deadlock, a failed liveness property or a cover point never hit,
+or when a verifier cannot be built or run. ``make model-variants`` runs the
+variants above on one thread each and fails when one of them does not end as
+stated. It took 16 minutes, most of it in the C compiler. Neither target is
+part of CI.
+
+.. list-table:: Results of ``make model``
+   :header-rows: 1
+   :widths: 24 19 19 19 19
+
+   * - Model
+     - States
+     - Rules fired
+     - Generate and compile
+     - Check
+   * - ``ime_chain``
+     - 1,827,880
+     - 6,437,896
+     - 68 to 80 s
+     - 78 to 89 s
+   * - ``ime_level_pipe``
+     - 281,032
+     - 757,704
+     - 24 s
+     - 7 to 8 s
+
+The times come from two runs of ``make model`` on the eight-thread build
+machine while it carried other jobs (load average between 4 and 9), so they
+vary from run to run, and under heavier load the check of ``ime_chain`` has
+taken up to 130 s. The state and rule counts do not vary. The check of ``ime_chain``
+includes its liveness pass.
+
+What the models leave out
+-------------------------
+
+The chain model:
+
+- One stale fetch per run, of the previous version of one node or counter
+  block. Splices, forged content and replays of several nodes that agree with
+  each other are not modelled. The hash is exact, so collisions cannot occur.
+- One eviction per run besides the 24 start states. Runs that need two
+  evictions in the middle of their chains are not explored, which keeps the
+  model under five minutes.
+- Three chains, one block per level-1 node, no sequence wrap, no credits, no
+  re-encryption, no stop-loss persist and no memory errors.
+- The counter level hashes an updated block in the step of the increment.
+  Records reach the verifier in the step that creates them, and metadata reads
+  and writes are atomic.
+
+The level pipeline model:
+
+- One level with two nodes, a one-line cache and three chains. The counter
+  level, the parent and the verifier are abstract. A release is offered at any
+  time after the chain has left the level with its records, and the parent
+  takes every message at once.
+- No stale fetch (the chain model covers it) and no eviction other than by a
+  release.
+- At most one fetch response or hash result a cycle, and cache tags and buffer
+  contents in flops. Where buffer data or tags sit in a RAM, as in the small
+  build, ``STORE_REREAD`` applies to those reads too.
