@@ -14,18 +14,159 @@ module ime_ram_1r1w #(
     output logic [    Width-1:0] rdata_o
 );
 
-  logic [Width-1:0] mem_q[Depth];
+  // Macros only under IME_ASAP7_SRAM, which the synthesis configuration sets
+`ifdef IME_ASAP7_SRAM
+  localparam bit UseMacro = (Depth * Width) > 4096;
 
-  always_ff @(posedge clk_i) begin
-    if (we_i) begin
-      mem_q[waddr_i] <= wdata_i;
+  // ASAP7 fakeregfile macros. Cost is the footprint with the 2 um placement halo (0.001 um^2
+  // units), so a tiling of many small macros pays for their halos.
+  localparam int unsigned Macros = 3;
+  localparam int unsigned MacroDepth[Macros] = '{32, 64, 128};
+  localparam int unsigned MacroWidth[Macros] = '{46, 64, 64};
+  localparam int unsigned MacroArea[Macros] = '{209664, 395520, 464736};
+
+  function automatic int unsigned tiles(int unsigned tile_depth, int unsigned tile_width);
+    return ((Depth + tile_depth - 1) / tile_depth) * ((Width + tile_width - 1) / tile_width);
+  endfunction
+
+  // Least total macro area, then fewest macros
+  function automatic int unsigned pick_macro();
+    int unsigned best;
+    int unsigned best_tiles;
+    int unsigned count;
+    best = 0;
+    best_tiles = tiles(MacroDepth[0], MacroWidth[0]);
+    for (int unsigned m = 1; m < Macros; m++) begin
+      count = tiles(MacroDepth[m], MacroWidth[m]);
+      if ((count * MacroArea[m] < best_tiles * MacroArea[best]) ||
+          ((count * MacroArea[m] == best_tiles * MacroArea[best]) && (count < best_tiles))) begin
+        best = m;
+        best_tiles = count;
+      end
     end
-  end
+    return best;
+  endfunction
 
-  // A read of the address written in the same cycle returns the old word
-  always_ff @(posedge clk_i) begin
-    if (re_i) begin
-      rdata_o <= mem_q[raddr_i];
+  if (UseMacro) begin : g_macro
+    localparam int unsigned Kind = pick_macro();
+    localparam int unsigned TileDepth = MacroDepth[Kind];
+    localparam int unsigned TileWidth = MacroWidth[Kind];
+    localparam int unsigned TileAddrWidth = $clog2(TileDepth);
+    localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
+    localparam int unsigned Cols = (Width + TileWidth - 1) / TileWidth;
+    localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+
+    logic [RowWidth+TileAddrWidth-1:0] waddr_full;
+    logic [RowWidth+TileAddrWidth-1:0] raddr_full;
+    logic [TileAddrWidth-1:0] tile_waddr;
+    logic [TileAddrWidth-1:0] tile_raddr;
+    logic [RowWidth-1:0] write_row;
+    logic [RowWidth-1:0] read_row;
+    logic [RowWidth-1:0] read_row_q;
+    logic [Cols*TileWidth-1:0] wdata_wide;
+    logic [Rows-1:0][Cols*TileWidth-1:0] rdata_rows;
+    // Pad bits of the last column are never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [Cols*TileWidth-1:0] rdata_wide;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Address split into row and word
+    assign waddr_full = (RowWidth + TileAddrWidth)'(waddr_i);
+    assign raddr_full = (RowWidth + TileAddrWidth)'(raddr_i);
+    assign tile_waddr = waddr_full[TileAddrWidth-1:0];
+    assign tile_raddr = raddr_full[TileAddrWidth-1:0];
+    assign write_row  = waddr_full[TileAddrWidth+:RowWidth];
+    assign read_row   = raddr_full[TileAddrWidth+:RowWidth];
+    assign wdata_wide = (Cols * TileWidth)'(wdata_i);
+
+    // Row of the last read picks the output. Like the RAM output it needs no reset.
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        read_row_q <= read_row;
+      end
+    end
+
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      logic write_enable;
+      logic read_enable;
+
+      assign write_enable = we_i && (write_row == RowWidth'(r));
+      assign read_enable  = re_i && (read_row == RowWidth'(r));
+
+      for (genvar c = 0; c < Cols; c++) begin : g_col
+        logic [TileWidth-1:0] tile_wdata;
+        logic [TileWidth-1:0] tile_rdata;
+
+        assign tile_wdata = wdata_wide[c*TileWidth+:TileWidth];
+        assign rdata_rows[r][c*TileWidth+:TileWidth] = tile_rdata;
+
+        // Every bit is written, the macro's write mask is tied high
+        case (Kind)
+          0: begin : g_32x46
+            fakeregfile_32x46 u_macro (
+                .wclk     (clk_i),
+                .wen_in   (write_enable),
+                .waddr_in (tile_waddr),
+                .wdata_in (tile_wdata),
+                .wmask_in ({TileWidth{1'b1}}),
+                .rclk     (clk_i),
+                .ren_in   (read_enable),
+                .raddr_in (tile_raddr),
+                .rdata_out(tile_rdata)
+            );
+          end
+          1: begin : g_64x64
+            fakeregfile_64x64 u_macro (
+                .wclk     (clk_i),
+                .wen_in   (write_enable),
+                .waddr_in (tile_waddr),
+                .wdata_in (tile_wdata),
+                .wmask_in ({TileWidth{1'b1}}),
+                .rclk     (clk_i),
+                .ren_in   (read_enable),
+                .raddr_in (tile_raddr),
+                .rdata_out(tile_rdata)
+            );
+          end
+          default:
+          begin : g_128x64
+            fakeregfile_128x64 u_macro (
+                .wclk     (clk_i),
+                .wen_in   (write_enable),
+                .waddr_in (tile_waddr),
+                .wdata_in (tile_wdata),
+                .wmask_in ({TileWidth{1'b1}}),
+                .rclk     (clk_i),
+                .ren_in   (read_enable),
+                .raddr_in (tile_raddr),
+                .rdata_out(tile_rdata)
+            );
+          end
+        endcase
+      end
+    end
+
+    assign rdata_wide = rdata_rows[read_row_q];
+    assign rdata_o = rdata_wide[Width-1:0];
+  end
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  if (!UseMacro) begin : g_flops
+    logic [Width-1:0] mem_q[Depth];
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        mem_q[waddr_i] <= wdata_i;
+      end
+    end
+
+    // A read of the address written in the same cycle returns the old word
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rdata_o <= mem_q[raddr_i];
+      end
     end
   end
 

@@ -1,0 +1,91 @@
+# ASAP7 synthesis and timing in the stock OpenROAD flow
+
+# Each run goes to $(BUILD)/syn/<name>, the top or <BLOCK>_<CFG>, with _hier when
+# SYN_HIERARCHY=1 keeps the module hierarchy
+
+SYN_BUILD   := $(BUILD)/syn
+SYN_CORES   ?= 4
+SYN_HIERARCHY ?= 0
+SYN_SUFFIX  := $(if $(filter 1,$(SYN_HIERARCHY)),_hier)
+SYN_SECTIONS := "cells" "setup WC" "paths WC" "hold BC" "worst path WC"
+SYN_TARGET_CELLS := 200000
+
+# Unit file lists, after rtl/common.f
+SYN_LIST_ime_aes     := rtl/ime_aes.f
+SYN_LIST_ime_ghash   := rtl/ime_ghash.f
+SYN_LIST_ime_line_dp := rtl/ime_line_dp.f
+
+# Absolute paths of the sources in some .f lists
+syn_sources = $(abspath $(shell sed -e 's://.*::' -e 's:#.*::' $(1)))
+
+# The flow runs with a clean environment so that our command line stays out of it
+SYN_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKEOVERRIDES -u MAKELEVEL \
+           make -C $(FLOW_HOME) --no-print-directory \
+           DESIGN_CONFIG=$(abspath syn/config.mk) SYN_DIR=$(abspath syn) NUM_CORES=$(SYN_CORES) \
+           SYN_HIERARCHY=$(SYN_HIERARCHY)
+
+# $(1) name, $(2) top module, $(3) sources, $(4) top parameters
+define syn_run
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "synth: FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
+	@rm -rf $(SYN_BUILD)/$(1)
+	@mkdir -p $(SYN_BUILD)/$(1)
+	@echo "synth: $(1), log in $(SYN_BUILD)/$(1)/flow.log"
+	@$(SYN_FLOW) WORK_HOME=$(abspath $(SYN_BUILD)/$(1)/orfs) SYN_NAME=$(1) SYN_TOP=$(2) \
+	  SYN_FILES="$(3)" SYN_PARAMS="$(4)" synth > $(SYN_BUILD)/$(1)/flow.log 2>&1 || \
+	  { tail -n 30 $(SYN_BUILD)/$(1)/flow.log; echo "synth: $(1) failed in synthesis"; exit 1; }
+	@$(SYN_FLOW) WORK_HOME=$(abspath $(SYN_BUILD)/$(1)/orfs) SYN_NAME=$(1) SYN_TOP=$(2) \
+	  SYN_FILES="$(3)" SYN_PARAMS="$(4)" SYN_REPORT_DIR=$(abspath $(SYN_BUILD)/$(1)) \
+	  RUN_SCRIPT=$(abspath syn/report.tcl) RUN_LOG_NAME_STEM=syn_report run \
+	  > $(SYN_BUILD)/$(1)/report.log 2>&1 || \
+	  { tail -n 30 $(SYN_BUILD)/$(1)/report.log; echo "synth: $(1) failed in timing"; exit 1; }
+	@cp $(SYN_BUILD)/$(1)/orfs/reports/asap7/$(1)/base/synth_stat.txt $(SYN_BUILD)/$(1)/
+	@for s in $(SYN_SECTIONS); do \
+	  grep -qx "== $$s" $(SYN_BUILD)/$(1)/timing.rpt || \
+	    { echo "synth: $(1) report lacks section '$$s'"; exit 1; }; \
+	done
+	@grep -q "Chip area" $(SYN_BUILD)/$(1)/synth_stat.txt || \
+	  { echo "synth: $(1) synth_stat.txt lacks the area"; exit 1; }
+	@grep -Eq "^$(1) cells [0-9]+ macros [0-9]+ wns_wc -?[0-9.]+ ps" $(SYN_BUILD)/$(1)/summary.txt || \
+	  { echo "synth: $(1) summary line is malformed"; exit 1; }
+	@touch $(SYN_BUILD)/summary.txt
+	@grep -v "^$(1) " $(SYN_BUILD)/summary.txt > $(SYN_BUILD)/summary.tmp || true
+	@cat $(SYN_BUILD)/$(1)/summary.txt >> $(SYN_BUILD)/summary.tmp
+	@mv $(SYN_BUILD)/summary.tmp $(SYN_BUILD)/summary.txt
+	@cat $(SYN_BUILD)/$(1)/summary.txt
+endef
+
+.PHONY: synth synth-block
+
+# The lists are read directly, as $(TOP_LIST) is not rebuilt when a unit list is added
+synth:
+	$(call syn_run,ime_top_small$(SYN_SUFFIX),ime_top_small,$(call syn_sources,$(UNIT_LISTS) rtl/top.f),)
+	@cells=$$(awk '{print $$3}' $(SYN_BUILD)/ime_top_small$(SYN_SUFFIX)/summary.txt); \
+	if [ $$cells -lt $(SYN_TARGET_CELLS) ]; then \
+	  echo "synth: $$cells cells, under the $(SYN_TARGET_CELLS) target"; \
+	else \
+	  echo "synth: $$cells cells, target of under $(SYN_TARGET_CELLS) missed"; \
+	fi
+
+synth-block:
+	@test -n "$(BLOCK)" && test -n "$(SYN_LIST_$(BLOCK))" || \
+	  { echo "synth-block: BLOCK must be one of $(patsubst SYN_LIST_%,%,$(filter SYN_LIST_%,$(.VARIABLES)))"; exit 1; }
+	@test "$(CFG)" = large || test "$(CFG)" = small || \
+	  { echo "synth-block: CFG must be large or small"; exit 1; }
+	@test -f syn/wrappers/$(BLOCK)_syn.sv || { echo "synth-block: no syn/wrappers/$(BLOCK)_syn.sv"; exit 1; }
+	$(call syn_run,$(BLOCK)_$(CFG)$(SYN_SUFFIX),$(BLOCK)_syn,$(call syn_sources,rtl/common.f $(SYN_LIST_$(BLOCK))) \
+	  $(abspath syn/wrappers/$(BLOCK)_syn.sv),Small $(if $(filter small,$(CFG)),1,0))
+
+# RAM wrappers mapped onto the macro models, checked against an array model
+.PHONY: ram-macros
+TESTS += ram-macros
+SYN_RAM_SOURCES := rtl/ime_ram_1p.sv rtl/ime_ram_1r1w.sv -f syn/models/models.f \
+                   syn/tb/ime_ram_macro_check.sv syn/tb/tb_ime_ram_macros.sv
+ram-macros:
+	@mkdir -p $(BUILD)/ram-macros
+	$(VERILATOR) --lint-only -Wall --timing +define+IME_ASAP7_SRAM --top-module tb_ime_ram_macros \
+	  $(SYN_RAM_SOURCES)
+	$(SLANG) -q -D IME_ASAP7_SRAM --top tb_ime_ram_macros $(SYN_RAM_SOURCES)
+	$(VERILATOR) $(VERILATOR_TB_FLAGS) +define+IME_ASAP7_SRAM --top-module tb_ime_ram_macros \
+	  -Mdir $(BUILD)/ram-macros $(SYN_RAM_SOURCES)
+	$(BUILD)/ram-macros/Vtb_ime_ram_macros

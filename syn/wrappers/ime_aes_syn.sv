@@ -1,0 +1,91 @@
+// Synthesis top for ime_aes in either shipped build
+
+module ime_aes_syn
+  import ime_pkg::*;
+#(
+    parameter bit Small = 1'b0,
+    localparam ime_cfg_t Cfg = Small ? CfgSmall : CfgLarge,
+    localparam int unsigned Pipes = Cfg.aes_pipes,
+    localparam int unsigned NumHashPorts = Cfg.tree_levels + 1
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        key_valid_i,
+    input  key_sel_e                    key_sel_i,
+    input  logic     [    KeyWidth-1:0] key_i,
+    output logic                        data_key_loaded_o,
+    output logic                        tree_key_loaded_o,
+    output logic                        keys_ready_o,
+    output logic                        h_valid_o,
+    output logic     [  BlockWidth-1:0] h_o,
+    input  logic                        rd_pad_valid_i,
+    input  aes_req_t                    rd_pad_req_i,
+    output logic                        rd_pad_ready_o,
+    output logic     [       Pipes-1:0] rd_pad_rsp_valid_o,
+    output aes_rsp_t [       Pipes-1:0] rd_pad_rsp_o,
+    input  logic                        wr_pad_valid_i,
+    input  aes_req_t                    wr_pad_req_i,
+    output logic                        wr_pad_ready_o,
+    output logic     [       Pipes-1:0] wr_pad_rsp_valid_o,
+    output aes_rsp_t [       Pipes-1:0] wr_pad_rsp_o,
+    input  logic                        reenc_valid_i,
+    input  aes_req_t                    reenc_req_i,
+    output logic                        reenc_ready_o,
+    output logic     [       Pipes-1:0] reenc_rsp_valid_o,
+    output aes_rsp_t [       Pipes-1:0] reenc_rsp_o,
+    input  logic                        recover_valid_i,
+    input  aes_req_t                    recover_req_i,
+    output logic                        recover_ready_o,
+    output logic     [       Pipes-1:0] recover_rsp_valid_o,
+    output aes_rsp_t [       Pipes-1:0] recover_rsp_o,
+    input  logic     [NumHashPorts-1:0] hash_valid_i,
+    input  aes_req_t [NumHashPorts-1:0] hash_req_i,
+    output logic     [NumHashPorts-1:0] hash_ready_o,
+    output logic     [NumHashPorts-1:0] hash_rsp_valid_o,
+    output aes_rsp_t [NumHashPorts-1:0] hash_rsp_o
+);
+
+  ime_aes #(
+      .Cfg         (Cfg),
+      .NumHashPorts(NumHashPorts),
+      .req_t       (aes_req_t),
+      .rsp_t       (aes_rsp_t)
+  ) u_aes (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .key_valid_i        (key_valid_i),
+      .key_sel_i          (key_sel_i),
+      .key_i              (key_i),
+      .data_key_loaded_o  (data_key_loaded_o),
+      .tree_key_loaded_o  (tree_key_loaded_o),
+      .keys_ready_o       (keys_ready_o),
+      .h_valid_o          (h_valid_o),
+      .h_o                (h_o),
+      .rd_pad_valid_i     (rd_pad_valid_i),
+      .rd_pad_req_i       (rd_pad_req_i),
+      .rd_pad_ready_o     (rd_pad_ready_o),
+      .rd_pad_rsp_valid_o (rd_pad_rsp_valid_o),
+      .rd_pad_rsp_o       (rd_pad_rsp_o),
+      .wr_pad_valid_i     (wr_pad_valid_i),
+      .wr_pad_req_i       (wr_pad_req_i),
+      .wr_pad_ready_o     (wr_pad_ready_o),
+      .wr_pad_rsp_valid_o (wr_pad_rsp_valid_o),
+      .wr_pad_rsp_o       (wr_pad_rsp_o),
+      .reenc_valid_i      (reenc_valid_i),
+      .reenc_req_i        (reenc_req_i),
+      .reenc_ready_o      (reenc_ready_o),
+      .reenc_rsp_valid_o  (reenc_rsp_valid_o),
+      .reenc_rsp_o        (reenc_rsp_o),
+      .recover_valid_i    (recover_valid_i),
+      .recover_req_i      (recover_req_i),
+      .recover_ready_o    (recover_ready_o),
+      .recover_rsp_valid_o(recover_rsp_valid_o),
+      .recover_rsp_o      (recover_rsp_o),
+      .hash_valid_i       (hash_valid_i),
+      .hash_req_i         (hash_req_i),
+      .hash_ready_o       (hash_ready_o),
+      .hash_rsp_valid_o   (hash_rsp_valid_o),
+      .hash_rsp_o         (hash_rsp_o)
+  );
+
+endmodule
