@@ -1,0 +1,438 @@
+Top-level verification
+======================
+
+The top-level testbench drives ``ime_top_large`` and ``ime_top_small`` from the outside
+only. Every port of the engine is connected to a behavioral model: a host AXI4 master, a
+persistent memory behind the memory port, the non-volatile record port, the key source,
+an APB4 master, and the power-fail input. A transaction-level reference model, written
+from the interface specification without reference to the RTL, predicts every response,
+the memory image the engine must leave and the root. Where the model and the RTL
+disagree, the specification decides which one is fixed.
+
+The bench is plain SystemVerilog classes driven through one interface (``ime_tb_if``).
+The same sources build both configurations, and ``IME_TB_SMALL`` selects the small one.
+Every class changes its outputs at the falling clock edge and samples handshakes one time
+unit later, so all models see the values of the next rising edge without races.
+
+Bench structure
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - File
+     - Contents
+   * - ``ime_tb_base_pkg.sv``
+     - Build selection, bus types, the cycle count, error counting, a seeded random
+       source (splitmix64) and the named cover counters
+   * - ``ime_tb_crypto.svh``
+     - AES-256, the GF(2^128) multiply in GCM bit order, the line encryption and tag, and
+       CMAC with K1, written from FIPS 197, SP 800-38D and SP 800-38B
+   * - ``ime_tb_image.svh``
+     - The sparse preformatted image builder
+   * - ``ime_tb_model.svh``
+     - The reference model: plaintext image, counters, tree, root, IV record
+   * - ``ime_tb_txn.svh``, ``ime_tb_host.svh``
+     - Host bursts and the host AXI4 master
+   * - ``ime_tb_store.svh``, ``ime_tb_mem.svh``
+     - Sparse memory with tamper hooks, the memory AXI4 slave, the record slots
+   * - ``ime_tb_ctl.svh``
+     - APB4 master, key source and record port model
+   * - ``ime_tb_env.svh``, ``ime_tb_tests.svh``
+     - Start sequences, traffic, end-of-test checks, and the test cases
+   * - ``ime_tb_if.sv``, ``tb_top.sv``
+     - Interface with protocol assertions, and the top that runs the tests
+   * - ``tb_crypto_check.sv``
+     - The check of the model's crypto against the Python reference
+
+Reference model
+---------------
+
+The model keeps the plaintext of every line a test has touched, the counter block of
+every built page (major and 64 minors, with the format generation in the top 16 bits of
+the major), the tree nodes on the paths of those pages in sparse associative arrays, and
+the root. Untouched lines of a built page have a plaintext derived from the line index
+and the image seed, so they need no storage.
+
+Host requests are followed at their address handshakes. A write burst is split into runs
+of beats on one line exactly as the specification does, and each run becomes a pending
+line write on its line, in AW order. The model does not guess when the engine applies a
+write. It waits for the write to appear at the memory port and matches the memory data
+and user bits against the encryption of the merged plaintext under the line's next
+counter (one more minor, or major+1 and minor 0 for a re-encryption, then minor 1 for the
+waiting write). A match commits the new plaintext and counter and records the IV. A
+memory write that matches nothing is an error, and the model then names the counter it
+was written under if one is near, so an IV repeat is reported as such. An OKAY B must
+find all of its lines committed and their memory B returned. When a drain or a lock may
+refuse lines, the model lets a later pending write match first and expects an error
+response for the ones skipped.
+
+Every committed version of a line is kept with the cycle it reached memory. A read run
+must return one whole version: not older than the newest write whose B arrived before the
+read's AR, and not newer than what memory held when the read data came back. A run that
+was refused must carry the poison pattern (every byte 0xDE) on every lane. This follows
+the ordering table of the specification, where a read and a write that overlap in time
+may be served in either order.
+
+After each test the model folds the tree over its counters, bottom up over the changed
+paths, and compares the root with ROOT_LO and ROOT_HI and with the newest record.
+
+Models around the engine
+------------------------
+
+The memory model is an AXI4 slave of the build's width with 64 user bits. It answers
+reads and writes 100 cycles after the request, returns responses of different IDs out of
+order (a random choice among the due responses, keeping order per ID), and stalls every
+channel at random (ready low on AW, W and AR, valid gaps on R and B). Storage is sparse,
+keyed by line address. A data line of a built page that was never written is created on
+first use, encrypted under its first counter. A write is kept only once its B has been
+taken, which is also what power loss keeps. Per-line extra latency, error responses and a
+tag flipped once on the bus can be set by a test.
+
+The tamper hooks flip a bit of a line, of its tag, of a counter block or of a node, swap
+two lines with their tags, and copy lines or the whole memory and put them back later.
+
+The memory model also checks what the memory port promises: one-line INCR bursts of the
+bus size with every strobe set, 64-byte alignment, AxCACHE 0b0010, AxLOCK and AxPROT zero,
+AxQOS by class, ID bit 9 set exactly for metadata, the tag only on the first beat, zero
+WUSER on metadata, data addresses inside the region and metadata addresses inside the
+window and inside the region's part of each level, no access to a data line while a write
+of it is outstanding, no metadata read while a write to the address is outstanding, two
+outstanding writes to one metadata address on one ID only, nothing issued while the engine
+is stopped, and no data write unless the newest record is OPEN while the engine runs.
+
+The record port keeps two slots that survive reset and power loss. A write is atomic when
+transferred. Reads answer after zero to four cycles, and ready drops at random for at most
+eight cycles in a row. Each commit is checked for the magic value, a sequence number one
+more than the newest valid record, the slot that does not hold that record, a valid state,
+the configured region and a stop-loss value from 1 to 8.
+
+The key source offers a key until ``key_ready_o`` takes it. Power loss is a reset of the
+engine with ``pf_warn_ni`` high again before the reset ends. The host, memory and record
+models drop everything in flight, and the reference model rolls every line back to the
+newest version that had its memory B.
+
+The interface carries concurrent assertions on what the engine drives: nothing offered or
+taken while ``rst_ni`` is low, host B and R and memory AW, W and AR held stable until
+taken, record requests held until taken, and no X on any handshake or status output.
+
+Preformatted images
+-------------------
+
+Format and recovery sweep the whole region, which is far too long to simulate at 512 GiB.
+Most tests therefore start the engine from a CLEAN record over an image built by the
+bench. The builder takes the list of counter blocks the test will touch, gives each random
+counters (the generation in the major, minors at least 24 below the top unless a test
+asks otherwise), and hashes the tree bottom up over their paths. A child that is inside
+the region but not built gets a random entry, and a child beyond the region a zero entry,
+so a region of any size up to the build maximum costs only the touched paths. The
+counter blocks and nodes are written at their metadata addresses and the CLEAN record
+with the new root goes into a random slot, the other slot empty or older.
+
+Crypto check
+------------
+
+``make crypto-check`` runs the model's AES-256, GCM line encryption, pads, tag mask,
+GHASH, tag and user-bit layout, CMAC, header, K1 and the powers of H against vectors from
+``dv/common/crypto_ref.py``, which takes its values from Python's cryptography package.
+It then dumps every hashed entry of four images (a sparse one over the largest region and
+a formatted 64 KiB one, for each build's tree height), has the reference recompute each
+CMAC, and compares. The roots of the formatted 64 KiB regions are also compared with the
+worked example of the interface specification.
+
+Running the tests
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Command
+     - Runs
+   * - ``make test-top-large``, ``make test-top-small``
+     - Every test case on that build, seed 1
+   * - ``TB_TOP_TEST=top_smoke,top_decerr``
+     - The named test cases only
+   * - ``TB_TOP_SEED=7``
+     - Another seed for the stimulus and for Verilator's random initial state
+   * - ``TB_TOP_ARGS=+verbose``
+     - More log lines, for example every record commit
+   * - ``TB_TOP_ARGS=+perf_writes=8192``
+     - More writes in the random write figures
+   * - ``make crypto-check``
+     - The crypto check above
+
+Each test case starts from a reset with fresh models, keys and memory, and has a cycle
+budget. A run ends with a cover report and the line ``N passed, N failed``, and calls
+``$fatal`` when a test failed. A cycle watchdog over the whole run ends a hung simulation
+as a failure.
+
+Test cases
+----------
+
+Every case runs on both builds unless a build is named. Unless the row says otherwise, a
+case ends with the invariants below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and check
+   * - ``top_registers``
+     - Reset values, ID and BUILD, PSLVERR on unlisted addresses, ignored REGION and
+       STOP_LOSS values, META_BASE_LO low bits, CMD_REFUSED with its interrupt and RW1C
+       clear, START without keys, CONFIG_ERR for META_BASE below the region. No invariants
+   * - ``top_before_start``
+     - Requests in STOPPED before and after the keys get SLVERR with poison, DECERR
+       outside the configured region, and nothing reaches memory. Then START and traffic
+   * - ``top_smoke``
+     - Full-line writes and reads
+   * - ``top_burst_types``
+     - INCR, WRAP and FIXED bursts of every size, aligned and unaligned, as reads and
+       writes, and 4 KiB INCR bursts
+   * - ``top_partial_narrow``
+     - Mostly writes, most of them with random partial strobes and narrow sizes
+   * - ``top_many_ids``
+     - 600 bursts on 256 IDs with up to 220 in flight over 64 pages
+   * - ``top_backpressure``
+     - Random bursts with the host stalling 60 to 70 percent of cycles, memory 60 percent,
+       memory latency jitter of 60 cycles and the record port stalled
+   * - ``top_same_line``
+     - Reads, full writes and partial writes of four lines from 32 IDs at once
+   * - ``top_same_block``
+     - 300 requests to the 64 lines of one page, 70 percent writes
+   * - ``top_counter_miss``
+     - One line in each of twice as many pages as the counter cache holds, written once and
+       then read
+   * - ``top_decerr``
+     - Bursts at and above 2^region_log2 get DECERR, memory outside the region is never
+       touched, no fault and no lock
+   * - ``top_key_refused``
+     - A data key offered while running sets KEY_REFUSED and its interrupt, the state and
+       the old key stay, the interrupt clears
+   * - ``top_root_idle_commit``
+     - Three busy and quiet periods. Commits alternate OPEN and CLOSED, every CLOSED root
+       equals the model's, no data write issues without an OPEN record
+   * - ``top_mem_error``
+     - Memory answers SLVERR on one data line. The read gets SLVERR with poison,
+       ``FaultMemError`` with the line index, interrupt, no lock, traffic continues
+   * - ``top_tamper_line``, ``top_tamper_tag``
+     - A data bit or a tag bit flipped in memory. SLVERR with poison, ``FaultDataTag``
+       with the line index, interrupt, LOCKED, later requests SLVERR and no memory write,
+       and a CLOSED record with the model's root
+   * - ``top_tamper_counter``
+     - A minor of another line flipped in an uncached counter block. ``FaultCounter`` with
+       the block index, lock as above, and no commit afterwards
+   * - ``top_tamper_node``
+     - An entry off the path flipped in an uncached node at a random level k.
+       ``FaultNode``, level k, the node index, lock, no commit
+   * - ``top_splice``
+     - Two lines swapped with their tags. ``FaultDataTag`` on the first read
+   * - ``top_replay``
+     - N = 1. A line, its tag and its counter block copied, the line written twice, the
+       copy put back while the counter is cached. ``FaultDataTag``
+   * - ``top_reset_first_cycle``
+     - Reset once writes reach memory. A read and a write offered from the first cycle
+       after reset get SLVERR without memory access, then the boot locks with
+       ``FaultOpenRecord``. No invariants
+   * - ``top_read_latency``
+     - 64 single reads on cached counters, one at a time. Measures latency
+   * - ``top_read_latency_saturated``
+     - A sequential read stream on warm counters. Measures latency under saturation
+   * - ``top_perf_seq_read``
+     - Sequential 64-byte reads over 256 warm pages (64 small). Measures lines a cycle
+   * - ``top_perf_random_write``
+     - Random full-line writes, region at the build maximum: over the largest window whose
+       nodes fit every level's cache after one warming pass, over 16 MiB, and uniform
+       over the whole region. Invariants after each figure
+   * - ``top_upd_then_veri_same_node``
+     - A write whose level-1 node was pushed out of its cache set while its counter block
+       stayed cached, then a read miss under the same level-2 node
+   * - ``top_upd_miss_only_l1``
+     - A write whose chain misses only at level 1, as above
+   * - ``top_merge_one_block_aes_loaded``
+     - Writes to one page and one level-1 node among a read stream that keeps AES busy
+   * - ``top_persist_reorder_n1``
+     - N = 1, 40 writes alternating between two lines of one page with memory latency
+       jitter, then the block pushed out of the counter cache and read again
+   * - ``top_read_then_write_slow_read``
+     - A read held 400 extra cycles by memory, then a write of the same line on another
+       ID. The read returns the old data
+   * - ``top_merge_fetched_node_checked``
+     - Four rounds of writes to eight pages under eight level-1 nodes not fetched since
+       boot and one level-2 node
+   * - ``top_merge_fetched_node_tampered``
+     - As above with one of those level-1 nodes tampered. ``FaultNode`` at level 1, lock,
+       no commit. No invariants
+   * - ``top_merge_aba_release``
+     - Three rounds of writes to uncached level-1 nodes A, B, A
+   * - ``top_early_counter_fill``
+     - 63 writes whose chains miss every level up to H-2, then a read miss whose chain
+       ends at a cached level-1 node. The read must complete before ROOT changes
+   * - ``top_overflow_with_traffic``
+     - Two lines start at minor 126 and 127. Six writes to one, with reads and writes of
+       the page in flight. A page is re-encrypted, no IV repeats
+   * - ``top_overflow_partial_write``
+     - As above with partial writes waiting on the page
+   * - ``top_unwarned_reset_restore_locks``
+     - Writes, a copy of memory, more writes, reset without warning, the copy put back.
+       The boot locks with ``FaultOpenRecord``. No invariants
+   * - ``top_lock_node_fault_stays_open``
+     - Writes, a tampered level-1 node, ``FaultNode``, no commit, reset. The boot locks
+       on the OPEN record. No invariants
+   * - ``top_lock_transient_tag_recovers``
+     - A tag flipped on the bus only. ``FaultDataTag``, CLOSED commit with the model's
+       root, reset, recovery passes
+   * - ``top_reset_quiet_then_boot``
+     - Writes, idle commit, reset, recovery, read back
+   * - ``top_reset_midtraffic_then_format``
+     - Reset in mid-traffic, boot locks on OPEN, FORMAT while locked, reset, boot of the
+       formatted region. Every line and node in memory is checked after the format
+   * - ``top_format_twice_iv_unique``
+     - Boot on blank slots sets NEED_FORMAT, FORMAT, writes, reset, FORMAT again under the
+       same keys with the next generation, writes. No IV repeats
+   * - ``top_shutdown_clean``
+     - SHUTDOWN after writes. HALTED, ``drain_done_o``, CLEAN record with the model's
+       root, every counter block and node in memory exact, clean boot, read back
+   * - ``top_replay_after_reboot``
+     - A line, its tag and counter block copied, the line written, shutdown, the copy put
+       back, clean boot. ``FaultCounter`` on the next read. No invariants
+   * - ``top_drain_worst_large`` (large)
+     - 513 writes to random pages of 512 GiB that miss the tree, one of them overflowing
+       a page, then ``pf_warn_ni`` low. Drain within 4,096 cycles, CLOSED record with the
+       model's root, every written line in memory
+   * - ``top_drain_l1_miss_worst``
+     - As many writes as update credits, each under another node two levels below the
+       top, then ``pf_warn_ni``. Same checks
+   * - ``top_pf_during_format``
+     - ``pf_warn_ni`` in the format sweep. HALTED, only the FORMATTING record, the next
+       boot needs a format, which then passes
+   * - ``top_pf_during_recovery``
+     - ``pf_warn_ni`` once recovery has read about a page. Nothing committed, the next
+       boot recovers
+   * - ``top_pf_while_locked``
+     - ``pf_warn_ni`` after a data-tag lock. Drain within the bound, CLOSED record with
+       the model's root. No invariants
+   * - ``top_pf_after_lower_n``
+     - N = 8, writes, STOP_LOSS lowered to 1, ``pf_warn_ni``. Every counter block in memory
+       lags by less than the N in the record, and recovery passes
+   * - ``top_pf_cut_recover``
+     - N = 4 and one counter block exactly N-1 updates behind. The first run measures the
+       drain, the next ones cut power at evenly spaced points of it and just after. A cut
+       before the CLOSED commit must lock on OPEN at the next boot, a later one must
+       recover and read back
+
+The ``top_upd_*``, ``top_merge_aba_release`` and ``top_persist_reorder_n1`` cases push a
+level-1 node or a counter block out of its cache by touching other nodes or blocks in
+the same set. They assume a set index of the node or block index modulo the number of
+sets, which the specification leaves free. Their data, fault and root checks hold
+whatever the caches do, but the condition they aim at shows only in the memory cover
+points (a level-1 fetch without a counter fetch).
+
+Invariants
+----------
+
+- No IV repeats under a data key. Every data write at the memory port is matched to its
+  counter, and the set of used (line, major, minor) triples, together with the first
+  counter of every built line, is kept for the whole test, across formats and reboots.
+- Every line reads back its last written plaintext. After the traffic has settled, every
+  line the test touched is read again and must equal the model's newest version.
+- The root equals the tree folded over the model's counters. Once nothing is live the
+  bench waits for the idle commit and compares ROOT_LO and ROOT_HI, the newest record
+  and RECORD_SEQ with the model.
+- Memory holds what the engine should leave: each touched line is the encryption of its
+  newest plaintext under its counter with the right tag, and each counter block in memory
+  has the model's major and lags the model's minors by fewer than N updates in total.
+  After a shutdown or a format the counter blocks and every node must be exact.
+
+Cover points
+------------
+
+The bench counts named cover points over a run and prints them, with the number never
+hit, before the summary line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Counted when
+   * - ``host_<dir>_<burst>_size<n>``
+     - A read or write burst of each type and size is accepted
+   * - ``host_<dir>_unaligned``, ``host_<dir>_several_lines``
+     - An unaligned burst, a burst over more than one line
+   * - ``host_line_write_full``, ``host_line_write_partial``
+     - A write run covers the whole line, or part of it
+   * - ``host_same_line_<dir>_after_<dir>``
+     - A burst is accepted while another on the same line is open
+   * - ``host_b_out_of_order_across_ids``, ``host_r_out_of_order_across_ids``
+     - A response arrives for a burst other than the oldest open one
+   * - ``host_r_interleaved_across_ids``
+     - R beats of two bursts interleave at a line boundary
+   * - ``host_rresp_<resp>``, ``host_bresp_<resp>``
+     - Each response kind is seen
+   * - ``host_request_stalled_by_engine``, ``host_r_stalled_by_host``,
+       ``host_b_stalled_by_host``
+     - A valid waits for ready on the host port
+   * - ``mem_aw_stalled``, ``mem_w_stalled``, ``mem_ar_stalled``,
+       ``mem_r_stalled_by_engine``, ``mem_b_stalled_by_engine``
+     - A valid waits for ready on the memory port
+   * - ``mem_response_out_of_order``
+     - Memory answers a later request before an earlier one
+   * - ``mem_data_read``, ``mem_data_write``, ``mem_meta_read_level<k>``,
+       ``mem_meta_write_level<k>``
+     - Data lines, counter blocks (level 0) and nodes of each level are read and written
+   * - ``record_commit_<state>``, ``idle_commit``
+     - A record of each state is committed, an idle commit follows a quiet period
+   * - ``page_reencrypted``
+     - The model sees a page complete its re-encryption
+   * - ``drain_done``, ``pf_cut_OPEN``, ``pf_cut_CLOSED``, ``reset_with_traffic``
+     - A drain completes, a power cut lands before or after the drain's commit, a reset
+       hits open traffic
+
+Measured targets
+----------------
+
+Each figure is printed on a line starting with ``MEASURED`` and the make target's name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 54 20
+
+   * - Figure
+     - How it is measured
+     - Limit
+   * - Sequential reads
+     - ``top_perf_seq_read``. One read of every page first warms the counter cache. Then
+       one 64-byte read per line in address order, each on its own ID, no stalls, 100-cycle
+       memory. Lines completed per cycle between the 10 % and 90 % points of the stream
+     - 0.75 (large)
+   * - Random writes
+     - ``top_perf_random_write``. Region at the build maximum, window 64 MiB (large) or
+       8 MiB (small), the level-1 cache lines times 32 KiB. One read under every level-1
+       node of the window warms the tree caches. 4,096 full-line writes (1,024 small) to
+       random lines, 256 IDs. B responses per cycle between the 10 % and 90 % points
+     - 0.07 (large)
+   * - Random writes, 16 MiB and uniform
+     - The same over a 16 MiB window, and uniform over the whole region without warming
+     - reported only
+   * - Read latency
+     - ``top_read_latency`` and ``top_read_latency_saturated``. For every line, cycles
+       from the handshake of its last memory R beat to the handshake of its first host R
+       beat, with RREADY high and every read on its own ID. The worst case is compared
+     - 16 (both)
+   * - Drain time
+     - ``top_drain_*`` and ``top_pf_*``. Cycles from the first edge with ``pf_warn_ni``
+       low to ``drain_done_o`` high. From ``pf_warn_ni`` on, memory answers in order after
+       64 cycles without stalls, the slowest answer is checked against the 128 cycles the
+       bound assumes, and the record port stalls at most 8 cycles
+     - 4,096 (both)
+
+Status
+------
+
+``make crypto-check`` passes with 1,286 comparisons. The top-level bench builds and runs
+against ``ime_top`` while its units are being integrated, and every case that fails stands
+in the known issues list with its reason.

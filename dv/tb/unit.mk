@@ -1,0 +1,65 @@
+# Top-level bench on both builds, and the check of the reference model's crypto
+
+BUILD ?= build
+VERILATOR ?= verilator
+PYTHON ?= python3
+TOP_LIST ?= $(BUILD)/ime.f
+
+TB_TOP_OUT := $(BUILD)/tb_top
+TB_TOP_BENCH := dv/tb/ime_tb_base_pkg.sv dv/tb/ime_tb_if.sv dv/tb/ime_tb_pkg.sv
+TB_TOP_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh) dv/tb/unit.mk
+TB_TOP_RTL := $(shell cat $(TOP_LIST) 2>/dev/null)
+
+# Test cases (comma separated, or all), seed and extra plusargs, for example
+#   make test-top-large TB_TOP_TEST=top_smoke,top_tamper_line TB_TOP_SEED=7
+TB_TOP_TEST ?= all
+TB_TOP_SEED ?= 1
+TB_TOP_ARGS ?=
+
+# The bench's own waivers are in dv/tb/tb.vlt, each with its reason. Warnings in the design
+# are left in the build log and do not stop the bench, because the lint target owns them.
+TB_TOP_FLAGS := --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
+                -j $(shell nproc) --x-assign unique --x-initial unique -Idv/tb dv/tb/tb.vlt
+TB_TOP_RUN := +test=$(TB_TOP_TEST) +seed=$(TB_TOP_SEED) +verilator+rand+reset+2 \
+              +verilator+seed+$(TB_TOP_SEED) $(TB_TOP_ARGS)
+
+TESTS += test-top-small test-top-large crypto-check
+
+.PHONY: test-top-small test-top-large crypto-check
+
+$(TB_TOP_OUT)/%/tb: $(TOP_LIST) $(TB_TOP_RTL) $(TB_TOP_SOURCES)
+	@mkdir -p $(TB_TOP_OUT)/$*
+	@echo "test-top-$*: build"
+	@$(VERILATOR) $(TB_TOP_FLAGS) $(if $(filter small,$*),+define+IME_TB_SMALL) -f $(TOP_LIST) \
+	  $(TB_TOP_BENCH) dv/tb/tb_top.sv --top-module tb_top -Mdir $(TB_TOP_OUT)/$* -o tb \
+	  > $(TB_TOP_OUT)/build_$*.log 2>&1 || { tail -n 40 $(TB_TOP_OUT)/build_$*.log; exit 1; }
+
+test-top-large: $(TB_TOP_OUT)/large/tb
+	$< $(TB_TOP_RUN)
+
+test-top-small: $(TB_TOP_OUT)/small/tb
+	$< $(TB_TOP_RUN)
+
+# The model's AES, GCM, GHASH and CMAC against the Python reference, and the image
+# builder's tree entries recomputed by the reference
+TB_CRYPTO_OUT := $(BUILD)/tb_top/crypto
+TB_CRYPTO_COUNT := 64
+
+$(TB_CRYPTO_OUT)/tb: $(TB_TOP_SOURCES)
+	@mkdir -p $(TB_CRYPTO_OUT)
+	@echo "crypto-check: build"
+	@$(VERILATOR) $(TB_TOP_FLAGS) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+	  rtl/ime_pkg.sv $(TB_TOP_BENCH) dv/tb/tb_crypto_check.sv --top-module tb_crypto_check \
+	  -Mdir $(TB_CRYPTO_OUT) -o tb > $(TB_CRYPTO_OUT)/build.log 2>&1 || \
+	  { tail -n 40 $(TB_CRYPTO_OUT)/build.log; exit 1; }
+
+crypto-check: $(TB_CRYPTO_OUT)/tb
+	@set -e; dir=$(TB_CRYPTO_OUT)/vectors; mkdir -p $$dir; \
+	for cmd in aes gcm cmac; do \
+	  $(PYTHON) dv/common/crypto_ref.py $$cmd --count $(TB_CRYPTO_COUNT) --seed 301 --out $$dir/$$cmd; \
+	done; \
+	$(PYTHON) dv/common/crypto_ref.py subkeys --seed 302 --out $$dir/subkeys; \
+	$(PYTHON) dv/common/crypto_ref.py powers --seed 303 --out $$dir/powers; \
+	$(TB_CRYPTO_OUT)/tb +phase=dump +dir=$$dir; \
+	$(PYTHON) dv/common/crypto_ref.py cmac --in $$dir/tree_cases.txt --out $$dir/tree; \
+	$(TB_CRYPTO_OUT)/tb +phase=check +count=$(TB_CRYPTO_COUNT) +dir=$$dir
