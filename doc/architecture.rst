@@ -68,6 +68,9 @@ Units
        QoS between data and metadata
    * - ime_csr
      - APB4 registers, the key port, the fault log and the interrupt
+   * - ime_mode
+     - The engine state. Takes the commands, the boot outcome and ``pf_warn_ni``, and
+       sequences the drain and the orderly shutdown
 
 RAMs sit behind the ``ime_ram_1p`` and ``ime_ram_1r1w`` wrappers, which become SRAM
 macros above 4,096 bits. The counter cache, the lower tree caches, the read reorder data
@@ -267,6 +270,52 @@ chain passes.
 An orderly shutdown drains in the same way, then writes back every dirty counter block and
 node and commits CLEAN.
 
+Engine mode
+-----------
+
+ime_mode keeps the engine state that STATUS.STATE shows. It takes the START, FORMAT and
+SHUTDOWN pulses from ime_csr, the boot outcome from ime_root, the lock and ``pf_warn_ni``.
+It tells the host slave whether the engine is running and whether new AW and AR may be
+accepted, and it asks ime_root for the CLOSED and CLEAN commits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - State
+     - What happens
+   * - STOPPED
+     - After reset. START with the keys ready moves to BOOTING, and any other command is
+       refused
+   * - BOOTING
+     - ime_root reads both slots. A CLEAN record leads to RUNNING, a CLOSED one to
+       RECOVERING, and anything else back to STOPPED with NEED_FORMAT or CONFIG_ERR set
+       (an OPEN record also locks)
+   * - RUNNING
+     - The host is served. ``pf_warn_ni`` low moves to DRAINING, and SHUTDOWN while not
+       locked moves to SHUTTING_DOWN
+   * - DRAINING
+     - The host port is closed. The mode waits until every write that has its counter has
+       had its memory B and every chain has ended, then asks for a CLOSED commit. If a
+       counter-block, node or root check has failed it commits nothing
+   * - SHUTTING_DOWN
+     - The counter cache and every tree level write back their dirty lines while the live
+       writes and chains finish, and then a CLEAN record is committed. ``pf_warn_ni`` low
+       turns the shutdown into a drain
+   * - HALTED
+     - ``drain_done_o`` is high and every command is refused until reset
+   * - RECOVERING, FORMATTING
+     - Their sweeps belong to ime_recover, which is not built yet. A CLOSED boot enters
+       RECOVERING and stays there. FORMAT is refused, so FORMATTING is not entered yet
+
+The drain's wait uses two signals. A counter goes up when a write line gets its counter
+and down when that line completes after its memory B, and a quiet signal says that the
+counter cache, the tree levels and the memory master are idle, no chain is live and
+ime_root has no commit in progress. Lines that still wait for a credit, a counter fill or
+a hazard when the drain starts are served and waited for, instead of being answered
+SLVERR as the drain rule says. This can stretch the drain past its bound and is in the
+known issues list.
+
 Re-encryption
 -------------
 
@@ -328,12 +377,20 @@ new work. A weighted arbiter divides the pipelines between read pads, write pads
 re-encryption and recovery, so that no class starves and a sequential read stream gets the
 pipelines it needs.
 
+Each pipeline stage holds one round. The S-boxes are a composite-field design, which maps
+a byte into GF((2^4)^2) and inverts it there with three 4-bit multiplies and a 4-bit
+inverse. This is the compact S-box that the area budget assumes.
+
 GHASH over four ciphertext blocks and the length block is written as
 C1 H^5 + C2 H^4 + C3 H^3 + C4 H^2 + L H. H^2 to H^5 and L H are computed once when the
 data key is loaded. A line then needs four independent multiplies instead of a serial chain
-of five. Each multiplier is cut into three stages. The large build has four, one line a
-cycle. The small build has one, and read products take priority on it to hold the read
-latency budget.
+of five. The large build has four multipliers, one line a cycle. The small build has one,
+and read products take priority on it to hold the read latency budget.
+
+Each multiplier is cut into three stages and uses one level of Karatsuba, so a product is
+three 64 by 64 carry-less products (the low halves, the high halves and the sums of the
+halves). Each of them takes a third of the first operand's bits in each stage, and the
+last stage recombines the halves and reduces the result.
 
 Tags replace the truncated HMAC-SHA1 of the reference designs, which cost hundreds of
 cycles a line. Tree hashing uses CMAC on the same AES pipelines, and the engine carries no

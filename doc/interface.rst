@@ -14,9 +14,12 @@ metadata address or the root, it gives the outcome or says that the order is fre
 
 .. note::
 
-   Status. The RTL of re-encryption (ime_reenc), format and recovery (ime_recover), the
-   power-fail drain and the orderly shutdown is not built yet. They are specified here in
-   full, and the known issues list tracks them until they land.
+   Status. Re-encryption (ime_reenc), format and recovery (ime_recover) are not built
+   yet. Until they are, FORMAT is refused with CMD_REFUSED, a boot on a CLOSED record
+   enters RECOVERING and stays there until reset, and a write whose increment overflows
+   its minor waits until reset. The power-fail drain and the orderly shutdown are built in
+   part (see Power-fail drain). Everything is specified here in full, and the known issues
+   list tracks what is missing.
 
 Builds
 ------
@@ -293,8 +296,9 @@ The host port holds AWREADY, WREADY and ARREADY low and BVALID and RVALID low. T
 port holds AWVALID, WVALID and ARVALID low and BREADY and RREADY low. PREADY,
 ``key_ready_o`` and ``nv_req_o.valid`` are low, and so are ``drain_done_o`` and
 ``irq_o``. This holds from the cycle ``rst_ni`` falls until the synchronized reset is
-released. A request presented in the first cycle after reset ends waits until its port's
-ready rises and is then answered like any request in STOPPED.
+released. On the host port AWREADY, ARREADY and WREADY rise on the first clock edge
+after the synchronized reset ends, so a request presented in the first cycle after reset
+is taken one cycle later. It is then answered like any request in STOPPED.
 
 A reset in mid-traffic abandons every AXI transaction in flight on both ports. The host and
 memory interconnects must be reset together with the engine, because AXI4 has no way to
@@ -309,13 +313,14 @@ Bursts and lines
 ~~~~~~~~~~~~~~~~
 
 The host port is an AXI4 slave with 8-bit IDs and 48-bit addresses. It takes every legal
-AXI4 burst: INCR, WRAP and FIXED, of any length, of any size up to the bus width, aligned
-or not. The engine maps each beat to the 64-byte line that holds its address, and each
-run of consecutive beats of one burst that fall in the same line becomes one line
-request. An aligned INCR burst of full-width beats therefore gives one line request for
-each line it touches (one beat a line on 512 bits, four on 128 bits). A FIXED burst gives
-a single line request, and a WRAP burst whose container spans several lines can return
-to its first line at the end, which gives that line a second line request.
+AXI4 burst, of any size up to the bus width: INCR and FIXED of any length, aligned or
+not, and WRAP of 2, 4, 8 or 16 beats. The engine maps each beat to the 64-byte line that
+holds its address, and each run of consecutive beats of one burst that fall in the same
+line becomes one line request. An aligned INCR burst of full-width beats therefore gives
+one line request for each line it touches (one beat a line on 512 bits, four on 128
+bits). A FIXED burst gives a single line request, and a WRAP burst whose container spans
+several lines can return to its first line at the end, which gives that line a second
+line request.
 
 A read beat carries, on every byte lane, the bus-aligned part of the line that holds the
 beat's address. A write beat writes the bytes whose WSTRB bit is set, at the lanes of its
@@ -328,6 +333,13 @@ read-modify-write. The engine reads the line, checks its tag, merges the new byt
 the plaintext and writes the whole line under a new counter. The line stays locked
 against every other request from the read to the write's completion. If the read fails
 its check, the write gets SLVERR and nothing is written.
+
+Three kinds of burst that AXI4 does not allow get SLVERR in every state and make no line
+request: a burst with the reserved burst type (0b11), a burst whose beat size is wider
+than the bus, and a WRAP burst whose length is not 2, 4, 8 or 16 beats or whose address
+is not aligned to its beat size. Such a read returns all of its beats with poison, and
+such a write has its W beats taken and dropped before its B. Neither raises a fault. An
+address at or above 2^region_log2 gets DECERR instead, as for any burst.
 
 W beats are taken only for bursts whose AW has been accepted, in AW order. AxLOCK,
 AxCACHE, AxPROT, AxQOS and the one-bit WUSER are ignored. An exclusive access is served as
@@ -346,9 +358,7 @@ in any order.
 RRESP is given per beat and is the response of the beat's line. A write burst gets one B
 after every one of its lines has finished. BRESP is SLVERR if any line got SLVERR,
 otherwise DECERR if any line got DECERR, otherwise OKAY. A read beat with SLVERR or DECERR
-carries the poison pattern on every lane.
-
-The poison pattern is the 64-byte line in which every byte is 0xDE.
+carries the poison pattern, 0xDE in every byte of the beat, whatever its size.
 
 A write line is finished when memory has returned its B and its counter increment is in
 the counter cache. At that point the write is inside the engine's persistence domain, and
@@ -601,7 +611,9 @@ Field details
   event in the same cycle as the clear wins. ``irq_o`` is high while
   ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
 - The fault log keeps the kind, level and address of the first fault after reset and
-  counts every fault report, saturating at 0xFFFF. It is cleared only by reset.
+  counts every fault report, saturating at 0xFFFF. It is cleared only by reset. When
+  several faults are reported in the same cycle, the log keeps one of them (the one from
+  the lowest-numbered internal source) and counts them all.
 - ROOT_LO and ROOT_HI show the trusted root register in entry layout (see Root), so MAC
   byte 0 is in ROOT_LO[7:0]. RECORD_SEQ and GENERATION follow the newest record read at
   boot or committed since.
@@ -777,8 +789,8 @@ Engine states
 LOCKED is a separate flag. Host requests are answered SLVERR with poison unless the state
 is RUNNING and LOCKED is clear. An address at or above 2^region_log2 gets DECERR in every
 state. A request in STOPPED, BOOTING, FORMATTING or RECOVERING therefore gets SLVERR, or
-DECERR outside the region. In DRAINING, SHUTTING_DOWN and HALTED the host port accepts
-no new AR or AW.
+DECERR outside the region. In DRAINING, SHUTTING_DOWN and HALTED, and in any state while
+``pf_warn_ni`` is low, the host port accepts no new AR or AW.
 
 Start and boot
 ~~~~~~~~~~~~~~
@@ -949,6 +961,18 @@ In the other states a falling ``pf_warn_ni`` ends as follows, within the same bo
 
 Once the drain has started it does not depend on ``pf_warn_ni`` any more. The engine
 stays in HALTED until reset, even if ``pf_warn_ni`` rises again.
+
+The present RTL builds the drain in part. While ``pf_warn_ni`` is low the host port
+takes no AW or AR in any state, as in step 1. In DRAINING the engine waits until every
+write that has its increment has received its memory B and every chain has ended. It then
+commits CLOSED, unless a counter-block, node or root check has failed, in which case it
+commits nothing. Either way it raises ``drain_done_o`` and stays HALTED until reset.
+Unlike step 2, a write line still waiting for a credit, a counter fill or a line hazard
+is waited for and not answered SLVERR, so the bound is not assured (see the known issues
+list). Step 4 does not arise, because re-encryption is not built. In STOPPED and
+RECOVERING a falling ``pf_warn_ni`` only closes the host port and ``drain_done_o`` stays
+low. A boot in progress runs to its end and is followed by a drain only if it enters
+RUNNING.
 
 Orderly shutdown
 ~~~~~~~~~~~~~~~~
@@ -1244,8 +1268,11 @@ check. They are internal but fix every outcome above.
 - An UPD applied to a node that hit in the cache by a chain that is not speculative
   updates the cache line and marks it dirty. Otherwise the new version is appended to the
   buffer and the chain is speculative from there up.
-- A chain passes when its end record and every check record have arrived and every check
-  equals its expect. Chains pass strictly in seq order. On a pass, every buffer pops each
+- A level that takes a message with child fetched announces the pair it owes (a due
+  record) to ime_pverify in that step, before the chain can end above it, and ime_root does
+  this for level H. A chain passes when its end record is in and every announced pair has
+  a check and an expect that are equal. A mismatch in any pair locks at once. Chains pass
+  strictly in seq order. On a pass, every buffer pops each
   head entry whose seq is older than or equal to the passed seq. A popped entry fills the
   cache, clean after a VERI and dirty after an UPD, and a full set writes the entry to
   memory instead, because a release never waits for a way.
@@ -1258,9 +1285,21 @@ check. They are internal but fix every outcome above.
   newest chain. A merged older chain ends at the merge level with an end record, except
   when it fetched the node at that level. Then it continues upward as VERI with child
   fetched set, ahead of the newer update, and ends where a VERI would, so the fetched
-  node is still checked.
-- A node or counter block whose newest hash has not been applied at its parent is pinned
-  on chip, in its buffer or as a pinned cache line.
+  node is still checked. A speculative update may also merge into a VERI fill entry and
+  into an entry whose fetch is pending. Merged values then wait beside the pending entry
+  and are laid over the fetched data, and the check hashes the data as fetched. A hash job
+  takes the newest version in the cycle the hash port grants it, and that version is
+  closed to merging from then on.
+- A cache line is pinned while a chain that updated its node has been taken in by the
+  level and not yet emitted upward, and while the level's intake step works on that node.
+- Within a level, data read from a RAM for an intake decision is used only if the line was
+  not written since the read. The hash port is not granted to the node the intake step
+  changes in that cycle. A fetch response and a release in the cycle of an intake step see
+  that step's merge.
+- ime_root writes an update that is not speculative into the root register and gives a
+  speculative one a root buffer entry, waiting while that buffer is full. A VERI that ends
+  at the root is trusted while the root buffer is empty. Only a chain that started as VERI
+  at level 0 gets the early counter fill.
 - A failed check releases nothing, records the fault and locks the region.
 
 Faults and errors
@@ -1276,6 +1315,9 @@ Faults and errors
      - DECERR, poison on reads, no memory access, no fault, no lock
    * - State other than RUNNING, or LOCKED
      - SLVERR, poison on reads, no memory access
+   * - Reserved burst type, beat wider than the bus, or WRAP of another length or
+       unaligned
+     - SLVERR, poison on reads, no memory access, no fault
    * - Tag, counter-block or node check failed for the line
      - SLVERR, poison, fault, lock
    * - Memory error on the line
