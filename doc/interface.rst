@@ -970,9 +970,9 @@ commits nothing. Either way it raises ``drain_done_o`` and stays HALTED until re
 Unlike step 2, a write line still waiting for a credit, a counter fill or a line hazard
 is waited for and not answered SLVERR, so the bound is not assured (see the known issues
 list). Step 4 does not arise, because re-encryption is not built. In STOPPED and
-RECOVERING a falling ``pf_warn_ni`` only closes the host port and ``drain_done_o`` stays
-low. A boot in progress runs to its end and is followed by a drain only if it enters
-RUNNING.
+RECOVERING a falling ``pf_warn_ni`` goes to HALTED at once with ``drain_done_o`` set and
+commits nothing. A boot in progress runs to its end and is followed by a drain only if it
+enters RUNNING.
 
 Orderly shutdown
 ~~~~~~~~~~~~~~~~

@@ -2,9 +2,9 @@
 
 // The mode follows the register commands and the boot outcome from ime_root. A drain stops
 // the host port, waits until every write that has its counter is in memory and every chain
-// has ended, and then asks ime_root for a CLOSED record. Shutdown flushes the caches first
-// and asks for a CLEAN one. Format and recovery are refused or parked until their sweep
-// units exist.
+// has ended, and then asks ime_root for a CLOSED record, unless a metadata check failed.
+// Shutdown lets every chain end, flushes the caches and asks for a CLEAN one. Format and recovery are
+// refused or parked until their sweep units exist.
 module ime_mode
   import ime_pkg::*;
 #(
@@ -28,13 +28,15 @@ module ime_mode
     input  logic             boot_recover_i,
     // Live work
     input  logic             lock_i,
+    input  logic             meta_fail_i,
     input  logic             pf_warn_ni,
     input  logic             write_ctr_i,
     input  logic             write_done_i,
     input  logic             quiet_i,
     // Commit and flush requests
     output logic             flush_o,
-    input  logic             flush_done_i,
+    input  logic             ctr_flush_done_i,
+    input  logic             level_flush_busy_i,
     output logic             commit_valid_o,
     output rec_state_e       commit_state_o,
     input  logic             commit_ready_i,
@@ -73,8 +75,32 @@ module ime_mode
   logic  [LiveWidth-1:0] live_writes_q;
   logic                  writes_settled;
   logic                  pf_warn;
+  logic                  flush_sent_q;
+  logic                  flush_seen_q;
+  logic                  ctr_flushed_q;
+  logic                  flushed;
 
-  assign pf_warn        = !pf_warn_ni;
+  assign pf_warn = !pf_warn_ni;
+
+  // Both caches take one flush pulse, the counter cache answers with a done pulse and the
+  // levels hold busy from the cycle after the pulse
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_sent_q  <= 1'b0;
+      flush_seen_q  <= 1'b0;
+      ctr_flushed_q <= 1'b0;
+    end else if (mode_q != ModeShutdown) begin
+      flush_sent_q  <= 1'b0;
+      flush_seen_q  <= 1'b0;
+      ctr_flushed_q <= 1'b0;
+    end else begin
+      if (flush_o) flush_sent_q <= 1'b1;
+      flush_seen_q <= flush_sent_q;
+      if (ctr_flush_done_i && flush_sent_q) ctr_flushed_q <= 1'b1;
+    end
+  end
+
+  assign flushed = flush_seen_q && ctr_flushed_q && !level_flush_busy_i;
   assign writes_settled = (live_writes_q == '0) && quiet_i;
 
   // Writes that hold a counter and have not reached memory
@@ -99,7 +125,10 @@ module ime_mode
       refused_q <= 1'b0;
       unique case (mode_q)
         ModeStopped: begin
-          if (start_i && keys_ready_i) begin
+          if (pf_warn) begin
+            mode_q       <= ModeHalted;
+            drain_done_q <= 1'b1;
+          end else if (start_i && keys_ready_i) begin
             mode_q        <= ModeBooting;
             need_format_q <= 1'b0;
             config_err_q  <= 1'b0;
@@ -126,7 +155,7 @@ module ime_mode
             step_q <= StepWait;
           end else if (shutdown_i && !lock_i) begin
             mode_q <= ModeShutdown;
-            step_q <= StepFlush;
+            step_q <= StepWait;
           end else if (start_i || format_i || shutdown_i) begin
             refused_q <= 1'b1;
           end
@@ -135,10 +164,11 @@ module ime_mode
           unique case (step_q)
             StepWait: begin
               if (writes_settled) begin
-                step_q <= lock_i ? StepWait : StepCommit;
-                if (lock_i) begin
+                if (meta_fail_i) begin
                   mode_q       <= ModeHalted;
                   drain_done_q <= 1'b1;
+                end else begin
+                  step_q <= StepCommit;
                 end
               end
             end
@@ -157,8 +187,11 @@ module ime_mode
             step_q <= StepWait;
           end else begin
             unique case (step_q)
+              StepWait: begin
+                if (writes_settled) step_q <= StepFlush;
+              end
               StepFlush: begin
-                if (writes_settled && flush_done_i) step_q <= StepCommit;
+                if (writes_settled && flushed) step_q <= StepCommit;
               end
               StepCommit: begin
                 if (commit_ready_i) begin
@@ -166,11 +199,19 @@ module ime_mode
                   drain_done_q <= 1'b1;
                 end
               end
-              default: step_q <= StepFlush;
+              default: step_q <= StepWait;
             endcase
           end
         end
-        ModeRecovering, ModeFormatting, ModeHalted: begin
+        ModeRecovering, ModeFormatting: begin
+          if (pf_warn) begin
+            mode_q       <= ModeHalted;
+            drain_done_q <= 1'b1;
+          end else if (start_i || format_i || shutdown_i) begin
+            refused_q <= 1'b1;
+          end
+        end
+        ModeHalted: begin
           if (start_i || format_i || shutdown_i) refused_q <= 1'b1;
         end
         default: mode_q <= ModeStopped;
@@ -179,7 +220,7 @@ module ime_mode
   end
 
   assign boot_start_o = (mode_q == ModeStopped) && start_i && keys_ready_i;
-  assign flush_o = (mode_q == ModeShutdown) && (step_q == StepFlush);
+  assign flush_o = (mode_q == ModeShutdown) && (step_q == StepFlush) && !flush_sent_q;
   assign commit_valid_o = (mode_q == ModeDraining || mode_q == ModeShutdown) &&
                           (step_q == StepCommit);
   assign commit_state_o = (mode_q == ModeShutdown) ? RecClean : RecClosed;

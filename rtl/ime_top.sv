@@ -261,12 +261,14 @@ module ime_top
       .boot_run_i        (boot_run),
       .boot_recover_i    (boot_recover),
       .lock_i            (lock),
+      .meta_fail_i       (verify_lock),
       .pf_warn_ni        (pf_warn_ni),
       .write_ctr_i       (write_ctr),
       .write_done_i      (write_done),
-      .quiet_i           (quiet),
+      .quiet_i           (quiet && !root_busy),
       .flush_o           (flush),
-      .flush_done_i      (ctr_flush_done && (level_flush_busy == '0)),
+      .ctr_flush_done_i  (ctr_flush_done),
+      .level_flush_busy_i(level_flush_busy != '0),
       .commit_valid_o    (commit_valid),
       .commit_state_o    (commit_state),
       .commit_ready_i    (commit_ready),
@@ -284,7 +286,7 @@ module ime_top
 
   // Status kept for the drain bound and the chain window, not used by any unit yet
   logic unused_status;
-  assign unused_status = ^{mem_writes_idle, root_busy, head_seq, verify_fail, probe_node};
+  assign unused_status = ^{mem_writes_idle, head_seq, verify_fail, probe_node};
 
   // Host slave
   ime_axi_slv #(
@@ -367,9 +369,13 @@ module ime_top
       .fault_o          (ctr_fault)
   );
 
-  assign check_bad[0] = 1'b0;
-  assign end_valid[0] = 1'b0;
-  assign end_rec[0]   = '0;
+  assign probe_ready     = 1'b1;
+  assign probe_rsp_valid = probe_valid;
+  assign probe_on_chip   = 1'b0;
+
+  assign check_bad[0]    = 1'b0;
+  assign end_valid[0]    = 1'b0;
+  assign end_rec[0]      = '0;
 
   // Levels 1 to H
   for (genvar k = 1; k <= Levels; k++) begin : g_level
@@ -382,19 +388,13 @@ module ime_top
     logic                 level_probe_rsp_valid;
     logic                 level_probe_on_chip;
 
-    if (k == 1) begin : g_probe
-      assign level_probe_valid = probe_valid;
-      assign level_probe_node  = NodeWidth'(probe_node);
-      assign probe_ready       = level_probe_ready;
-      assign probe_rsp_valid   = level_probe_rsp_valid;
-      assign probe_on_chip     = level_probe_on_chip;
-    end else begin : g_no_probe
-      // Only level 1 answers probes
-      logic unused_probe;
-      assign level_probe_valid = 1'b0;
-      assign level_probe_node = '0;
-      assign unused_probe = ^{level_probe_ready, level_probe_rsp_valid, level_probe_on_chip};
-    end
+    // Probes stay off until the counter cache tells level 1 which pins a chain releases,
+    // because an unreleased pin blocks the shutdown flush. Every increment then counts as
+    // a level-1 miss for the credit rule.
+    logic                 unused_probe;
+    assign level_probe_valid = 1'b0;
+    assign level_probe_node = '0;
+    assign unused_probe = ^{level_probe_ready, level_probe_rsp_valid, level_probe_on_chip};
 
     ime_tree_lvl #(
         .Cfg  (Cfg),
