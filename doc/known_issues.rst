@@ -16,9 +16,11 @@ Features not built
   from a CLOSED record stops in RECOVERING. The engine starts only from a CLEAN record
   over a preformatted image. Cases ``top_lock_transient_tag_recovers``,
   ``top_reset_quiet_then_boot``, ``top_reset_midtraffic_then_format``,
-  ``top_format_twice_iv_unique``, ``top_replay_after_reboot``, ``top_pf_during_format``,
-  ``top_pf_during_recovery``, ``top_pf_after_lower_n`` and ``top_pf_cut_recover`` fail on
-  both builds, because each needs a format or a recovery.
+  ``top_format_twice_iv_unique``, ``top_pf_during_format``, ``top_pf_during_recovery``,
+  ``top_pf_after_lower_n`` and ``top_pf_cut_recover`` fail on both builds, because each
+  needs a format or a recovery. ``top_replay_after_reboot`` passes on the small build and
+  is kept with the known failures on the large build until it has run there on the
+  present design.
 - A page whose major has all its low 33 bits set must refuse a further re-encryption
   with a counter fault and lock. Nothing checks this yet, because re-encryption is not
   built.
@@ -39,6 +41,11 @@ Failing cases and missed targets
   with the level-1 probe connected and with it off, so the probe is not the limit. The
   hash capacity of 32 CMAC slots (about 2.1 AES blocks a cycle, ``make test-aes``) and
   the miss credits are the suspects. They have not been measured apart yet.
+- The drain misses its bound on the large build. In ``top_drain_l1_miss_worst`` (64
+  update chains that miss level 1) it takes 4,504 cycles against 4,096, and in
+  ``top_drain_worst_large`` ``drain_done_o`` never rises. The miss credits are built, but
+  the drain still waits for lines that the specification answers SLVERR, and the
+  level-1 probe is off (see above). Both pass on the small build where they run.
 - ``top_same_line`` hangs on the large build. Partial and narrow writes to one line stop
   with a FIXED burst's last W beat not taken and the memory idle. The cause is not found
   yet. It passes on the small build.

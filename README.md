@@ -67,10 +67,20 @@ Measured by the top-level testbench with a 100-cycle memory model.
 | Random writes over a 16 MiB window (lines a cycle) | none | 0.0252 | 0.0056 | same |
 | Uniform random writes over the whole region (lines a cycle) | none | 0.0103 | 0.0044 | same |
 
-Synthesis of single units with the ASAP7 flow (`make synth-block`), cells excluding SRAM
-macros and worst setup slack at the slow corner at 480 MHz, are in `doc/synthesis.rst`.
-The whole small build has not been synthesized yet, so the 200,000-cell target is not
-measured.
+Single units through the ASAP7 flow's synthesis, timed at the slow corner at 480 MHz
+(2,083 ps), measured by `make synth-block BLOCK=<unit> CFG=<build>`:
+
+| Unit | Build | Cells (no SRAM macros) | Worst setup slack |
+|---|---|---|---|
+| ime_aes | large | 470,317 | +190.4 ps |
+| ime_aes | small | 141,421 | +339.9 ps |
+| ime_ghash | large | 118,259 | +746.4 ps |
+| ime_ghash | small | 42,539 | +621.9 ps |
+
+The two units alone come to about 184,000 cells in the small build, against a target of
+under 200,000 cells for the whole small build. `make synth` of the whole small build has
+not been run to the end yet, so that target is not measured. Details are in
+`doc/synthesis.rst`.
 
 ## Running
 
