@@ -64,10 +64,12 @@ Mutants
   ``dv/mutants/table.tsv`` survive their unit tests, so the mutants of these three units
   are left out of ``make mutants`` until each survivor has a test or a proof. Row 13 sets
   the free flag of the verifier's record pool by default and needs a test that fills the
-  pool. Row 21 reverses the root buffer's ring index and needs a unit test that holds two
-  or more speculative roots at once. Rows 16 and 17 change the reset values of the sweep
-  pointer and of the overflow major, which are written before they are read, so they are
-  believed equivalent, but they are beyond the two waivers and not proved.
+  pool. Row 21 reverses the root buffer's ring index. It also survived the passing cases
+  of ``make test-top-small``, and since every index goes through the same function the
+  ring may only run the other way round, which would make it equivalent. Rows 16 and 17
+  change the reset values of the sweep pointer and of the overflow major, which are
+  written before they are read. Rows 16, 17 and 21 are therefore believed equivalent,
+  but they are beyond the two waivers and not proved.
 - Rows 10 and 23 are waived as equivalent, each with its reason in the table.
 - The draw script takes lines inside reset branches, where a changed reset value is often
   equivalent. Later draws should leave reset branches out.
