@@ -115,7 +115,7 @@ test:
 	    fail=$$((fail+1)); failed="$$failed $$t"; tail -n 30 $(BUILD)/logs/$$t.log; \
 	  fi; \
 	done; \
-	echo "known failures: $$known"; \
+	[ $$known -eq 0 ] || echo "known failures: $$known"; \
 	[ -z "$$failed" ] || echo "failed:$$failed"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$((pass+known)) -gt 0 ]
