@@ -5,7 +5,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
-AES_JOBS ?= $(shell nproc)
+AES_JOBS ?= $(JOBS)
 
 AES_OUT := $(BUILD)/aes
 AES_VECTORS := $(AES_OUT)/vectors

@@ -13,7 +13,7 @@ AXI_SLV_SOURCES := rtl/common.f rtl/ime_host.f $(shell cat rtl/common.f rtl/ime_
 # SYNCASYNCNET: assertions use the asynchronous reset in disable iff.
 # One binary runs both builds. Its C++ takes far longer to compile than to run, so we
 # unroll little and compile without optimization.
-AXI_SLV_TB_FLAGS := --binary --timing --assert -Wall -Wno-SYNCASYNCNET -j $(shell nproc) \
+AXI_SLV_TB_FLAGS := --binary --timing --assert -Wall -Wno-SYNCASYNCNET -j $(JOBS) \
                     --x-assign unique --x-initial unique --unroll-count 4 --unroll-stmts 20 \
                     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 

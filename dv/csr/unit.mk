@@ -11,7 +11,7 @@ CSR_SOURCES := rtl/common.f rtl/ime_host.f $(shell cat rtl/common.f rtl/ime_host
                dv/csr/tb_ime_csr.sv
 
 # SYNCASYNCNET: assertions use the asynchronous reset in disable iff
-CSR_TB_FLAGS := --binary --timing --assert -Wall -Wno-SYNCASYNCNET -j $(shell nproc) \
+CSR_TB_FLAGS := --binary --timing --assert -Wall -Wno-SYNCASYNCNET -j $(JOBS) \
                 --x-assign unique --x-initial unique \
                 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 

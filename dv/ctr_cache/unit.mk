@@ -15,7 +15,7 @@ CTR_CACHE_WAIVE := -Wno-SYNCASYNCNET
 
 # The bench runs some fifty thousand cycles, so the C++ is compiled without optimization
 CTR_CACHE_TB_FLAGS := --binary --timing --assert -Wall $(CTR_CACHE_WAIVE) -Wno-fatal \
-                      --timescale 1ns/1ps -j $(shell nproc) --x-assign unique --x-initial unique \
+                      --timescale 1ns/1ps -j $(JOBS) --x-assign unique --x-initial unique \
                       -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 TESTS += test-ctr-cache

@@ -5,7 +5,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 PYTHON    ?= python3
-VERILATOR_TB_FLAGS ?= --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-fatal -j $(shell nproc)
+VERILATOR_TB_FLAGS ?= --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-fatal -j $(JOBS)
 
 GHASH_BUILD := $(BUILD)/ghash
 GHASH_VEC   := $(GHASH_BUILD)/vectors

@@ -5,7 +5,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 PYTHON    ?= python3
-VERILATOR_TB_FLAGS ?= --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-fatal -j $(shell nproc)
+VERILATOR_TB_FLAGS ?= --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-fatal -j $(JOBS)
 
 LINE_DP_BUILD := $(BUILD)/line_dp
 LINE_DP_VEC   := $(LINE_DP_BUILD)/vectors

@@ -16,7 +16,7 @@ MEM_MST_WAIVE := -Wno-SYNCASYNCNET
 
 # The bench runs a few ten thousand cycles, so the C++ is compiled without optimization
 MEM_MST_TB_FLAGS := --binary --timing --assert -Wall $(MEM_MST_WAIVE) -Wno-fatal \
-                    --timescale 1ns/1ps -j $(shell nproc) --x-assign unique --x-initial unique \
+                    --timescale 1ns/1ps -j $(JOBS) --x-assign unique --x-initial unique \
                     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 TESTS += test-mem-mst

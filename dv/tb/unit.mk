@@ -19,7 +19,7 @@ TB_TOP_ARGS ?=
 # The bench's own waivers are in dv/tb/tb.vlt, each with its reason. Warnings in the design
 # are left in the build log and do not stop the bench, because the lint target owns them.
 TB_TOP_FLAGS := --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
-                -j $(shell nproc) --x-assign unique --x-initial unique -Idv/tb dv/tb/tb.vlt
+                -j $(JOBS) --x-assign unique --x-initial unique -Idv/tb dv/tb/tb.vlt
 TB_TOP_RUN := +test=$(TB_TOP_TEST) +seed=$(TB_TOP_SEED) +verilator+rand+reset+2 \
               +verilator+seed+$(TB_TOP_SEED) $(TB_TOP_ARGS)
 
