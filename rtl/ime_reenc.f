@@ -1,0 +1,1 @@
+rtl/ime_reenc.sv
