@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 """One-line RTL mutants: draw rows into dv/mutants/table.tsv once, then run them.
 
-draw: for each named unit that has no rows yet, shuf picks its share of lines from the
-unit's RTL (half control, half data), and the first operator of a fixed list that fits
-the line gives the fault. Rows are only ever added.
+draw: for each named unit with fewer rows than its share, shuf picks the missing lines from
+the unit's RTL (half control, half data, no reset branch or loop header, no line that carries
+or carried a row), and the first operator of a fixed list that fits the line gives the
+fault. Rows are only ever added.
+relocate: a row whose line moved (same text, one place in its unit) gets the new place.
 run: each row of the named units is applied to a copy of the tree and its test is run
 there. A row is killed when the copy builds and its test fails (assertion, mismatch or
 the cycle watchdog). A build error or a wall-clock time-out is reported, never a kill.
@@ -21,6 +23,7 @@ import tempfile
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
+REMOVED = os.path.join(ROOT, "dv", "mutants", "removed.tsv")
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
 
 # Share of the 30 mutants and the test that must catch them
@@ -82,6 +85,8 @@ def unit_files(unit):
 def candidates(path):
     rows = []
     in_checks = False
+    reset_depth = 0
+    reset_single = False
     with open(os.path.join(ROOT, path)) as handle:
         for number, text in enumerate(handle, start=1):
             line = text.rstrip("\n")
@@ -92,6 +97,23 @@ def candidates(path):
                     in_checks = False
                 continue
             code = line.split("//")[0]
+
+            # Reset branches: a changed reset value is mostly equivalent, so none is drawn
+            opens = len(re.findall(r"\bbegin\b", code))
+            closes = len(re.findall(r"\bend\b", code))
+            if reset_depth > 0:
+                reset_depth += opens - closes
+                continue
+            if reset_single:
+                reset_single = code.strip() == ""
+                continue
+            if re.search(r"\bif\s*\(\s*!\s*rst_n", code):
+                if opens:
+                    reset_depth = opens - closes
+                else:
+                    reset_single = True
+                continue
+
             if not code.strip() or SKIP.match(code) or "rst_n" in code or \
                     re.match(r"\s*for\s*\(", code):
                 continue
@@ -157,26 +179,43 @@ def write_table(rows):
             handle.write("\t".join(str(row[c]) for c in COLUMNS) + "\n")
 
 
+def read_removed():
+    if not os.path.exists(REMOVED):
+        return []
+    with open(REMOVED) as handle:
+        lines = handle.read().splitlines()
+    return [dict(zip(COLUMNS + ["reason"], text.split("\t"))) for text in lines[1:]]
+
+
 def draw(units):
     rows = read_table()
-    drawn = {row["unit"] for row in rows}
-    next_id = max((int(row["id"]) for row in rows), default=0) + 1
+    removed = read_removed()
+    next_id = max((int(row["id"]) for row in rows + removed), default=0) + 1
     for unit in units:
-        if unit in drawn:
-            print(f"mutants: {unit} already drawn, rows are never redrawn")
-            continue
         share, test = UNITS[unit]
-        pool = [c for path in unit_files(unit) for c in candidates(path)]
+        live = [row for row in rows if row["unit"] == unit]
+        gone = [row for row in removed if row["unit"] == unit]
+        want = share - len(live)
+        if want <= 0:
+            print(f"mutants: {unit} has its {share} rows, rows are never redrawn")
+            continue
+
+        # Lines that carry or carried a row are not drawn again
+        used = {(row["file"], int(row["line"])) for row in live + gone}
+        pool = [c for path in unit_files(unit) for c in candidates(path)
+                if (c[0], c[1]) not in used]
         if not pool:
             sys.exit(f"mutants: no candidate lines for {unit}")
         control = [c for c in pool if c[2] == "control"]
         data = [c for c in pool if c[2] == "data"]
-        want_control = (share + 1) // 2
-        picked = shuf_pick(control, want_control, unit + ":control")
-        picked += shuf_pick(data, share - len(picked), unit + ":data")
-        if len(picked) < share:
+        have_control = sum(1 for row in live if row["kind"] == "control")
+        want_control = max(0, min(want, (share + 1) // 2 - have_control))
+        salt = f"{unit}:{len(live) + len(gone)}" if live or gone else unit
+        picked = shuf_pick(control, want_control, salt + ":control")
+        picked += shuf_pick(data, want - len(picked), salt + ":data")
+        if len(picked) < want:
             rest = [c for c in pool if c not in picked]
-            picked += shuf_pick(rest, share - len(picked), unit + ":rest")
+            picked += shuf_pick(rest, want - len(picked), salt + ":rest")
         for path, number, kind, line in picked:
             new = mutate(line, f"{unit}:{number}")
             rows.append({"id": next_id, "unit": unit, "file": path, "line": number,
@@ -184,6 +223,38 @@ def draw(units):
                          "test": test, "waiver": "-"})
             next_id += 1
         print(f"mutants: drew {len(picked)} rows for {unit}")
+    write_table(rows)
+
+
+def locate(row, root=ROOT):
+    """Where the row's line stands now: its own line, else the one line of its unit's files
+    with the same text. Code that moved keeps its mutant; a line that is gone or no longer
+    unique is reported as gone."""
+    path = os.path.join(root, row["file"])
+    number = int(row["line"])
+    if os.path.exists(path):
+        with open(path) as handle:
+            lines = handle.read().split("\n")
+        if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+            return row["file"], number
+    found = []
+    for name in unit_files(row["unit"]):
+        with open(os.path.join(root, name)) as handle:
+            for index, text in enumerate(handle, start=1):
+                if text.strip() == row["old"]:
+                    found.append((name, index))
+    return found[0] if len(found) == 1 else None
+
+
+def relocate():
+    rows = read_table()
+    for row in rows:
+        where = locate(row)
+        if where is None:
+            print(f"mutants: row {row['id']} line gone, move it to removed.tsv by hand")
+        elif where != (row["file"], int(row["line"])):
+            print(f"mutants: row {row['id']} moved to {where[0]}:{where[1]}")
+            row["file"], row["line"] = where[0], where[1]
     write_table(rows)
 
 
@@ -198,12 +269,13 @@ def run_one(row, build):
             shutil.copytree(source, target)
         else:
             shutil.copy(source, target)
-    path = os.path.join(work, row["file"])
+    where = locate(row, work)
+    if where is None:
+        return row, "line-gone", ""
+    path = os.path.join(work, where[0])
+    number = where[1]
     with open(path) as handle:
         lines = handle.read().split("\n")
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return row, "line-gone", ""
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     with open(path, "w") as handle:
@@ -243,16 +315,23 @@ def run(units, build):
             results.append((row, verdict, waived))
     killed = sum(1 for _, verdict, _ in results if verdict == "killed")
     bad = [r for r, verdict, waived in results if verdict != "killed" and not waived]
-    print(f"{killed} passed, {len(results) - killed} failed")
+    waived = [r for r, verdict, waived in results if verdict != "killed" and waived]
+    if waived:
+        print(f"mutants: rows {' '.join(r['id'] for r in waived)} survive and are waived as "
+              f"equivalent, counted as skipped")
+    print(f"{killed} passed, {len(bad)} failed" + (f", {len(waived)} skipped" if waived else ""))
     return 1 if bad else 0
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("action", choices=["draw", "run"])
-    parser.add_argument("--units", required=True)
+    parser.add_argument("action", choices=["draw", "run", "relocate"])
+    parser.add_argument("--units", default="")
     parser.add_argument("--build", default="build/mutants")
     args = parser.parse_args()
+    if args.action == "relocate":
+        relocate()
+        return 0
     units = args.units.split()
     unknown = [u for u in units if u not in UNITS]
     if unknown or not units:
