@@ -7,6 +7,7 @@
 // requests replay once the verified block has been filled.
 module ime_ctr_cache
   import ime_pkg::*;
+  import ime_ctr_cache_pkg::*;
 #(
     parameter ime_cfg_t Cfg = CfgLarge,
     parameter int unsigned NumEnds = Cfg.tree_levels + 1,
@@ -87,20 +88,14 @@ module ime_ctr_cache
   localparam int unsigned MshrIdxWidth = (Mshrs > 1) ? $clog2(Mshrs) : 1;
   localparam int unsigned Lists = Mshrs + 1;
   localparam int unsigned ListIdxWidth = $clog2(Lists);
-  localparam logic [ListIdxWidth-1:0] OverflowList = ListIdxWidth'(Mshrs);
   localparam int unsigned ChainSlots = 1 << $clog2(Cfg.upd_credits + Cfg.ctr_mshrs + 4);
   localparam int unsigned SlotIdxWidth = $clog2(ChainSlots);
   localparam int unsigned CreditWidth = $clog2(Cfg.upd_credits + 1);
-  localparam logic [MaxMinorWidth-1:0] MinorMax = MaxMinorWidth'((1 << Cfg.minor_width) - 1);
   localparam int unsigned OutDepth = 4;
   localparam int unsigned MetaDepth = 4;
   localparam int unsigned HashDepth = 4;
   localparam int unsigned GateDepth = 4;
   localparam int unsigned ReplayDepth = 4;
-
-  // ---------------------------------------------------------------------------------------
-  // Types
-  // ---------------------------------------------------------------------------------------
 
   typedef struct packed {
     logic                         valid;
@@ -109,28 +104,6 @@ module ime_ctr_cache
   } way_state_t;
 
   typedef way_state_t [Ways-1:0] set_state_t;
-
-  // Replays of one list on their way through the queue and the pipeline
-  typedef logic [$clog2(ReplayDepth+4)-1:0] replay_count_t;
-
-  typedef enum logic [1:0] {
-    OpNone,
-    OpRequest,
-    OpFill,
-    OpSweep
-  } op_kind_e;
-
-  // What the second stage decided
-  typedef enum logic [2:0] {
-    ActNone,
-    ActRefuse,
-    ActAppend,
-    ActAllocate,
-    ActHit,
-    ActFill,
-    ActFillRetry,
-    ActSweep
-  } action_e;
 
   typedef struct packed {
     op_kind_e                 kind;
@@ -156,42 +129,12 @@ module ime_ctr_cache
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic [LineTagWidth-1:0] tag_of(logic [BlockIdxWidth-1:0] block);
-    return LineTagWidth'(block >> SetBits);
-  endfunction
-
-  function automatic logic [BlockIdxWidth-1:0] block_at(logic [LineTagWidth-1:0] tag,
-                                                        logic [SetIdxWidth-1:0] set);
-    logic [BlockIdxWidth-1:0] block;
-    block = BlockIdxWidth'(tag) << SetBits;
-    if (Sets > 1) block = block | BlockIdxWidth'(set);
-    return block;
-  endfunction
-
-  function automatic logic [LineAddrWidth-1:0] line_addr(logic [SetIdxWidth-1:0] set,
-                                                         logic [WayIdxWidth-1:0] way);
-    return LineAddrWidth'(32'(set) * Ways + 32'(way));
-  endfunction
-
-  function automatic logic [3:0] clamp_stop_loss(logic [3:0] n);
-    if (n == 4'd0) return 4'd1;
-    if (n > 4'd8) return 4'd8;
-    return n;
-  endfunction
-
-  // ---------------------------------------------------------------------------------------
-  // Declarations
-  // ---------------------------------------------------------------------------------------
-
   // Only the stop-loss interval is used here
   logic unused_ctl;
   assign unused_ctl = ^{ctl_i.region_log2, ctl_i.meta_base, ctl_i.idle_cycles};
 
-  // Tag-set initialization after reset
-  logic init_q;
-  logic [SetIdxWidth-1:0] init_set_q;
-
   // Pipeline
+  logic init;
   logic s1_valid_q;
   op_t s1_q;
   logic s2_valid_q;
@@ -200,25 +143,25 @@ module ime_ctr_cache
   set_state_t s2_tags_q;
   logic s0_take;
   op_t s0_op;
+  set_state_t s1_tags;
   action_e s1_act;
+  logic [WayIdxWidth-1:0] s1_hit_way;
+  logic [WayIdxWidth-1:0] s1_victim;
 
   // RAMs and forwarding
   set_state_t tag_rdata;
   logic tag_we;
   logic [SetIdxWidth-1:0] tag_waddr;
   set_state_t tag_wdata;
-  logic last_tag_valid_q;
-  logic [SetIdxWidth-1:0] last_tag_set_q;
-  set_state_t last_tag_q;
+  logic last_tag_valid;
+  logic [SetIdxWidth-1:0] last_tag_set;
+  set_state_t last_tag;
   logic data_re;
   logic [LineAddrWidth-1:0] data_raddr;
   logic [LineWidth-1:0] data_rdata;
   logic data_we;
   logic [LineAddrWidth-1:0] data_waddr;
   logic [LineWidth-1:0] data_wdata;
-  logic last_data_valid_q;
-  logic [LineAddrWidth-1:0] last_data_addr_q;
-  logic [LineWidth-1:0] last_data_q;
 
   // Queues toward other units
   logic out_push;
@@ -265,13 +208,6 @@ module ime_ctr_cache
   line_req_t replay_req;
   logic [Lists-1:0] list_empty;
   logic wait_full;
-  logic [Lists-1:0] replayable;
-  logic [Lists-1:0] unused_pop_gnt;
-  logic pop_any;
-  logic [ListIdxWidth-1:0] pop_idx;
-  replay_count_t [Mshrs-1:0] replays_out_q;
-  logic [Mshrs-1:0] replay_up;
-  logic [Mshrs-1:0] replay_down;
 
   // MSHRs
   logic mshr_hit;
@@ -325,47 +261,14 @@ module ime_ctr_cache
   logic [WayIdxWidth-1:0] sweep_way;
   logic sweep_active;
 
-  // Overflow
-  logic ovf_pending_q;
-  logic ovf_valid_q;
-  logic [BlockIdxWidth-1:0] ovf_block_q;
-  logic [MajorWidth-1:0] ovf_major_q;
-
   // Third stage
-  set_state_t s2_tags;
-  logic [LineWidth-1:0] s2_data;
-  ctr_block_t s2_block;
-  ctr_block_t s2_new_block;
-  logic [MaxMinorWidth-1:0] s2_minor;
-  logic s2_is_write;
-  logic s2_park;
-  logic s2_overflow;
-  logic s2_increment;
-  logic s2_persist;
-  logic [PersistCountWidth:0] s2_count_next;
-  way_state_t s2_way_state;
-  set_state_t s2_tags_new;
-  set_state_t s2_fill_tags;
   logic s2_fill_commit;
+  set_state_t s2_fill_tags;
+  logic s2_touch;
+  logic s2_increment;
+  logic [LineWidth-1:0] s2_new_block;
 
-  // ---------------------------------------------------------------------------------------
-  // Initialization of the tag sets after reset
-  // ---------------------------------------------------------------------------------------
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_q     <= 1'b1;
-      init_set_q <= '0;
-    end else if (init_q) begin
-      init_set_q <= init_set_q + 1'b1;
-      if (32'(init_set_q) == Sets - 1) init_q <= 1'b0;
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------
   // Admission: replays, the write gate and the probe, with the room each operation needs
-  // ---------------------------------------------------------------------------------------
-
   always_comb begin
     inflight_any = 2'(s1_valid_q) + 2'(s2_valid_q);
     inflight_req    = 2'(s1_valid_q && s1_q.kind == OpRequest) +
@@ -393,7 +296,7 @@ module ime_ctr_cache
   ) u_issue (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .init_i            (init_q),
+      .init_i            (init),
       .lock_i            (lock_i),
       .inc_pending_o     (inc_pending_o),
       .req_valid_i       (req_valid_i),
@@ -453,7 +356,7 @@ module ime_ctr_cache
   end
 
   // ---------------------------------------------------------------------------------------
-  // Tag and data RAMs
+  // Tag and data RAMs, and the pipeline
   // ---------------------------------------------------------------------------------------
 
   ime_ram_1r1w #(
@@ -482,117 +385,50 @@ module ime_ctr_cache
       .rdata_o(data_rdata)
   );
 
-  // ---------------------------------------------------------------------------------------
-  // Second stage: compare, MSHR match, victim choice, data read
-  // ---------------------------------------------------------------------------------------
-
-  set_state_t s1_tags;
-  logic [Ways-1:0] s1_hit_ways;
-  logic s1_hit;
-  logic [WayIdxWidth-1:0] s1_hit_way;
-  logic [Ways-1:0] s1_blocked;
-  logic s1_victim_ok;
-  logic [WayIdxWidth-1:0] s1_victim;
-  logic [WayIdxWidth-1:0] victim_ptr_q;
-  logic s1_own_replay;
-
-  // Valid bits and tags only change at a fill, whose new set is known without the data
-  always_comb begin
-    s1_tags = tag_rdata;
-    if (last_tag_valid_q && last_tag_set_q == s1_q.set) s1_tags = last_tag_q;
-    if (s2_fill_commit && s2_q.set == s1_q.set) s1_tags = s2_fill_tags;
-  end
-
-  always_comb begin
-    s1_hit     = 1'b0;
-    s1_hit_way = '0;
-    for (int w = Ways - 1; w >= 0; w--) begin
-      s1_hit_ways[w] = s1_tags[w].valid && (s1_tags[w].tag == tag_of(s1_q.block));
-      if (s1_hit_ways[w]) begin
-        s1_hit     = 1'b1;
-        s1_hit_way = WayIdxWidth'(w);
-      end
-    end
-  end
-
-  // Pinned, protected and the way the third stage touches now are not evicted
-  always_comb begin
-    s1_blocked = pin_ways | protect_ways;
-    if (s2_valid_q && s2_q.set == s1_q.set &&
-        (s2_fill_commit || (s2_act_q == ActHit && s2_q.req.op == LineWrite))) begin
-      s1_blocked[s2_q.way] = 1'b1;
-    end
-    s1_victim_ok = 1'b0;
-    s1_victim    = '0;
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (!s1_tags[w].valid && !s1_blocked[w]) begin
-        s1_victim_ok = 1'b1;
-        s1_victim    = WayIdxWidth'(w);
-      end
-    end
-    if (!s1_victim_ok) begin
-      for (int k = Ways - 1; k >= 0; k--) begin
-        if (!s1_blocked[WayIdxWidth'(32'(victim_ptr_q)+k)]) begin
-          s1_victim_ok = 1'b1;
-          s1_victim    = WayIdxWidth'(32'(victim_ptr_q) + k);
-        end
-      end
-    end
-  end
-
-  assign s1_own_replay = s1_q.replay && (s1_q.list != OverflowList) &&
-                         mshr_hit && (MshrIdxWidth'(s1_q.list) == mshr_hit_idx);
-
-  always_comb begin
-    s1_act = ActNone;
-    if (s1_valid_q) begin
-      unique case (s1_q.kind)
-        OpRequest: begin
-          if (lock_i) s1_act = ActRefuse;
-          else if (s1_own_replay) s1_act = ActHit;
-          else if (mshr_hit) s1_act = ActAppend;
-          else if (s1_hit) s1_act = ActHit;
-          else s1_act = ActAllocate;
-        end
-        OpFill:  s1_act = s1_victim_ok ? ActFill : ActFillRetry;
-        OpSweep: s1_act = ActSweep;
-        default: s1_act = ActNone;
-      endcase
-    end
-  end
+  // Second stage
+  ime_ctr_cache_lookup #(
+      .Cfg        (Cfg),
+      .op_t       (op_t),
+      .set_state_t(set_state_t)
+  ) u_lookup (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lock_i          (lock_i),
+      .valid_i         (s1_valid_q),
+      .op_i            (s1_q),
+      .tag_rdata_i     (tag_rdata),
+      .last_tag_valid_i(last_tag_valid),
+      .last_tag_set_i  (last_tag_set),
+      .last_tag_i      (last_tag),
+      .fill_commit_i   (s2_fill_commit),
+      .fill_set_i      (s2_q.set),
+      .fill_tags_i     (s2_fill_tags),
+      .touch_i         (s2_touch),
+      .touch_set_i     (s2_q.set),
+      .touch_way_i     (s2_q.way),
+      .pin_ways_i      (pin_ways),
+      .protect_ways_i  (protect_ways),
+      .mshr_hit_i      (mshr_hit),
+      .mshr_hit_idx_i  (mshr_hit_idx),
+      .tags_o          (s1_tags),
+      .act_o           (s1_act),
+      .hit_way_o       (s1_hit_way),
+      .victim_o        (s1_victim),
+      .data_re_o       (data_re),
+      .data_raddr_o    (data_raddr)
+  );
 
   assign mshr_alloc = (s1_act == ActAllocate);
-
-  always_comb begin
-    data_re    = 1'b0;
-    data_raddr = '0;
-    unique case (s1_act)
-      ActHit: begin
-        data_re    = 1'b1;
-        data_raddr = line_addr(s1_q.set, s1_hit_way);
-      end
-      ActFill: begin
-        data_re    = 1'b1;
-        data_raddr = line_addr(s1_q.set, s1_victim);
-      end
-      ActSweep: begin
-        data_re    = 1'b1;
-        data_raddr = line_addr(s1_q.set, s1_q.way);
-      end
-      default: ;
-    endcase
-  end
 
   // Pipeline registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q   <= 1'b0;
-      s1_q         <= '0;
-      s2_valid_q   <= 1'b0;
-      s2_q         <= '0;
-      s2_act_q     <= ActNone;
-      s2_tags_q    <= '0;
-      victim_ptr_q <= '0;
+      s1_valid_q <= 1'b0;
+      s1_q       <= '0;
+      s2_valid_q <= 1'b0;
+      s2_q       <= '0;
+      s2_act_q   <= ActNone;
+      s2_tags_q  <= '0;
     end else begin
       s1_valid_q <= s0_take;
       if (s0_take) s1_q <= s0_op;
@@ -609,186 +445,54 @@ module ime_ctr_cache
           default:     ;
         endcase
       end
-      if (s1_act == ActFill) victim_ptr_q <= victim_ptr_q + 1'b1;
     end
   end
 
-  // ---------------------------------------------------------------------------------------
-  // Third stage: answer, increment, persist, fill, sweep
-  // ---------------------------------------------------------------------------------------
-
-  // Newest set and line, the write of the previous cycle is not yet in the RAMs
-  always_comb begin
-    s2_tags = s2_tags_q;
-    if (last_tag_valid_q && last_tag_set_q == s2_q.set) s2_tags = last_tag_q;
-    s2_data = data_rdata;
-    if (last_data_valid_q && last_data_addr_q == line_addr(s2_q.set, s2_q.way)) begin
-      s2_data = last_data_q;
-    end
-  end
-
-  assign s2_block = ctr_block_t'(s2_data);
-  assign s2_minor = s2_block.minor[s2_q.req.line[PageOffsetWidth-1:0]];
-  assign s2_is_write = s2_valid_q && (s2_act_q == ActHit) && (s2_q.req.op == LineWrite);
-  assign s2_overflow = s2_is_write && (s2_minor == MinorMax);
-  assign s2_park = s2_is_write && (s2_overflow || (ovf_pending_q && s2_q.block == ovf_block_q));
-  assign s2_increment = s2_is_write && !s2_park;
-  assign s2_way_state = s2_tags[s2_q.way];
-  assign s2_count_next = {1'b0, s2_way_state.count} + 1'b1;
-  assign s2_persist = s2_increment && (s2_count_next >= n_use);
-  assign s2_fill_commit = s2_valid_q && (s2_act_q == ActFill);
-
-  always_comb begin
-    s2_new_block = s2_block;
-    s2_new_block.minor[s2_q.req.line[PageOffsetWidth-1:0]] = s2_minor + 1'b1;
-  end
-
-  // The set after a fill, kept apart from the data so the second stage does not wait for it
-  always_comb begin
-    s2_fill_tags                 = s2_tags;
-    s2_fill_tags[s2_q.way].valid = 1'b1;
-    s2_fill_tags[s2_q.way].tag   = tag_of(s2_q.block);
-    s2_fill_tags[s2_q.way].count = '0;
-  end
-
-  always_comb begin
-    s2_tags_new = s2_tags;
-    if (s2_increment) begin
-      s2_tags_new[s2_q.way].count = s2_persist ? '0 : s2_count_next[PersistCountWidth-1:0];
-    end
-    if (s2_fill_commit) begin
-      s2_tags_new = s2_fill_tags;
-    end
-    if (s2_valid_q && s2_act_q == ActSweep) begin
-      s2_tags_new[s2_q.way].count = '0;
-    end
-  end
-
-  // Tag and data writes
-  always_comb begin
-    tag_we     = 1'b0;
-    tag_waddr  = s2_q.set;
-    tag_wdata  = s2_tags_new;
-    data_we    = 1'b0;
-    data_waddr = line_addr(s2_q.set, s2_q.way);
-    data_wdata = s2_new_block;
-    if (init_q) begin
-      tag_we    = 1'b1;
-      tag_waddr = init_set_q;
-      tag_wdata = '0;
-    end else if (s2_increment || s2_fill_commit ||
-                 (s2_valid_q && s2_act_q == ActSweep && s2_way_state.count != '0)) begin
-      tag_we = 1'b1;
-    end
-    if (s2_increment) begin
-      data_we = 1'b1;
-    end else if (s2_fill_commit) begin
-      data_we    = 1'b1;
-      data_wdata = mshr_data;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_tag_valid_q  <= 1'b0;
-      last_tag_set_q    <= '0;
-      last_tag_q        <= '0;
-      last_data_valid_q <= 1'b0;
-      last_data_addr_q  <= '0;
-      last_data_q       <= '0;
-    end else begin
-      last_tag_valid_q  <= tag_we;
-      last_tag_set_q    <= tag_waddr;
-      last_tag_q        <= tag_wdata;
-      last_data_valid_q <= data_we;
-      last_data_addr_q  <= data_waddr;
-      last_data_q       <= data_wdata;
-    end
-  end
-
-  // Counter answers
-  always_comb begin
-    out_push       = 1'b0;
-    out_in.op      = s2_q.req.op;
-    out_in.slot    = s2_q.req.slot;
-    out_in.line    = s2_q.req.line;
-    out_in.major   = s2_block.major;
-    out_in.minor   = s2_increment ? s2_minor + 1'b1 : s2_minor;
-    out_in.refused = 1'b0;
-    if (s2_valid_q && s2_act_q == ActRefuse) begin
-      out_push       = 1'b1;
-      out_in.major   = '0;
-      out_in.minor   = '0;
-      out_in.refused = 1'b1;
-    end else if (s2_valid_q && s2_act_q == ActHit && !s2_park) begin
-      out_push = 1'b1;
-    end
-  end
-
-  // Fetches, persists, write-backs and sweep writes
-  always_comb begin
-    meta_push     = 1'b0;
-    meta_in.write = 1'b1;
-    meta_in.tag   = '0;
-    meta_in.level = '0;
-    meta_in.index = s2_q.block;
-    meta_in.data  = s2_new_block;
-    if (s2_valid_q && s2_act_q == ActAllocate) begin
-      meta_push     = 1'b1;
-      meta_in.write = 1'b0;
-      meta_in.tag   = MemTagWidth'(s2_q.mshr);
-    end else if (s2_persist) begin
-      meta_push = 1'b1;
-    end else if ((s2_fill_commit || (s2_valid_q && s2_act_q == ActSweep)) &&
-                 s2_way_state.valid && s2_way_state.count != '0) begin
-      meta_push     = 1'b1;
-      meta_in.index = block_at(s2_way_state.tag, s2_q.set);
-      meta_in.data  = s2_data;
-    end
-    // A write answer only carries its tag, the low block bits name it in a fault
-    if (meta_in.write) meta_in.tag = MemTagWidth'(meta_in.index);
-  end
-
-  // Chains start in this stage only, so sequence numbers follow pipeline order
-  assign chain_start    = (s2_valid_q && s2_act_q == ActAllocate) || s2_increment;
-  assign chain_start_op = s2_increment ? ChainUpd : ChainVeri;
-
-  // Waiting lists take appends, allocations and parked writes
-  always_comb begin
-    wait_append      = 1'b0;
-    wait_append_list = ListIdxWidth'(s2_q.mshr);
-    if (s2_valid_q && (s2_act_q == ActAppend || s2_act_q == ActAllocate)) begin
-      wait_append = 1'b1;
-    end else if (s2_park) begin
-      wait_append      = 1'b1;
-      wait_append_list = OverflowList;
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // Overflow hand-off, one page at a time
-  // ---------------------------------------------------------------------------------------
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ovf_pending_q <= 1'b0;
-      ovf_valid_q   <= 1'b0;
-      ovf_block_q   <= '0;
-      ovf_major_q   <= '0;
-    end else begin
-      if (overflow_valid_o && overflow_ready_i) ovf_valid_q <= 1'b0;
-      if (s2_overflow && !ovf_pending_q) begin
-        ovf_pending_q <= 1'b1;
-        ovf_valid_q   <= 1'b1;
-        ovf_block_q   <= s2_q.block;
-        ovf_major_q   <= s2_block.major;
-      end
-    end
-  end
-
-  assign overflow_valid_o = ovf_valid_q;
-  assign overflow_block_o = ovf_block_q;
-  assign overflow_major_o = ovf_major_q;
+  // Third stage
+  ime_ctr_cache_update #(
+      .Cfg              (Cfg),
+      .op_t             (op_t),
+      .way_state_t      (way_state_t),
+      .set_state_t      (set_state_t),
+      .PersistCountWidth(PersistCountWidth)
+  ) u_update (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .init_o            (init),
+      .valid_i           (s2_valid_q),
+      .op_i              (s2_q),
+      .act_i             (s2_act_q),
+      .tags_i            (s2_tags_q),
+      .data_rdata_i      (data_rdata),
+      .n_i               (n_use),
+      .fill_data_i       (mshr_data),
+      .tag_we_o          (tag_we),
+      .tag_waddr_o       (tag_waddr),
+      .tag_wdata_o       (tag_wdata),
+      .data_we_o         (data_we),
+      .data_waddr_o      (data_waddr),
+      .data_wdata_o      (data_wdata),
+      .last_tag_valid_o  (last_tag_valid),
+      .last_tag_set_o    (last_tag_set),
+      .last_tag_o        (last_tag),
+      .fill_commit_o     (s2_fill_commit),
+      .fill_tags_o       (s2_fill_tags),
+      .touch_o           (s2_touch),
+      .out_push_o        (out_push),
+      .out_o             (out_in),
+      .meta_push_o       (meta_push),
+      .meta_o            (meta_in),
+      .increment_o       (s2_increment),
+      .new_block_o       (s2_new_block),
+      .chain_start_o     (chain_start),
+      .chain_start_op_o  (chain_start_op),
+      .wait_append_o     (wait_append),
+      .wait_append_list_o(wait_append_list),
+      .overflow_valid_o  (overflow_valid_o),
+      .overflow_block_o  (overflow_block_o),
+      .overflow_major_o  (overflow_major_o),
+      .overflow_ready_i  (overflow_ready_i)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Output queues
@@ -922,16 +626,6 @@ module ime_ctr_cache
       .idle_o           (mshr_idle)
   );
 
-  // An MSHR stays while requests wait on it, are replaying, or are about to join it
-  always_comb begin
-    for (int m = 0; m < Mshrs; m++) begin
-      mshr_free_ok[m] = list_empty[m] && (replays_out_q[m] == '0) &&
-                        !(s1_valid_q && s1_q.kind == OpRequest && mshr_hit &&
-                          mshr_hit_idx == MshrIdxWidth'(m)) &&
-                        !(wait_append && wait_append_list == ListIdxWidth'(m));
-    end
-  end
-
   // ---------------------------------------------------------------------------------------
   // Waiting lists and replays
   // ---------------------------------------------------------------------------------------
@@ -954,49 +648,27 @@ module ime_ctr_cache
       .full_o        (wait_full)
   );
 
-  // A list replays once its block is filled, every list at once under lock
-  always_comb begin
-    for (int l = 0; l < Lists; l++) begin
-      if (l < Mshrs) replayable[l] = !list_empty[l] && mshr_valid[l] && (mshr_filled[l] || lock_i);
-      else replayable[l] = !list_empty[l] && lock_i;
-    end
-  end
-
-  ime_rr_arb #(
-      .N(Lists)
-  ) u_pop_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (replayable),
-      .ack_i    (wait_pop),
-      .gnt_o    (unused_pop_gnt),
-      .gnt_idx_o(pop_idx),
-      .valid_o  (pop_any)
+  ime_ctr_cache_replay #(
+      .Mshrs      (Mshrs),
+      .ReplayDepth(ReplayDepth)
+  ) u_replay (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .lock_i        (lock_i),
+      .list_empty_i  (list_empty),
+      .mshr_valid_i  (mshr_valid),
+      .mshr_filled_i (mshr_filled),
+      .mshr_free_ok_o(mshr_free_ok),
+      .replay_room_i (replay_room),
+      .pop_o         (wait_pop),
+      .pop_list_o    (wait_pop_list),
+      .join_i        (s1_valid_q && s1_q.kind == OpRequest && mshr_hit),
+      .join_idx_i    (mshr_hit_idx),
+      .append_i      (wait_append),
+      .append_list_i (wait_append_list),
+      .done_i        (s2_valid_q && s2_q.kind == OpRequest && s2_q.replay),
+      .done_list_i   (s2_q.list)
   );
-
-  // The popped request lands in the replay queue one cycle later, with room kept for it
-  assign wait_pop      = pop_any && replay_room;
-  assign wait_pop_list = pop_idx;
-
-  // Replays of each list between their pop and the end of the pipeline
-  always_comb begin
-    for (int m = 0; m < Mshrs; m++) begin
-      replay_up[m] = wait_pop && (wait_pop_list == ListIdxWidth'(m));
-      replay_down[m] = s2_valid_q && s2_q.kind == OpRequest && s2_q.replay &&
-                       (s2_q.list == ListIdxWidth'(m));
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      replays_out_q <= '0;
-    end else begin
-      for (int m = 0; m < Mshrs; m++) begin
-        if (replay_up[m] && !replay_down[m]) replays_out_q[m] <= replays_out_q[m] + 1'b1;
-        else if (replay_down[m] && !replay_up[m]) replays_out_q[m] <= replays_out_q[m] - 1'b1;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------------------
   // Chains
@@ -1043,7 +715,7 @@ module ime_ctr_cache
   ) u_sweep (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .init_i      (init_q),
+      .init_i      (init),
       .stop_loss_i (ctl_i.stop_loss),
       .flush_i     (flush_i),
       .take_i      (take_sweep),
@@ -1074,7 +746,7 @@ module ime_ctr_cache
     end
   end
 
-  assign idle_o = !init_q && !s1_valid_q && !s2_valid_q && issue_idle && !replay_valid &&
+  assign idle_o = !init && !s1_valid_q && !s2_valid_q && issue_idle && !replay_valid &&
                   (list_empty == '1) && mshr_idle && chain_idle && hash_idle && !meta_valid_o &&
                   !ctr_valid_o && !sweep_active;
 
@@ -1092,30 +764,9 @@ module ime_ctr_cache
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_append |-> !wait_full)
   else $error("more waiting requests than line slots");
 
-  // A replay always finds its filled block
-  replay_hits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s1_valid_q && s1_q.kind == OpRequest && s1_q.replay && !lock_i &&
-                   s1_q.list != OverflowList |-> s1_own_replay && s1_hit)
-  else $error("replayed request missed its filled block");
-
   allocate_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mshr_alloc |-> mshr_free_any)
   else $error("allocation without a free MSHR");
-
-  // Increments use credits that were reserved for them
-  increment_has_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_increment |-> s2_q.credit)
-  else $error("increment without an update credit");
-
-  // Handshakes toward other units hold until taken
-  overflow_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   overflow_valid_o && !overflow_ready_i |=> overflow_valid_o &&
-                   $stable(
-      {overflow_block_o, overflow_major_o}
-  ))
-  else $error("overflow hand-off changed before it was taken");
 `endif
 
 endmodule

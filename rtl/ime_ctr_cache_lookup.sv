@@ -1,0 +1,190 @@
+// Second stage of the counter cache: tag compare, MSHR match, victim choice and data read
+
+// The tag set read in the first stage is compared with the block, bypassing the set that
+// the third stage writes. A request hits, joins the waiting list of its MSHR or allocates
+// one. A fill picks a way that is neither pinned, protected nor touched by the third stage,
+// an empty one first, otherwise by a rotating pointer.
+module ime_ctr_cache_lookup
+  import ime_pkg::*;
+  import ime_ctr_cache_pkg::*;
+#(
+    parameter ime_cfg_t Cfg = CfgLarge,
+    parameter type op_t = logic,
+    parameter type set_state_t = logic,
+    localparam int unsigned Sets = Cfg.ctr_lines / Cfg.ctr_ways,
+    localparam int unsigned Ways = Cfg.ctr_ways,
+    localparam int unsigned SetBits = $clog2(Sets),
+    localparam int unsigned SetIdxWidth = (Sets > 1) ? SetBits : 1,
+    localparam int unsigned WayIdxWidth = (Ways > 1) ? $clog2(Ways) : 1,
+    localparam int unsigned LineAddrWidth = $clog2(Cfg.ctr_lines),
+    localparam int unsigned MshrIdxWidth = (Cfg.ctr_mshrs > 1) ? $clog2(Cfg.ctr_mshrs) : 1
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           lock_i,
+    // Operation in the second stage
+    input  logic                           valid_i,
+    // The whole operation comes in, each stage uses its own fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  op_t                            op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  set_state_t                     tag_rdata_i,
+    // Set written in the previous cycle
+    input  logic                           last_tag_valid_i,
+    input  logic       [  SetIdxWidth-1:0] last_tag_set_i,
+    input  set_state_t                     last_tag_i,
+    // Fill committing in the third stage
+    input  logic                           fill_commit_i,
+    input  logic       [  SetIdxWidth-1:0] fill_set_i,
+    input  set_state_t                     fill_tags_i,
+    // Way the third stage writes now
+    input  logic                           touch_i,
+    input  logic       [  SetIdxWidth-1:0] touch_set_i,
+    input  logic       [  WayIdxWidth-1:0] touch_way_i,
+    // Ways that must stay
+    input  logic       [         Ways-1:0] pin_ways_i,
+    input  logic       [         Ways-1:0] protect_ways_i,
+    // MSHR match
+    input  logic                           mshr_hit_i,
+    input  logic       [ MshrIdxWidth-1:0] mshr_hit_idx_i,
+    // Decision
+    output set_state_t                     tags_o,
+    output action_e                        act_o,
+    output logic       [  WayIdxWidth-1:0] hit_way_o,
+    output logic       [  WayIdxWidth-1:0] victim_o,
+    output logic                           data_re_o,
+    output logic       [LineAddrWidth-1:0] data_raddr_o
+);
+
+  localparam int unsigned Mshrs = Cfg.ctr_mshrs;
+  localparam int unsigned ListIdxWidth = $clog2(Mshrs + 1);
+  localparam logic [ListIdxWidth-1:0] OverflowList = ListIdxWidth'(Mshrs);
+  localparam int unsigned LineTagWidth = BlockIdxWidth - SetBits;
+
+  function automatic logic [LineTagWidth-1:0] tag_of(logic [BlockIdxWidth-1:0] block);
+    return LineTagWidth'(block >> SetBits);
+  endfunction
+
+  function automatic logic [LineAddrWidth-1:0] line_addr(logic [SetIdxWidth-1:0] set,
+                                                         logic [WayIdxWidth-1:0] way);
+    return LineAddrWidth'(32'(set) * Ways + 32'(way));
+  endfunction
+
+  set_state_t tags;
+  logic [Ways-1:0] hit_ways;
+  logic hit;
+  logic [WayIdxWidth-1:0] hit_way;
+  logic [Ways-1:0] blocked;
+  logic victim_ok;
+  logic [WayIdxWidth-1:0] victim;
+  logic [WayIdxWidth-1:0] victim_ptr_q;
+  logic own_replay;
+  action_e act;
+
+  // Valid bits and tags only change at a fill, whose new set is known without the data
+  always_comb begin
+    tags = tag_rdata_i;
+    if (last_tag_valid_i && last_tag_set_i == op_i.set) tags = last_tag_i;
+    if (fill_commit_i && fill_set_i == op_i.set) tags = fill_tags_i;
+  end
+
+  always_comb begin
+    hit     = 1'b0;
+    hit_way = '0;
+    for (int w = Ways - 1; w >= 0; w--) begin
+      hit_ways[w] = tags[w].valid && (tags[w].tag == tag_of(op_i.block));
+      if (hit_ways[w]) begin
+        hit     = 1'b1;
+        hit_way = WayIdxWidth'(w);
+      end
+    end
+  end
+
+  // Pinned, protected and the way the third stage touches now are not evicted
+  always_comb begin
+    blocked = pin_ways_i | protect_ways_i;
+    if (touch_i && touch_set_i == op_i.set) begin
+      blocked[touch_way_i] = 1'b1;
+    end
+    victim_ok = 1'b0;
+    victim    = '0;
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (!tags[w].valid && !blocked[w]) begin
+        victim_ok = 1'b1;
+        victim    = WayIdxWidth'(w);
+      end
+    end
+    if (!victim_ok) begin
+      for (int k = Ways - 1; k >= 0; k--) begin
+        if (!blocked[WayIdxWidth'(32'(victim_ptr_q)+k)]) begin
+          victim_ok = 1'b1;
+          victim    = WayIdxWidth'(32'(victim_ptr_q) + k);
+        end
+      end
+    end
+  end
+
+  assign own_replay = op_i.replay && (op_i.list != OverflowList) &&
+                      mshr_hit_i && (MshrIdxWidth'(op_i.list) == mshr_hit_idx_i);
+
+  always_comb begin
+    act = ActNone;
+    if (valid_i) begin
+      unique case (op_i.kind)
+        OpRequest: begin
+          if (lock_i) act = ActRefuse;
+          else if (own_replay) act = ActHit;
+          else if (mshr_hit_i) act = ActAppend;
+          else if (hit) act = ActHit;
+          else act = ActAllocate;
+        end
+        OpFill:  act = victim_ok ? ActFill : ActFillRetry;
+        OpSweep: act = ActSweep;
+        default: act = ActNone;
+      endcase
+    end
+  end
+
+  always_comb begin
+    data_re_o    = 1'b0;
+    data_raddr_o = '0;
+    unique case (act)
+      ActHit: begin
+        data_re_o    = 1'b1;
+        data_raddr_o = line_addr(op_i.set, hit_way);
+      end
+      ActFill: begin
+        data_re_o    = 1'b1;
+        data_raddr_o = line_addr(op_i.set, victim);
+      end
+      ActSweep: begin
+        data_re_o    = 1'b1;
+        data_raddr_o = line_addr(op_i.set, op_i.way);
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_ptr_q <= '0;
+    end else if (act == ActFill) begin
+      victim_ptr_q <= victim_ptr_q + 1'b1;
+    end
+  end
+
+  assign tags_o    = tags;
+  assign act_o     = act;
+  assign hit_way_o = hit_way;
+  assign victim_o  = victim;
+
+`ifndef SYNTHESIS
+  // A replay always finds its filled block
+  replay_hits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   valid_i && op_i.kind == OpRequest && op_i.replay && !lock_i &&
+                   op_i.list != OverflowList |-> own_replay && hit)
+  else $error("replayed request missed its filled block");
+`endif
+
+endmodule
