@@ -319,16 +319,32 @@ known issues list.
 Re-encryption
 -------------
 
-A minor that would pass its largest value hands the page to ime_reenc, and the increment
-waits. One page is re-encrypted at a time, and further overflowing pages wait. The block
-gets the next major and a bitmap of moved lines. The 64 lines are pipelined, with their
-reads issued together. Each line takes its line lock ahead of requests that wait for this
-page's increment (otherwise a waiting write would hold the lock that re-encryption
-needs), is read and checked under the old counter, re-encrypted under the new major and
-minor 0, and written. Reads of the page choose the old or new counter by the bitmap. At
-the end the block is persisted at once and hashed into the tree, and the waiting
-increments continue from minor 0. Re-encryption has a limited share of the AES arbiter so
-other pages keep flowing.
+A minor that would pass its largest value parks the write in the counter cache's overflow
+list and hands the page, with its counter block, to ime_reenc. One page is re-encrypted at
+a time. Until the page is committed, every write of the page parks in the same list and
+the page's cache line is pinned, and a page that overflows meanwhile parks too and is
+handed over after the first one.
+
+ime_reenc first holds every line of the page against new host requests in the host
+slave's hazard table. It then asks for the lines in turn, and the table grants a line once
+no live read or write needs it. A write parked in the overflow list is skipped, because it
+has not touched the line yet (otherwise a waiting write would hold the lock that
+re-encryption needs). The hazard table knows which writes wait in the counter cache
+because each write slot is marked from its line request until the counter cache answers
+it. A granted line asks the AES re-encryption class for its old pads, the data read
+follows that grant, and the new pads are asked for right after. When the data and all ten
+blocks are in, one stage forms the new ciphertext as C xor P_old xor P_new and sends the
+old and the new ciphertext to the GHASH recovery port. A line whose old tag matches is
+written with the new tag, and its B marks the line moved and releases its lock. Lines
+therefore overlap freely, and only the AES share and the memory latency set the page time.
+
+The moved bitmap goes to the line data path. A read answered from the old block (its
+major is the old one) of a moved line is decrypted under (major+1, 0). Once all 64 lines
+have moved, the counter cache commits the page through its pipeline like an increment. It
+writes (major+1, all minors 0) into the pinned line, persists it, starts an update chain
+and then replays the overflow list, so the parked writes continue from minor 0. The new
+block's major differs from the one the bitmap names, so reads answered after the commit
+use their counter as given.
 
 Recovery and format
 -------------------

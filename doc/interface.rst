@@ -901,18 +901,54 @@ Re-encryption
 ~~~~~~~~~~~~~
 
 An increment that finds its minor at the largest value (127, or 7 in the formal
-configuration) hands the page to re-encryption and waits. One
-page is re-encrypted at a time, and further overflowing pages wait their turn. The block
-gets major+1. Each of the 64 lines takes its line lock, ahead of requests that wait for
-this page's increment, and is read, checked under the old counter, re-encrypted under
-(major+1, 0) and written. A read of the page during re-encryption returns the line's
-current plaintext, whichever counter it is stored under. Increments to the page wait until
-the page is done. The block (major+1, all minors 0) is then persisted at once and hashed
-into the tree, and the waiting increments proceed from minor 0, so the write that
-overflowed is stored under (major+1, 1). Other pages keep flowing.
+configuration) hands the page to re-encryption and waits. One page is re-encrypted at a
+time, and a page that overflows while another is in progress waits its turn. Other pages
+keep flowing. Re-encryption takes its pads from the AES pipelines through its own class
+of the arbiter and its tags from the GHASH port that recovery uses at boot.
 
-A line that fails its check during re-encryption raises ``FaultDataTag`` and locks the
-region.
+From the hand-off on, no new host request enters a line of the page that has not moved
+yet. Each of the 64 lines then takes its line lock as soon as no earlier request needs the
+line. Earlier reads of the line must have returned and earlier writes must have finished,
+except writes that wait in the counter cache for this page's increment, which have neither
+read nor written the line. The line is then read, checked under its old counter (major,
+minor j), re-encrypted under (major+1, 0) and written. The lines are pipelined, so reads
+are issued as lines are locked and writes follow as lines pass their checks. When the
+write of a line has its B, the line is marked moved and its lock is released.
+
+A read of the page during re-encryption returns the line's current plaintext. A moved line
+is read under (major+1, 0) and any other line under its counter in the block. Writes and
+partial writes to the page wait until the page is done. When every line has moved, the
+counter block (major+1, all minors 0) replaces the cached block, is persisted at once and
+is hashed into the tree by an update chain of its own. The waiting increments then proceed
+from minor 0, so the write that overflowed is stored under (major+1, 1), and its B follows
+the normal rule.
+
+.. list-table:: Re-encryption outcomes
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event
+     - Outcome
+   * - A line fails its tag check, or memory answers its read with an error
+     - ``FaultDataTag`` with the line index and a lock. No further line is written, the
+       block is not committed, and the writes that wait for the page get SLVERR
+   * - Memory answers the write of a line with an error
+     - ``FaultMemError`` with the line index and no lock. The page completes
+   * - The low 33 bits of the major are all set, so major+1 would change the format
+       generation
+     - ``FaultCounter`` with the block index and a lock. Nothing is read or written
+   * - The region locks during re-encryption
+     - No further line is written (a write already offered to memory completes), and the
+       block is not committed
+   * - ``pf_warn_ni`` falls
+     - A page in progress completes and is committed. No page starts after it, and a
+       write that waits for an overflowing page gets SLVERR
+
+With the AES pipelines to itself and a memory latency of 100 cycles, a page takes about 410
+cycles in the large build and 860 in the small build from the hand-off to the end of its
+last write. The drain bound counts at most 1,024 cycles in the large build and 1,536 in
+the small build for one page. This holds while re-encryption wins at least one AES grant in
+four and memory answers within 128 cycles, which ``test-reenc`` measures.
 
 Power-fail drain
 ~~~~~~~~~~~~~~~~
@@ -969,7 +1005,9 @@ commits CLOSED, unless a counter-block, node or root check has failed, in which 
 commits nothing. Either way it raises ``drain_done_o`` and stays HALTED until reset.
 Unlike step 2, a write line still waiting for a credit, a counter fill or a line hazard
 is waited for and not answered SLVERR, so the bound is not assured (see the known issues
-list). Step 4 does not arise, because re-encryption is not built. In STOPPED and
+list). A re-encryption in progress completes as in step 4, no page starts one once
+``pf_warn_ni`` has fallen, and a write that waits for an overflowing page gets SLVERR as
+step 2 says. In STOPPED and
 RECOVERING a falling ``pf_warn_ni`` goes to HALTED at once with ``drain_done_o`` set and
 commits nothing. A boot in progress runs to its end and is followed by a drain only if it
 enters RUNNING.
@@ -1012,8 +1050,8 @@ A counter block (``ime_pkg::ctr_block_t``) is a 512-bit vector: 15 zero bits at
 [511:497], the 49-bit major at [496:448], and 64 seven-bit minors, minor j at
 [7j+6:7j]. Minor j belongs to line j of the page. After a format the major is
 ``generation << 33``. Its top 16 bits [48:33] hold the generation, and the low 33 bits
-count re-encryptions of the page. The engine does not check a carry out of bit 32 (see
-the known issues list). In the formal configuration minors are 3 bits wide and are
+count re-encryptions of the page. A page whose low 33 bits are all set is never
+re-encrypted (see Re-encryption). In the formal configuration minors are 3 bits wide and are
 zero-extended to 7 bits wherever they enter an IV.
 
 Line encryption
@@ -1339,14 +1377,15 @@ Faults and errors
      - Locks
    * - 1
      - ``FaultDataTag``
-     - A line's tag differs on a read, a partial write's read or a re-encryption read
+     - A line's tag differs on a read, a partial write's read or a re-encryption read, or
+       memory answers a re-encryption read with an error
      - 0
      - Line index
      - Yes
    * - 2
      - ``FaultCounter``
-     - A fetched counter block's hash differs from its level-1 entry, or memory answers
-       an error on a counter block
+     - A fetched counter block's hash differs from its level-1 entry, memory answers an
+       error on a counter block, or a page overflows whose major has its low 33 bits set
      - 0
      - Block index
      - Yes

@@ -12,30 +12,39 @@ module ime_axi_slv
     parameter type host_req_t = ime_pkg::host512_req_t,
     parameter type host_rsp_t = ime_pkg::host512_rsp_t
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
     // Host port
-    input  host_req_t           host_req_i,
-    output host_rsp_t           host_rsp_o,
+    input  host_req_t                                          host_req_i,
+    output host_rsp_t                                          host_rsp_o,
     // Engine state
-    input  ime_pkg::ctl_t       ctl_i,
-    input  logic                running_i,
-    input  logic                lock_i,
-    input  logic                accept_i,
+    input  ime_pkg::ctl_t                                      ctl_i,
+    input  logic                                               running_i,
+    input  logic                                               lock_i,
+    input  logic                                               accept_i,
     // Line requests to ime_ctr_cache
-    output logic                line_req_valid_o,
-    input  logic                line_req_ready_i,
-    output ime_pkg::line_req_t  line_req_o,
+    output logic                                               line_req_valid_o,
+    input  logic                                               line_req_ready_i,
+    output ime_pkg::line_req_t                                 line_req_o,
     // Finished lines from ime_line_dp
-    input  logic                line_done_valid_i,
-    output logic                line_done_ready_o,
-    input  ime_pkg::line_done_t line_done_i,
+    input  logic                                               line_done_valid_i,
+    output logic                                               line_done_ready_o,
+    input  ime_pkg::line_done_t                                line_done_i,
     // Write buffer reads from ime_line_dp
-    input  logic                wbuf_req_valid_i,
-    output logic                wbuf_req_ready_o,
-    input  ime_pkg::wbuf_req_t  wbuf_req_i,
-    output logic                wbuf_rsp_valid_o,
-    output ime_pkg::wbuf_rsp_t  wbuf_rsp_o
+    input  logic                                               wbuf_req_valid_i,
+    output logic                                               wbuf_req_ready_o,
+    input  ime_pkg::wbuf_req_t                                 wbuf_req_i,
+    output logic                                               wbuf_rsp_valid_o,
+    output ime_pkg::wbuf_rsp_t                                 wbuf_rsp_o,
+    // Write answers of the counter cache
+    input  logic                                               write_answer_valid_i,
+    input  logic                [      ime_pkg::SlotWidth-1:0] write_answer_slot_i,
+    // Line locks of re-encryption
+    input  logic                                               reenc_page_valid_i,
+    input  logic                [  ime_pkg::BlockIdxWidth-1:0] reenc_page_i,
+    input  logic                [   ime_pkg::LinesPerPage-1:0] reenc_held_i,
+    input  logic                [ime_pkg::PageOffsetWidth-1:0] reenc_lock_line_i,
+    output logic                                               reenc_lock_free_o
 );
 
   localparam int unsigned DataWidth = Cfg.data_width;
@@ -301,22 +310,35 @@ module ime_axi_slv
   ime_axi_slv_hazard #(
       .Cfg(Cfg)
   ) u_hazard (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .rd_line_i      (rd_segment.line),
-      .rd_conflict_o  (rd_conflict),
-      .wr_line_i      (wr_line.line),
-      .wr_conflict_o  (wr_conflict),
-      .rd_set_i       (rd_issue),
-      .rd_set_slot_i  (rd_free_slot),
-      .rd_clear_i     (rd_done),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .rd_line_i(rd_segment.line),
+      .rd_conflict_o(rd_conflict),
+      .wr_line_i(wr_line.line),
+      .wr_conflict_o(wr_conflict),
+      .rd_set_i(rd_issue),
+      .rd_set_slot_i(rd_free_slot),
+      .rd_clear_i(rd_done),
       .rd_clear_slot_i(RdSlotWidth'(line_done_i.slot)),
-      .wr_set_i       (wr_issue),
-      .wr_set_slot_i  (WrSlotWidth'(wr_line.slot)),
-      .wr_clear_i     (wr_release),
+      .wr_set_i(wr_issue),
+      .wr_set_slot_i(WrSlotWidth'(wr_line.slot)),
+      .wr_clear_i(wr_release),
       .wr_clear_slot_i(WrSlotWidth'(line_done_i.slot)),
-      .wr_slot_line_o (wr_slot_line)
+      .wr_wait_set_i(line_req_valid_o && line_req_ready_i && (line_req_o.op == ime_pkg::LineWrite)),
+      .wr_wait_set_slot_i(WrSlotWidth'(line_req_o.slot)),
+      .wr_wait_clear_i(write_answer_valid_i),
+      .wr_wait_clear_slot_i(WrSlotWidth'(write_answer_slot_i)),
+      .reenc_page_valid_i(reenc_page_valid_i),
+      .reenc_page_i(reenc_page_i),
+      .reenc_held_i(reenc_held_i),
+      .reenc_lock_line_i(reenc_lock_line_i),
+      .reenc_lock_free_o(reenc_lock_free_o),
+      .wr_slot_line_o(wr_slot_line)
   );
+
+  // Answers name a write slot, so the top bits of the slot are zero
+  logic unused_answer_slot;
+  assign unused_answer_slot = ^write_answer_slot_i[ime_pkg::SlotWidth-1:WrSlotWidth];
 
   // Line of the merged slot, one OR tree a bit of its one-hot pick
   wire [ime_pkg::LineIdxWidth-1:0] merged_line;

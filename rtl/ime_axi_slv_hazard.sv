@@ -2,6 +2,9 @@
 // a request from its issue to its line_done, and a write slot keeps its line through the
 // read, merge and write of a read-modify-write. Both stream heads are compared with every
 // entry in parallel. A read conflicts with a live write, and a write with any live entry.
+// Lines that re-encryption holds conflict with both heads. Re-encryption takes a line once
+// no live entry needs it, where a write that waits in the counter cache for its increment
+// does not count, because it has neither read nor written the line.
 
 module ime_axi_slv_hazard #(
     parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge,
@@ -10,28 +13,41 @@ module ime_axi_slv_hazard #(
     localparam int unsigned RdSlotWidth = $clog2(RdSlots),
     localparam int unsigned WrSlotWidth = $clog2(WrSlots)
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
     // Stream heads
-    input  logic [ime_pkg::LineIdxWidth-1:0] rd_line_i,
-    output logic                             rd_conflict_o,
-    input  logic [ime_pkg::LineIdxWidth-1:0] wr_line_i,
-    output logic                             wr_conflict_o,
+    input  logic [   ime_pkg::LineIdxWidth-1:0] rd_line_i,
+    output logic                                rd_conflict_o,
+    input  logic [   ime_pkg::LineIdxWidth-1:0] wr_line_i,
+    output logic                                wr_conflict_o,
     // Issue and line_done
-    input  logic                             rd_set_i,
-    input  logic [          RdSlotWidth-1:0] rd_set_slot_i,
-    input  logic                             rd_clear_i,
-    input  logic [          RdSlotWidth-1:0] rd_clear_slot_i,
-    input  logic                             wr_set_i,
-    input  logic [          WrSlotWidth-1:0] wr_set_slot_i,
-    input  logic                             wr_clear_i,
-    input  logic [          WrSlotWidth-1:0] wr_clear_slot_i,
+    input  logic                                rd_set_i,
+    input  logic [             RdSlotWidth-1:0] rd_set_slot_i,
+    input  logic                                rd_clear_i,
+    input  logic [             RdSlotWidth-1:0] rd_clear_slot_i,
+    input  logic                                wr_set_i,
+    input  logic [             WrSlotWidth-1:0] wr_set_slot_i,
+    input  logic                                wr_clear_i,
+    input  logic [             WrSlotWidth-1:0] wr_clear_slot_i,
+    // Writes between their line request and their counter answer
+    input  logic                                wr_wait_set_i,
+    input  logic [             WrSlotWidth-1:0] wr_wait_set_slot_i,
+    input  logic                                wr_wait_clear_i,
+    input  logic [             WrSlotWidth-1:0] wr_wait_clear_slot_i,
+    // Re-encryption, its held lines and the line it asks for
+    input  logic                                reenc_page_valid_i,
+    input  logic [  ime_pkg::BlockIdxWidth-1:0] reenc_page_i,
+    input  logic [   ime_pkg::LinesPerPage-1:0] reenc_held_i,
+    input  logic [ime_pkg::PageOffsetWidth-1:0] reenc_lock_line_i,
+    output logic                                reenc_lock_free_o,
     // Line held by each write slot
-    output logic [ime_pkg::LineIdxWidth-1:0] wr_slot_line_o [WrSlots]
+    output logic [   ime_pkg::LineIdxWidth-1:0] wr_slot_line_o      [WrSlots]
 );
 
   // Lines at or above the largest region never get here, so the top bits are not kept
   localparam int unsigned KeptWidth = Cfg.region_log2_max - $clog2(ime_pkg::LineBytes);
+  localparam int unsigned OffsetWidth = ime_pkg::PageOffsetWidth;
+  localparam int unsigned PageWidth = KeptWidth - OffsetWidth;
 
   logic [RdSlots-1:0] rd_live_q;
   logic [WrSlots-1:0] wr_live_q;
@@ -41,6 +57,18 @@ module ime_axi_slv_hazard #(
   logic [RdSlots-1:0] rd_hit_wr_head;
   logic [WrSlots-1:0] wr_hit_rd_head;
   logic [WrSlots-1:0] wr_hit_wr_head;
+  logic [WrSlots-1:0] wr_wait_q;
+  logic [KeptWidth-1:0] reenc_line;
+  logic [RdSlots-1:0] rd_hit_reenc;
+  logic [WrSlots-1:0] wr_hit_reenc;
+  logic rd_head_held;
+  logic wr_head_held;
+
+  function automatic logic held_line(logic [KeptWidth-1:0] line, logic page_valid,
+                                     logic [PageWidth-1:0] page,
+                                     logic [ime_pkg::LinesPerPage-1:0] held);
+    return page_valid && (line[KeptWidth-1:OffsetWidth] == page) && held[line[OffsetWidth-1:0]];
+  endfunction
 
   // Parallel compare
   always_comb begin
@@ -54,8 +82,37 @@ module ime_axi_slv_hazard #(
     end
   end
 
-  assign rd_conflict_o = (wr_hit_rd_head != '0);
-  assign wr_conflict_o = (wr_hit_wr_head != '0) || (rd_hit_wr_head != '0);
+  // Re-encryption
+  assign reenc_line = {reenc_page_i[PageWidth-1:0], reenc_lock_line_i};
+  assign rd_head_held = held_line(
+      rd_line_i[KeptWidth-1:0], reenc_page_valid_i, reenc_page_i[PageWidth-1:0], reenc_held_i
+  );
+  assign wr_head_held = held_line(
+      wr_line_i[KeptWidth-1:0], reenc_page_valid_i, reenc_page_i[PageWidth-1:0], reenc_held_i
+  );
+
+  always_comb begin
+    for (int unsigned s = 0; s < RdSlots; s++) begin
+      rd_hit_reenc[s] = rd_live_q[s] && (rd_line_q[s] == reenc_line);
+    end
+    for (int unsigned s = 0; s < WrSlots; s++) begin
+      wr_hit_reenc[s] = wr_live_q[s] && !wr_wait_q[s] && (wr_line_q[s] == reenc_line);
+    end
+  end
+
+  assign reenc_lock_free_o = (rd_hit_reenc == '0) && (wr_hit_reenc == '0);
+
+  assign rd_conflict_o = (wr_hit_rd_head != '0) || rd_head_held;
+  assign wr_conflict_o = (wr_hit_wr_head != '0) || (rd_hit_wr_head != '0) || wr_head_held;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_wait_q <= '0;
+    end else begin
+      if (wr_wait_clear_i) wr_wait_q[wr_wait_clear_slot_i] <= 1'b0;
+      if (wr_wait_set_i) wr_wait_q[wr_wait_set_slot_i] <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -109,6 +166,22 @@ module ime_axi_slv_hazard #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rd_set_i |-> (rd_line_i >> KeptWidth) == '0)
   else $error("read line beyond the largest region");
+
+  wait_only_while_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wr_wait_set_i |-> wr_live_q[wr_wait_set_slot_i])
+  else $error("write waits for its increment without a live slot");
+
+  wait_ends_before_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wr_clear_i |-> !wr_wait_q[wr_clear_slot_i] ||
+                   (wr_wait_clear_i && wr_wait_clear_slot_i == wr_clear_slot_i))
+  else $error("write slot released while it waits for its increment");
+
+  page_in_region :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   reenc_page_valid_i |-> (reenc_page_i >> PageWidth) == '0)
+  else $error("re-encrypted page beyond the largest region");
 
   wr_line_in_region :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -18,6 +18,8 @@ module ime_ctr_cache
     input  logic                           rst_ni,
     input  ctl_t                           ctl_i,
     input  logic                           lock_i,
+    // A drain has begun, no page starts re-encryption and writes waiting for one are refused
+    input  logic                           drain_i,
     input  logic                           writes_open_i,
     output logic                           inc_pending_o,
     // Line requests from the host slave
@@ -64,7 +66,15 @@ module ime_ctr_cache
     output logic                           overflow_valid_o,
     output logic       [BlockIdxWidth-1:0] overflow_block_o,
     output logic       [   MajorWidth-1:0] overflow_major_o,
+    output ctr_block_t                     overflow_ctr_o,
     input  logic                           overflow_ready_i,
+    // Re-encryption finished, ok when the page's new block may be committed
+    input  logic                           reenc_done_valid_i,
+    output logic                           reenc_done_ready_o,
+    input  logic                           reenc_done_ok_i,
+    // Write answers, which end a write's wait for its increment
+    output logic                           write_answer_valid_o,
+    output logic       [    SlotWidth-1:0] write_answer_slot_o,
     // Stop-loss bound for the record, and write-back of every dirty block
     output logic       [              3:0] stop_loss_bound_o,
     input  logic                           flush_i,
@@ -188,7 +198,14 @@ module ime_ctr_cache
   logic room_write;
   logic room_mshr;
   logic take_fill;
+  logic take_commit;
+  logic commit_valid;
+  logic [BlockIdxWidth-1:0] commit_block;
+  logic hold_valid;
+  logic [BlockIdxWidth-1:0] hold_block;
   logic take_sweep;
+  logic ovf_offer;
+  logic [$clog2(OutDepth+1)-1:0] old_answers_q;
   logic take_request;
   line_req_t take_req;
   logic take_replay;
@@ -317,9 +334,11 @@ module ime_ctr_cache
       .room_write_i      (room_write),
       .room_miss_i       (room_miss),
       .fill_valid_i      (mshr_fill_valid),
+      .commit_valid_i    (commit_valid),
       .sweep_want_i      (sweep_want),
       .sweep_turn_i      (sweep_turn),
       .take_fill_o       (take_fill),
+      .take_commit_o     (take_commit),
       .take_sweep_o      (take_sweep),
       .take_request_o    (take_request),
       .take_req_o        (take_req),
@@ -330,7 +349,7 @@ module ime_ctr_cache
       .idle_o            (issue_idle)
   );
 
-  assign s0_take = take_fill || take_request || take_sweep;
+  assign s0_take = take_fill || take_commit || take_request || take_sweep;
 
   always_comb begin
     s0_op = '0;
@@ -339,6 +358,14 @@ module ime_ctr_cache
       s0_op.mshr  = mshr_fill_idx;
       s0_op.block = mshr_fill_block;
       s0_op.set   = set_of(mshr_fill_block);
+    end else if (take_commit) begin
+      s0_op.kind        = OpCommit;
+      s0_op.req.op      = LineRead;
+      s0_op.req.line    = {commit_block, PageOffsetWidth'(0)};
+      s0_op.credit      = 1'b1;
+      s0_op.miss_credit = 1'b1;
+      s0_op.block       = commit_block;
+      s0_op.set         = set_of(commit_block);
     end else if (take_request) begin
       s0_op.kind        = OpRequest;
       s0_op.req         = take_req;
@@ -394,6 +421,7 @@ module ime_ctr_cache
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .lock_i          (lock_i),
+      .drain_i         (drain_i),
       .valid_i         (s1_valid_q),
       .op_i            (s1_q),
       .tag_rdata_i     (tag_rdata),
@@ -408,6 +436,8 @@ module ime_ctr_cache
       .touch_way_i     (s2_q.way),
       .pin_ways_i      (pin_ways),
       .protect_ways_i  (protect_ways),
+      .hold_valid_i    (hold_valid),
+      .hold_block_i    (hold_block),
       .mshr_hit_i      (mshr_hit),
       .mshr_hit_idx_i  (mshr_hit_idx),
       .tags_o          (s1_tags),
@@ -488,11 +518,39 @@ module ime_ctr_cache
       .chain_start_op_o  (chain_start_op),
       .wait_append_o     (wait_append),
       .wait_append_list_o(wait_append_list),
-      .overflow_valid_o  (overflow_valid_o),
+      .overflow_valid_o  (ovf_offer),
       .overflow_block_o  (overflow_block_o),
       .overflow_major_o  (overflow_major_o),
-      .overflow_ready_i  (overflow_ready_i)
+      .overflow_ctr_o    (overflow_ctr_o),
+      .overflow_ready_i  (overflow_ready_i && old_answers_q == 0),
+      .reenc_done_valid_i(reenc_done_valid_i),
+      .reenc_done_ready_o(reenc_done_ready_o),
+      .reenc_done_ok_i   (reenc_done_ok_i),
+      .drain_i           (drain_i),
+      .commit_valid_o    (commit_valid),
+      .commit_block_o    (commit_block),
+      .commit_take_i     (take_commit),
+      .hold_valid_o      (hold_valid),
+      .hold_block_o      (hold_block)
   );
+
+  // Answers taken from a page's block before its commit name the old major, and the line
+  // data path maps them by the page's moved bitmap. The next page is handed over only once
+  // those answers have left, because its hand-off replaces the bitmap.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_answers_q <= '0;
+    end else if (s2_valid_q && s2_act_q == ActHit && s2_q.kind == OpCommit) begin
+      old_answers_q <= out_count - $bits(out_count)'(ctr_valid_o && ctr_ready_i);
+    end else if (old_answers_q != '0 && ctr_valid_o && ctr_ready_i) begin
+      old_answers_q <= old_answers_q - 1'b1;
+    end
+  end
+
+  assign overflow_valid_o = ovf_offer && (old_answers_q == '0);
+
+  assign write_answer_valid_o = out_push && (out_in.op == LineWrite);
+  assign write_answer_slot_o = out_in.slot;
 
   // ---------------------------------------------------------------------------------------
   // Output queues
@@ -652,22 +710,23 @@ module ime_ctr_cache
       .Mshrs      (Mshrs),
       .ReplayDepth(ReplayDepth)
   ) u_replay (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .lock_i        (lock_i),
-      .list_empty_i  (list_empty),
-      .mshr_valid_i  (mshr_valid),
-      .mshr_filled_i (mshr_filled),
-      .mshr_free_ok_o(mshr_free_ok),
-      .replay_room_i (replay_room),
-      .pop_o         (wait_pop),
-      .pop_list_o    (wait_pop_list),
-      .join_i        (s1_valid_q && s1_q.kind == OpRequest && mshr_hit),
-      .join_idx_i    (mshr_hit_idx),
-      .append_i      (wait_append),
-      .append_list_i (wait_append_list),
-      .done_i        (s2_valid_q && s2_q.kind == OpRequest && s2_q.replay),
-      .done_list_i   (s2_q.list)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .lock_i            (lock_i),
+      .overflow_pending_i(hold_valid && !drain_i),
+      .list_empty_i      (list_empty),
+      .mshr_valid_i      (mshr_valid),
+      .mshr_filled_i     (mshr_filled),
+      .mshr_free_ok_o    (mshr_free_ok),
+      .replay_room_i     (replay_room),
+      .pop_o             (wait_pop),
+      .pop_list_o        (wait_pop_list),
+      .join_i            (s1_valid_q && s1_q.kind == OpRequest && mshr_hit),
+      .join_idx_i        (mshr_hit_idx),
+      .append_i          (wait_append),
+      .append_list_i     (wait_append_list),
+      .done_i            (s2_valid_q && s2_q.kind == OpRequest && s2_q.replay),
+      .done_list_i       (s2_q.list)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -747,6 +806,7 @@ module ime_ctr_cache
   end
 
   assign idle_o = !init && !s1_valid_q && !s2_valid_q && issue_idle && !replay_valid &&
+                  !ovf_offer && !commit_valid &&
                   (list_empty == '1) && mshr_idle && chain_idle && hash_idle && !meta_valid_o &&
                   !ctr_valid_o && !sweep_active;
 

@@ -3,7 +3,8 @@
 // Replays and new writes wait in separate queues, so a new write that waits for a free MSHR
 // never holds up the replays that free one. A write is admitted once the record is OPEN, its
 // probe of level 1 has been answered and its credits are free. Reads from the host slave go
-// straight to the pipeline. Every admission checks the room its operation may need later.
+// straight to the pipeline. The commit of a re-encrypted page needs the same credits as a
+// write. Every admission checks the room its operation may need later.
 module ime_ctr_cache_issue
   import ime_pkg::*;
 #(
@@ -39,10 +40,12 @@ module ime_ctr_cache_issue
     input  logic                          room_miss_i,
     // Other operations that compete for the pipeline
     input  logic                          fill_valid_i,
+    input  logic                          commit_valid_i,
     input  logic                          sweep_want_i,
     input  logic                          sweep_turn_i,
     // Admission
     output logic                          take_fill_o,
+    output logic                          take_commit_o,
     output logic                          take_sweep_o,
     output logic                          take_request_o,
     output line_req_t                     take_req_o,
@@ -180,7 +183,7 @@ module ime_ctr_cache_issue
     end
   end
 
-  assign inc_pending_o = (rq_write || gate_valid) && !lock_i;
+  assign inc_pending_o = (rq_write || gate_valid || commit_valid_i) && !lock_i;
 
   // A write needs the OPEN record, an answered probe and its credits, under lock it is refused
   assign replay_ok = room_req_i &&
@@ -189,20 +192,26 @@ module ime_ctr_cache_issue
   assign gate_ok   = room_req_i && room_mshr_i &&
                      (lock_i || (probe_done_gt && room_write_i && (probe_on_chip || room_miss_i)));
 
-  // Fills first, then replays, new writes, reads and sweeps, a sweep gets every other turn
+  // Fills first, then commits, replays, new writes, reads and sweeps, a sweep gets every
+  // other turn
   assign take_fill_o = !init_i && fill_valid_i && room_meta_i;
-  assign take_replay = !init_i && !take_fill_o && rq_valid && replay_ok;
-  assign take_gate = !init_i && !take_fill_o && !take_replay && gate_valid && gate_ok;
-  assign take_read    = !init_i && !take_fill_o && !take_replay && !take_gate && req_valid_i &&
-                        input_read && room_req_i && room_mshr_i && !(sweep_want_i && sweep_turn_i);
-  assign take_sweep_o = !init_i && sweep_want_i && room_meta_i && !take_fill_o && !take_replay &&
-                        !take_gate && !take_read;
+  assign take_commit_o = !init_i && !take_fill_o && commit_valid_i && !lock_i && room_req_i &&
+                         room_write_i && room_miss_i;
+  assign take_replay = !init_i && !take_fill_o && !take_commit_o && rq_valid && replay_ok;
+  assign take_gate = !init_i && !take_fill_o && !take_commit_o && !take_replay && gate_valid &&
+                     gate_ok;
+  assign take_read    = !init_i && !take_fill_o && !take_commit_o && !take_replay && !take_gate &&
+                        req_valid_i && input_read && room_req_i && room_mshr_i &&
+                        !(sweep_want_i && sweep_turn_i);
+  assign take_sweep_o = !init_i && sweep_want_i && room_meta_i && !take_fill_o && !take_commit_o &&
+                        !take_replay && !take_gate && !take_read;
 
   assign take_request_o = take_replay || take_gate || take_read;
   assign take_replay_o = take_replay;
   assign take_list_o = rq_head.list;
-  assign take_credit_o = !lock_i && ((take_replay && rq_write) || take_gate);
-  assign take_miss_credit_o = take_credit_o && !probe_on_chip;
+  // A commit always counts as a level-1 miss, because it has no probe of its own
+  assign take_credit_o = !lock_i && ((take_replay && rq_write) || take_gate || take_commit_o);
+  assign take_miss_credit_o = take_credit_o && (take_commit_o || !probe_on_chip);
 
   always_comb begin
     if (take_replay) take_req_o = rq_head.req;

@@ -22,6 +22,7 @@ module ime_ctr_cache_lookup
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           lock_i,
+    input  logic                           drain_i,
     // Operation in the second stage
     input  logic                           valid_i,
     // The whole operation comes in, each stage uses its own fields
@@ -44,6 +45,9 @@ module ime_ctr_cache_lookup
     // Ways that must stay
     input  logic       [         Ways-1:0] pin_ways_i,
     input  logic       [         Ways-1:0] protect_ways_i,
+    // Page waiting for re-encryption, its line stays for the commit
+    input  logic                           hold_valid_i,
+    input  logic       [BlockIdxWidth-1:0] hold_block_i,
     // MSHR match
     input  logic                           mshr_hit_i,
     input  logic       [ MshrIdxWidth-1:0] mshr_hit_idx_i,
@@ -75,6 +79,7 @@ module ime_ctr_cache_lookup
   logic hit;
   logic [WayIdxWidth-1:0] hit_way;
   logic [Ways-1:0] blocked;
+  logic [Ways-1:0] hold_ways;
   logic victim_ok;
   logic [WayIdxWidth-1:0] victim;
   logic [WayIdxWidth-1:0] victim_ptr_q;
@@ -100,9 +105,14 @@ module ime_ctr_cache_lookup
     end
   end
 
-  // Pinned, protected and the way the third stage touches now are not evicted
+  // Pinned, protected, held for a commit and the way the third stage touches now are not
+  // evicted
   always_comb begin
-    blocked = pin_ways_i | protect_ways_i;
+    for (int w = 0; w < Ways; w++) begin
+      hold_ways[w] = hold_valid_i && tags[w].valid && (tags[w].tag == tag_of(hold_block_i)) &&
+          ((Sets == 1) || (op_i.set == SetIdxWidth'(hold_block_i)));
+    end
+    blocked = pin_ways_i | protect_ways_i | hold_ways;
     if (touch_i && touch_set_i == op_i.set) begin
       blocked[touch_way_i] = 1'b1;
     end
@@ -133,6 +143,7 @@ module ime_ctr_cache_lookup
       unique case (op_i.kind)
         OpRequest: begin
           if (lock_i) act = ActRefuse;
+          else if (drain_i && op_i.replay && (op_i.list == OverflowList)) act = ActRefuse;
           else if (own_replay) act = ActHit;
           else if (mshr_hit_i) act = ActAppend;
           else if (hit) act = ActHit;
@@ -140,6 +151,10 @@ module ime_ctr_cache_lookup
         end
         OpFill:  act = victim_ok ? ActFill : ActFillRetry;
         OpSweep: act = ActSweep;
+        OpCommit: begin
+          if (lock_i) act = ActRefuse;
+          else act = ActHit;
+        end
         default: act = ActNone;
       endcase
     end
@@ -185,6 +200,11 @@ module ime_ctr_cache_lookup
                    valid_i && op_i.kind == OpRequest && op_i.replay && !lock_i &&
                    op_i.list != OverflowList |-> own_replay && hit)
   else $error("replayed request missed its filled block");
+
+  commit_hits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   valid_i && op_i.kind == OpCommit && !lock_i |-> hit)
+  else $error("commit of a re-encrypted page missed its held line");
 `endif
 
 endmodule

@@ -2,11 +2,12 @@
 
 package ime_ctr_cache_pkg;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     OpNone,
     OpRequest,
     OpFill,
-    OpSweep
+    OpSweep,
+    OpCommit
   } op_kind_e;
 
   // What the second stage decided

@@ -1,6 +1,7 @@
 // Replays of the counter cache waiting lists, and the rule that frees an MSHR
 
-// A list replays once its block has been filled, and every list at once under lock. Each
+// A list replays once its block has been filled, the overflow list once no page waits for
+// re-encryption, and every list at once under lock. Each
 // MSHR counts its replays between their pop and the end of the pipeline, and it is freed
 // only when its list is empty, none of its replays is still on the way and no request is
 // about to join it.
@@ -14,6 +15,7 @@ module ime_ctr_cache_replay #(
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  logic                    lock_i,
+    input  logic                    overflow_pending_i,
     // Lists and MSHRs
     input  logic [       Lists-1:0] list_empty_i,
     input  logic [       Mshrs-1:0] mshr_valid_i,
@@ -59,7 +61,7 @@ module ime_ctr_cache_replay #(
       if (l < Mshrs) begin
         replayable[l] = !list_empty_i[l] && mshr_valid_i[l] && (mshr_filled_i[l] || lock_i);
       end else begin
-        replayable[l] = !list_empty_i[l] && lock_i;
+        replayable[l] = !list_empty_i[l] && (lock_i || !overflow_pending_i);
       end
     end
   end

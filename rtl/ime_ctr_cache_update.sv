@@ -3,8 +3,9 @@
 // A read hit is answered with its counter, a write hit raises its minor, writes the line
 // back and starts an UPD chain, and every Nth increment of a line persists the block. A
 // fill writes the released block into the chosen way after writing back a dirty victim. The
-// set and line written here are also held for one cycle, because the RAMs return the old
-// contents to a read in the next cycle.
+// commit of a re-encrypted page writes major+1 with every minor at zero, persists it and
+// starts its chain like an increment. The set and line written here are also held for one
+// cycle, because the RAMs return the old contents to a read in the next cycle.
 module ime_ctr_cache_update
   import ime_pkg::*;
   import ime_ctr_cache_pkg::*;
@@ -68,7 +69,18 @@ module ime_ctr_cache_update
     output logic                           overflow_valid_o,
     output logic       [BlockIdxWidth-1:0] overflow_block_o,
     output logic       [   MajorWidth-1:0] overflow_major_o,
-    input  logic                           overflow_ready_i
+    output ctr_block_t                     overflow_ctr_o,
+    input  logic                           overflow_ready_i,
+    // Re-encryption finished, and the commit that follows
+    input  logic                           reenc_done_valid_i,
+    output logic                           reenc_done_ready_o,
+    input  logic                           reenc_done_ok_i,
+    input  logic                           drain_i,
+    output logic                           commit_valid_o,
+    output logic       [BlockIdxWidth-1:0] commit_block_o,
+    input  logic                           commit_take_i,
+    output logic                           hold_valid_o,
+    output logic       [BlockIdxWidth-1:0] hold_block_o
 );
 
   localparam int unsigned LineTagWidth = BlockIdxWidth - SetBits;
@@ -103,6 +115,7 @@ module ime_ctr_cache_update
   ctr_block_t new_block;
   logic [MaxMinorWidth-1:0] minor;
   logic is_write;
+  logic commit;
   logic park;
   logic overflow;
   logic increment;
@@ -140,18 +153,24 @@ module ime_ctr_cache_update
 
   assign block = ctr_block_t'(data);
   assign minor = block.minor[op_i.req.line[PageOffsetWidth-1:0]];
-  assign is_write = valid_i && (act_i == ActHit) && (op_i.req.op == LineWrite);
+  assign is_write = valid_i && (act_i == ActHit) && (op_i.kind == OpRequest) &&
+                    (op_i.req.op == LineWrite);
+  assign commit = valid_i && (act_i == ActHit) && (op_i.kind == OpCommit);
   assign overflow = is_write && (minor == MinorMax);
   assign park = is_write && (overflow || (ovf_pending && op_i.block == ovf_block));
-  assign increment = is_write && !park;
+  assign increment = (is_write && !park) || commit;
   assign way_state = tags[op_i.way];
   assign count_next = {1'b0, way_state.count} + 1'b1;
-  assign persist = increment && (count_next >= n_i);
+  assign persist = (increment && (count_next >= n_i)) || commit;
   assign fill_commit = valid_i && (act_i == ActFill);
 
   always_comb begin
     new_block = block;
     new_block.minor[op_i.req.line[PageOffsetWidth-1:0]] = minor + 1'b1;
+    if (commit) begin
+      new_block.major = block.major + 1'b1;
+      new_block.minor = '0;
+    end
   end
 
   // The set after a fill, kept apart from the data so the second stage does not wait for it
@@ -219,7 +238,7 @@ module ime_ctr_cache_update
 
   assign fill_commit_o = fill_commit;
   assign fill_tags_o   = fill_tags;
-  assign touch_o       = fill_commit || is_write;
+  assign touch_o       = fill_commit || is_write || commit;
   assign increment_o   = increment;
   assign new_block_o   = new_block;
 
@@ -232,12 +251,12 @@ module ime_ctr_cache_update
     out_o.major   = block.major;
     out_o.minor   = increment ? minor + 1'b1 : minor;
     out_o.refused = 1'b0;
-    if (valid_i && act_i == ActRefuse) begin
+    if (valid_i && act_i == ActRefuse && op_i.kind == OpRequest) begin
       out_push_o    = 1'b1;
       out_o.major   = '0;
       out_o.minor   = '0;
       out_o.refused = 1'b1;
-    end else if (valid_i && act_i == ActHit && !park) begin
+    end else if (valid_i && act_i == ActHit && op_i.kind == OpRequest && !park) begin
       out_push_o = 1'b1;
     end
   end
@@ -285,22 +304,38 @@ module ime_ctr_cache_update
   ime_ctr_cache_overflow u_overflow (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .start_i         (overflow),
+      .start_i         (overflow && !drain_i),
       .start_block_i   (op_i.block),
-      .start_major_i   (block.major),
+      .start_ctr_i     (block),
       .pending_o       (ovf_pending),
       .pending_block_o (ovf_block),
       .overflow_valid_o(overflow_valid_o),
       .overflow_block_o(overflow_block_o),
       .overflow_major_o(overflow_major_o),
-      .overflow_ready_i(overflow_ready_i)
+      .overflow_ctr_o  (overflow_ctr_o),
+      .overflow_ready_i(overflow_ready_i),
+      .done_valid_i    (reenc_done_valid_i),
+      .done_ready_o    (reenc_done_ready_o),
+      .done_ok_i       (reenc_done_ok_i),
+      .commit_valid_o  (commit_valid_o),
+      .commit_block_o  (commit_block_o),
+      .commit_take_i   (commit_take_i),
+      .commit_done_i   (commit)
   );
+
+  assign hold_valid_o = ovf_pending;
+  assign hold_block_o = ovf_block;
 
 `ifndef SYNTHESIS
   // Increments use credits that were reserved for them
   increment_has_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) increment |-> op_i.credit)
   else $error("increment without an update credit");
+
+  commit_of_pending_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit |-> ovf_pending && op_i.block == ovf_block)
+  else $error("commit of a page that is not pending");
 `endif
 
 endmodule

@@ -1,7 +1,8 @@
 // Counter-mode line data path
 //
 // Lines arrive with their counter from the counter cache and go to the read side (reads
-// and the read half of a read-modify-write) or to the write side. Both sides number their
+// and the read half of a read-modify-write) or to the write side. A read of a line that
+// re-encryption has already moved takes (major+1, 0) in place of the counter it was given. Both sides number their
 // per-slot state jointly, read slots first and write slots after them. Finished and
 // refused lines meet in one registered output to the host slave, where reads win unless
 // a write or refusal has waited through a run of reads.
@@ -23,58 +24,63 @@ module ime_line_dp #(
     parameter type fault_t = ime_pkg::fault_t,
     localparam int unsigned Pipes = Cfg.aes_pipes
 ) (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
     // Counters from the counter cache
-    input  logic                   line_ctr_valid_i,
-    output logic                   line_ctr_ready_o,
-    input  line_ctr_t              line_ctr_i,
+    input  logic                                    line_ctr_valid_i,
+    output logic                                    line_ctr_ready_o,
+    input  line_ctr_t                               line_ctr_i,
+    // Lines of the page under re-encryption that are stored under the next major
+    input  logic                                    moved_valid_i,
+    input  logic       [ime_pkg::BlockIdxWidth-1:0] moved_page_i,
+    input  logic       [   ime_pkg::MajorWidth-1:0] moved_major_i,
+    input  logic       [ ime_pkg::LinesPerPage-1:0] moved_i,
     // Read pads from ime_aes
-    output logic                   rd_pad_req_valid_o,
-    input  logic                   rd_pad_req_ready_i,
-    output aes_req_t               rd_pad_req_o,
-    input  logic       [Pipes-1:0] rd_pad_rsp_valid_i,
-    input  aes_rsp_t   [Pipes-1:0] rd_pad_rsp_i,
+    output logic                                    rd_pad_req_valid_o,
+    input  logic                                    rd_pad_req_ready_i,
+    output aes_req_t                                rd_pad_req_o,
+    input  logic       [                 Pipes-1:0] rd_pad_rsp_valid_i,
+    input  aes_rsp_t   [                 Pipes-1:0] rd_pad_rsp_i,
     // Write pads from ime_aes
-    output logic                   wr_pad_req_valid_o,
-    input  logic                   wr_pad_req_ready_i,
-    output aes_req_t               wr_pad_req_o,
-    input  logic       [Pipes-1:0] wr_pad_rsp_valid_i,
-    input  aes_rsp_t   [Pipes-1:0] wr_pad_rsp_i,
+    output logic                                    wr_pad_req_valid_o,
+    input  logic                                    wr_pad_req_ready_i,
+    output aes_req_t                                wr_pad_req_o,
+    input  logic       [                 Pipes-1:0] wr_pad_rsp_valid_i,
+    input  aes_rsp_t   [                 Pipes-1:0] wr_pad_rsp_i,
     // Data lines to and from ime_mem_mst
-    output logic                   data_rd_req_valid_o,
-    input  logic                   data_rd_req_ready_i,
-    output rd_req_t                data_rd_req_o,
-    input  logic                   data_rd_rsp_valid_i,
-    input  rd_rsp_t                data_rd_rsp_i,
-    output logic                   data_wr_req_valid_o,
-    input  logic                   data_wr_req_ready_i,
-    output wr_req_t                data_wr_req_o,
-    input  logic                   data_wr_rsp_valid_i,
-    input  wr_rsp_t                data_wr_rsp_i,
+    output logic                                    data_rd_req_valid_o,
+    input  logic                                    data_rd_req_ready_i,
+    output rd_req_t                                 data_rd_req_o,
+    input  logic                                    data_rd_rsp_valid_i,
+    input  rd_rsp_t                                 data_rd_rsp_i,
+    output logic                                    data_wr_req_valid_o,
+    input  logic                                    data_wr_req_ready_i,
+    output wr_req_t                                 data_wr_req_o,
+    input  logic                                    data_wr_rsp_valid_i,
+    input  wr_rsp_t                                 data_wr_rsp_i,
     // Write data from ime_axi_slv
-    output logic                   wbuf_req_valid_o,
-    input  logic                   wbuf_req_ready_i,
-    output wbuf_req_t              wbuf_req_o,
-    input  logic                   wbuf_rsp_valid_i,
-    input  wbuf_rsp_t              wbuf_rsp_i,
+    output logic                                    wbuf_req_valid_o,
+    input  logic                                    wbuf_req_ready_i,
+    output wbuf_req_t                               wbuf_req_o,
+    input  logic                                    wbuf_rsp_valid_i,
+    input  wbuf_rsp_t                               wbuf_rsp_i,
     // GHASH read and write ports
-    output logic                   ghash_rd_req_valid_o,
-    input  logic                   ghash_rd_req_ready_i,
-    output ghash_req_t             ghash_rd_req_o,
-    input  logic                   ghash_rd_rsp_valid_i,
-    input  ghash_rsp_t             ghash_rd_rsp_i,
-    output logic                   ghash_wr_req_valid_o,
-    input  logic                   ghash_wr_req_ready_i,
-    output ghash_req_t             ghash_wr_req_o,
-    input  logic                   ghash_wr_rsp_valid_i,
-    input  ghash_rsp_t             ghash_wr_rsp_i,
+    output logic                                    ghash_rd_req_valid_o,
+    input  logic                                    ghash_rd_req_ready_i,
+    output ghash_req_t                              ghash_rd_req_o,
+    input  logic                                    ghash_rd_rsp_valid_i,
+    input  ghash_rsp_t                              ghash_rd_rsp_i,
+    output logic                                    ghash_wr_req_valid_o,
+    input  logic                                    ghash_wr_req_ready_i,
+    output ghash_req_t                              ghash_wr_req_o,
+    input  logic                                    ghash_wr_rsp_valid_i,
+    input  ghash_rsp_t                              ghash_wr_rsp_i,
     // Finished lines to ime_axi_slv
-    output logic                   line_done_valid_o,
-    input  logic                   line_done_ready_i,
-    output line_done_t             line_done_o,
+    output logic                                    line_done_valid_o,
+    input  logic                                    line_done_ready_i,
+    output line_done_t                              line_done_o,
     // Data faults, FaultNone when there is none
-    output fault_t                 fault_o
+    output fault_t                                  fault_o
 );
 
   import ime_pkg::*;
@@ -108,6 +114,7 @@ module ime_line_dp #(
   logic      wr_accept_ready;
   logic      refused_ready;
   logic      ctr_accept;
+  logic      ctr_moved;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,7 +128,19 @@ module ime_line_dp #(
   assign ctr = line_ctr_i;
   assign ctr_write = (ctr.op == LineWrite);
   assign ctr_slot = (ctr.op == LineRead) ? slot_t'(ctr.slot) : slot_t'(RdSlots) + slot_t'(ctr.slot);
-  assign ctr_iv = '{line: ctr.line, major: ctr.major, minor: ctr.minor};
+  // The counter cache answers from the old block until the page is committed, so only an
+  // answer that still carries the old major is moved
+  assign ctr_moved = moved_valid_i && !ctr_write && (ctr.major == moved_major_i) &&
+                     (ctr.line[LineIdxWidth-1:PageOffsetWidth] == moved_page_i) &&
+                     moved_i[ctr.line[PageOffsetWidth-1:0]];
+
+  always_comb begin
+    ctr_iv = '{line: ctr.line, major: ctr.major, minor: ctr.minor};
+    if (ctr_moved) begin
+      ctr_iv.major = moved_major_i + 1'b1;
+      ctr_iv.minor = '0;
+    end
+  end
   assign ctr_accept = line_ctr_valid_i && line_ctr_ready_o;
 
   assign line_ctr_ready_o = running_q && (ctr.refused ? refused_ready :

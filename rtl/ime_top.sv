@@ -3,8 +3,9 @@
 // The host slave splits bursts into lines, the counter cache gives each line its counter,
 // and the line data path encrypts or checks it with pads from the AES pipelines and tags
 // from the GHASH multipliers. Counter changes and misses start chains that climb the tree
-// levels to the root, and the verifier releases them in order. Everything shares one
-// memory master and one reset, synchronized here.
+// levels to the root, and the verifier releases them in order. A page whose minor would
+// overflow is re-encrypted on the side under its next major. Everything shares one memory
+// master and one reset, synchronized here.
 module ime_top
   import ime_pkg::*;
 #(
@@ -35,7 +36,7 @@ module ime_top
   localparam int unsigned Pipes = Cfg.aes_pipes;
   localparam int unsigned HashPorts = Levels + 1;
   localparam int unsigned MetaPorts = Levels + 1;
-  localparam int unsigned FaultPorts = Levels + 4;
+  localparam int unsigned FaultPorts = Levels + 5;
   localparam int unsigned PinWidth = $clog2(Cfg.upd_credits + 1);
 
   // Reset
@@ -65,7 +66,7 @@ module ime_top
   logic                                             aes_keys_ready;
   logic                                             powers_ready;
   logic                                             keys_ready;
-  fault_t                                           faults             [FaultPorts];
+  fault_t                                           faults                [FaultPorts];
 
   // Boot and commit
   logic                                             boot_start;
@@ -188,6 +189,52 @@ module ime_top
   fault_t                                           ctr_fault;
   fault_t                                           line_fault;
 
+  // Re-encryption
+  logic                                             overflow_valid;
+  logic         [  BlockIdxWidth-1:0]               overflow_block;
+  ctr_block_t                                       overflow_ctr;
+  logic                                             overflow_ready;
+  logic                                             reenc_done_valid;
+  logic                                             reenc_done_ready;
+  logic                                             reenc_done_ok;
+  logic         [  BlockIdxWidth-1:0]               reenc_done_block;
+  logic         [     MajorWidth-1:0]               reenc_done_major;
+  logic                                             write_answer_valid;
+  logic         [      SlotWidth-1:0]               write_answer_slot;
+  logic                                             reenc_page_valid;
+  logic         [  BlockIdxWidth-1:0]               reenc_page;
+  logic         [   LinesPerPage-1:0]               reenc_held;
+  logic                                             reenc_lock_valid;
+  logic         [PageOffsetWidth-1:0]               reenc_lock_line;
+  logic                                             reenc_lock_free;
+  logic                                             moved_valid;
+  logic         [  BlockIdxWidth-1:0]               moved_page;
+  logic         [     MajorWidth-1:0]               moved_major;
+  logic         [   LinesPerPage-1:0]               moved;
+  logic                                             reenc_aes_valid;
+  logic                                             reenc_aes_ready;
+  aes_req_t                                         reenc_aes_req;
+  logic         [          Pipes-1:0]               reenc_aes_rsp_valid;
+  aes_rsp_t     [          Pipes-1:0]               reenc_aes_rsp;
+  logic                                             reenc_rd_valid;
+  logic                                             reenc_rd_ready;
+  data_rd_req_t                                     reenc_rd_req;
+  logic                                             reenc_rd_rsp_valid;
+  data_rd_rsp_t                                     reenc_rd_rsp;
+  logic                                             reenc_wr_valid;
+  logic                                             reenc_wr_ready;
+  data_wr_req_t                                     reenc_wr_req;
+  logic                                             reenc_wr_rsp_valid;
+  data_wr_rsp_t                                     reenc_wr_rsp;
+  logic                                             reenc_ghash_valid;
+  logic                                             reenc_ghash_ready;
+  ghash_req_t                                       reenc_ghash_req;
+  logic                                             reenc_ghash_rsp_valid;
+  ghash_rsp_t                                       reenc_ghash_rsp;
+  logic                                             reenc_busy;
+  fault_t                                           reenc_fault;
+  logic                                             pf_seen_q;
+
   // Tree level side ports
   logic         [         Levels-1:0]               level_idle;
   logic         [         Levels-1:0]               level_flush_busy;
@@ -242,6 +289,7 @@ module ime_top
   for (genvar k = 0; k < Levels; k++) begin : g_level_fault
     assign faults[4+k] = level_fault_valid[k] ? level_fault[k] : '0;
   end
+  assign faults[Levels+4] = reenc_fault;
 
   // Engine mode
   ime_mode #(
@@ -282,11 +330,21 @@ module ime_top
 
   assign write_ctr  = line_ctr_valid && line_ctr_ready && (line_ctr.op == LineWrite);
   assign write_done = line_done_valid && line_done_ready && (line_done.op == LineWrite);
-  assign quiet      = ctr_idle && !chains_live && (level_idle == '1) && mem_idle;
+  assign quiet      = ctr_idle && !chains_live && (level_idle == '1) && mem_idle && !reenc_busy;
 
   // Status kept for the drain bound and the chain window, not used by any unit yet
   logic unused_status;
   assign unused_status = ^{mem_writes_idle, head_seq, verify_fail, probe_node};
+
+  // A falling pf_warn_ni ends normal operation until reset, so no page starts re-encryption
+  // after it and writes waiting for one are refused
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_seen_q <= 1'b0;
+    end else if (!pf_warn_ni) begin
+      pf_seen_q <= 1'b1;
+    end
+  end
 
   // Host slave
   ime_axi_slv #(
@@ -294,79 +352,93 @@ module ime_top
       .host_req_t(host_req_t),
       .host_rsp_t(host_rsp_t)
   ) u_axi_slv (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .host_req_i       (host_req_i),
-      .host_rsp_o       (host_rsp_o),
-      .ctl_i            (ctl),
-      .running_i        (running),
-      .lock_i           (lock),
-      .accept_i         (accept),
-      .line_req_valid_o (line_req_valid),
-      .line_req_ready_i (line_req_ready),
-      .line_req_o       (line_req),
-      .line_done_valid_i(line_done_valid),
-      .line_done_ready_o(line_done_ready),
-      .line_done_i      (line_done),
-      .wbuf_req_valid_i (wbuf_req_valid),
-      .wbuf_req_ready_o (wbuf_req_ready),
-      .wbuf_req_i       (wbuf_req),
-      .wbuf_rsp_valid_o (wbuf_rsp_valid),
-      .wbuf_rsp_o       (wbuf_rsp)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .host_req_i          (host_req_i),
+      .host_rsp_o          (host_rsp_o),
+      .ctl_i               (ctl),
+      .running_i           (running),
+      .lock_i              (lock),
+      .accept_i            (accept),
+      .line_req_valid_o    (line_req_valid),
+      .line_req_ready_i    (line_req_ready),
+      .line_req_o          (line_req),
+      .line_done_valid_i   (line_done_valid),
+      .line_done_ready_o   (line_done_ready),
+      .line_done_i         (line_done),
+      .wbuf_req_valid_i    (wbuf_req_valid),
+      .wbuf_req_ready_o    (wbuf_req_ready),
+      .wbuf_req_i          (wbuf_req),
+      .wbuf_rsp_valid_o    (wbuf_rsp_valid),
+      .wbuf_rsp_o          (wbuf_rsp),
+      .write_answer_valid_i(write_answer_valid),
+      .write_answer_slot_i (write_answer_slot),
+      .reenc_page_valid_i  (reenc_page_valid),
+      .reenc_page_i        (reenc_page),
+      .reenc_held_i        (reenc_held),
+      .reenc_lock_line_i   (reenc_lock_line),
+      .reenc_lock_free_o   (reenc_lock_free)
   );
 
   // Level 0, the counter cache
   ime_ctr_cache #(
       .Cfg(Cfg)
   ) u_ctr_cache (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .ctl_i            (ctl),
-      .lock_i           (lock),
-      .writes_open_i    (writes_open),
-      .inc_pending_o    (inc_pending),
-      .req_valid_i      (line_req_valid),
-      .req_i            (line_req),
-      .req_ready_o      (line_req_ready),
-      .ctr_valid_o      (line_ctr_valid),
-      .ctr_o            (line_ctr),
-      .ctr_ready_i      (line_ctr_ready),
-      .meta_valid_o     (meta_valid[0]),
-      .meta_req_o       (meta_req[0]),
-      .meta_ready_i     (meta_ready[0]),
-      .meta_rsp_valid_i (meta_rsp_valid[0]),
-      .meta_rsp_i       (meta_rsp[0]),
-      .hash_valid_o     (hash_valid[0]),
-      .hash_req_o       (hash_req[0]),
-      .hash_ready_i     (hash_ready[0]),
-      .hash_rsp_valid_i (hash_rsp_valid[0]),
-      .hash_rsp_i       (hash_rsp[0]),
-      .chain_valid_o    (chain_valid[0]),
-      .chain_o          (chain[0]),
-      .chain_ready_i    (chain_ready[0]),
-      .check_valid_o    (check_valid[0]),
-      .check_o          (check[0]),
-      .check_ready_i    (1'b1),
-      .release_valid_i  (release_valid),
-      .release_i        (release_msg),
-      .end_valid_i      (end_valid[Levels+1:1]),
-      .end_i            (end_rec[Levels+1:1]),
-      .probe_valid_o    (probe_valid),
-      .probe_node_o     (probe_node),
-      .probe_ready_i    (probe_ready),
-      .probe_rsp_valid_i(probe_rsp_valid),
-      .probe_on_chip_i  (probe_on_chip),
-      .overflow_valid_o (),
-      .overflow_block_o (),
-      .overflow_major_o (),
-      .overflow_ready_i (1'b0),
-      .stop_loss_bound_o(stop_loss_bound),
-      .flush_i          (flush),
-      .flush_done_o     (ctr_flush_done),
-      .chains_live_o    (chains_live),
-      .idle_o           (ctr_idle),
-      .fault_valid_o    (ctr_fault_valid),
-      .fault_o          (ctr_fault)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .ctl_i               (ctl),
+      .lock_i              (lock),
+      .drain_i             (pf_seen_q),
+      .writes_open_i       (writes_open),
+      .inc_pending_o       (inc_pending),
+      .req_valid_i         (line_req_valid),
+      .req_i               (line_req),
+      .req_ready_o         (line_req_ready),
+      .ctr_valid_o         (line_ctr_valid),
+      .ctr_o               (line_ctr),
+      .ctr_ready_i         (line_ctr_ready),
+      .meta_valid_o        (meta_valid[0]),
+      .meta_req_o          (meta_req[0]),
+      .meta_ready_i        (meta_ready[0]),
+      .meta_rsp_valid_i    (meta_rsp_valid[0]),
+      .meta_rsp_i          (meta_rsp[0]),
+      .hash_valid_o        (hash_valid[0]),
+      .hash_req_o          (hash_req[0]),
+      .hash_ready_i        (hash_ready[0]),
+      .hash_rsp_valid_i    (hash_rsp_valid[0]),
+      .hash_rsp_i          (hash_rsp[0]),
+      .chain_valid_o       (chain_valid[0]),
+      .chain_o             (chain[0]),
+      .chain_ready_i       (chain_ready[0]),
+      .check_valid_o       (check_valid[0]),
+      .check_o             (check[0]),
+      .check_ready_i       (1'b1),
+      .release_valid_i     (release_valid),
+      .release_i           (release_msg),
+      .end_valid_i         (end_valid[Levels+1:1]),
+      .end_i               (end_rec[Levels+1:1]),
+      .probe_valid_o       (probe_valid),
+      .probe_node_o        (probe_node),
+      .probe_ready_i       (probe_ready),
+      .probe_rsp_valid_i   (probe_rsp_valid),
+      .probe_on_chip_i     (probe_on_chip),
+      .overflow_valid_o    (overflow_valid),
+      .overflow_block_o    (overflow_block),
+      .overflow_major_o    (),
+      .overflow_ctr_o      (overflow_ctr),
+      .overflow_ready_i    (overflow_ready),
+      .reenc_done_valid_i  (reenc_done_valid),
+      .reenc_done_ready_o  (reenc_done_ready),
+      .reenc_done_ok_i     (reenc_done_ok),
+      .write_answer_valid_o(write_answer_valid),
+      .write_answer_slot_o (write_answer_slot),
+      .stop_loss_bound_o   (stop_loss_bound),
+      .flush_i             (flush),
+      .flush_done_o        (ctr_flush_done),
+      .chains_live_o       (chains_live),
+      .idle_o              (ctr_idle),
+      .fault_valid_o       (ctr_fault_valid),
+      .fault_o             (ctr_fault)
   );
 
   assign probe_ready     = 1'b1;
@@ -520,6 +592,63 @@ module ime_top
       .lock_o         (verify_lock)
   );
 
+  // Re-encryption, memory data port 1, the GHASH recovery port and the AES re-encryption
+  // class. Recovery runs only at boot and re-encryption only when running, so the two never
+  // share the GHASH port at once.
+  ime_reenc #(
+      .Cfg(Cfg)
+  ) u_reenc (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .lock_i           (lock),
+      .stop_i           (pf_seen_q),
+      .start_valid_i    (overflow_valid),
+      .start_ready_o    (overflow_ready),
+      .start_block_i    (overflow_block),
+      .start_ctr_i      (overflow_ctr),
+      .page_valid_o     (reenc_page_valid),
+      .page_o           (reenc_page),
+      .held_o           (reenc_held),
+      .lock_valid_o     (reenc_lock_valid),
+      .lock_line_o      (reenc_lock_line),
+      .lock_free_i      (reenc_lock_free),
+      .moved_valid_o    (moved_valid),
+      .moved_page_o     (moved_page),
+      .moved_major_o    (moved_major),
+      .moved_o          (moved),
+      .aes_req_valid_o  (reenc_aes_valid),
+      .aes_req_ready_i  (reenc_aes_ready),
+      .aes_req_o        (reenc_aes_req),
+      .aes_rsp_valid_i  (reenc_aes_rsp_valid),
+      .aes_rsp_i        (reenc_aes_rsp),
+      .rd_req_valid_o   (reenc_rd_valid),
+      .rd_req_ready_i   (reenc_rd_ready),
+      .rd_req_o         (reenc_rd_req),
+      .rd_rsp_valid_i   (reenc_rd_rsp_valid),
+      .rd_rsp_i         (reenc_rd_rsp),
+      .wr_req_valid_o   (reenc_wr_valid),
+      .wr_req_ready_i   (reenc_wr_ready),
+      .wr_req_o         (reenc_wr_req),
+      .wr_rsp_valid_i   (reenc_wr_rsp_valid),
+      .wr_rsp_i         (reenc_wr_rsp),
+      .ghash_req_valid_o(reenc_ghash_valid),
+      .ghash_req_ready_i(reenc_ghash_ready),
+      .ghash_req_o      (reenc_ghash_req),
+      .ghash_rsp_valid_i(reenc_ghash_rsp_valid),
+      .ghash_rsp_i      (reenc_ghash_rsp),
+      .done_valid_o     (reenc_done_valid),
+      .done_ready_i     (reenc_done_ready),
+      .done_block_o     (reenc_done_block),
+      .done_major_o     (reenc_done_major),
+      .done_ok_o        (reenc_done_ok),
+      .busy_o           (reenc_busy),
+      .fault_o          (reenc_fault)
+  );
+
+  // The counter cache knows the pending page and its major, so it takes only the outcome
+  logic unused_reenc;
+  assign unused_reenc = ^{reenc_done_block, reenc_done_major, reenc_lock_valid};
+
   // Line data path
   ime_line_dp #(
       .Cfg(Cfg)
@@ -529,6 +658,10 @@ module ime_top
       .line_ctr_valid_i    (line_ctr_valid),
       .line_ctr_ready_o    (line_ctr_ready),
       .line_ctr_i          (line_ctr),
+      .moved_valid_i       (moved_valid),
+      .moved_page_i        (moved_page),
+      .moved_major_i       (moved_major),
+      .moved_i             (moved),
       .rd_pad_req_valid_o  (rd_pad_valid),
       .rd_pad_req_ready_i  (rd_pad_ready),
       .rd_pad_req_o        (rd_pad_req),
@@ -595,11 +728,11 @@ module ime_top
       .wr_pad_ready_o     (wr_pad_ready),
       .wr_pad_rsp_valid_o (wr_pad_rsp_valid),
       .wr_pad_rsp_o       (wr_pad_rsp),
-      .reenc_valid_i      (1'b0),
-      .reenc_req_i        ('0),
-      .reenc_ready_o      (),
-      .reenc_rsp_valid_o  (),
-      .reenc_rsp_o        (),
+      .reenc_valid_i      (reenc_aes_valid),
+      .reenc_req_i        (reenc_aes_req),
+      .reenc_ready_o      (reenc_aes_ready),
+      .reenc_rsp_valid_o  (reenc_aes_rsp_valid),
+      .reenc_rsp_o        (reenc_aes_rsp),
       .recover_valid_i    (1'b0),
       .recover_req_i      ('0),
       .recover_ready_o    (),
@@ -631,11 +764,11 @@ module ime_top
       .wr_req_i       (ghash_wr_req),
       .wr_rsp_valid_o (ghash_wr_rsp_valid),
       .wr_rsp_o       (ghash_wr_rsp),
-      .rec_req_valid_i(1'b0),
-      .rec_req_ready_o(),
-      .rec_req_i      ('0),
-      .rec_rsp_valid_o(),
-      .rec_rsp_o      ()
+      .rec_req_valid_i(reenc_ghash_valid),
+      .rec_req_ready_o(reenc_ghash_ready),
+      .rec_req_i      (reenc_ghash_req),
+      .rec_rsp_valid_o(reenc_ghash_rsp_valid),
+      .rec_rsp_o      (reenc_ghash_rsp)
   );
 
   // Memory master
@@ -643,22 +776,22 @@ module ime_top
       .Cfg         (Cfg),
       .mem_req_t   (mem_req_t),
       .mem_rsp_t   (mem_rsp_t),
-      .NumDataPorts(1),
+      .NumDataPorts(2),
       .NumMetaPorts(MetaPorts)
   ) u_mem_mst (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
       .ctl_i              (ctl),
-      .data_rd_valid_i    (data_rd_valid),
-      .data_rd_req_i      (data_rd_req),
-      .data_rd_ready_o    (data_rd_ready),
-      .data_rd_rsp_valid_o(data_rd_rsp_valid),
-      .data_rd_rsp_o      (data_rd_rsp),
-      .data_wr_valid_i    (data_wr_valid),
-      .data_wr_req_i      (data_wr_req),
-      .data_wr_ready_o    (data_wr_ready),
-      .data_wr_rsp_valid_o(data_wr_rsp_valid),
-      .data_wr_rsp_o      (data_wr_rsp),
+      .data_rd_valid_i    ({reenc_rd_valid, data_rd_valid}),
+      .data_rd_req_i      ({reenc_rd_req, data_rd_req}),
+      .data_rd_ready_o    ({reenc_rd_ready, data_rd_ready}),
+      .data_rd_rsp_valid_o({reenc_rd_rsp_valid, data_rd_rsp_valid}),
+      .data_rd_rsp_o      ({reenc_rd_rsp, data_rd_rsp}),
+      .data_wr_valid_i    ({reenc_wr_valid, data_wr_valid}),
+      .data_wr_req_i      ({reenc_wr_req, data_wr_req}),
+      .data_wr_ready_o    ({reenc_wr_ready, data_wr_ready}),
+      .data_wr_rsp_valid_o({reenc_wr_rsp_valid, data_wr_rsp_valid}),
+      .data_wr_rsp_o      ({reenc_wr_rsp, data_wr_rsp}),
       .meta_valid_i       (meta_valid),
       .meta_req_i         (meta_req),
       .meta_ready_o       (meta_ready),

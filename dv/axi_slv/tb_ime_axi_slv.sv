@@ -85,7 +85,14 @@ module tb_axi_slv_bench #(
       .wbuf_req_ready_o (wbuf_req_ready),
       .wbuf_req_i       (wbuf_req),
       .wbuf_rsp_valid_o (wbuf_rsp_valid),
-      .wbuf_rsp_o       (wbuf_rsp)
+      .wbuf_rsp_o       (wbuf_rsp),
+      .write_answer_valid_i(1'b0),
+      .write_answer_slot_i('0),
+      .reenc_page_valid_i(1'b0),
+      .reenc_page_i('0),
+      .reenc_held_i('0),
+      .reenc_lock_line_i('0),
+      .reenc_lock_free_o()
   );
 
   initial clk = 1'b0;
