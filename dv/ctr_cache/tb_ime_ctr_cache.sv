@@ -82,6 +82,10 @@ module tb_ime_ctr_cache;
   block_t     overflow_block;
   logic [MajorWidth-1:0] overflow_major;
   logic       overflow_ready;
+  ctr_block_t overflow_ctr;
+  logic       reenc_done_valid;
+  logic       reenc_done_ready;
+  logic       reenc_done_ok;
   logic [3:0] stop_loss_bound;
   logic       flush;
   logic       flush_done;
@@ -138,11 +142,11 @@ module tb_ime_ctr_cache;
       .overflow_valid_o (overflow_valid),
       .overflow_block_o (overflow_block),
       .overflow_major_o (overflow_major),
-      .overflow_ctr_o   (),
+      .overflow_ctr_o   (overflow_ctr),
       .overflow_ready_i (overflow_ready),
-      .reenc_done_valid_i(1'b0),
-      .reenc_done_ready_o(),
-      .reenc_done_ok_i  (1'b0),
+      .reenc_done_valid_i(reenc_done_valid),
+      .reenc_done_ready_o(reenc_done_ready),
+      .reenc_done_ok_i  (reenc_done_ok),
       .write_answer_valid_o(),
       .write_answer_slot_o(),
       .stop_loss_bound_o(stop_loss_bound),
@@ -764,6 +768,8 @@ module tb_ime_ctr_cache;
     probe_ready_pct   = 70;
     probe_same_cycle  = 1'b0;
     overflow_ready    = 1'b1;
+    reenc_done_valid  = 1'b0;
+    reenc_done_ok     = 1'b0;
     writes_open       = 1'b1;
     u_mem.ready_pct   = 70;
     u_mem.rsp_pct     = 80;
@@ -1213,6 +1219,69 @@ module tb_ime_ctr_cache;
     finish_test("overflow_hand_off", e0, m0);
   endtask
 
+  // A finished re-encryption commits (major+1, all minors 0), then the parked writes go on
+  task automatic test_overflow_commit();
+    int unsigned e0;
+    int unsigned m0;
+    int unsigned writes0;
+    block_t      b;
+    logic [MajorWidth-1:0] major;
+    ctr_block_t  stored;
+    ctr_block_t  handed;
+    e0 = errors;
+    m0 = u_mem.errors;
+    b  = block_t'(32'h14_0000);
+    preload(b, 1'b0);
+    model_blk[b].minor[5] = MaxMinorWidth'(MinorMax);
+    u_mem.poke(block_addr(b), model_blk[b], '0);
+    l1_entry[b] = block_entry(b, model_blk[b]);
+    major = model_blk[b].major;
+    overflow_ready = 1'b0;
+    writes0 = answered_writes;
+    issue(LineWrite, line_of(b, 5));
+    issue(LineWrite, line_of(b, 6));
+    repeat (400) @(negedge clk);
+    handed = model_blk[b];
+    if (!overflow_valid || overflow_block != b || overflow_ctr != handed) begin
+      fail("overflow hand-off does not carry the page's block");
+    end
+    overflow_ready = 1'b1;
+    @(negedge clk);
+    overflow_ready = 1'b0;
+    issue(LineRead, line_of(b, 7));
+    repeat (600) @(negedge clk);
+    if (answered_writes != writes0) fail("a parked write was answered before the commit");
+
+    // The model commits the page, then applies the parked writes in their order
+    model_blk[b].major = major + 1'b1;
+    model_blk[b].minor = '0;
+    upd_expect[b].push_back(block_entry(b, model_blk[b]));
+    for (int j = 5; j <= 6; j++) begin
+      foreach (wr_pending[s]) begin
+        if (wr_pending[s].line == line_of(b, j)) begin
+          model_blk[b].minor[j] = 1;
+          upd_expect[b].push_back(block_entry(b, model_blk[b]));
+          wr_pending[s].parked = 1'b0;
+          wr_pending[s].major  = model_blk[b].major;
+          wr_pending[s].minor  = 1;
+        end
+      end
+    end
+    reenc_done_ok    = 1'b1;
+    reenc_done_valid = 1'b1;
+    do @(posedge clk); while (!reenc_done_ready);
+    @(negedge clk);
+    reenc_done_valid = 1'b0;
+    ovf_seen = 1'b0;
+    wait_quiet(60000);
+    if (answered_writes != writes0 + 2) fail("parked writes not answered after the commit");
+    stored = ctr_block_t'(u_mem.peek(block_addr(b)));
+    if (stored.major != major + 1'b1) fail("committed block not persisted with major+1");
+    if (upd_expect[b].size() != 0) fail("commit or parked increments missing from the chains");
+    overflow_ready = 1'b1;
+    finish_test("overflow_commit", e0, m0);
+  endtask
+
   // From the lock on every waiting and new request is refused
   task automatic test_lock();
     int unsigned e0;
@@ -1323,6 +1392,9 @@ module tb_ime_ctr_cache;
     reset_dut();
     set_defaults();
     test_reset();
+    reset_dut();
+    set_defaults();
+    test_overflow_commit();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "ime_ctr_cache bench failed");
