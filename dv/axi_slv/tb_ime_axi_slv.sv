@@ -61,6 +61,16 @@ module tb_axi_slv_bench #(
   ime_pkg::wbuf_req_t  wbuf_req;
   logic                wbuf_rsp_valid;
   ime_pkg::wbuf_rsp_t  wbuf_rsp;
+  logic                reenc_lock_free;
+  logic                write_answer_valid;
+  ime_pkg::line_req_t  write_answer;
+
+  // The counter cache stand-in answers each write one cycle after its line request
+  always @(posedge clk) begin
+    write_answer_valid <= rst_n && line_req_valid && line_req_ready &&
+                          (line_req.op == ime_pkg::LineWrite);
+    write_answer <= line_req;
+  end
 
   ime_axi_slv #(
       .Cfg       (Cfg),
@@ -86,13 +96,13 @@ module tb_axi_slv_bench #(
       .wbuf_req_i       (wbuf_req),
       .wbuf_rsp_valid_o (wbuf_rsp_valid),
       .wbuf_rsp_o       (wbuf_rsp),
-      .write_answer_valid_i(1'b0),
-      .write_answer_slot_i('0),
+      .write_answer_valid_i(write_answer_valid),
+      .write_answer_slot_i(write_answer.slot),
       .reenc_page_valid_i(1'b0),
       .reenc_page_i('0),
       .reenc_held_i('0),
       .reenc_lock_line_i('0),
-      .reenc_lock_free_o()
+      .reenc_lock_free_o(reenc_lock_free)
   );
 
   initial clk = 1'b0;
