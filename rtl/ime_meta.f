@@ -1,3 +1,6 @@
+rtl/ime_mem_mst_wtab.sv
+rtl/ime_mem_mst_bus.sv
+rtl/ime_mem_mst_rdata.sv
 rtl/ime_mem_mst.sv
 rtl/ime_ctr_cache_wait.sv
 rtl/ime_ctr_cache_chain.sv

@@ -227,8 +227,8 @@ module tb_ime_mem_mst;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_dut.wr_take && u_dut.wr_replace) cov_replace++;
-      if (u_dut.wr_alloc && u_dut.wr_in_flight != '0) cov_wait++;
+      if (u_dut.u_wtab.wr_take && u_dut.u_wtab.wr_replace) cov_replace++;
+      if (u_dut.u_wtab.wr_alloc && u_dut.u_wtab.wr_in_flight != '0) cov_wait++;
       for (int p = 0; p < NumMeta; p++) begin
         if (meta_valid[p] && !meta_req[p].write && u_dut.meta_rd_blocked[p]) cov_read_blocked++;
       end
