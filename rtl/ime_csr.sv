@@ -214,9 +214,9 @@ module ime_csr #(
 
   assign command = (write && (word == AddrCtrl)) ? wdata[2:0] : 3'b000;
   assign config_ok = ({meta_base_q, 12'd0} >> region_q) != '0;
-  assign start_ok = stopped;
-  assign format_ok = (stopped && keys_ready_i) || locked;
-  assign shutdown_ok = running;
+  assign start_ok = stopped && !locked;
+  assign format_ok = (stopped && keys_ready_i) || (locked && (stopped || running));
+  assign shutdown_ok = running && !locked;
   assign config_refused = (command[0] && start_ok && !config_ok) ||
       (command[1] && format_ok && !config_ok);
   assign stopped_write = write &&

@@ -53,6 +53,8 @@ module tb_csr_bench #(
   localparam logic [3:0] Stopped = 4'd0;
   localparam logic [3:0] Booting = 4'd1;
   localparam logic [3:0] Running = 4'd4;
+  localparam logic [3:0] Draining = 4'd5;
+  localparam logic [3:0] ShuttingDown = 4'd6;
   localparam logic [3:0] Halted = 4'd7;
 
   logic                     clk;
@@ -371,6 +373,8 @@ module tb_csr_bench #(
     int starts;
     int formats;
     int shutdowns;
+    logic [3:0] locked_states[4];
+    locked_states = '{Booting, Draining, ShuttingDown, Halted};
 
     // START with a bad configuration, then a good one
     apb_write(RegRegion, 32'd30);
@@ -464,7 +468,59 @@ module tb_csr_bench #(
         "START and FORMAT taken, SHUTDOWN refused");
     apb_write(RegCtrl, 32'h0);
     expect_read(RegCtrl, 32'h0, "CTRL reads 0");
+
+    // Commands while locked
+    lock_in = 1'b1;
+    state = Stopped;
+    starts = start_pulses;
+    formats = format_pulses;
+    apb_write(RegIrqStatus, 32'hf);
+    apb_write(RegCtrl, 32'h1);
+    repeat (2) @(negedge clk);
+    check(start_pulses == starts, "START refused while LOCKED in STOPPED");
+    expect_bits(RegIrqStatus, IrqCmdRefused, 1'b1, "IRQ CMD_REFUSED for START while LOCKED");
+    expect_bits(RegStatus, StConfigErr, 1'b0, "START refused while LOCKED leaves CONFIG_ERR clear");
+    apb_write(RegCtrl, 32'h2);
+    repeat (2) @(negedge clk);
+    check(format_pulses == formats + 1, "FORMAT accepted while LOCKED in STOPPED");
+
+    state = Running;
+    shutdowns = shutdown_pulses;
+    apb_write(RegIrqStatus, 32'hf);
+    apb_write(RegCtrl, 32'h4);
+    repeat (2) @(negedge clk);
+    check(shutdown_pulses == shutdowns, "SHUTDOWN refused while LOCKED in RUNNING");
+    expect_bits(RegIrqStatus, IrqCmdRefused, 1'b1, "IRQ CMD_REFUSED for SHUTDOWN while LOCKED");
+
+    foreach (locked_states[i]) begin
+      state = locked_states[i];
+      formats = format_pulses;
+      apb_write(RegIrqStatus, 32'hf);
+      apb_write(RegCtrl, 32'h2);
+      repeat (2) @(negedge clk);
+      check(format_pulses == formats, $sformatf("FORMAT refused while LOCKED in state %0d", state));
+      expect_bits(RegIrqStatus, IrqCmdRefused, 1'b1, $sformatf(
+                  "IRQ CMD_REFUSED for FORMAT while LOCKED in state %0d", state));
+    end
+
+    // A fault lock refuses the same way as the engine's lock
+    lock_in = 1'b0;
+    state = Stopped;
     keys_ready = 1'b0;
+    formats = format_pulses;
+    starts = start_pulses;
+    report_faults(make_fault(ime_pkg::FaultNode, 4'd1, 40'd5), '0, '0);
+    apb_write(RegCtrl, 32'h1);
+    repeat (2) @(negedge clk);
+    check(start_pulses == starts, "START refused after a locking fault");
+    apb_write(RegCtrl, 32'h2);
+    repeat (2) @(negedge clk);
+    check(format_pulses == formats + 1, "FORMAT accepted after a locking fault without KEYS_READY");
+    state = Halted;
+    apb_write(RegCtrl, 32'h2);
+    repeat (2) @(negedge clk);
+    check(format_pulses == formats + 1, "FORMAT refused after a locking fault in HALTED");
+    state = Stopped;
   endtask
 
   task automatic test_key_port();
