@@ -384,6 +384,51 @@ module ime_csr #(
   stop_loss_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stop_loss_q >= 4'd1 && stop_loss_q <= 4'd8)
   else $error("STOP_LOSS out of range");
+
+  start_when_allowed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   command[0] && !(start_ok && config_ok) |=> !start_o)
+  else $error("START passed on while refused");
+
+  format_when_allowed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   command[1] && !(format_ok && config_ok) |=> !format_o)
+  else $error("FORMAT passed on while refused");
+
+  shutdown_when_allowed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) command[2] && !shutdown_ok |=> !shutdown_o)
+  else $error("SHUTDOWN passed on while refused");
+
+  command_only_from_ctrl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(write && (word == AddrCtrl)) |=> !(start_o || format_o || shutdown_o))
+  else $error("command pulse without a CTRL write");
+
+  cmd_refused_stays :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_refused_q |=> cmd_refused_q)
+  else $error("CMD_REFUSED cleared without reset");
+
+  key_refused_stays :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) key_refused_q |=> key_refused_q)
+  else $error("KEY_REFUSED cleared without reset");
+
+  stopped_registers_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !stopped |=> $stable(region_q) && $stable(meta_base_q))
+  else $error("REGION or META_BASE changed outside STOPPED");
+
+  apb_error_only_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_rsp_o.pslverr |-> access && !mapped)
+  else $error("PSLVERR outside an access to an unmapped address");
+
+  ready_after_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !active_q |-> !apb_rsp_o.pready && !key_ready_o && !aes_key_o.valid)
+  else $error("APB or key port ready in the first cycle of reset release");
+
+  key_forwarded_only_on_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aes_key_o.valid |-> key_take)
+  else $error("key forwarded without a transfer");
 `endif
 
 endmodule
