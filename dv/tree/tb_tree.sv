@@ -727,22 +727,22 @@ module tb_tree;
   for (genvar k = 1; k <= H; k++) begin : g_cover
     always @(posedge clk) begin
       if (rst_n) begin
-        if (g_lvl[k].u_lvl.op == 3'd1 && g_lvl[k].u_lvl.pop_to_memory) cover_pop_memory++;
-        if (g_lvl[k].u_lvl.emit && g_lvl[k].u_lvl.head.update &&
-            g_lvl[k].u_lvl.head.state == 3'd4) begin
+        if (g_lvl[k].u_lvl.op == 3'd1 && g_lvl[k].u_lvl.u_store.pop_to_memory) cover_pop_memory++;
+        if (g_lvl[k].u_lvl.u_chain.emit && g_lvl[k].u_lvl.u_chain.head.update &&
+            g_lvl[k].u_lvl.u_chain.head.state == 3'd4) begin
           cover_merged_fetcher++;
         end
-        if (g_lvl[k].u_lvl.emit && g_lvl[k].u_lvl.head.update &&
-            g_lvl[k].u_lvl.head.state == 3'd3) begin
+        if (g_lvl[k].u_lvl.u_chain.emit && g_lvl[k].u_lvl.u_chain.head.update &&
+            g_lvl[k].u_lvl.u_chain.head.state == 3'd3) begin
           cover_merged_end++;
         end
-        if (g_lvl[k].u_lvl.intake_valid && g_lvl[k].u_lvl.in_pending) cover_pending_stall++;
+        if (g_lvl[k].u_lvl.intake_valid && g_lvl[k].u_lvl.u_intake.pending) cover_pending_stall++;
         if (g_lvl[k].u_lvl.intake_valid && g_lvl[k].u_lvl.in_need_entry &&
             g_lvl[k].u_lvl.buf_full) begin
           cover_buffer_full++;
         end
-        if (g_lvl[k].u_lvl.op == 3'd1 && g_lvl[k].u_lvl.released_q &&
-            g_lvl[k].u_lvl.pop_entry.seq != g_lvl[k].u_lvl.released_seq_q) begin
+        if (g_lvl[k].u_lvl.op == 3'd1 && g_lvl[k].u_lvl.u_buf.released_q &&
+            g_lvl[k].u_lvl.pop_entry.seq != g_lvl[k].u_lvl.u_buf.released_seq_q) begin
           cover_multi_pop++;
         end
       end

@@ -1,0 +1,273 @@
+// Speculative buffer of one tree level
+
+// A ring of node versions in allocation order. An entry is allocated at intake, loaded by
+// its fetch, made ready once its check job is out, and popped from the head when the
+// verifier releases its seq. Lookups by node return the newest entry, scanning from the head
+// so that the last match wins. The buffer also forms the check and expect records of the
+// fetched nodes it holds.
+module ime_tree_lvl_buf
+  import ime_pkg::*;
+  import ime_tree_lvl_pkg::*;
+#(
+    parameter int unsigned Level = 1,
+    parameter int unsigned Entries = 4,
+    parameter int unsigned NodeWidth = 8,
+    parameter int unsigned Finds = 1,
+    parameter type buf_entry_t = logic,
+    localparam int unsigned IdxWidth = $clog2(Entries),
+    localparam int unsigned OffsetWidth = 3
+) (
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    // Newest entry of a node
+    input  logic        [      Finds-1:0][NodeWidth-1:0] find_node_i,
+    output logic        [      Finds-1:0]                find_hit_o,
+    output logic        [      Finds-1:0][ IdxWidth-1:0] find_idx_o,
+    // Oldest loaded entry, waiting for its check job
+    output logic                                         check_found_o,
+    output logic        [   IdxWidth-1:0]                check_idx_o,
+    // Node data from memory
+    input  logic                                         fetch_valid_i,
+    input  logic        [   IdxWidth-1:0]                fetch_idx_i,
+    input  logic                                         fetch_error_i,
+    input  tree_node_t                                   fetch_data_i,
+    // Intake: a merge into an entry or a new entry at the tail
+    input  logic                                         merge_i,
+    input  logic                                         alloc_i,
+    input  buf_entry_t                                   alloc_entry_i,
+    input  logic                                         source_hit_i,
+    input  logic        [   IdxWidth-1:0]                source_idx_i,
+    input  logic        [   SeqWidth-1:0]                update_seq_i,
+    input  logic        [OffsetWidth-1:0]                update_offset_i,
+    input  logic        [ EntryWidth-1:0]                update_entry_i,
+    // Check job out, with the fetching chain's own update
+    input  logic                                         check_i,
+    input  logic        [ EntryWidth-1:0]                check_entry_i,
+    // Job submitted on an entry
+    input  logic                                         seal_i,
+    input  logic        [   IdxWidth-1:0]                seal_idx_i,
+    // Copy of a cached node with one entry replaced
+    input  logic                                         copy_i,
+    input  logic        [   IdxWidth-1:0]                copy_idx_i,
+    input  logic        [OffsetWidth-1:0]                copy_offset_i,
+    input  logic        [ EntryWidth-1:0]                copy_entry_i,
+    input  tree_node_t                                   copy_data_i,
+    // Releases from ime_pverify, and the head
+    input  logic                                         release_valid_i,
+    input  logic        [   SeqWidth-1:0]                release_seq_i,
+    output logic                                         pop_ready_o,
+    input  logic                                         pop_i,
+    // Records of fetched nodes
+    output logic                                         check_expect_valid_o,
+    output expect_rec_t                                  check_expect_o,
+    input  logic                                         result_valid_i,
+    input  logic        [   IdxWidth-1:0]                result_idx_i,
+    input  logic        [ EntryWidth-1:0]                result_hash_i,
+    output logic                                         check_valid_o,
+    output check_rec_t                                   check_o,
+    output logic                                         check_bad_o,
+    // Whole buffer
+    output logic        [    Entries-1:0]                valid_o,
+    output buf_entry_t  [    Entries-1:0]                entries_o,
+    output tree_node_t  [    Entries-1:0]                data_o,
+    output logic        [   IdxWidth-1:0]                head_o,
+    output logic        [   IdxWidth-1:0]                tail_o,
+    output logic                                         full_o
+);
+
+  if ((Entries & (Entries - 1)) != 0 || Entries < 2) begin : g_entries_check
+    $error("ime_tree_lvl_buf needs a power-of-two buffer of at least 2 entries");
+  end
+
+  localparam logic [LevelWidth-1:0] ThisLevel = LevelWidth'(Level);
+  localparam logic [LevelWidth-1:0] ChildLevel = LevelWidth'(Level - 1);
+
+  typedef logic [IdxWidth-1:0] idx_t;
+
+  logic       [ Entries-1:0] buf_valid_q;
+  buf_entry_t [ Entries-1:0] buf_q;
+  tree_node_t [ Entries-1:0] buf_data_q;
+  idx_t                      buf_head_q;
+  idx_t                      buf_tail_q;
+  logic       [  IdxWidth:0] buf_count_q;
+  tree_node_t                new_entry_data;
+  logic                      released_q;
+  logic       [SeqWidth-1:0] released_seq_q;
+
+  assign valid_o   = buf_valid_q;
+  assign entries_o = buf_q;
+  assign data_o    = buf_data_q;
+  assign head_o    = buf_head_q;
+  assign tail_o    = buf_tail_q;
+  assign full_o    = (buf_count_q == (IdxWidth + 1)'(Entries));
+
+  // Lookups
+  always_comb begin
+    for (int unsigned f = 0; f < Finds; f++) begin
+      find_hit_o[f] = 1'b0;
+      find_idx_o[f] = '0;
+      for (int unsigned i = 0; i < Entries; i++) begin
+        idx_t position;
+        position = buf_head_q + idx_t'(i);
+        if (buf_valid_q[position] && buf_q[position].node == find_node_i[f]) begin
+          find_hit_o[f] = 1'b1;
+          find_idx_o[f] = position;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    check_found_o = 1'b0;
+    check_idx_o   = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      idx_t position;
+      position = buf_head_q + idx_t'(i);
+      if (buf_valid_q[position] && buf_q[position].state == BufLoaded) begin
+        check_found_o = 1'b1;
+        check_idx_o   = position;
+      end
+    end
+  end
+
+  // Release
+  assign pop_ready_o = buf_valid_q[buf_head_q] && released_q && seq_le(
+      buf_q[buf_head_q].seq, released_seq_q
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_q     <= 1'b0;
+      released_seq_q <= '0;
+    end else if (release_valid_i) begin
+      released_q     <= 1'b1;
+      released_seq_q <= release_seq_i;
+    end
+  end
+
+  // Records
+  assign check_expect_valid_o = check_i && buf_q[check_idx_o].fetch_expect;
+  assign check_expect_o = '{
+          seq: buf_q[check_idx_o].fetch_seq,
+          level: ChildLevel,
+          entry: buf_data_q[check_idx_o][buf_q[check_idx_o].fetch_offset]
+      };
+
+  assign check_valid_o = result_valid_i;
+  assign check_bad_o = buf_q[result_idx_i].error;
+  assign check_o = '{
+          seq: buf_q[result_idx_i].fetch_seq,
+          level: ThisLevel,
+          index: BlockIdxWidth'(buf_q[result_idx_i].node),
+          hash: result_hash_i
+      };
+
+  // Entry state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_valid_q <= '0;
+      buf_head_q  <= '0;
+      buf_tail_q  <= '0;
+      buf_count_q <= '0;
+      for (int unsigned i = 0; i < Entries; i++) buf_q[i] <= '0;
+    end else begin
+      if (fetch_valid_i) begin
+        buf_q[fetch_idx_i].state <= BufLoaded;
+        buf_q[fetch_idx_i].error <= fetch_error_i;
+      end
+
+      if (merge_i) begin
+        buf_q[source_idx_i].seq   <= update_seq_i;
+        buf_q[source_idx_i].dirty <= 1'b1;
+      end else if (alloc_i) begin
+        buf_valid_q[buf_tail_q] <= 1'b1;
+        buf_q[buf_tail_q]       <= alloc_entry_i;
+        buf_tail_q              <= buf_tail_q + 1'b1;
+      end
+
+      if (check_i) buf_q[check_idx_o].state <= BufReady;
+
+      if (seal_i) buf_q[seal_idx_i].sealed <= 1'b1;
+
+      if (pop_i) begin
+        buf_valid_q[buf_head_q] <= 1'b0;
+        buf_head_q              <= buf_head_q + 1'b1;
+      end
+
+      buf_count_q <= buf_count_q + (IdxWidth + 1)'(alloc_i && !merge_i) - (IdxWidth + 1)'(pop_i);
+    end
+  end
+
+  // Entry data has no reset, every entry is written before it is read
+  always_comb begin
+    new_entry_data                  = buf_data_q[source_idx_i];
+    new_entry_data[update_offset_i] = update_entry_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fetch_valid_i) buf_data_q[fetch_idx_i] <= fetch_data_i;
+    if (merge_i) begin
+      buf_data_q[source_idx_i][update_offset_i] <= update_entry_i;
+    end else if (alloc_i && source_hit_i) begin
+      buf_data_q[buf_tail_q] <= new_entry_data;
+    end
+    // The fetching chain's own update goes in once the raw node is on its way to the check
+    if (check_i && buf_q[check_idx_o].fetch_update) begin
+      buf_data_q[check_idx_o][buf_q[check_idx_o].fetch_offset] <= check_entry_i;
+    end
+    if (copy_i) begin
+      buf_data_q[copy_idx_i]                <= copy_data_i;
+      buf_data_q[copy_idx_i][copy_offset_i] <= copy_entry_i;
+    end
+  end
+
+`ifndef SYNTHESIS
+  buffer_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i && !merge_i |-> !full_o)
+  else $error("ime_tree_lvl buffer overflow");
+
+  fetch_response_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fetch_valid_i |-> buf_valid_q[fetch_idx_i] &&
+                                     buf_q[fetch_idx_i].state == BufFetch)
+  else $error("ime_tree_lvl node data for an entry that is not fetching");
+
+  release_moves_forward :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_valid_i && released_q |-> seq_le(
+      released_seq_q, release_seq_i
+  ) && release_seq_i != released_seq_q)
+  else $error("ime_tree_lvl release out of order");
+
+  pop_after_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> pop_ready_o)
+  else $error("ime_tree_lvl buffer popped out of order or before its check");
+
+  result_for_fetched_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   result_valid_i |-> buf_valid_q[result_idx_i] &&
+                                      buf_q[result_idx_i].state == BufReady)
+  else $error("ime_tree_lvl_buf check result for an entry without a check job");
+
+  pop_ready_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pop_i |-> buf_valid_q[buf_head_q] && buf_q[buf_head_q].state == BufReady)
+  else $error("ime_tree_lvl_buf popped an empty or unchecked head");
+
+  merge_into_open_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   merge_i |-> buf_valid_q[source_idx_i] && !buf_q[source_idx_i].sealed &&
+                               buf_q[source_idx_i].state == BufReady)
+  else $error("ime_tree_lvl_buf merge into a sealed or unchecked entry");
+
+  seal_live_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seal_i |-> buf_valid_q[seal_idx_i])
+  else $error("ime_tree_lvl_buf job submitted on an empty entry");
+
+  count_matches_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(buf_count_q) == 32'($countones(
+      buf_valid_q
+  )))
+  else $error("ime_tree_lvl_buf count disagrees with the valid bits");
+`endif
+
+endmodule

@@ -1,0 +1,229 @@
+// Chain queue and chain records of one tree level
+
+// Chains are taken in at the tail in seq order and leave from the head in the same order,
+// once their state is final and a fetched child's expect is known. Hash results, merges
+// and store reads update entries anywhere in the queue. The head sends its end or expect
+// record to ime_pverify as it leaves.
+module ime_tree_lvl_chain
+  import ime_pkg::*;
+  import ime_tree_lvl_pkg::*;
+#(
+    parameter int unsigned Level = 1,
+    parameter int unsigned Depth = 4,
+    parameter int unsigned ExpectDepth = 2,
+    parameter type chain_t = chain_msg_t,
+    parameter type chain_entry_t = logic,
+    localparam int unsigned IdxWidth = $clog2(Depth)
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    // Intake at the tail, and the older waiter it merges
+    input  logic                          push_i,
+    input  chain_entry_t                  push_entry_i,
+    input  logic                          merge_i,
+    input  logic         [  IdxWidth-1:0] merge_chain_i,
+    output logic         [  IdxWidth-1:0] tail_o,
+    output logic                          full_o,
+    // Hash results and job submission
+    input  logic                          hash_valid_i,
+    input  logic         [  IdxWidth-1:0] hash_chain_i,
+    input  logic         [EntryWidth-1:0] hash_entry_i,
+    input  logic                          submit_i,
+    input  logic         [  IdxWidth-1:0] submit_chain_i,
+    // Expected parent entry read from the store
+    input  logic                          expect_valid_i,
+    input  logic         [  IdxWidth-1:0] expect_chain_i,
+    input  logic         [EntryWidth-1:0] expect_entry_i,
+    // Emission to the level above
+    output logic                          chain_valid_o,
+    output chain_t                        chain_o,
+    input  logic                          chain_ready_i,
+    // Expects of fetching chains, and the records to ime_pverify
+    input  logic                          check_expect_valid_i,
+    input  expect_rec_t                   check_expect_i,
+    output logic                          expect_valid_o,
+    output expect_rec_t                   expect_o,
+    output logic                          end_valid_o,
+    output end_rec_t                      end_o,
+    output logic                          records_pending_o,
+    // Whole queue
+    output logic         [     Depth-1:0] valid_o,
+    output chain_entry_t [     Depth-1:0] entries_o
+);
+
+  if ((Depth & (Depth - 1)) != 0 || Depth < 2) begin : g_depth_check
+    $error("ime_tree_lvl_chain needs a power-of-two depth of at least 2");
+  end
+
+  localparam logic [LevelWidth-1:0] ThisLevel = LevelWidth'(Level);
+  localparam logic [LevelWidth-1:0] ChildLevel = LevelWidth'(Level - 1);
+
+  typedef logic [IdxWidth-1:0] idx_t;
+
+  logic         [Depth-1:0] chain_valid_q;
+  chain_entry_t [Depth-1:0] chain_q;
+  idx_t                     chain_head_q;
+  idx_t                     chain_tail_q;
+
+  assign valid_o   = chain_valid_q;
+  assign entries_o = chain_q;
+  assign tail_o    = chain_tail_q;
+  assign full_o    = chain_valid_q[chain_tail_q];
+
+  // Emission from the head
+  // Fields for the wait and hash states are not used at emission
+  /* verilator lint_off UNUSEDSIGNAL */
+  chain_entry_t head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         head_final;
+  logic         head_needs_expect;
+  logic         head_sends_chain;
+  logic         head_ready;
+  logic         emit;
+
+  assign head = chain_q[chain_head_q];
+  assign head_final        = (head.state == ChainEnd) || (head.state == ChainForward) ||
+                             (head.state == ChainHashed);
+  assign head_needs_expect = head.child_fetched && !head.fetched;
+  assign head_sends_chain = (head.state == ChainForward) || (head.state == ChainHashed);
+  assign head_ready        = chain_valid_q[chain_head_q] && head_final &&
+                             (!head_needs_expect || head.expect_ready);
+  assign emit = head_ready && (!head_sends_chain || chain_ready_i);
+
+
+  always_comb begin
+    chain_valid_o         = head_ready && head_sends_chain;
+    chain_o               = '0;
+    chain_o.op            = (head.state == ChainHashed) ? ChainUpd : ChainVeri;
+    chain_o.spec          = (head.state == ChainHashed) && head.spec;
+    chain_o.child_fetched = head.fetched;
+    chain_o.seq           = head.seq;
+    chain_o.index         = BlockIdxWidth'(head.node);
+    chain_o.entry         = (head.state == ChainHashed) ? head.entry : '0;
+  end
+
+  // Expects of fetching chains wait in a queue, so that the head's own expect never holds
+  // them up. At most one a buffer entry is queued.
+  logic                                    expect_room;
+  logic                                    queued_expect_valid;
+  expect_rec_t                             queued_expect;
+  logic                                    head_expect;
+  logic        [$clog2(ExpectDepth+1)-1:0] unused_expect_count;
+
+  assign head_expect = emit && head_needs_expect;
+
+  ime_fifo #(
+      .T    (expect_rec_t),
+      .Depth(ExpectDepth)
+  ) u_expect_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (check_expect_valid_i),
+      .in_ready_o (expect_room),
+      .in_data_i  (check_expect_i),
+      .out_valid_o(queued_expect_valid),
+      .out_ready_i(!head_expect),
+      .out_data_o (queued_expect),
+      .count_o    (unused_expect_count)
+  );
+
+  assign expect_valid_o = head_expect || queued_expect_valid;
+  assign expect_o = head_expect ?
+      '{seq: head.seq, level: ChildLevel, entry: head.expected}
+      : queued_expect;
+
+  assign end_valid_o = emit && (head.state == ChainEnd);
+  assign end_o = '{seq: head.seq, level: ThisLevel, trusted: head.trusted};
+  assign records_pending_o = queued_expect_valid;
+
+  // Queue update
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chain_valid_q <= '0;
+      chain_head_q  <= '0;
+      chain_tail_q  <= '0;
+      for (int unsigned q = 0; q < Depth; q++) chain_q[q] <= '0;
+    end else begin
+      if (emit) begin
+        chain_valid_q[chain_head_q] <= 1'b0;
+        chain_head_q                <= chain_head_q + 1'b1;
+      end
+
+      if (hash_valid_i) begin
+        chain_q[hash_chain_i].entry <= hash_entry_i;
+        chain_q[hash_chain_i].state <= ChainHashed;
+      end
+
+      if (push_i) begin
+        chain_valid_q[chain_tail_q] <= 1'b1;
+        chain_q[chain_tail_q]       <= push_entry_i;
+        chain_tail_q                <= chain_tail_q + 1'b1;
+        // A merged waiter that fetched the node here goes on as VERI, so its check is paired
+        if (merge_i) begin
+          chain_q[merge_chain_i].state <= chain_q[merge_chain_i].fetched ? ChainForward : ChainEnd;
+        end
+      end
+
+      if (submit_i) chain_q[submit_chain_i].state <= ChainHashing;
+
+      if (expect_valid_i) begin
+        chain_q[expect_chain_i].expected     <= expect_entry_i;
+        chain_q[expect_chain_i].expect_ready <= 1'b1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  chain_out_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   chain_valid_o && !chain_ready_i |=> chain_valid_o && $stable(
+      chain_o
+  ))
+  else $error("ime_tree_lvl chain output changed while stalled");
+
+  expect_queue_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_expect_valid_i |-> expect_room)
+  else $error("ime_tree_lvl expect queue overflow");
+
+  queued_expect_waits_for_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   queued_expect_valid && head_expect |=> queued_expect_valid && $stable(
+      queued_expect
+  ))
+  else $error("ime_tree_lvl_chain queued expect lost while the head sent its own");
+
+  chain_queue_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !full_o)
+  else $error("ime_tree_lvl chain queue overflow");
+
+  hash_result_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   hash_valid_i |->
+                   chain_valid_q[hash_chain_i] && chain_q[hash_chain_i].state == ChainHashing)
+  else $error("ime_tree_lvl hash result for a chain that is not hashing");
+
+  merged_waiter_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   push_i && merge_i |-> chain_q[merge_chain_i].state == ChainWait)
+  else $error("ime_tree_lvl merged a chain that was not waiting");
+
+  submit_on_waiting_chain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   submit_i |->
+                   chain_valid_q[submit_chain_i] && chain_q[submit_chain_i].state == ChainWait)
+  else $error("ime_tree_lvl_chain job submitted for a chain that is not waiting");
+
+  expect_for_live_chain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   expect_valid_i |-> chain_valid_q[expect_chain_i])
+  else $error("ime_tree_lvl_chain expect for a chain that is not queued");
+
+  occupied_between_head_and_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (chain_head_q == chain_tail_q) |->
+                   (chain_valid_q == '0) || (chain_valid_q == '1))
+  else $error("ime_tree_lvl_chain valid bits disagree with the head and tail");
+`endif
+
+endmodule

@@ -1,0 +1,190 @@
+// Chain intake of one tree level
+
+// Chains from the level below wait in a two-entry FIFO. The head chain is decoded against
+// the buffer, cache and node table lookups of this cycle into what its intake does, and
+// into the chain queue entry and buffer entry it would take. It is taken when the level
+// chooses the intake as its central operation.
+module ime_tree_lvl_intake
+  import ime_pkg::*;
+  import ime_tree_lvl_pkg::*;
+#(
+    parameter int unsigned QueueDepth = 8,
+    parameter int unsigned Slots = 8,
+    parameter int unsigned NodeWidth = 8,
+    parameter int unsigned PinCountWidth = 4,
+    parameter type chain_t = chain_msg_t,
+    parameter type chain_entry_t = logic,
+    parameter type buf_entry_t = logic,
+    parameter type node_slot_t = logic,
+    localparam int unsigned QueueWidth = $clog2(QueueDepth),
+    localparam int unsigned SlotIdxWidth = $clog2(Slots),
+    localparam int unsigned OffsetWidth = 3
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             alive_i,
+    // Chains from the level below
+    input  logic                             chain_valid_i,
+    input  chain_t                           chain_i,
+    input  logic         [PinCountWidth-1:0] chain_pins_i,
+    output logic                             chain_ready_o,
+    // Head chain
+    output logic                             valid_o,
+    output chain_t                           msg_o,
+    output logic         [PinCountWidth-1:0] pins_o,
+    output logic         [    NodeWidth-1:0] node_o,
+    output logic         [  OffsetWidth-1:0] offset_o,
+    input  logic                             take_i,
+    // Lookups of the head node
+    input  logic                             buf_hit_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  buf_entry_t                       buf_entry_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  tree_node_t                       buf_data_i,
+    input  logic                             cache_hit_i,
+    input  logic                             slot_hit_i,
+    input  logic         [ SlotIdxWidth-1:0] slot_found_i,
+    input  logic                             slot_free_i,
+    input  logic         [ SlotIdxWidth-1:0] slot_new_i,
+    input  node_slot_t   [        Slots-1:0] slots_i,
+    input  logic                             chain_full_i,
+    input  logic         [   QueueWidth-1:0] chain_tail_i,
+    input  logic                             buf_full_i,
+    // Decision
+    output logic                             stall_o,
+    output logic                             update_o,
+    output logic                             miss_o,
+    output logic                             merge_o,
+    output logic                             copy_o,
+    output logic                             trusted_update_o,
+    output logic                             read_o,
+    output logic                             need_entry_o,
+    output logic                             need_slot_o,
+    output logic         [ SlotIdxWidth-1:0] slot_o,
+    output chain_entry_t                     new_chain_o,
+    output buf_entry_t                       new_entry_o,
+    output logic                             merge_previous_o,
+    output logic         [   QueueWidth-1:0] previous_waiter_o
+);
+
+  typedef struct packed {
+    chain_t                   msg;
+    logic [PinCountWidth-1:0] pins;
+  } intake_t;
+
+  // Intake FIFO
+  logic          in_ready;
+  intake_t       intake;
+  logic    [1:0] unused_count;
+
+  // No transfer is taken before the first cycle after reset
+  assign chain_ready_o = in_ready && alive_i;
+
+  ime_fifo #(
+      .T    (intake_t),
+      .Depth(2)
+  ) u_intake_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (chain_valid_i && alive_i),
+      .in_ready_o (in_ready),
+      .in_data_i  ('{msg: chain_i, pins: chain_pins_i}),
+      .out_valid_o(valid_o),
+      .out_ready_i(take_i),
+      .out_data_o (intake),
+      .count_o    (unused_count)
+  );
+
+  // Decision
+  chain_t msg;
+  logic   cache_hit;
+  logic   pending;
+
+  assign msg      = intake.msg;
+  assign msg_o    = msg;
+  assign pins_o   = intake.pins;
+  assign node_o   = NodeWidth'(msg.index >> OffsetWidth);
+  assign offset_o = msg.index[OffsetWidth-1:0];
+  assign update_o = (msg.op == ChainUpd);
+
+  always_comb begin
+    slot_o = slot_hit_i ? slot_found_i : slot_new_i;
+    cache_hit = !buf_hit_i && cache_hit_i;
+    miss_o = !buf_hit_i && !cache_hit_i;
+    // A node whose fetch has not been loaded for its check yet takes no other chain
+    pending = buf_hit_i && (buf_entry_i.state != BufReady);
+    merge_o = update_o && buf_hit_i && !buf_entry_i.sealed;
+    copy_o = update_o && cache_hit && msg.spec;
+    trusted_update_o = update_o && cache_hit && !msg.spec;
+    need_entry_o = miss_o || (update_o && buf_hit_i && buf_entry_i.sealed) || copy_o;
+    need_slot_o = update_o || miss_o;
+    read_o = cache_hit && (msg.child_fetched || copy_o);
+    stall_o           = chain_full_i || pending || (need_entry_o && buf_full_i) ||
+                        (need_slot_o && !slot_hit_i && !slot_free_i);
+  end
+
+  // Chain queue entry and buffer entry of the intake
+  always_comb begin
+    new_chain_o               = '0;
+    new_chain_o.seq           = msg.seq;
+    new_chain_o.update        = update_o;
+    new_chain_o.child_fetched = msg.child_fetched;
+    new_chain_o.fetched       = miss_o;
+    new_chain_o.spec          = !cache_hit || msg.spec;
+    new_chain_o.trusted       = cache_hit && !update_o;
+    new_chain_o.slot          = slot_o;
+    new_chain_o.node          = node_o;
+    new_chain_o.offset        = offset_o;
+    new_chain_o.entry         = msg.entry;
+    if (update_o) begin
+      new_chain_o.state = ChainWait;
+    end else if (miss_o) begin
+      new_chain_o.state = ChainForward;
+    end else begin
+      new_chain_o.state = ChainEnd;
+    end
+    // A buffered node gives its expect at once, a cached one after the store read
+    new_chain_o.expect_ready = !msg.child_fetched || buf_hit_i;
+    new_chain_o.expected     = buf_data_i[offset_o];
+
+    new_entry_o              = '0;
+    new_entry_o.state        = miss_o ? BufFetch : BufReady;
+    new_entry_o.node         = node_o;
+    new_entry_o.seq          = msg.seq;
+    new_entry_o.dirty        = update_o;
+    new_entry_o.fetch_seq    = msg.seq;
+    new_entry_o.fetch_expect = msg.child_fetched;
+    new_entry_o.fetch_update = update_o;
+    new_entry_o.fetch_offset = offset_o;
+    new_entry_o.fetch_queue  = chain_tail_i;
+    new_entry_o.slot         = slot_o;
+
+    // The older waiter on this node is merged into the new version
+    merge_previous_o         = update_o && slot_hit_i && slots_i[slot_o].waiting;
+    previous_waiter_o        = slots_i[slot_o].waiter;
+  end
+
+`ifndef SYNTHESIS
+  take_when_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> valid_o && !stall_o)
+  else $error("ime_tree_lvl_intake chain taken while stalled");
+
+  chain_in_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o && !take_i |=> valid_o && $stable(
+      intake
+  ))
+  else $error("ime_tree_lvl_intake head chain changed before it was taken");
+
+  no_ready_in_reset :
+  assert property (@(posedge clk_i) !alive_i |-> !chain_ready_o)
+  else $error("ime_tree_lvl ready before the first cycle after reset");
+
+  one_intake_action :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> $onehot0(
+      {merge_o, copy_o, trusted_update_o}
+  ))
+  else $error("ime_tree_lvl_intake update decoded two ways");
+`endif
+
+endmodule

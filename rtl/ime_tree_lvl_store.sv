@@ -1,0 +1,433 @@
+// Cache tags, node store and write-backs of one tree level
+
+// The level's central operation drives the tags and the one-read one-write node store.
+// An operation that reads the store leaves its work in the finish register for the next
+// cycle, when the read data is there. Dirty victims and flushed lines go to memory through
+// ime_tree_lvl_mem, which also issues the node fetches.
+module ime_tree_lvl_store
+  import ime_pkg::*;
+  import ime_tree_lvl_pkg::*;
+#(
+    parameter int unsigned Level = 1,
+    parameter int unsigned Lines = 8,
+    parameter int unsigned Ways = 2,
+    parameter int unsigned Entries = 4,
+    parameter int unsigned QueueDepth = 8,
+    parameter int unsigned NodeWidth = 8,
+    parameter type finish_t = logic,
+    parameter type meta_req_t = ime_pkg::meta_req_t,
+    parameter type meta_rsp_t = ime_pkg::meta_rsp_t,
+    localparam int unsigned WayBits = $clog2(Ways),
+    localparam int unsigned WayWidth = (WayBits > 0) ? WayBits : 1,
+    localparam int unsigned EntryIdxWidth = $clog2(Entries),
+    localparam int unsigned QueueWidth = $clog2(QueueDepth),
+    localparam int unsigned OffsetWidth = 3
+) (
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  op_e                                           op_i,
+    // Intake
+    input  logic       [    NodeWidth-1:0]                in_node_i,
+    input  logic       [  OffsetWidth-1:0]                in_offset_i,
+    input  logic       [   EntryWidth-1:0]                in_entry_i,
+    input  logic                                          in_child_fetched_i,
+    input  logic                                          in_read_i,
+    input  logic                                          in_copy_i,
+    input  logic                                          in_trusted_update_i,
+    input  logic                                          in_miss_i,
+    input  logic       [   QueueWidth-1:0]                in_chain_i,
+    input  logic       [EntryIdxWidth-1:0]                in_buf_i,
+    output logic                                          in_hit_o,
+    // Buffer head
+    input  logic       [    NodeWidth-1:0]                pop_node_i,
+    input  logic                                          pop_dirty_i,
+    input  tree_node_t                                    pop_data_i,
+    output logic       [         Ways-1:0][NodeWidth-1:0] view_node_o,
+    input  logic       [         Ways-1:0]                view_pinned_i,
+    output logic                                          pop_needs_write_o,
+    // Job submission on a cached node
+    input  logic       [    NodeWidth-1:0]                submit_node_i,
+    input  logic                                          submit_buf_hit_i,
+    input  logic       [   QueueWidth-1:0]                submit_chain_i,
+    output logic                                          submit_hit_o,
+    // Counter-cache probe
+    input  logic       [    NodeWidth-1:0]                probe_node_i,
+    output logic                                          probe_hit_o,
+    // Write-back of every dirty line
+    input  logic                                          flush_i,
+    output logic       [    NodeWidth-1:0]                flush_node_o,
+    input  logic                                          flush_pinned_i,
+    output logic                                          flush_ready_o,
+    output logic                                          flush_busy_o,
+    // Work of the cycle after a store read
+    output finish_t                                       finish_o,
+    output tree_node_t                                    store_rdata_o,
+    output logic                                          write_busy_o,
+    output logic                                          busy_o,
+    // Node reads and write-backs
+    output logic                                          meta_valid_o,
+    output meta_req_t                                     meta_req_o,
+    input  logic                                          meta_ready_i,
+    input  logic                                          meta_rsp_valid_i,
+    input  meta_rsp_t                                     meta_rsp_i,
+    output logic                                          fault_valid_o,
+    output fault_t                                        fault_o
+);
+
+  localparam int unsigned Sets = Lines / Ways;
+  localparam int unsigned SetBits = $clog2(Sets);
+  localparam int unsigned SetWidth = (SetBits > 0) ? SetBits : 1;
+  localparam int unsigned LineAddrWidth = (Lines > 1) ? $clog2(Lines) : 1;
+  localparam int unsigned Lookups = 4;
+  localparam int unsigned LookIntake = 0;
+  localparam int unsigned LookPop = 1;
+  localparam int unsigned LookSubmit = 2;
+  localparam int unsigned LookProbe = 3;
+
+  typedef logic [NodeWidth-1:0] node_t;
+  typedef logic [SetWidth-1:0] set_t;
+  typedef logic [WayWidth-1:0] way_t;
+  typedef logic [LineAddrWidth-1:0] line_t;
+
+  function automatic set_t set_of(node_t node);
+    return set_t'(node & node_t'(Sets - 1));
+  endfunction
+
+  function automatic line_t line_of(node_t node, way_t way);
+    return line_t'(((32'(node) & (Sets - 1)) << WayBits) | (32'(way) & (Ways - 1)));
+  endfunction
+
+  function automatic way_t way_after(way_t way, int unsigned step);
+    return way_t'((32'(way) + step) & (Ways - 1));
+  endfunction
+
+  way_t                      victim_ptr_q;
+  finish_t                   finish_q;
+  logic                      flush_active_q;
+  logic    [LineAddrWidth:0] flush_line_q;
+
+  assign finish_o = finish_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Tags and store
+  // ---------------------------------------------------------------------------------------
+
+  logic       [       Lookups-1:0][NodeWidth-1:0] lookup_node;
+  logic       [       Lookups-1:0]                lookup_hit;
+  logic       [       Lookups-1:0][ WayWidth-1:0] lookup_way;
+  set_t                                           view_set;
+  logic       [          Ways-1:0]                view_valid;
+  logic       [          Ways-1:0]                view_dirty;
+  logic       [          Ways-1:0][NodeWidth-1:0] view_node;
+  logic                                           line_dirty;
+  node_t                                          line_node;
+  logic                                           tag_we;
+  set_t                                           tag_set;
+  way_t                                           tag_way;
+  node_t                                          tag_node;
+  logic                                           tag_dirty;
+  logic                                           store_re;
+  line_t                                          store_raddr;
+  logic       [EntriesPerNode-1:0]                store_we;
+  line_t                                          store_waddr;
+  tree_node_t                                     store_wdata;
+  tree_node_t                                     store_rdata;
+
+  assign lookup_node[LookIntake] = in_node_i;
+  assign lookup_node[LookPop]    = pop_node_i;
+  assign lookup_node[LookSubmit] = submit_node_i;
+  assign lookup_node[LookProbe]  = probe_node_i;
+  assign in_hit_o                = lookup_hit[LookIntake];
+  assign submit_hit_o            = lookup_hit[LookSubmit];
+  assign probe_hit_o             = lookup_hit[LookProbe];
+  assign view_node_o             = view_node;
+  assign flush_node_o            = line_node;
+  assign store_rdata_o           = store_rdata;
+
+  ime_tree_lvl_tags #(
+      .Lines    (Lines),
+      .Ways     (Ways),
+      .NodeWidth(NodeWidth),
+      .Lookups  (Lookups)
+  ) u_tags (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .lookup_node_i(lookup_node),
+      .lookup_hit_o (lookup_hit),
+      .lookup_way_o (lookup_way),
+      .view_set_i   (view_set),
+      .view_valid_o (view_valid),
+      .view_dirty_o (view_dirty),
+      .view_node_o  (view_node),
+      .line_i       (flush_line_q[LineAddrWidth-1:0]),
+      .line_dirty_o (line_dirty),
+      .line_node_o  (line_node),
+      .tag_we_i     (tag_we),
+      .tag_set_i    (tag_set),
+      .tag_way_i    (tag_way),
+      .tag_node_i   (tag_node),
+      .tag_dirty_i  (tag_dirty),
+      .store_re_i   (store_re),
+      .store_raddr_i(store_raddr),
+      .store_we_i   (store_we),
+      .store_waddr_i(store_waddr),
+      .store_wdata_i(store_wdata),
+      .store_rdata_o(store_rdata)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Victim of a pop
+  // ---------------------------------------------------------------------------------------
+
+  logic pop_hit;
+  logic pop_has_victim;
+  way_t pop_victim;
+  logic pop_victim_dirty;
+  logic pop_to_memory;
+
+  assign pop_hit  = lookup_hit[LookPop];
+  assign view_set = set_of(pop_node_i);
+
+  always_comb begin
+    // An invalid way first, then the first unpinned way from the rotating pointer
+    pop_has_victim = 1'b0;
+    pop_victim     = '0;
+    for (int unsigned i = 0; i < Ways; i++) begin
+      way_t w;
+      w = way_after(victim_ptr_q, i);
+      if (!pop_has_victim && !(view_valid[w] && view_pinned_i[w])) begin
+        pop_has_victim = 1'b1;
+        pop_victim     = w;
+      end
+    end
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (!view_valid[w]) begin
+        pop_has_victim = 1'b1;
+        pop_victim     = way_t'(w);
+      end
+    end
+    pop_victim_dirty  = view_valid[pop_victim] && view_dirty[pop_victim];
+    pop_to_memory     = !pop_hit && !pop_has_victim;
+    pop_needs_write_o = !pop_hit && (pop_to_memory ? pop_dirty_i : pop_victim_dirty);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_ptr_q <= '0;
+    end else if (op_i == OpPop && !pop_hit && !pop_to_memory) begin
+      victim_ptr_q <= way_after(victim_ptr_q, 1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Tag writes and store port use
+  // ---------------------------------------------------------------------------------------
+
+  always_comb begin
+    tag_we      = 1'b0;
+    tag_set     = '0;
+    tag_way     = '0;
+    tag_node    = '0;
+    tag_dirty   = 1'b0;
+    store_re    = 1'b0;
+    store_raddr = '0;
+    store_we    = '0;
+    store_waddr = '0;
+    store_wdata = '0;
+    unique case (op_i)
+      OpIntake: begin
+        store_raddr = line_of(in_node_i, lookup_way[LookIntake]);
+        store_waddr = line_of(in_node_i, lookup_way[LookIntake]);
+        store_re    = in_read_i;
+        if (in_trusted_update_i) begin
+          store_we[in_offset_i]    = 1'b1;
+          store_wdata[in_offset_i] = in_entry_i;
+          tag_we                   = 1'b1;
+          tag_set                  = set_of(in_node_i);
+          tag_way                  = lookup_way[LookIntake];
+          tag_node                 = in_node_i;
+          tag_dirty                = 1'b1;
+        end
+      end
+      OpPop: begin
+        tag_node    = pop_node_i;
+        tag_set     = set_of(pop_node_i);
+        store_wdata = pop_data_i;
+        if (pop_hit) begin
+          tag_we      = 1'b1;
+          tag_way     = lookup_way[LookPop];
+          tag_dirty   = view_dirty[lookup_way[LookPop]] || pop_dirty_i;
+          store_waddr = line_of(pop_node_i, lookup_way[LookPop]);
+          store_we    = '1;
+        end else if (!pop_to_memory) begin
+          // The victim is read in the cycle it is overwritten, which returns the old line
+          tag_we      = 1'b1;
+          tag_way     = pop_victim;
+          tag_dirty   = pop_dirty_i;
+          store_waddr = line_of(pop_node_i, pop_victim);
+          store_raddr = line_of(pop_node_i, pop_victim);
+          store_we    = '1;
+          store_re    = pop_victim_dirty;
+        end
+      end
+      OpSubmit: begin
+        store_raddr = line_of(submit_node_i, lookup_way[LookSubmit]);
+        store_re    = !submit_buf_hit_i;
+      end
+      OpFlush: begin
+        store_raddr = flush_line_q[LineAddrWidth-1:0];
+        store_re    = line_dirty;
+        tag_we      = line_dirty;
+        tag_set     = set_of(line_node);
+        tag_way     = way_t'(32'(flush_line_q) & (Ways - 1));
+        tag_node    = line_node;
+        tag_dirty   = 1'b0;
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      finish_q <= '0;
+    end else begin
+      finish_q <= '0;
+      unique case (op_i)
+        OpIntake: begin
+          if (in_read_i) begin
+            finish_q.kind    <= in_copy_i ? FinCopy : FinExpect;
+            finish_q.capture <= in_child_fetched_i;
+            finish_q.chain   <= in_chain_i;
+            finish_q.entry   <= in_buf_i;
+            finish_q.offset  <= in_offset_i;
+            finish_q.value   <= in_entry_i;
+          end
+        end
+        OpPop: begin
+          if (!pop_hit && !pop_to_memory && pop_victim_dirty) begin
+            finish_q.kind <= FinWriteBack;
+            finish_q.node <= view_node[pop_victim];
+          end
+        end
+        OpSubmit: begin
+          if (!submit_buf_hit_i) begin
+            finish_q.kind  <= FinSubmit;
+            finish_q.chain <= submit_chain_i;
+            finish_q.node  <= submit_node_i;
+          end
+        end
+        OpFlush: begin
+          if (line_dirty) begin
+            finish_q.kind <= FinWriteBack;
+            finish_q.node <= line_node;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Memory and flush
+  // ---------------------------------------------------------------------------------------
+
+  logic       write_valid;
+  node_t      write_node;
+  tree_node_t write_data;
+  logic       write_busy;
+  logic       mem_busy;
+  logic       flush_done;
+  logic       flush_blocked;
+
+  assign write_busy_o = write_busy;
+  assign busy_o       = mem_busy;
+
+  always_comb begin
+    write_valid = 1'b0;
+    write_node  = finish_q.node;
+    write_data  = store_rdata;
+    if (op_i == OpPop && pop_to_memory && pop_dirty_i) begin
+      write_valid = 1'b1;
+      write_node  = pop_node_i;
+      write_data  = pop_data_i;
+    end else if (finish_q.kind == FinWriteBack) begin
+      write_valid = 1'b1;
+    end
+  end
+
+  ime_tree_lvl_mem #(
+      .Level     (Level),
+      .Entries   (Entries),
+      .NodeWidth (NodeWidth),
+      .meta_req_t(meta_req_t),
+      .meta_rsp_t(meta_rsp_t)
+  ) u_mem (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .read_valid_i    (op_i == OpIntake && in_miss_i),
+      .read_entry_i    (in_buf_i),
+      .read_node_i     (in_node_i),
+      .write_valid_i   (write_valid),
+      .write_node_i    (write_node),
+      .write_data_i    (write_data),
+      .write_busy_o    (write_busy),
+      .meta_valid_o    (meta_valid_o),
+      .meta_req_o      (meta_req_o),
+      .meta_ready_i    (meta_ready_i),
+      .meta_rsp_valid_i(meta_rsp_valid_i),
+      .meta_rsp_i      (meta_rsp_i),
+      .busy_o          (mem_busy),
+      .fault_valid_o   (fault_valid_o),
+      .fault_o         (fault_o)
+  );
+
+  assign flush_done    = (32'(flush_line_q) >= Lines);
+  assign flush_blocked = line_dirty && (write_busy || flush_pinned_i);
+  assign flush_ready_o = flush_active_q && !flush_done && !flush_blocked;
+  assign flush_busy_o  = flush_active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_active_q <= 1'b0;
+      flush_line_q   <= '0;
+    end else begin
+      if (flush_i && !flush_active_q) begin
+        flush_active_q <= 1'b1;
+        flush_line_q   <= '0;
+      end else if (op_i == OpFlush) begin
+        flush_line_q <= flush_line_q + 1'b1;
+      end else if (flush_active_q && flush_done && finish_q.kind == FinNone && !mem_busy) begin
+        flush_active_q <= 1'b0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  pop_write_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (op_i == OpPop) && pop_needs_write_o |-> !write_busy)
+  else $error("ime_tree_lvl_store pop wrote back while the write-back register was full");
+
+  flush_step_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (op_i == OpFlush) |-> flush_active_q && !flush_done)
+  else $error("ime_tree_lvl_store flush step outside a flush");
+
+  flush_skips_pinned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (op_i == OpFlush) && line_dirty |-> !flush_pinned_i && !write_busy)
+  else $error("ime_tree_lvl_store pinned or blocked line written back");
+
+  victim_not_pinned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (op_i == OpPop) && !pop_hit && !pop_to_memory |->
+                   !(view_valid[pop_victim] && view_pinned_i[pop_victim]))
+  else $error("ime_tree_lvl_store pinned line chosen as victim");
+
+  finish_after_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (op_i != OpNone) |-> finish_q.kind == FinNone)
+  else $error("ime_tree_lvl_store operation started before the last one finished");
+`endif
+
+endmodule
