@@ -73,9 +73,11 @@ target, and every failing case is in the known issues list.
      - high
      - Re-encryption takes the line lock ahead of requests waiting for the page's
        increment
-     - - ``top_overflow_with_traffic`` fails on both builds, see Known issues
-       - ``top_overflow_partial_write`` fails on both builds, see Known issues
-       - ``test-ctr-cache`` case ``overflow_hand_off`` passes
+     - - ``top_overflow_with_traffic`` passes on both builds
+       - ``top_overflow_partial_write`` passes on both builds
+       - ``test-ctr-cache`` cases ``overflow_hand_off`` and ``overflow_commit`` pass
+       - ``test-reenc`` passes on both builds, with lines held by earlier requests and
+         released late
    * - 7
      - The drain waits for W beats that may never come, for many re-encryptions, and for
        a top buffer that appends one version a chain, and exceeds 4,096 cycles
