@@ -1007,9 +1007,8 @@ Unlike step 2, a write line still waiting for a credit, a counter fill or a line
 is waited for and not answered SLVERR, so the bound is not assured (see the known issues
 list). A re-encryption in progress completes as in step 4, no page starts one once
 ``pf_warn_ni`` has fallen, and a write that waits for an overflowing page gets SLVERR as
-step 2 says. In STOPPED and
-RECOVERING a falling ``pf_warn_ni`` goes to HALTED at once with ``drain_done_o`` set and
-commits nothing. A boot in progress runs to its end and is followed by a drain only if it
+step 2 says. In STOPPED and RECOVERING a falling ``pf_warn_ni`` goes to HALTED at once
+with ``drain_done_o`` set and commits nothing. A boot in progress runs to its end and is followed by a drain only if it
 enters RUNNING.
 
 Orderly shutdown
