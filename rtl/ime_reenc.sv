@@ -238,22 +238,27 @@ module ime_reenc #(
     end
   end
 
+  // Blocks received per line
+  logic [Lines-1:0][PadCountWidth-1:0] pad_arrived;
+
+  always_comb begin
+    for (int unsigned j = 0; j < Lines; j++) begin
+      pad_arrived[j] = '0;
+      for (int unsigned p = 0; p < Pipes; p++) begin
+        if (aes_rsp_valid_i[p] && (offset_t'(aes_rsp_i[p].tag) == offset_t'(j))) begin
+          pad_arrived[j] = pad_arrived[j] + 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pad_count_q <= '0;
     end else if (start) begin
       pad_count_q <= '0;
     end else begin
-      for (int unsigned j = 0; j < Lines; j++) begin
-        logic [PadCountWidth-1:0] arrived;
-        arrived = '0;
-        for (int unsigned p = 0; p < Pipes; p++) begin
-          if (aes_rsp_valid_i[p] && (offset_t'(aes_rsp_i[p].tag) == offset_t'(j))) begin
-            arrived = arrived + 1'b1;
-          end
-        end
-        pad_count_q[j] <= pad_count_q[j] + arrived;
-      end
+      for (int unsigned j = 0; j < Lines; j++) pad_count_q[j] <= pad_count_q[j] + pad_arrived[j];
     end
   end
 
