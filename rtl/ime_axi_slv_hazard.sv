@@ -81,6 +81,25 @@ module ime_axi_slv_hazard #(
   end
 
 `ifndef SYNTHESIS
+  // A line is held by at most one write slot, and never by a write and a read at once
+  logic line_shared;
+
+  always_comb begin
+    line_shared = 1'b0;
+    for (int unsigned w = 0; w < WrSlots; w++) begin
+      for (int unsigned other = w + 1; other < WrSlots; other++) begin
+        line_shared |= wr_live_q[w] && wr_live_q[other] && (wr_line_q[w] == wr_line_q[other]);
+      end
+      for (int unsigned r = 0; r < RdSlots; r++) begin
+        line_shared |= wr_live_q[w] && rd_live_q[r] && (wr_line_q[w] == rd_line_q[r]);
+      end
+    end
+  end
+
+  line_held_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !line_shared)
+  else $error("a write shares its line with another live request");
+
   rd_set_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_set_i |-> !rd_live_q[rd_set_slot_i])
   else $error("read slot entered twice");

@@ -120,6 +120,15 @@ module ime_axi_slv_order #(
   head_is_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (head_q & ~live_q) == '0)
   else $error("head flag on a free entry");
+
+  head_or_behind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((head_q | behind_q) == live_q) && ((head_q & behind_q) == '0))
+  else $error("live entry neither head nor behind another, or both");
+
+  tail_is_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (tail_q & ~live_q) == '0)
+  else $error("tail flag on a free entry");
 `endif
 
 endmodule

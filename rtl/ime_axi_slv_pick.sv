@@ -65,6 +65,10 @@ module ime_axi_slv_pick #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt_o))
   else $error("pick grant not one-hot");
 
+  ack_with_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_i |-> valid_o)
+  else $error("pick acknowledged without a grant");
+
   grant_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ((gnt_o & ~req_i) == '0) && (valid_o == (gnt_o != '0)))

@@ -350,6 +350,15 @@ module ime_axi_slv_rob
                    issue |-> busy_q[beat.slot] && done_q[beat.slot])
   else $error("beat sent from a slot without data");
 
+  done_slots_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (done_q & ~busy_q) == '0)
+  else $error("read slot done while free");
+
+  pick_done_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pick_take |-> busy_q[pick_slot] && done_q[pick_slot] && head[pick_slot])
+  else $error("read segment sent out of order or before its data");
+
   r_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    r_valid_o && !r_ready_i |=> r_valid_o && $stable(

@@ -182,6 +182,13 @@ module ime_axi_slv_split
                    segment_valid_o |-> (beats_q != '0) && (beats_q <= remaining_q))
   else $error("segment beat count out of range");
 
+  burst_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   burst_valid_i && !burst_ready_o |=> burst_valid_i && $stable(
+      burst_i
+  ))
+  else $error("burst changed while waiting for the splitter");
+
   legal_size :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    segment_valid_o && (resp_q == ime_pkg::AxiOkay) |-> 32'(size_q) <= LineLog2)
