@@ -311,10 +311,13 @@ accepted, and it asks ime_root for the CLOSED and CLEAN commits.
 The drain's wait uses two signals. A counter goes up when a write line gets its counter
 and down when that line completes after its memory B, and a quiet signal says that the
 counter cache, the tree levels and the memory master are idle, no chain is live and
-ime_root has no commit in progress. Lines that still wait for a credit, a counter fill or
-a hazard when the drain starts are served and waited for, instead of being answered
-SLVERR as the drain rule says. This can stretch the drain past its bound and is in the
-known issues list.
+ime_root has no commit in progress. In DRAINING and HALTED the host slave passes no write
+line to the counter cache. A line in its write queue and a merged read-modify-write are
+finished with SLVERR, one in each cycle without a write line_done, and a line whose W data
+completes in the drain takes no slot and only marks its burst SLVERR. Lines that already
+wait in the counter cache for a credit or a counter fill are served and waited for,
+instead of being answered SLVERR as the drain rule says. This can stretch the drain past
+its bound and is in the known issues list.
 
 Re-encryption
 -------------

@@ -3,7 +3,8 @@
 // per-line segments. Read and write segments go to ime_ctr_cache as line requests, one a
 // cycle, once the hazard table shows no conflicting request on their line, and a stream
 // whose head waits holds the segments behind it. Responses return in order per ID through
-// the read reorder buffer and the write burst table.
+// the read reorder buffer and the write burst table. Once a drain starts, no further write
+// line goes to the counter cache, and each line that has not gone yet is answered SLVERR.
 
 module ime_axi_slv
   import ime_axi_slv_pkg::*;
@@ -22,6 +23,7 @@ module ime_axi_slv
     input  logic                running_i,
     input  logic                lock_i,
     input  logic                accept_i,
+    input  logic                drain_i,
     // Line requests to ime_ctr_cache
     output logic                line_req_valid_o,
     input  logic                line_req_ready_i,
@@ -254,12 +256,37 @@ module ime_axi_slv
   logic        [Cfg.wr_outstanding-1:0] merged_grant;
   logic                                 merged_take;
 
+  // In a drain the line at the head of the write queue, then a merged read-modify-write,
+  // is finished with SLVERR in a cycle without a write line_done
+  logic                                 drop_queued;
+  logic                                 drop_merged;
+  logic                                 slot_done;
+  ime_pkg::line_op_e                    slot_done_op;
+  logic        [       WrSlotWidth-1:0] slot_done_slot;
+  ime_pkg::axi_resp_e                   slot_done_resp;
+
+  assign drop_queued = drain_i && wr_valid && !wr_done;
+  assign drop_merged = drain_i && merged_valid && !wr_done && !drop_queued;
+  assign slot_done = wr_done || drop_queued || drop_merged;
+
+  always_comb begin
+    slot_done_op   = line_done_i.op;
+    slot_done_slot = WrSlotWidth'(line_done_i.slot);
+    slot_done_resp = line_done_i.resp;
+    if (!wr_done) begin
+      slot_done_op   = ime_pkg::LineWrite;
+      slot_done_slot = drop_queued ? WrSlotWidth'(wr_line.slot) : merged_slot;
+      slot_done_resp = ime_pkg::AxiSlverr;
+    end
+  end
+
   ime_axi_slv_wbuf #(
       .Cfg(Cfg)
   ) u_wbuf (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .active_i        (active_q),
+      .drain_i         (drain_i),
       .burst_valid_i   (aw_valid),
       .burst_ready_o   (aw_ready),
       .burst_i         (aw_head),
@@ -275,10 +302,10 @@ module ime_axi_slv
       .merged_slot_o   (merged_slot),
       .merged_grant_o  (merged_grant),
       .merged_take_i   (merged_take),
-      .done_i          (wr_done),
-      .done_op_i       (line_done_i.op),
-      .done_slot_i     (WrSlotWidth'(line_done_i.slot)),
-      .done_resp_i     (line_done_i.resp),
+      .done_i          (slot_done),
+      .done_op_i       (slot_done_op),
+      .done_slot_i     (slot_done_slot),
+      .done_resp_i     (slot_done_resp),
       .done_data_i     (line_done_i.data),
       .wbuf_req_valid_i(wbuf_req_valid_i),
       .wbuf_req_ready_o(wbuf_req_ready_o),
@@ -313,8 +340,8 @@ module ime_axi_slv
       .rd_clear_slot_i(RdSlotWidth'(line_done_i.slot)),
       .wr_set_i       (wr_issue),
       .wr_set_slot_i  (WrSlotWidth'(wr_line.slot)),
-      .wr_clear_i     (wr_release),
-      .wr_clear_slot_i(WrSlotWidth'(line_done_i.slot)),
+      .wr_clear_i     (wr_release || drop_merged),
+      .wr_clear_slot_i(wr_release ? WrSlotWidth'(line_done_i.slot) : merged_slot),
       .wr_slot_line_o (wr_slot_line)
   );
 
@@ -350,8 +377,8 @@ module ime_axi_slv
 
   assign rd_error = (rd_segment.resp != ime_pkg::AxiOkay);
 
-  assign eligible[SourceMerged] = merged_valid;
-  assign eligible[SourceWrite] = wr_valid && !wr_conflict;
+  assign eligible[SourceMerged] = merged_valid && !drain_i;
+  assign eligible[SourceWrite] = wr_valid && !wr_conflict && !drain_i;
   assign eligible[SourceRead] = rd_valid && !rd_error && rd_free_valid && !rd_conflict;
 
   ime_rr_arb #(
@@ -369,8 +396,8 @@ module ime_axi_slv
   assign issue = grant_valid && out_space;
   assign rd_issue = issue && grant[SourceRead];
   assign wr_issue = issue && grant[SourceWrite];
-  assign merged_take = issue && grant[SourceMerged];
-  assign wr_ready = wr_issue;
+  assign merged_take = (issue && grant[SourceMerged]) || drop_merged;
+  assign wr_ready = wr_issue || drop_queued;
 
   // Error segments need a slot for ordering but no line request
   assign rd_alloc = rd_issue || (rd_valid && rd_error && rd_free_valid);
@@ -454,6 +481,32 @@ module ime_axi_slv
   one_line_request_a_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant & {Sources{issue}}))
   else $error("two line requests in one cycle");
+
+  w_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   host_req_i.w_valid && !host_rsp_o.w_ready |=> host_req_i.w_valid)
+  else $error("host dropped WVALID before WREADY");
+
+  wbuf_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wbuf_req_valid_i && !wbuf_req_ready_o |=> wbuf_req_valid_i && $stable(
+      wbuf_req_i
+  ))
+  else $error("write buffer request changed while stalled");
+
+  no_write_line_in_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue && drain_i |-> grant[SourceRead])
+  else $error("write line handed to the counter cache in a drain");
+
+  one_slot_finish_a_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   $onehot0({wr_done, drop_queued, drop_merged}))
+  else $error("two write slots finished in one cycle");
+
+  read_slot_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_alloc |-> rd_free_valid && !(rd_issue && rd_error))
+  else $error("read slot taken without a free one, or an error segment issued");
 `endif
 
 endmodule

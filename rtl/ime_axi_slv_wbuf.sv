@@ -2,7 +2,8 @@
 // and a finished segment takes a write slot, lands in the write buffer RAM with its
 // strobes, and is queued for issue. A partial line is read first (LineRmwRead), the read
 // data fills the unstrobed bytes when its line_done returns, and the slot then waits for
-// its LineWrite. ime_line_dp reads the buffer through the wbuf port.
+// its LineWrite. ime_line_dp reads the buffer through the wbuf port. In a drain a
+// finished segment takes no slot and only marks its burst SLVERR.
 
 module ime_axi_slv_wbuf
   import ime_axi_slv_pkg::*;
@@ -15,6 +16,7 @@ module ime_axi_slv_wbuf
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
     input  logic                                          active_i,
+    input  logic                                          drain_i,
     // Bursts from AW
     input  logic                                          burst_valid_i,
     output logic                                          burst_ready_o,
@@ -71,6 +73,7 @@ module ime_axi_slv_wbuf
   logic               [BurstWidth-1:0] alloc_entry;
   logic                                alloc;
   logic                                add;
+  logic                                drop;
   logic                                close;
   logic                                finish;
   logic               [BurstWidth-1:0] finish_entry;
@@ -155,7 +158,7 @@ module ime_axi_slv_wbuf
   end
 
   // A beat that ends a segment needs a slot, the RAM write port and room in the queue
-  assign store_line = final_beat && !error_segment;
+  assign store_line = final_beat && !error_segment && !drain_i;
   assign w_ready_o = active_i && segment_valid && (!first_beat || alloc_ready) &&
       (!store_line || (free_valid && !merge_write && queue_ready));
   assign take_beat = w_valid_i && w_ready_o;
@@ -163,6 +166,7 @@ module ime_axi_slv_wbuf
 
   assign alloc = take_beat && first_beat;
   assign add = take_beat && store_line;
+  assign drop = take_beat && final_beat && !error_segment && drain_i;
   assign close = take_beat && final_beat && segment.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -345,6 +349,8 @@ module ime_axi_slv_wbuf
       .alloc_resp_i (segment.resp),
       .add_i        (add),
       .add_entry_i  (burst_entry),
+      .fail_i       (drop),
+      .fail_entry_i (burst_entry),
       .close_i      (close),
       .close_entry_i(burst_entry),
       .done_i       (finish),
@@ -384,6 +390,32 @@ module ime_axi_slv_wbuf
   w_ready_needs_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_ready_o |-> active_i)
   else $error("W taken while inactive");
+
+  add_to_free_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   add |-> free_valid && !slot_busy_q[free_slot])
+  else $error("write line stored without a free slot");
+
+  merged_slots_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (merged_q & ~slot_busy_q) == '0)
+  else $error("merged flag on a free write slot");
+
+  merge_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   merge_read |-> !merged_q[done_slot_i] &&
+                   !(merge_write && (merge_slot_q == done_slot_i)))
+  else $error("second read-modify-write read for one slot");
+
+  no_store_in_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_i |-> !add)
+  else $error("write line stored in a drain");
+
+  line_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   line_valid_o && !line_ready_i |=> line_valid_o && $stable(
+      line_o
+  ))
+  else $error("queued write line changed while stalled");
 `endif
 
 endmodule

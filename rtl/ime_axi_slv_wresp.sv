@@ -1,7 +1,8 @@
 // Write burst table. An entry follows one AW burst from its first W beat to its B
 // response. It counts the lines in flight and keeps the worst response, and it is complete
-// once its last line is issued and every line has its line_done. Complete entries leave
-// in per-ID order.
+// once its last line is issued and every line has its line_done. A line that fails
+// without a line request only marks the entry SLVERR. Complete entries leave in per-ID
+// order.
 
 module ime_axi_slv_wresp #(
     parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge,
@@ -19,6 +20,8 @@ module ime_axi_slv_wresp #(
     // Lines of the burst
     input  logic                                          add_i,
     input  logic               [          BurstWidth-1:0] add_entry_i,
+    input  logic                                          fail_i,
+    input  logic               [          BurstWidth-1:0] fail_entry_i,
     input  logic                                          close_i,
     input  logic               [          BurstWidth-1:0] close_entry_i,
     input  logic                                          done_i,
@@ -169,6 +172,9 @@ module ime_axi_slv_wresp #(
         if (done_i && (done_entry_i == BurstWidth'(e)) && (done_resp_i != ime_pkg::AxiOkay)) begin
           resp_q[e] <= ime_pkg::AxiSlverr;
         end
+        if (fail_i && (fail_entry_i == BurstWidth'(e))) begin
+          resp_q[e] <= ime_pkg::AxiSlverr;
+        end
       end
     end
   end
@@ -188,6 +194,28 @@ module ime_axi_slv_wresp #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    done_i |-> busy_q[done_entry_i] && (pending_q[done_entry_i] != '0))
   else $error("line_done for a write burst with no line in flight");
+
+  close_open_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   close_i |-> (busy_q[close_entry_i] && !closed_q[close_entry_i]) ||
+                   (alloc_i && (alloc_entry_o == close_entry_i)))
+  else $error("write burst closed twice or while free");
+
+  fail_open_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fail_i |-> (busy_q[fail_entry_i] && !closed_q[fail_entry_i]) ||
+                   (alloc_i && (alloc_entry_o == fail_entry_i)))
+  else $error("line failed in a closed or free write burst");
+
+  b_from_complete_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pick_take |-> complete[pick_entry] && head[pick_entry])
+  else $error("B sent for a burst that is not complete or not first of its ID");
+
+  pending_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   add_i |-> 32'(pending_q[add_entry_i]) < Cfg.wr_outstanding)
+  else $error("more lines in flight than write slots");
 
   b_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

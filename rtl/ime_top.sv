@@ -288,7 +288,14 @@ module ime_top
   logic unused_status;
   assign unused_status = ^{mem_writes_idle, head_seq, verify_fail, probe_node};
 
-  // Host slave
+  // Host slave, which stops handing write lines to the counter cache once a drain starts
+  localparam logic [3:0] StateDraining = 4'd5;
+  localparam logic [3:0] StateHalted = 4'd7;
+
+  logic host_drain;
+
+  assign host_drain = (mode_state == StateDraining) || (mode_state == StateHalted);
+
   ime_axi_slv #(
       .Cfg       (Cfg),
       .host_req_t(host_req_t),
@@ -302,6 +309,7 @@ module ime_top
       .running_i        (running),
       .lock_i           (lock),
       .accept_i         (accept),
+      .drain_i          (host_drain),
       .line_req_valid_o (line_req_valid),
       .line_req_ready_i (line_req_ready),
       .line_req_o       (line_req),

@@ -50,6 +50,7 @@ module tb_axi_slv_bench #(
   logic                running;
   logic                locked;
   logic                accept;
+  logic                drain;
   logic                line_req_valid;
   logic                line_req_ready;
   ime_pkg::line_req_t  line_req;
@@ -75,6 +76,7 @@ module tb_axi_slv_bench #(
       .running_i        (running),
       .lock_i           (locked),
       .accept_i         (accept),
+      .drain_i          (drain),
       .line_req_valid_o (line_req_valid),
       .line_req_ready_i (line_req_ready),
       .line_req_o       (line_req),
@@ -209,6 +211,12 @@ module tb_axi_slv_bench #(
   bit want_running;
   bit want_locked;
   bit want_accept;
+  bit want_drain;
+  bit w_hold;
+  int w_allow;
+  bit drain_seen;
+  longint drain_since;
+  int drain_write_lines;
   bit measure_latency;
   int reset_request;
   bit first_cycle_access;
@@ -409,6 +417,12 @@ module tb_axi_slv_bench #(
     if (pct(be_slow_pct)) e.ready_at += be_slow_lat;
     if (!rd_inflight.exists(line)) rd_inflight[line] = 0;
     if (!wr_holder.exists(line)) wr_holder[line] = 0;
+    // Two cycles for the request queue, filled before the drain started
+    if (req.op != ime_pkg::LineRead && drain && cycle > drain_since + 2) begin
+      drain_write_lines++;
+      check(0, $sformatf("write line %0h reaches the back end %0d cycles into a drain", line,
+                         cycle - drain_since));
+    end
 
     case (req.op)
       ime_pkg::LineRead: begin
@@ -584,6 +598,25 @@ module tb_axi_slv_bench #(
     end
   endfunction
 
+  // A write line that a drain answered without finishing it at the back end
+  function automatic void drop_segment(seg_c s);
+    if (s.rmw_read_done) begin
+      wr_holder[s.line] = 0;
+      wr_slot_busy[s.slot] = 0;
+      be_writes--;
+    end
+    if (wr_line_q.exists(s.line)) begin
+      foreach (wr_line_q[s.line][i]) begin
+        if (wr_line_q[s.line][i] == s) begin
+          wr_line_q[s.line].delete(i);
+          break;
+        end
+      end
+    end
+    s.done = 1;
+    s.resp = RespSlverr;
+  endfunction
+
   // B against the oldest write of its ID
   function automatic void check_b(logic [7:0] id, logic [1:0] resp);
     burst_c b;
@@ -596,6 +629,10 @@ module tb_axi_slv_bench #(
     all_done = 1;
     if (b.cls == RespOkay) begin
       foreach (b.segs[i]) begin
+        if (!b.segs[i].done && drain_seen &&
+            (!b.segs[i].at_back_end || b.segs[i].rmw_read_done)) begin
+          drop_segment(b.segs[i]);
+        end
         if (!b.segs[i].done) all_done = 0;
         else if (b.segs[i].resp != RespOkay) want_resp = RespSlverr;
       end
@@ -664,6 +701,7 @@ module tb_axi_slv_bench #(
       check(!host_rsp.r_valid && !host_rsp.b_valid && !line_req_valid && !wbuf_rsp_valid,
             "valid low in reset");
       host_req <= '0;
+      drain <= 1'b0;
       line_req_ready <= 1'b0;
       line_done_valid <= 1'b0;
       wbuf_req_valid <= 1'b0;
@@ -779,8 +817,10 @@ module tb_axi_slv_bench #(
             default: '0
         };
       end
-      if (w_cur == null && w_pending.size() != 0 && !pct(w_gap_pct)) begin
+      if (w_cur == null && w_pending.size() != 0 && !pct(w_gap_pct) && (!w_hold || w_allow > 0))
+      begin
         w_cur = w_pending.pop_front();
+        if (w_hold) w_allow--;
       end
       host_req.w_valid <= (w_cur != null);
       if (w_cur != null) begin
@@ -825,6 +865,11 @@ module tb_axi_slv_bench #(
       running <= want_running;
       locked  <= want_locked;
       accept  <= want_accept;
+      drain   <= want_drain;
+      if (want_drain && !drain) begin
+        drain_seen  = 1;
+        drain_since = cycle + 1;
+      end
     end
   end
 
@@ -856,6 +901,9 @@ module tb_axi_slv_bench #(
     want_running = 1;
     want_locked = 0;
     want_accept = 1;
+    want_drain = 0;
+    w_hold = 0;
+    w_allow = 0;
     measure_latency = 0;
   endtask
 
@@ -1163,6 +1211,93 @@ module tb_axi_slv_bench #(
     wait_idle(2000);
   endtask
 
+  // A drain stops write lines short of the back end. Lines already there finish, the ones
+  // waiting for a hazard, for W data or for their LineWrite get SLVERR, and SLVERR from the
+  // back end (as for a refused counter) ends a line without a LineWrite.
+  task automatic test_drain();
+    burst_c at_back_end;
+    burst_c merged;
+    burst_c behind_hazard;
+    burst_c split_by_drain;
+    burst_c late;
+    burst_c refused_write;
+    burst_c refused_rmw;
+    burst_c read_behind;
+    int line_beats;
+    phase = "drain";
+    default_knobs();
+    line_beats = 64 / BusBytes;
+    be_hold = 1;
+    drain_write_lines = 0;
+
+    send_write(1, line_addr(500), line_beats - 1, BusLog2, KindIncr, 0);
+    at_back_end = aw_pending[$];
+    wait_back_end(ime_pkg::LineWrite, 500);
+    send_write(2, line_addr(501) + 8, 0, 2, KindIncr, 0);
+    merged = aw_pending[$];
+    wait_back_end(ime_pkg::LineRmwRead, 501);
+    error_line[504] = 1;
+    error_line[505] = 1;
+    send_write(5, line_addr(504), line_beats - 1, BusLog2, KindIncr, 0);
+    refused_write = aw_pending[$];
+    send_write(6, line_addr(505) + 4, 0, 2, KindIncr, 0);
+    refused_rmw = aw_pending[$];
+    wait_back_end(ime_pkg::LineWrite, 504);
+    wait_back_end(ime_pkg::LineRmwRead, 505);
+
+    // The write queue holds this line and every later write behind it
+    send_write(3, line_addr(500), line_beats - 1, BusLog2, KindIncr, 0);
+    behind_hazard = aw_pending[$];
+    send_read(4, line_addr(500), 0, BusLog2, KindIncr);
+    read_behind = ar_pending[$];
+    while (w_pending.size() != 0 || w_cur != null) @(negedge clk);
+
+    // One line of a two-line burst gathered before the drain, one after
+    w_hold  = 1;
+    w_allow = line_beats;
+    send_write(7, line_addr(502), 2 * line_beats - 1, BusLog2, KindIncr, 0);
+    split_by_drain = aw_pending[$];
+    send_write(8, line_addr(506), line_beats - 1, BusLog2, KindIncr, 0);
+    late = aw_pending[$];
+    while (aw_pending.size() != 0 || aw_cur != null || w_allow != 0 || w_cur != null) begin
+      @(negedge clk);
+    end
+    repeat (20) @(negedge clk);
+    check(!behind_hazard.segs[0].at_back_end, "the second write of line 500 waits behind the first");
+
+    want_accept = 0;
+    want_drain  = 1;
+    repeat (10) @(negedge clk);
+    w_hold  = 0;
+    be_hold = 0;
+    wait_idle(5000);
+
+    check(at_back_end.segs[0].done && at_back_end.segs[0].resp == RespOkay,
+          "a write at the back end finishes in a drain");
+    check(!merged.segs[0].at_back_end || merged.segs[0].rmw_read_done,
+          "read-modify-write read returns in a drain");
+    check(merged.segs[0].resp == RespSlverr, "merged line without its LineWrite gets SLVERR");
+    check(!behind_hazard.segs[0].at_back_end && behind_hazard.segs[0].resp == RespSlverr,
+          "a write behind a hazard gets SLVERR without reaching the back end");
+    check(read_behind.segs[0].done && read_behind.segs[0].resp == RespOkay,
+          "a read behind a hazard is still served");
+    check(refused_write.segs[0].resp == RespSlverr, "SLVERR from the back end ends a write");
+    check(refused_rmw.segs[0].resp == RespSlverr && !refused_rmw.segs[0].rmw_read_done,
+          "SLVERR from the back end ends a read-modify-write without a LineWrite");
+    check(split_by_drain.segs[1].resp == RespSlverr && !split_by_drain.segs[1].at_back_end,
+          "a line whose W data ends in a drain gets SLVERR");
+    check(late.segs[0].resp == RespSlverr && !late.segs[0].at_back_end,
+          "a burst with no W data before the drain gets SLVERR");
+    check(drain_write_lines == 0, $sformatf("%0d write lines reached the back end in the drain",
+                                            drain_write_lines));
+
+    error_line.delete();
+    want_drain  = 0;
+    want_accept = 1;
+    repeat (2) @(negedge clk);
+    drain_seen = 0;
+  endtask
+
   task automatic test_random(int bursts, bit with_reset);
     if (with_reset) phase = "random with reset";
     else phase = "random";
@@ -1225,6 +1360,9 @@ module tb_axi_slv_bench #(
     reset_request = 0;
     first_cycle_access = 0;
     reset_left = 4;
+    drain_seen = 0;
+    drain_since = 0;
+    drain_write_lines = 0;
     ctl = '0;
     ctl.region_log2 = 6'(RegionLog2);
     default_knobs();
@@ -1248,6 +1386,7 @@ module tb_axi_slv_bench #(
     test_capacity();
     test_errors();
     test_accept_hold();
+    test_drain();
     test_random(3000, 0);
     test_random(2000, 1);
 
