@@ -212,6 +212,7 @@ module tb_axi_slv_bench #(
   bit want_locked;
   bit want_accept;
   bit want_drain;
+  longint held_line;
   bit w_hold;
   int w_allow;
   bit drain_seen;
@@ -835,7 +836,10 @@ module tb_axi_slv_bench #(
         int ready[$];
         ready.delete();
         foreach (be_list[i]) begin
-          if (be_list[i].state == BeReady && be_list[i].ready_at <= cycle) ready.push_back(i);
+          if (be_list[i].state == BeReady && be_list[i].ready_at <= cycle &&
+              !(be_list[i].op == ime_pkg::LineWrite && be_list[i].line == held_line)) begin
+            ready.push_back(i);
+          end
         end
         if (ready.size() != 0) begin
           int pick;
@@ -902,6 +906,7 @@ module tb_axi_slv_bench #(
     want_locked = 0;
     want_accept = 1;
     want_drain = 0;
+    held_line = -1;
     w_hold = 0;
     w_allow = 0;
     measure_latency = 0;
@@ -1211,6 +1216,39 @@ module tb_axi_slv_bench #(
     wait_idle(2000);
   endtask
 
+  // A LineWrite that the back end holds for a long time, as for a minor overflow waiting
+  // for re-encryption, keeps its line. Later writes to that line fill the write queue, so
+  // W beats stop for every line, and all of them go on once the line is answered.
+  task automatic test_held_line();
+    burst_c fixed;
+    burst_c other_line;
+    int line_beats;
+    phase = "held line";
+    default_knobs();
+    line_beats = 64 / BusBytes;
+    held_line = 600;
+    send_write(1, line_addr(600) + 8, 0, 2, KindIncr, 0);
+    wait_back_end(ime_pkg::LineWrite, 600);
+    send_write(2, line_addr(600), line_beats - 1, BusLog2, KindIncr, 1);
+    send_write(3, line_addr(600) + 24, 0, BusLog2, KindIncr, 0);
+    send_write(4, line_addr(600) + 40, 5, 3, KindFixed, 1);
+    fixed = aw_pending[$];
+    send_write(5, line_addr(601), line_beats - 1, BusLog2, KindIncr, 0);
+    other_line = aw_pending[$];
+    repeat (300) @(negedge clk);
+    check(fixed.beats_seen == fixed.len, $sformatf(
+          "last W beat of the FIXED burst waits for the held line (%0d of %0d beats taken)",
+          fixed.beats_seen, fixed.len + 1));
+    check(other_line.beats_seen == 0 && !back_end_has(ime_pkg::LineWrite, 601),
+          "a write to another line waits behind the full write queue");
+    held_line = -1;
+    wait_idle(5000);
+    check(fixed.segs[0].done && fixed.segs[0].resp == RespOkay,
+          "the FIXED burst finishes once the line is answered");
+    check(other_line.segs[0].done && other_line.segs[0].resp == RespOkay,
+          "the other line finishes once the line is answered");
+  endtask
+
   // A drain stops write lines short of the back end. Lines already there finish, the ones
   // waiting for a hazard, for W data or for their LineWrite get SLVERR, and SLVERR from the
   // back end (as for a refused counter) ends a line without a LineWrite.
@@ -1362,6 +1400,7 @@ module tb_axi_slv_bench #(
     reset_left = 4;
     drain_seen = 0;
     drain_since = 0;
+    held_line = -1;
     drain_write_lines = 0;
     ctl = '0;
     ctl.region_log2 = 6'(RegionLog2);
@@ -1386,6 +1425,7 @@ module tb_axi_slv_bench #(
     test_capacity();
     test_errors();
     test_accept_hold();
+    test_held_line();
     test_drain();
     test_random(3000, 0);
     test_random(2000, 1);
