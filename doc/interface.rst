@@ -932,8 +932,8 @@ When ``pf_warn_ni`` is sampled low in RUNNING, the engine enters DRAINING:
    are not written back, because recovery makes up for them.
 6. The engine commits a CLOSED record, enters HALTED and raises ``drain_done_o``.
 
-At the host port the drain starts in the first cycle of DRAINING and lasts until reset,
-through HALTED. From that cycle on, no write line is passed on to the counter cache for its
+At the host port the drain takes effect in the first cycle of DRAINING, and the same rule
+holds in HALTED until reset. From that cycle on, no write line is passed on to the counter cache for its
 increment, and each write line that has not been passed on gets SLVERR at once. This
 covers a line whose last W beat arrives in or after that cycle, a line waiting behind an
 earlier request to its line, and a partial write whose read has returned but whose
@@ -979,10 +979,10 @@ commits CLOSED, unless a counter-block, node or root check has failed, in which 
 commits nothing. Either way it raises ``drain_done_o`` and stays HALTED until reset.
 The host port follows step 2 for lines waiting for W data or a line hazard. Unlike step
 2, a write line still waiting for a credit or a counter fill is waited for and not
-answered SLVERR, so the bound is not assured (see the known issues list). Step 4 does not arise, because re-encryption is not built. In STOPPED and
-RECOVERING a falling ``pf_warn_ni`` goes to HALTED at once with ``drain_done_o`` set and
-commits nothing. A boot in progress runs to its end and is followed by a drain only if it
-enters RUNNING.
+answered SLVERR, so the bound is not assured (see the known issues list). Step 4 does not
+arise, because re-encryption is not built. In STOPPED and RECOVERING a falling
+``pf_warn_ni`` goes to HALTED at once with ``drain_done_o`` set and commits nothing. A
+boot in progress runs to its end and is followed by a drain only if it enters RUNNING.
 
 Orderly shutdown
 ~~~~~~~~~~~~~~~~
