@@ -350,6 +350,12 @@ module ime_axi_slv_rob
                    issue |-> busy_q[beat.slot] && done_q[beat.slot])
   else $error("beat sent from a slot without data");
 
+  free_grant_one_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   $onehot0(free_grant) && ((free_grant & busy_q) == '0) &&
+                   (free_valid_o == (free_grant != '0)) && (free_grant[free_slot_o] || !free_valid_o))
+  else $error("free read slot pick not one-hot or busy");
+
   done_slots_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (done_q & ~busy_q) == '0)
   else $error("read slot done while free");

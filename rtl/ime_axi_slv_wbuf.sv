@@ -391,6 +391,13 @@ module ime_axi_slv_wbuf
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_ready_o |-> active_i)
   else $error("W taken while inactive");
 
+  merged_pick_one_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   $onehot0(merged_grant_o) && ((merged_grant_o & ~merged_q) == '0) &&
+                   (merged_valid_o == (merged_q != '0)) &&
+                   (merged_grant_o[merged_slot_o] || !merged_valid_o))
+  else $error("merged slot pick not one-hot or not merged");
+
   add_to_free_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    add |-> free_valid && !slot_busy_q[free_slot])

@@ -195,6 +195,12 @@ module ime_axi_slv_wresp #(
                    done_i |-> busy_q[done_entry_i] && (pending_q[done_entry_i] != '0))
   else $error("line_done for a write burst with no line in flight");
 
+  free_grant_one_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   $onehot0(free_grant) && ((free_grant & busy_q) == '0) &&
+                   (alloc_ready_o == (free_grant != '0)))
+  else $error("free burst entry pick not one-hot or busy");
+
   close_open_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    close_i |-> (busy_q[close_entry_i] && !closed_q[close_entry_i]) ||

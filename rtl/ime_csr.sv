@@ -426,6 +426,26 @@ module ime_csr #(
                    !active_q |-> !apb_rsp_o.pready && !key_ready_o && !aes_key_o.valid)
   else $error("APB or key port ready in the first cycle of reset release");
 
+  apb_enable_with_select :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_req_i.penable |-> apb_req_i.psel)
+  else $error("PENABLE without PSEL");
+
+  apb_setup_then_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   apb_req_i.psel && !apb_req_i.penable |=> apb_req_i.psel && apb_req_i.penable &&
+                   $stable(
+      {apb_req_i.paddr, apb_req_i.pwrite, apb_req_i.pwdata}
+  ))
+  else $error("APB setup phase not followed by its access phase");
+
+  apb_access_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   apb_req_i.psel && apb_req_i.penable && !apb_rsp_o.pready |=>
+                   apb_req_i.psel && apb_req_i.penable && $stable(
+      {apb_req_i.paddr, apb_req_i.pwrite, apb_req_i.pwdata}
+  ))
+  else $error("APB access phase changed before PREADY");
+
   key_forwarded_only_on_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aes_key_o.valid |-> key_take)
   else $error("key forwarded without a transfer");
