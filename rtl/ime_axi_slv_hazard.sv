@@ -64,9 +64,9 @@ module ime_axi_slv_hazard #(
   logic rd_head_held;
   logic wr_head_held;
 
-  function automatic logic held_line(logic [KeptWidth-1:0] line, logic page_valid,
-                                     logic [PageWidth-1:0] page,
-                                     logic [ime_pkg::LinesPerPage-1:0] held);
+  function automatic logic reenc_holds(logic [KeptWidth-1:0] line, logic page_valid,
+                                       logic [PageWidth-1:0] page,
+                                       logic [ime_pkg::LinesPerPage-1:0] held);
     return page_valid && (line[KeptWidth-1:OffsetWidth] == page) && held[line[OffsetWidth-1:0]];
   endfunction
 
@@ -84,10 +84,10 @@ module ime_axi_slv_hazard #(
 
   // Re-encryption
   assign reenc_line = {reenc_page_i[PageWidth-1:0], reenc_lock_line_i};
-  assign rd_head_held = held_line(
+  assign rd_head_held = reenc_holds(
       rd_line_i[KeptWidth-1:0], reenc_page_valid_i, reenc_page_i[PageWidth-1:0], reenc_held_i
   );
-  assign wr_head_held = held_line(
+  assign wr_head_held = reenc_holds(
       wr_line_i[KeptWidth-1:0], reenc_page_valid_i, reenc_page_i[PageWidth-1:0], reenc_held_i
   );
 
