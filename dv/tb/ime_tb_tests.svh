@@ -59,7 +59,28 @@ class ime_tb_tests;
         "top_pf_during_recovery",
         "top_pf_while_locked",
         "top_pf_after_lower_n",
-        "top_pf_cut_recover"
+        "top_pf_cut_recover",
+        "top_sweep_pf_traffic_n1",
+        "top_sweep_pf_traffic_n4",
+        "top_sweep_pf_traffic_n8",
+        "top_sweep_cut_drain",
+        "top_recover_replay_after_reboot",
+        "top_recover_tamper_line",
+        "top_recover_tamper_counter",
+        "top_recover_tamper_node",
+        "top_recover_no_trial",
+        "top_recover_root_differs",
+        "top_recover_region_sizes",
+        "top_recover_stop_loss",
+        "top_reenc_traffic_full",
+        "top_reenc_traffic_partial",
+        "top_reenc_two_pages_back_to_back",
+        "top_reenc_two_pages_at_once",
+        "top_reenc_other_page_miss",
+        "top_reenc_tamper_line",
+        "top_reenc_major_limit",
+        "top_reenc_pf_points",
+        "top_reenc_throughput"
     };
     // The worst-case drain is specified for the large build
     foreach (all[i])
@@ -67,6 +88,7 @@ class ime_tb_tests;
   endfunction
 
   function longint unsigned budget(string name);
+    if (persist_budget(name) != 0) return persist_budget(name);
     case (name)
       "top_perf_random_write": return 3_000_000;
       "top_perf_seq_read", "top_read_latency_saturated": return 600_000;
@@ -133,6 +155,27 @@ class ime_tb_tests;
       "top_pf_while_locked": top_pf_while_locked();
       "top_pf_after_lower_n": top_pf_after_lower_n();
       "top_pf_cut_recover": top_pf_cut_recover();
+      "top_sweep_pf_traffic_n1": top_sweep_pf_traffic(1);
+      "top_sweep_pf_traffic_n4": top_sweep_pf_traffic(4);
+      "top_sweep_pf_traffic_n8": top_sweep_pf_traffic(8);
+      "top_sweep_cut_drain": top_sweep_cut_drain();
+      "top_recover_replay_after_reboot": top_recover_replay_after_reboot();
+      "top_recover_tamper_line": top_recover_tamper_line();
+      "top_recover_tamper_counter": top_recover_tamper_counter();
+      "top_recover_tamper_node": top_recover_tamper_node();
+      "top_recover_no_trial": top_recover_no_trial();
+      "top_recover_root_differs": top_recover_root_differs();
+      "top_recover_region_sizes": top_recover_region_sizes();
+      "top_recover_stop_loss": top_recover_stop_loss();
+      "top_reenc_traffic_full": reenc_traffic(1'b0);
+      "top_reenc_traffic_partial": reenc_traffic(1'b1);
+      "top_reenc_two_pages_back_to_back": reenc_two_pages(1'b0);
+      "top_reenc_two_pages_at_once": reenc_two_pages(1'b1);
+      "top_reenc_other_page_miss": top_reenc_other_page_miss();
+      "top_reenc_tamper_line": top_reenc_tamper_line();
+      "top_reenc_major_limit": top_reenc_major_limit();
+      "top_reenc_pf_points": top_reenc_pf_points();
+      "top_reenc_throughput": top_reenc_throughput();
       default: known = 1'b0;
     endcase
   endtask
@@ -1892,4 +1935,6 @@ class ime_tb_tests;
       end
     end
   endfunction
+
+  `include "ime_tb_tests_persist.svh"
 endclass
