@@ -160,6 +160,9 @@ Running the tests
      - More log lines, for example every record commit
    * - ``TB_TOP_ARGS=+perf_writes=8192``
      - More writes in the random write figures
+   * - ``TB_TOP_ARGS=+sweep_stride=8``
+     - Another stride for the crash sweeps (1 on the small build and 4 on the large one
+       otherwise)
    * - ``make crypto-check``
      - The crypto check above
 
@@ -330,6 +333,148 @@ the same set. They assume a set index of the node or block index modulo the numb
 sets, which the specification leaves free. Their data, fault and root checks hold
 whatever the caches do, but the condition they aim at shows only in the memory cover
 points (a level-1 fetch without a counter fetch).
+
+Crash sweeps, recovery and re-encryption
+----------------------------------------
+
+These cases check format, boot recovery and re-encryption from the ports, and sweep a
+crash over every cycle of a window. They start from a preformatted image of a 64 KiB
+region (16 pages, ``region_log2`` = 16) unless a row says otherwise, so that a recovery
+sweep of the whole region takes a few thousand cycles.
+
+A boot that must recover is checked the same way everywhere. The newest record before the
+boot must be CLOSED and hold the model's root. The boot must end in RUNNING, unlocked, with
+a CLOSED commit of the same root and a sequence number one higher. Every counter block and
+every node of the region in memory must then equal the model's, because recovery writes the
+found counters and the rebuilt tree back. Next, every line written before the crash is
+written once more. Its memory write must match the model's next counter, so a counter that
+recovery found too low shows up as a repeated IV. The case ends with the invariants below.
+A boot is allowed 20,000 cycles plus 2 x (beats a line) + 8 cycles for every line of the
+region before it counts as stuck.
+
+A boot that must fail recovery is checked for the fault kind, level and address, LOCKED in
+STOPPED, no data line written and no record committed. A second boot after a reset must
+fail in the same way.
+
+Crash sweeps
+~~~~~~~~~~~~
+
+Every trial of a sweep starts from reset with the same seed, so the trials differ only in
+the cycle that the sweep moves. In each trial block 1 is first written N-1 or 2N-1 times,
+which leaves its stored copy exactly N-1 updates behind its lines, and the bench checks
+that lag in memory after the power cut. The traffic is full-line writes (40 %), partial
+writes (20 %) and reads (40 %) over pages 2 to 15 on 32 IDs, all queued at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``top_sweep_pf_traffic_n1``, ``_n4``, ``_n8``
+     - N = 1, 4 or 8. 40 bursts are queued, and after 300 cycles a window of 64 cycles
+       opens. Trial k drops ``pf_warn_ni`` at cycle k of the window. The drain must end
+       within its bound, power is cut at ``drain_done_o``, and the next boot must recover
+       as above
+   * - ``top_sweep_cut_drain``
+     - N = 4. 12 bursts are queued and ``pf_warn_ni`` falls 150 cycles later. The first
+       trial measures the drain window W from ``pf_warn_ni`` to ``drain_done_o`` and cuts
+       power at ``drain_done_o``. The next trials cut power W+1, W, and so on down to 0
+       cycles after ``pf_warn_ni`` falls. After a cut the newest record must be CLOSED, and
+       the boot must then recover, or OPEN, and the boot must then lock with
+       ``FaultOpenRecord``. The cut in the cycle ``pf_warn_ni`` falls must lock. That
+       region is then formatted while locked, booted and written, with no repeated IV
+
+The small build runs every cycle of both windows, 64 trials for each N and W+3 trials of
+the drain sweep. The large build runs both sweeps at a stride of 4 cycles (16 trials for
+each N, and every fourth cut of the drain window), because it simulates at less than
+half the speed of the small build. ``TB_TOP_ARGS=+sweep_stride=n`` changes the stride for a local run. The
+cuts run from the end of the drain window down, so that a boot that cannot recover stops
+the sweep at its first trial.
+
+Recovery cases
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``top_recover_replay_after_reboot``
+     - A line written once, its memory copy, tag and counter block saved, the line written
+       five more times, a drain and a power cut, the saved copies put back. Every trial of
+       the old line matches, so the rebuilt root differs: ``FaultRoot``, level H+1,
+       address 0
+   * - ``top_recover_tamper_line``
+     - A data bit of a written line flipped after the power cut. ``FaultRecovery`` with the
+       line index
+   * - ``top_recover_tamper_counter``
+     - Bit 6 of one minor flipped in a stored counter block after the power cut, which
+       moves it by 64, more than any N. ``FaultRecovery`` with that line's index
+   * - ``top_recover_tamper_node``
+     - An entry flipped in a level-1 and a level-2 node after the power cut. Recovery never
+       reads a stored node, so it passes and the rebuilt tree replaces both
+   * - ``top_recover_no_trial``
+     - A stored counter block saved, one of its lines written N+1 times, the old block put
+       back after the power cut. The line matches no trial: ``FaultRecovery`` with its
+       index
+   * - ``top_recover_root_differs``
+     - One bit of the root flipped in the newest record. ``FaultRoot``
+   * - ``top_recover_region_sizes``
+     - Random traffic, drain, cut and recovery of a 64 KiB and a 256 KiB region
+   * - ``top_recover_stop_loss``
+     - Drain, cut and recovery for every N from 1 to 8, with block 1 exactly N-1 behind
+
+Re-encryption cases
+~~~~~~~~~~~~~~~~~~~
+
+The pages of these cases start near their limits: every minor between 111 and 118 and
+every major at the generation followed by 0x1_FFFF_FF00 plus up to 127, with one line of
+the page under test at minor 127. Its first write overflows, and no other line can
+overflow within a case. The model accepts a line write under (major+1, 0) as that line's
+re-encryption once a write waits on the page, and it checks every later write against
+(major+1, 1) and up. A monitor fails the case if lines of two pages are ever between their
+old and new major at the same time. Every case that does not lock ends with the
+invariants.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``top_reenc_traffic_full``
+     - Four writes of the hot line, each followed by eight reads and full writes of random
+       lines of the page on 32 IDs, with the memory stalling 40 % of cycles on every
+       channel and answering with up to 40 cycles of jitter. One page re-encrypted
+   * - ``top_reenc_traffic_partial``
+     - As above with partial writes among the requests to the page
+   * - ``top_reenc_two_pages_at_once``
+     - Two pages overflow in the same cycle, with reads and writes of both in flight. Both
+       pages are re-encrypted, one after the other
+   * - ``top_reenc_two_pages_back_to_back``
+     - The second page overflows once the first page's first line has moved, so it waits
+       its turn
+   * - ``top_reenc_other_page_miss``
+     - Reads and writes of three pages not cached since boot, issued once the first line
+       has moved. Each must be answered within 20,000 cycles
+   * - ``top_reenc_tamper_line``
+     - Another line of the page flipped in memory before the overflow. ``FaultDataTag``
+       with its index, lock, and no data write under the lock
+   * - ``top_reenc_major_limit``
+     - The major's low 33 bits all set and one minor at 127. The overflowing write gets
+       SLVERR, ``FaultCounter`` with the block index, lock, and neither a data line nor
+       the counter block is written
+   * - ``top_reenc_pf_points``
+     - ``pf_warn_ni`` 16 cycles after the overflowing write's AW, and after 1, 32, 63 and
+       64 lines have moved. No page is left half moved at ``drain_done_o``, the CLOSED
+       record holds the model's root, and the boot after the power cut recovers
+   * - ``top_reenc_throughput``
+     - A read stream over 16 warm pages (32 large), once alone and once with the overflow
+       issued first. While the page is re-encrypted the stream must keep at least a quarter
+       of its rate without re-encryption. The specification gives no figure, so the quarter
+       is our reading of "other pages keep flowing". Printed as a MEASURED line
 
 Invariants
 ----------
