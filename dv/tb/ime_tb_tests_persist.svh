@@ -474,9 +474,10 @@
 
   // Fails the case when two pages are ever re-encrypted at the same time
   task watch_one_page();
+    string name = current_test;
     fork
       begin
-        while (!test_abort) begin
+        while (!test_abort && current_test == name) begin
           if (env.model.reenc.num() > 1) begin
             tb_error("two pages are re-encrypted at the same time");
             break;
