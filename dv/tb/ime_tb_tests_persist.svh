@@ -36,7 +36,7 @@
     case (name)
       "top_sweep_pf_traffic_n1", "top_sweep_pf_traffic_n4", "top_sweep_pf_traffic_n8":
       return traffic_trials * 60_000;
-      "top_sweep_cut_drain": return 12_000_000 / sweep_stride() + 400_000;
+      "top_sweep_cut_drain": return (Cfg.drain_bound + 3) * 6000 / sweep_stride() + 400_000;
       "top_recover_replay_after_reboot", "top_recover_tamper_line",
       "top_recover_tamper_counter", "top_recover_no_trial", "top_recover_root_differs":
       return 160_000;
