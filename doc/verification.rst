@@ -163,6 +163,9 @@ Running the tests
    * - ``TB_TOP_ARGS=+sweep_stride=8``
      - Another stride for the crash sweeps (1 on the small build and 4 on the large one
        otherwise)
+   * - ``TB_TOP_ARGS=+sweep_from=120``
+     - Start the crash sweeps at that cycle of their window, to repeat one failing trial.
+       The drain sweep then skips its measuring trial and counts down from there
    * - ``make crypto-check``
      - The crypto check above
 

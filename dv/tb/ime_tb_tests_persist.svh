@@ -207,7 +207,9 @@
     longint unsigned stride = sweep_stride();
     logic [63:0] seed = env.rng.next64();
     int unsigned trials = 0;
-    for (longint unsigned offset = 0; offset < window; offset += stride) begin
+    longint unsigned first = 0;
+    void'($value$plusargs("sweep_from=%d", first));
+    for (longint unsigned offset = first; offset < window; offset += stride) begin
       bit ok;
       env.begin_test(seed);
       pf_traffic_trial(stop_loss, offset, ok);
@@ -272,12 +274,15 @@
     int unsigned locked = 0;
     bit ok;
 
-    env.begin_test(seed);
-    cut_drain_trial(0, 1'b1, window, found, ok);
-    trials++;
-    if (!ok) return;
-    closed++;
-    cut = window + 1;
+    window = 0;
+    if (!$value$plusargs("sweep_from=%d", cut)) begin
+      env.begin_test(seed);
+      cut_drain_trial(0, 1'b1, window, found, ok);
+      trials++;
+      if (!ok) return;
+      closed++;
+      cut = window + 1;
+    end
     forever begin
       env.begin_test(seed);
       cut_drain_trial(cut, 1'b0, window, found, ok);
@@ -688,6 +693,8 @@
         if (!ok) return;
       end
       drain(cycles, ok);
+      if (!ok) return;
+      env.wait_accepted(20000, ok);
       if (!ok) return;
       if (env.model.reenc.num() != 0) begin
         tb_error($sformatf("drain after %0d moved lines left a page half re-encrypted", points[p]));
