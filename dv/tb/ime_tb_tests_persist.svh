@@ -294,8 +294,8 @@
                           cut));
         return;
       end
-      if (cut < stride) break;
-      cut -= stride;
+      if (cut == 0) break;
+      cut = cut > stride ? cut - stride : 0;
     end
     tb_info($sformatf("sweep of %0d trials over a drain of %0d cycles, stride %0d: %0d recovered, %0d locked on OPEN",
                       trials, window, stride, closed, locked));
