@@ -584,3 +584,12 @@ Status
 ``make crypto-check`` passes with 1,286 comparisons. The top-level bench builds and runs
 against ``ime_top`` while its units are being integrated, and every case that fails stands
 in the known issues list with its reason.
+
+The crash sweeps, the recovery cases and the re-encryption cases run against a design
+that has neither ``ime_recover`` nor ``ime_reenc`` yet, so each of them stops at its first
+boot on a CLOSED record or at its first overflowing write. In the sweeps and the recovery
+cases everything before the first recovery passes on both builds: the drain ends within its
+bound, the CLOSED record holds the model's root, and the lagging block is exactly N-1
+behind in memory. A run of the drain
+sweep from its cut at cycle 200 down to cycle 0 locked on the OPEN record in all 201 trials
+on the small build.
