@@ -406,13 +406,15 @@
     int unsigned lag;
     ime_pkg::root_record_t newest;
     bit slot;
+    int unsigned flip;
     persist_setup(4, lag, ok);
     if (!ok) return;
     closed_by_drain(ok);
     if (!ok) return;
     void'(env.nv_store.newest(newest));
     slot = env.nv_store.newest_slot();
-    newest.root[env.rng.below(64)] ^= 1'b1;
+    flip = int'(env.rng.below(64));
+    newest.root[flip] = ~newest.root[flip];
     env.nv_store.slot[slot] = newest;
     expect_recovery_fault(ime_pkg::FaultRoot, TreeLevels + 1, 0, "boot with a changed root");
   endtask
