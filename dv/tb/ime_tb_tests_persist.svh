@@ -1,4 +1,4 @@
-// Crash sweeps, recovery and re-encryption cases, included in ime_tb_tests
+  // Crash sweeps, recovery and re-encryption cases, included in ime_tb_tests
 
   // Sweep sizes
 
@@ -32,11 +32,12 @@
   // Budgets, sized so that a case whose feature is missing ends soon after its first
   // stuck step
   function longint unsigned persist_budget(string name);
-    longint unsigned traffic_trials = (sweep_traffic_window() + sweep_stride() - 1) / sweep_stride();
+    longint unsigned stride = sweep_stride();
+    longint unsigned traffic_trials = (sweep_traffic_window() + stride - 1) / stride;
     case (name)
       "top_sweep_pf_traffic_n1", "top_sweep_pf_traffic_n4", "top_sweep_pf_traffic_n8":
       return traffic_trials * 60_000;
-      "top_sweep_cut_drain": return (Cfg.drain_bound + 3) * 6000 / sweep_stride() + 400_000;
+      "top_sweep_cut_drain": return (Cfg.drain_bound + 3) * 6000 / stride + 400_000;
       "top_recover_replay_after_reboot", "top_recover_tamper_line",
       "top_recover_tamper_counter", "top_recover_no_trial", "top_recover_root_differs":
       return 160_000;
@@ -60,7 +61,7 @@
   task persist_setup(int unsigned stop_loss, output int unsigned lag, output bit ok);
     int unsigned updates;
     env.region_log2 = 16;
-    env.stop_loss = stop_loss;
+    env.stop_loss   = stop_loss;
     boot_pages(0, 16, ok);
     lag = stop_loss - 1;
     if (!ok) return;
@@ -94,13 +95,14 @@
     logic [63:0] expected;
     ok = 1'b0;
     if (!env.nv_store.newest(earlier) || earlier.state != ime_pkg::RecClosed) begin
-      tb_error($sformatf("%s: newest record is %s, not CLOSED", when, ime_tb_nv::describe(earlier)));
+      tb_error($sformatf("%s: newest record is %s, not CLOSED", when, ime_tb_nv::describe(earlier)
+               ));
       return;
     end
     expected = env.model.fold();
     if (earlier.root != expected) begin
-      tb_error($sformatf("%s: CLOSED record holds root %h, model root %h", when, earlier.root,
-                         expected));
+      tb_error($sformatf(
+               "%s: CLOSED record holds root %h, model root %h", when, earlier.root, expected));
     end
     env.start_engine(state, status, ok, recovery_cycles());
     if (!ok) return;
@@ -112,8 +114,15 @@
     void'(env.nv_store.newest(later));
     if (later.state != ime_pkg::RecClosed || later.seq != earlier.seq + 1 ||
         later.root != earlier.root) begin
-      tb_error($sformatf("%s: record after recovery is %s, expected CLOSED seq %0d root %h", when,
-                         ime_tb_nv::describe(later), earlier.seq + 1, earlier.root));
+      tb_error($sformatf(
+               "%s: record after recovery is %s, expected CLOSED seq %0d root %h",
+               when,
+               ime_tb_nv::describe(
+                   later
+               ),
+               earlier.seq + 1,
+               earlier.root
+               ));
     end
     env.wait_idle(20000, ok);
     if (!ok) return;
@@ -153,19 +162,34 @@
       env.start_engine(state, status, ok, recovery_cycles());
       if (!ok) return;
       if (state != StateStopped || !status[StatusLocked]) begin
-        tb_error($sformatf("%s (boot %0d): ended in %s with STATUS %h, expected a lock in STOPPED",
-                           when, attempt + 1, state_name(state), status));
+        tb_error($sformatf(
+                 "%s (boot %0d): ended in %s with STATUS %h, expected a lock in STOPPED",
+                 when,
+                 attempt + 1,
+                 state_name(
+                     state
+                 ),
+                 status
+                 ));
         return;
       end
       env.expect_fault(kind, level, address);
       env.wait_idle(20000, ok);
       if (env.nv_store.history.size() != commits) begin
-        tb_error($sformatf("%s (boot %0d): %0d records committed by a failed recovery", when,
-                           attempt + 1, env.nv_store.history.size() - commits));
+        tb_error($sformatf(
+                 "%s (boot %0d): %0d records committed by a failed recovery",
+                 when,
+                 attempt + 1,
+                 env.nv_store.history.size() - commits
+                 ));
       end
       if (env.mem.data_writes != data_writes) begin
-        tb_error($sformatf("%s (boot %0d): recovery wrote %0d data lines", when, attempt + 1,
-                           env.mem.data_writes - data_writes));
+        tb_error($sformatf(
+                 "%s (boot %0d): recovery wrote %0d data lines",
+                 when,
+                 attempt + 1,
+                 env.mem.data_writes - data_writes
+                 ));
       end
       if (test_errors != 0) return;
     end
@@ -215,13 +239,17 @@
       pf_traffic_trial(stop_loss, offset, ok);
       trials++;
       if (!ok || test_errors != 0) begin
-        tb_info($sformatf("sweep stopped at its trial %0d, pf_warn_n at window cycle %0d", trials,
-                          offset));
+        tb_info($sformatf(
+                "sweep stopped at its trial %0d, pf_warn_n at window cycle %0d", trials, offset));
         return;
       end
     end
-    tb_info($sformatf("sweep of %0d trials, pf_warn_n at cycles 0 to %0d of the window, stride %0d",
-                      trials, window - 1, stride));
+    tb_info($sformatf(
+            "sweep of %0d trials, pf_warn_n at cycles 0 to %0d of the window, stride %0d",
+            trials,
+            window - 1,
+            stride
+            ));
   endtask
 
   // One trial: a drain of steady traffic cut at the given cycle, or at drain_done when
@@ -231,7 +259,7 @@
     int unsigned lag;
     ime_pkg::root_record_t newest;
     string when = measure ? "cut at drain_done" : $sformatf("cut %0d cycles into the drain", cut);
-    found = ime_pkg::rec_state_e'(8'h0);
+    found  = ime_pkg::rec_state_e'(8'h0);
     window = 0;
     persist_setup(4, lag, ok);
     if (!ok) return;
@@ -290,15 +318,21 @@
       if (found == ime_pkg::RecClosed) closed++;
       if (found == ime_pkg::RecOpen) locked++;
       if (!ok) begin
-        tb_info($sformatf("sweep stopped at its trial %0d, cut %0d cycles into the drain", trials,
-                          cut));
+        tb_info($sformatf(
+                "sweep stopped at its trial %0d, cut %0d cycles into the drain", trials, cut));
         return;
       end
       if (cut == 0) break;
       cut = cut > stride ? cut - stride : 0;
     end
-    tb_info($sformatf("sweep of %0d trials over a drain of %0d cycles, stride %0d: %0d recovered, %0d locked on OPEN",
-                      trials, window, stride, closed, locked));
+    tb_info($sformatf(
+            "sweep of %0d trials over a drain of %0d cycles, stride %0d: %0d recovered, %0d locked on OPEN",
+            trials,
+            window,
+            stride,
+            closed,
+            locked
+            ));
     if (found != ime_pkg::RecOpen) begin
       tb_error("a cut in the cycle pf_warn_n fell did not lock on the OPEN record");
       return;
@@ -427,7 +461,7 @@
       longint unsigned pages = 64'd1 << (sizes[i] - 12);
       if (i != 0) env.begin_test(env.rng.next64());
       env.region_log2 = sizes[i];
-      env.stop_loss = 4;
+      env.stop_loss   = 4;
       boot_pages(0, int'(pages), ok);
       if (!ok) return;
       random_traffic(0, pages * 64, 60, 70, 20, 16, ok);
@@ -500,8 +534,10 @@
     ok = 1'b1;
     while (env.model.reenc_lines < lines) begin
       if (cycle - start > timeout) begin
-        tb_abort($sformatf("%0d of %0d lines re-encrypted after %0d cycles", env.model.reenc_lines,
-                           lines, timeout));
+        tb_abort(
+            $sformatf(
+            "%0d of %0d lines re-encrypted after %0d cycles", env.model.reenc_lines, lines, timeout
+            ));
         ok = 1'b0;
         return;
       end
@@ -527,7 +563,7 @@
     for (int i = 0; i < 4; i++) begin
       env.host.write(env.line_txn(1'b1, line));
       for (int k = 0; k < 8; k++) begin
-        line_idx_t other = line_idx_t'(64 * 3 + env.rng.below(64));
+        line_idx_t   other = line_idx_t'(64 * 3 + env.rng.below(64));
         int unsigned pick = int'(env.rng.below(10));
         if (pick < 4) env.host.read(env.random_burst(1'b0, other, 1, 1'b0, 1'b1, 1'b0));
         else if (partial && pick < 8)
@@ -656,8 +692,10 @@
     env.wait_idle(20000, ok);
     void'(env.store.read(node_addr(0, 3), block_after, user));
     if (env.mem.data_writes != data_writes) begin
-      tb_error($sformatf("%0d data lines written after the major reached its last value",
-                         env.mem.data_writes - data_writes));
+      tb_error($sformatf(
+               "%0d data lines written after the major reached its last value",
+               env.mem.data_writes - data_writes
+               ));
     end
     if (block_after != block_before) tb_error("the counter block of the page was written");
     env.expect_locked_traffic(64 * 3, 128, 10);
@@ -746,7 +784,7 @@
     env.wait_idle(200000, ok);
     if (!ok) return;
     first = stream[0].cycle_queued;
-    last = stream[$].cycle_done;
+    last  = stream[$].cycle_done;
     foreach (stream[i]) if (stream[i].cycle_done > last) last = stream[i].cycle_done;
     baseline = real'(stream.size()) / real'(last - first);
 
@@ -771,23 +809,29 @@
       return;
     end
     last = 0;
-    foreach (stream[i]) if (stream[i].done && stream[i].cycle_done > last) last = stream[i].cycle_done;
+    foreach (stream[i])
+      if (stream[i].done && stream[i].cycle_done > last) last = stream[i].cycle_done;
     window_end = last < reenc_end ? last : reenc_end;
     foreach (stream[i]) begin
-      if (stream[i].done && stream[i].cycle_done >= reenc_start && stream[i].cycle_done <= window_end)
-        in_window++;
+      longint unsigned done = stream[i].cycle_done;
+      if (stream[i].done && done >= reenc_start && done <= window_end) in_window++;
     end
     if (window_end <= reenc_start + 64) begin
-      tb_error($sformatf("the stream did not overlap the re-encryption (%0d to %0d)", reenc_start,
-                         reenc_end));
+      tb_error($sformatf(
+               "the stream did not overlap the re-encryption (%0d to %0d)", reenc_start, reenc_end
+               ));
       return;
     end
     during = real'(in_window) / real'(window_end - reenc_start);
-    $display("MEASURED test-top-%s reenc_other_pages %0.3f lines a cycle during re-encryption, %0.3f without (%0d cycles of re-encryption)",
-             BuildName, during, baseline, reenc_end - reenc_start);
+    $display(
+        "MEASURED test-top-%s reenc_other_pages %0.3f lines a cycle during re-encryption, %0.3f without (%0d cycles of re-encryption)",
+        BuildName, during, baseline, reenc_end - reenc_start);
     if (during < baseline / 4) begin
-      tb_error($sformatf("other pages fell to %0.3f lines a cycle during re-encryption, under a quarter of %0.3f",
-                         during, baseline));
+      tb_error($sformatf(
+               "other pages fell to %0.3f lines a cycle during re-encryption, under a quarter of %0.3f",
+               during,
+               baseline
+               ));
     end
     env.check_invariants();
   endtask
