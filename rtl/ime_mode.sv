@@ -3,50 +3,61 @@
 // The mode follows the register commands and the boot outcome from ime_root. A drain stops
 // the host port, waits until every write that has its counter is in memory and every chain
 // has ended, and then asks ime_root for a CLOSED record, unless a metadata check failed.
-// Shutdown lets every chain end, flushes the caches and asks for a CLEAN one. Format and recovery are
-// refused or parked until their sweep units exist.
+// Shutdown lets every chain end, flushes the caches and asks for a CLEAN one. Format commits a
+// FORMATTING record, runs the sweep and commits CLOSED, and recovery runs the sweep and commits
+// CLOSED. A power-fail warning during either halts the sweep and commits nothing.
 module ime_mode
   import ime_pkg::*;
 #(
     parameter ime_cfg_t Cfg = CfgLarge,
     localparam int unsigned LiveWidth = $clog2(Cfg.wr_outstanding + 1) + 1
 ) (
-    input  logic             clk_i,
-    input  logic             rst_ni,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
     // Register commands
-    input  logic             start_i,
-    input  logic             format_i,
-    input  logic             shutdown_i,
-    input  logic             keys_ready_i,
-    output logic             cmd_refused_o,
+    input  logic                             start_i,
+    input  logic                             format_i,
+    input  logic                             shutdown_i,
+    input  logic                             keys_ready_i,
+    output logic                             cmd_refused_o,
     // Boot outcome from ime_root
-    output logic             boot_start_o,
-    input  logic             boot_done_i,
-    input  logic             boot_need_format_i,
-    input  logic             boot_config_err_i,
-    input  logic             boot_run_i,
-    input  logic             boot_recover_i,
+    output logic                             boot_start_o,
+    input  logic                             boot_done_i,
+    input  logic                             boot_need_format_i,
+    input  logic                             boot_config_err_i,
+    input  logic                             boot_run_i,
+    input  logic                             boot_recover_i,
+    input  logic       [GenerationWidth-1:0] generation_i,
+    // Format and recovery sweep
+    output logic                             sweep_start_o,
+    output logic                             sweep_format_o,
+    output logic                             sweep_halt_o,
+    input  logic                             sweep_done_i,
+    input  logic                             sweep_ok_i,
+    input  logic                             sweep_busy_i,
+    input  logic                             mem_writes_idle_i,
+    output logic                             root_load_o,
     // Live work
-    input  logic             lock_i,
-    input  logic             meta_fail_i,
-    input  logic             pf_warn_ni,
-    input  logic             write_ctr_i,
-    input  logic             write_done_i,
-    input  logic             quiet_i,
+    input  logic                             lock_i,
+    input  logic                             meta_fail_i,
+    input  logic                             pf_warn_ni,
+    input  logic                             write_ctr_i,
+    input  logic                             write_done_i,
+    input  logic                             quiet_i,
     // Commit and flush requests
-    output logic             flush_o,
-    input  logic             ctr_flush_done_i,
-    input  logic             level_flush_busy_i,
-    output logic             commit_valid_o,
-    output rec_state_e       commit_state_o,
-    input  logic             commit_ready_i,
+    output logic                             flush_o,
+    input  logic                             ctr_flush_done_i,
+    input  logic                             level_flush_busy_i,
+    output logic                             commit_valid_o,
+    output rec_state_e                       commit_state_o,
+    input  logic                             commit_ready_i,
     // Status
-    output logic       [3:0] state_o,
-    output logic             running_o,
-    output logic             accept_o,
-    output logic             need_format_o,
-    output logic             config_err_o,
-    output logic             drain_done_o
+    output logic       [                3:0] state_o,
+    output logic                             running_o,
+    output logic                             accept_o,
+    output logic                             need_format_o,
+    output logic                             config_err_o,
+    output logic                             drain_done_o
 );
 
   typedef enum logic [3:0] {
@@ -60,10 +71,13 @@ module ime_mode
     ModeHalted     = 4'd7
   } mode_e;
 
-  typedef enum logic [1:0] {
-    StepWait   = 2'd0,
-    StepFlush  = 2'd1,
-    StepCommit = 2'd2
+  typedef enum logic [2:0] {
+    StepWait   = 3'd0,
+    StepFlush  = 3'd1,
+    StepCommit = 3'd2,
+    StepSweep  = 3'd3,
+    StepClose  = 3'd4,
+    StepHalt   = 3'd5
   } step_e;
 
   mode_e                 mode_q;
@@ -79,6 +93,10 @@ module ime_mode
   logic                  flush_seen_q;
   logic                  ctr_flushed_q;
   logic                  flushed;
+  logic                  sweep_start_q;
+  logic                  format_locked_q;
+  logic                  pf_seen_q;
+  logic                  format_allowed;
 
   assign pf_warn = !pf_warn_ni;
 
@@ -100,6 +118,9 @@ module ime_mode
     end
   end
 
+  // A format while the generation is at its end would repeat IVs
+  assign format_allowed = (generation_i != '1);
+
   assign flushed = flush_seen_q && ctr_flushed_q && !level_flush_busy_i;
   assign writes_settled = (live_writes_q == '0) && quiet_i;
 
@@ -115,14 +136,18 @@ module ime_mode
   // Mode and step
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mode_q        <= ModeStopped;
-      step_q        <= StepWait;
-      need_format_q <= 1'b0;
-      config_err_q  <= 1'b0;
-      drain_done_q  <= 1'b0;
-      refused_q     <= 1'b0;
+      mode_q          <= ModeStopped;
+      step_q          <= StepWait;
+      need_format_q   <= 1'b0;
+      config_err_q    <= 1'b0;
+      drain_done_q    <= 1'b0;
+      refused_q       <= 1'b0;
+      sweep_start_q   <= 1'b0;
+      format_locked_q <= 1'b0;
+      pf_seen_q       <= 1'b0;
     end else begin
-      refused_q <= 1'b0;
+      refused_q     <= 1'b0;
+      sweep_start_q <= 1'b0;
       unique case (mode_q)
         ModeStopped: begin
           if (pf_warn) begin
@@ -132,6 +157,11 @@ module ime_mode
             mode_q        <= ModeBooting;
             need_format_q <= 1'b0;
             config_err_q  <= 1'b0;
+          end else if (format_i && format_allowed) begin
+            mode_q          <= ModeFormatting;
+            step_q          <= StepWait;
+            format_locked_q <= lock_i;
+            pf_seen_q       <= 1'b0;
           end else if (start_i || format_i || shutdown_i) begin
             refused_q <= 1'b1;
           end
@@ -141,7 +171,10 @@ module ime_mode
             if (boot_run_i) begin
               mode_q <= ModeRunning;
             end else if (boot_recover_i) begin
-              mode_q <= ModeRecovering;
+              mode_q        <= ModeRecovering;
+              step_q        <= StepSweep;
+              sweep_start_q <= 1'b1;
+              pf_seen_q     <= 1'b0;
             end else begin
               mode_q        <= ModeStopped;
               need_format_q <= boot_need_format_i;
@@ -156,6 +189,11 @@ module ime_mode
           end else if (shutdown_i && !lock_i) begin
             mode_q <= ModeShutdown;
             step_q <= StepWait;
+          end else if (format_i && lock_i && format_allowed) begin
+            mode_q          <= ModeFormatting;
+            step_q          <= StepWait;
+            format_locked_q <= 1'b1;
+            pf_seen_q       <= 1'b0;
           end else if (start_i || format_i || shutdown_i) begin
             refused_q <= 1'b1;
           end
@@ -204,12 +242,62 @@ module ime_mode
           end
         end
         ModeRecovering, ModeFormatting: begin
-          if (pf_warn) begin
-            mode_q       <= ModeHalted;
-            drain_done_q <= 1'b1;
-          end else if (start_i || format_i || shutdown_i) begin
-            refused_q <= 1'b1;
-          end
+          if (start_i || format_i || shutdown_i) refused_q <= 1'b1;
+          if (pf_warn) pf_seen_q <= 1'b1;
+          unique case (step_q)
+            StepWait: begin
+              if (pf_warn) begin
+                step_q <= StepHalt;
+              end else if (writes_settled) begin
+                step_q <= StepCommit;
+              end
+            end
+            StepCommit: begin
+              if (commit_ready_i) begin
+                if (pf_warn || pf_seen_q) begin
+                  step_q <= StepHalt;
+                end else begin
+                  step_q        <= StepSweep;
+                  sweep_start_q <= 1'b1;
+                end
+              end
+            end
+            StepSweep: begin
+              if (pf_warn || pf_seen_q) begin
+                step_q <= StepHalt;
+              end else if (sweep_done_i) begin
+                if (sweep_ok_i) begin
+                  step_q <= StepClose;
+                end else begin
+                  mode_q <= ModeStopped;
+                  step_q <= StepWait;
+                end
+              end
+            end
+            StepClose: begin
+              if (commit_ready_i) begin
+                if (pf_warn || pf_seen_q) begin
+                  mode_q       <= ModeHalted;
+                  drain_done_q <= 1'b1;
+                end else if (mode_q == ModeRecovering || !format_locked_q) begin
+                  mode_q        <= ModeRunning;
+                  need_format_q <= 1'b0;
+                end else begin
+                  mode_q        <= ModeStopped;
+                  need_format_q <= 1'b0;
+                end
+                step_q <= StepWait;
+              end
+            end
+            StepHalt: begin
+              if (!sweep_busy_i && !sweep_start_q && mem_writes_idle_i) begin
+                mode_q       <= ModeHalted;
+                drain_done_q <= 1'b1;
+                step_q       <= StepWait;
+              end
+            end
+            default: step_q <= StepWait;
+          endcase
         end
         ModeHalted: begin
           if (start_i || format_i || shutdown_i) refused_q <= 1'b1;
@@ -221,9 +309,22 @@ module ime_mode
 
   assign boot_start_o = (mode_q == ModeStopped) && start_i && keys_ready_i;
   assign flush_o = (mode_q == ModeShutdown) && (step_q == StepFlush) && !flush_sent_q;
-  assign commit_valid_o = (mode_q == ModeDraining || mode_q == ModeShutdown) &&
-                          (step_q == StepCommit);
-  assign commit_state_o = (mode_q == ModeShutdown) ? RecClean : RecClosed;
+  assign commit_valid_o = ((mode_q == ModeDraining || mode_q == ModeShutdown ||
+                            mode_q == ModeFormatting) && (step_q == StepCommit)) ||
+                          ((mode_q == ModeFormatting || mode_q == ModeRecovering) &&
+                           (step_q == StepClose));
+  assign commit_state_o = (mode_q == ModeShutdown) ? RecClean :
+                          (mode_q == ModeFormatting && step_q == StepCommit) ? RecFormatting :
+                          RecClosed;
+
+  // The sweep's root goes into the root register before the CLOSED commit
+  assign sweep_start_o = sweep_start_q;
+  assign sweep_format_o = (mode_q == ModeFormatting);
+  assign sweep_halt_o = (mode_q inside {ModeFormatting, ModeRecovering}) &&
+                        (pf_warn || pf_seen_q || step_q == StepHalt);
+  assign root_load_o = (mode_q inside {ModeFormatting, ModeRecovering}) &&
+                       (step_q == StepSweep) && sweep_done_i && sweep_ok_i && !pf_warn &&
+                       !pf_seen_q;
 
   assign state_o = mode_q;
   assign running_o = (mode_q == ModeRunning);
@@ -241,8 +342,14 @@ module ime_mode
 
   commit_only_when_asked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   commit_valid_o |-> (mode_q == ModeDraining || mode_q == ModeShutdown))
-  else $error("ime_mode commit request outside drain or shutdown");
+                   commit_valid_o |-> (mode_q inside {ModeDraining, ModeShutdown, ModeFormatting,
+                                                      ModeRecovering}))
+  else $error("ime_mode commit request outside drain, shutdown, format or recovery");
+
+  sweep_start_in_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   sweep_start_o |-> (mode_q inside {ModeFormatting, ModeRecovering}))
+  else $error("ime_mode sweep started outside format or recovery");
 
   drain_done_stays :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_done_q |=> drain_done_q)

@@ -34,8 +34,10 @@ module ime_top
   localparam int unsigned Levels = Cfg.tree_levels;
   localparam int unsigned Pipes = Cfg.aes_pipes;
   localparam int unsigned HashPorts = Levels + 1;
-  localparam int unsigned MetaPorts = Levels + 1;
-  localparam int unsigned FaultPorts = Levels + 4;
+  localparam int unsigned MetaPorts = Levels + 2;
+  localparam int unsigned RecoverMeta = Levels + 1;
+  localparam int unsigned DataPorts = 2;
+  localparam int unsigned FaultPorts = Levels + 5;
   localparam int unsigned PinWidth = $clog2(Cfg.upd_credits + 1);
 
   // Reset
@@ -65,7 +67,7 @@ module ime_top
   logic                                             aes_keys_ready;
   logic                                             powers_ready;
   logic                                             keys_ready;
-  fault_t                                           faults             [FaultPorts];
+  fault_t                                           faults              [FaultPorts];
 
   // Boot and commit
   logic                                             boot_start;
@@ -82,6 +84,29 @@ module ime_top
   logic         [     EntryWidth-1:0]               root;
   logic         [GenerationWidth-1:0]               generation;
   logic         [               31:0]               record_seq;
+  root_record_t                                     record;
+  logic                                             root_load;
+
+  // Format and recovery sweep
+  logic                                             sweep_start;
+  logic                                             sweep_format;
+  logic                                             sweep_halt;
+  logic                                             sweep_done;
+  logic                                             sweep_ok;
+  logic                                             sweep_busy;
+  logic         [     EntryWidth-1:0]               sweep_root;
+  logic                                             sweep_fault_valid;
+  fault_t                                           sweep_fault;
+  logic                                             rec_aes_valid;
+  aes_req_t                                         rec_aes_req;
+  logic                                             rec_aes_ready;
+  logic         [          Pipes-1:0]               rec_aes_rsp_valid;
+  aes_rsp_t     [          Pipes-1:0]               rec_aes_rsp;
+  logic                                             rec_ghash_valid;
+  ghash_req_t                                       rec_ghash_req;
+  logic                                             rec_ghash_ready;
+  logic                                             rec_ghash_rsp_valid;
+  ghash_rsp_t                                       rec_ghash_rsp;
 
   // Host lines
   logic                                             line_req_valid;
@@ -131,16 +156,17 @@ module ime_top
   ghash_rsp_t                                       ghash_wr_rsp;
 
   // Memory clients
-  logic                                             data_rd_valid;
-  logic                                             data_rd_ready;
-  data_rd_req_t                                     data_rd_req;
-  logic                                             data_rd_rsp_valid;
-  data_rd_rsp_t                                     data_rd_rsp;
-  logic                                             data_wr_valid;
-  logic                                             data_wr_ready;
-  data_wr_req_t                                     data_wr_req;
-  logic                                             data_wr_rsp_valid;
-  data_wr_rsp_t                                     data_wr_rsp;
+  // Data port 0 is the line data path and port 1 the sweep
+  logic         [      DataPorts-1:0]               data_rd_valid;
+  logic         [      DataPorts-1:0]               data_rd_ready;
+  data_rd_req_t [      DataPorts-1:0]               data_rd_req;
+  logic         [      DataPorts-1:0]               data_rd_rsp_valid;
+  data_rd_rsp_t [      DataPorts-1:0]               data_rd_rsp;
+  logic         [      DataPorts-1:0]               data_wr_valid;
+  logic         [      DataPorts-1:0]               data_wr_ready;
+  data_wr_req_t [      DataPorts-1:0]               data_wr_req;
+  logic         [      DataPorts-1:0]               data_wr_rsp_valid;
+  data_wr_rsp_t [      DataPorts-1:0]               data_wr_rsp;
   logic         [      MetaPorts-1:0]               meta_valid;
   meta_req_t    [      MetaPorts-1:0]               meta_req;
   logic         [      MetaPorts-1:0]               meta_ready;
@@ -242,6 +268,7 @@ module ime_top
   for (genvar k = 0; k < Levels; k++) begin : g_level_fault
     assign faults[4+k] = level_fault_valid[k] ? level_fault[k] : '0;
   end
+  assign faults[Levels+4] = sweep_fault_valid ? sweep_fault : '0;
 
   // Engine mode
   ime_mode #(
@@ -260,6 +287,15 @@ module ime_top
       .boot_config_err_i (boot_config_err),
       .boot_run_i        (boot_run),
       .boot_recover_i    (boot_recover),
+      .generation_i      (generation),
+      .sweep_start_o     (sweep_start),
+      .sweep_format_o    (sweep_format),
+      .sweep_halt_o      (sweep_halt),
+      .sweep_done_i      (sweep_done),
+      .sweep_ok_i        (sweep_ok),
+      .sweep_busy_i      (sweep_busy),
+      .mem_writes_idle_i (mem_writes_idle),
+      .root_load_o       (root_load),
       .lock_i            (lock),
       .meta_fail_i       (verify_lock),
       .pf_warn_ni        (pf_warn_ni),
@@ -286,7 +322,58 @@ module ime_top
 
   // Status kept for the drain bound and the chain window, not used by any unit yet
   logic unused_status;
-  assign unused_status = ^{mem_writes_idle, head_seq, verify_fail, probe_node};
+  assign unused_status = ^{head_seq, verify_fail, probe_node};
+
+  // Recovery takes the root and N of the newest record, the other fields stay in ime_root
+  logic unused_record;
+  assign unused_record = ^{record.magic, record.seq, record.state, record.generation,
+                           record.region_log2, record.stop_loss[7:4], record.zero};
+
+  // Format and recovery over the configured region
+  ime_recover #(
+      .Cfg(Cfg)
+  ) u_recover (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .ctl_i              (ctl),
+      .start_i            (sweep_start),
+      .format_i           (sweep_format),
+      .generation_i       (generation),
+      .stop_loss_i        (record.stop_loss[3:0]),
+      .root_expect_i      (record.root),
+      .halt_i             (sweep_halt),
+      .done_o             (sweep_done),
+      .ok_o               (sweep_ok),
+      .root_o             (sweep_root),
+      .busy_o             (sweep_busy),
+      .fault_valid_o      (sweep_fault_valid),
+      .fault_o            (sweep_fault),
+      .aes_valid_o        (rec_aes_valid),
+      .aes_req_o          (rec_aes_req),
+      .aes_ready_i        (rec_aes_ready),
+      .aes_rsp_valid_i    (rec_aes_rsp_valid),
+      .aes_rsp_i          (rec_aes_rsp),
+      .ghash_valid_o      (rec_ghash_valid),
+      .ghash_req_o        (rec_ghash_req),
+      .ghash_ready_i      (rec_ghash_ready),
+      .ghash_rsp_valid_i  (rec_ghash_rsp_valid),
+      .ghash_rsp_i        (rec_ghash_rsp),
+      .data_rd_valid_o    (data_rd_valid[1]),
+      .data_rd_req_o      (data_rd_req[1]),
+      .data_rd_ready_i    (data_rd_ready[1]),
+      .data_rd_rsp_valid_i(data_rd_rsp_valid[1]),
+      .data_rd_rsp_i      (data_rd_rsp[1]),
+      .data_wr_valid_o    (data_wr_valid[1]),
+      .data_wr_req_o      (data_wr_req[1]),
+      .data_wr_ready_i    (data_wr_ready[1]),
+      .data_wr_rsp_valid_i(data_wr_rsp_valid[1]),
+      .data_wr_rsp_i      (data_wr_rsp[1]),
+      .meta_valid_o       (meta_valid[RecoverMeta]),
+      .meta_req_o         (meta_req[RecoverMeta]),
+      .meta_ready_i       (meta_ready[RecoverMeta]),
+      .meta_rsp_valid_i   (meta_rsp_valid[RecoverMeta]),
+      .meta_rsp_i         (meta_rsp[RecoverMeta])
+  );
 
   // Host slave
   ime_axi_slv #(
@@ -461,7 +548,7 @@ module ime_top
       .boot_run_o        (boot_run),
       .boot_recover_o    (boot_recover),
       .boot_open_fault_o (),
-      .record_o          (),
+      .record_o          (record),
       .slots_read_o      (),
       .chain_valid_i     (chain_valid[Levels]),
       .chain_i           (chain[Levels]),
@@ -475,8 +562,8 @@ module ime_top
       .release_valid_i   (release_valid),
       .release_i         (release_msg),
       .root_o            (root),
-      .root_load_i       (1'b0),
-      .root_value_i      ('0),
+      .root_load_i       (root_load),
+      .root_value_i      (sweep_root),
       .running_i         (running),
       .lock_i            (lock),
       .meta_fail_i       (verify_lock),
@@ -539,16 +626,16 @@ module ime_top
       .wr_pad_req_o        (wr_pad_req),
       .wr_pad_rsp_valid_i  (wr_pad_rsp_valid),
       .wr_pad_rsp_i        (wr_pad_rsp),
-      .data_rd_req_valid_o (data_rd_valid),
-      .data_rd_req_ready_i (data_rd_ready),
-      .data_rd_req_o       (data_rd_req),
-      .data_rd_rsp_valid_i (data_rd_rsp_valid),
-      .data_rd_rsp_i       (data_rd_rsp),
-      .data_wr_req_valid_o (data_wr_valid),
-      .data_wr_req_ready_i (data_wr_ready),
-      .data_wr_req_o       (data_wr_req),
-      .data_wr_rsp_valid_i (data_wr_rsp_valid),
-      .data_wr_rsp_i       (data_wr_rsp),
+      .data_rd_req_valid_o (data_rd_valid[0]),
+      .data_rd_req_ready_i (data_rd_ready[0]),
+      .data_rd_req_o       (data_rd_req[0]),
+      .data_rd_rsp_valid_i (data_rd_rsp_valid[0]),
+      .data_rd_rsp_i       (data_rd_rsp[0]),
+      .data_wr_req_valid_o (data_wr_valid[0]),
+      .data_wr_req_ready_i (data_wr_ready[0]),
+      .data_wr_req_o       (data_wr_req[0]),
+      .data_wr_rsp_valid_i (data_wr_rsp_valid[0]),
+      .data_wr_rsp_i       (data_wr_rsp[0]),
       .wbuf_req_valid_o    (wbuf_req_valid),
       .wbuf_req_ready_i    (wbuf_req_ready),
       .wbuf_req_o          (wbuf_req),
@@ -600,11 +687,11 @@ module ime_top
       .reenc_ready_o      (),
       .reenc_rsp_valid_o  (),
       .reenc_rsp_o        (),
-      .recover_valid_i    (1'b0),
-      .recover_req_i      ('0),
-      .recover_ready_o    (),
-      .recover_rsp_valid_o(),
-      .recover_rsp_o      (),
+      .recover_valid_i    (rec_aes_valid),
+      .recover_req_i      (rec_aes_req),
+      .recover_ready_o    (rec_aes_ready),
+      .recover_rsp_valid_o(rec_aes_rsp_valid),
+      .recover_rsp_o      (rec_aes_rsp),
       .hash_valid_i       (hash_valid),
       .hash_req_i         (hash_req),
       .hash_ready_o       (hash_ready),
@@ -631,11 +718,11 @@ module ime_top
       .wr_req_i       (ghash_wr_req),
       .wr_rsp_valid_o (ghash_wr_rsp_valid),
       .wr_rsp_o       (ghash_wr_rsp),
-      .rec_req_valid_i(1'b0),
-      .rec_req_ready_o(),
-      .rec_req_i      ('0),
-      .rec_rsp_valid_o(),
-      .rec_rsp_o      ()
+      .rec_req_valid_i(rec_ghash_valid),
+      .rec_req_ready_o(rec_ghash_ready),
+      .rec_req_i      (rec_ghash_req),
+      .rec_rsp_valid_o(rec_ghash_rsp_valid),
+      .rec_rsp_o      (rec_ghash_rsp)
   );
 
   // Memory master
@@ -643,7 +730,7 @@ module ime_top
       .Cfg         (Cfg),
       .mem_req_t   (mem_req_t),
       .mem_rsp_t   (mem_rsp_t),
-      .NumDataPorts(1),
+      .NumDataPorts(DataPorts),
       .NumMetaPorts(MetaPorts)
   ) u_mem_mst (
       .clk_i              (clk_i),

@@ -1,0 +1,3 @@
+rtl/ime_recover_lines.sv
+rtl/ime_recover_tree.sv
+rtl/ime_recover.sv
