@@ -140,7 +140,7 @@ module ime_recover_lines
 
   assign block_count  = BlockIdxWidth'(1) << (region_log2_i - 6'd12);
   assign format_major = {generation_i, 33'd0};
-  assign halt         = halt_i || fault_q || halted_q;
+  assign halt         = halt_i || fault_q || halted_q || !active_q;
 
   function automatic logic [LineIdxWidth-1:0] slot_line(int unsigned s);
     return {bs_index_q[slot_block_q[s]], slot_offset_q[s]};
@@ -542,6 +542,9 @@ module ime_recover_lines
       slot_minor_q  <= '0;
       slot_last_q   <= '0;
       slot_pads_q   <= '0;
+    end else if (start_i) begin
+      // A sweep ends only with no response owed, so every slot left over can be dropped
+      slot_state_q <= {LineSlots{SlotFree}};
     end else begin
       slot_state_q <= slot_state_d;
       for (int s = 0; s < LineSlots; s++) begin
@@ -716,7 +719,8 @@ module ime_recover_lines
           fault_o       <= '{kind: FaultMemError, level: '0, index: slot_line(32'(error_idx))};
         end
 
-        if (!busy_o && (halt || (all_retired && next_block_q == block_count))) begin
+        if (!busy_o && (halt_i || fault_q || halted_q ||
+                        (all_retired && next_block_q == block_count))) begin
           active_q <= 1'b0;
           done_o   <= 1'b1;
         end

@@ -62,6 +62,7 @@ module ime_recover_tree
   logic [  OutWidth-1:0]                    writes_out_q;
   logic [  OutWidth-1:0]                    hashes_out_q;
   logic                                     fault_q;
+  logic                                     halted_q;
 
   // Entries at level k cover 2^(region_log2 - 12 - 3k) children, at least one
   always_comb begin
@@ -102,7 +103,7 @@ module ime_recover_tree
   logic [         Levels:0] node_free;
   logic                     halt;
 
-  assign halt      = halt_i || fault_q;
+  assign halt      = halt_i || fault_q || halted_q || !active_q;
   assign meta_fire = meta_valid_o && meta_ready_i;
   assign aes_fire  = aes_valid_o && aes_ready_i;
 
@@ -269,6 +270,7 @@ module ime_recover_tree
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q      <= 1'b0;
+      halted_q      <= 1'b0;
       writes_out_q  <= '0;
       hashes_out_q  <= '0;
       fault_q       <= 1'b0;
@@ -285,7 +287,9 @@ module ime_recover_tree
       if (start_i) begin
         active_q <= 1'b1;
         fault_q  <= 1'b0;
+        halted_q <= 1'b0;
       end else if (active_q) begin
+        if (halt_i) halted_q <= 1'b1;
         // A write the memory refused counts as a failed check of that block or node
         if (meta_ack_valid_i && meta_ack_i.error && !fault_q) begin
           fault_q <= 1'b1;
@@ -296,7 +300,7 @@ module ime_recover_tree
               index: '0
           };
         end
-        if (!busy_o && (halt || (root_done_q && node_valid_q == '0))) begin
+        if (!busy_o && (halt_i || fault_q || halted_q || (root_done_q && node_valid_q == '0))) begin
           active_q     <= 1'b0;
           done_o       <= 1'b1;
           root_valid_o <= root_done_q && !halt;
