@@ -304,9 +304,17 @@ accepted, and it asks ime_root for the CLOSED and CLEAN commits.
        turns the shutdown into a drain
    * - HALTED
      - ``drain_done_o`` is high and every command is refused until reset
-   * - RECOVERING, FORMATTING
-     - Their sweeps belong to ime_recover, which is not built yet. A CLOSED boot enters
-       RECOVERING and stays there. FORMAT is refused, so FORMATTING is not entered yet
+   * - FORMATTING
+     - Entered by FORMAT from STOPPED, or from RUNNING while locked. The mode waits until
+       no write or chain is live, asks for a FORMATTING commit, starts the ime_recover
+       sweep, loads the new root into ime_root and asks for a CLOSED commit. It ends in
+       RUNNING, or in STOPPED when the format was issued while locked
+   * - RECOVERING
+     - Entered from BOOTING on a CLOSED record. The sweep runs with the record's N and
+       root, and a passing one is followed by a CLOSED commit and RUNNING. A failing one
+       returns to STOPPED with the lock set by the fault. ``pf_warn_ni`` low in either
+       sweep halts it, waits for its outstanding requests and every memory write, and
+       enters HALTED without a commit
 
 The drain's wait uses two signals. A counter goes up when a write line gets its counter
 and down when that line completes after its memory B, and a quiet signal says that the
@@ -347,6 +355,29 @@ Format reuses the sweep. It commits a FORMATTING record with the next generation
 every line as encrypted zeros under minor zero and a major whose top 16 bits are the
 generation, writes the counter blocks, builds the tree, and commits CLOSED. Because the
 generation only grows, formatting a region again under the same key cannot repeat an IV.
+
+ime_recover has two parts. The line sweep (ime_recover_lines) works through the counter
+blocks in order with a ring of block slots (two in the small build, one per AES pipeline
+in the large one), and the lines of those blocks share a pool of line slots (32 small, 64
+large). A line slot follows its line from the read to the last trial, so dozens of line
+reads, GHASH jobs and trials are in flight at once and no step waits for one line before
+starting the next. The line's four cipher blocks and its stored tag wait in five RAM banks
+indexed by the slot. GHASH runs once a line with the stored tag as the mask, so its
+truncated result is the stored tag xor the line's GHASH, and each trial only compares the
+first 64 bits of one AES block (the tag mask) with that value. A block slot retires in
+block order once every line has its minor. In format a line slot takes one Ctr5 job,
+whose J1 block is the tag mask and whose four pads are the cipher blocks of a zero line,
+then a GHASH job and the line write.
+
+The tree build (ime_recover_tree) takes each retired block, writes it back and hashes it.
+Every level keeps one node being filled, and a child's hash may start only while its
+parent is empty or is that node, so the blocks and nodes of a whole level stream through
+with the CMAC jobs overlapped. A full node is written and hashed into the level above, and
+the hash of the single top node is the root. In format the blocks are known from the
+generation, so the tree is built while the line writes are still going on. Both parts
+share the recovery class of ime_aes, the recovery port of ime_ghash, a second data port
+and a metadata port of ime_mem_mst. A halt stops new requests and waits only for those
+already issued.
 
 Errors
 ------

@@ -14,12 +14,10 @@ metadata address or the root, it gives the outcome or says that the order is fre
 
 .. note::
 
-   Status. Re-encryption (ime_reenc), format and recovery (ime_recover) are not built
-   yet. Until they are, FORMAT is refused with CMD_REFUSED, a boot on a CLOSED record
-   enters RECOVERING and stays there until reset, and a write whose increment overflows
-   its minor waits until reset. The power-fail drain and the orderly shutdown are built in
-   part (see Power-fail drain). Everything is specified here in full, and the known issues
-   list tracks what is missing.
+   Status. Re-encryption (ime_reenc) is not built yet. Until it is, a write whose
+   increment overflows its minor waits until reset. The power-fail drain and the orderly
+   shutdown are built in part (see Power-fail drain). Everything is specified here in
+   full, and the known issues list tracks what is missing.
 
 Builds
 ------
@@ -835,9 +833,9 @@ Format
 
 FORMAT initializes the configured region. The new generation is the generation of the
 newest valid record plus one, or 1 when there is none. If the slots have not been read
-since reset, the engine first reads them (BOOTING). A FORMAT while the generation is
-0xFFFF is refused with CMD_REFUSED, because the next generation would repeat IVs. The
-region then needs a new data key and cleared record slots.
+since reset, the engine first reads them, with STATE already FORMATTING. A FORMAT while the
+generation is 0xFFFF is refused with CMD_REFUSED, because the next generation would repeat
+IVs. The region then needs a new data key and cleared record slots.
 
 The format sequence is:
 
@@ -849,11 +847,21 @@ The format sequence is:
    with the new root.
 5. Commit a CLOSED record and clear NEED_FORMAT.
 
+Steps 2 to 4 overlap. The lines, the counter blocks and the nodes are written in any
+order, and the commit in step 5 waits until every one of those writes has its B. Each
+line is written exactly once.
+
 A format from STOPPED ends in RUNNING. A format while LOCKED waits until no write or chain
-is live, clears the caches and the buffers, formats, and ends in STOPPED with LOCKED still
-set, because only reset clears a lock. The next reset and START then boot the new region.
-Because the generation only grows, a region formatted again under the same data key never
-repeats an IV.
+is live, formats, and ends in STOPPED with LOCKED still set, because only reset clears a
+lock. The caches and buffers keep their old contents, which nothing reads before that
+reset clears them. The next reset and START then boot the new region. Because the
+generation only grows, a region formatted again under the same data key never repeats an
+IV.
+
+A memory error on a line write raises ``FaultMemError`` with the line index, and the
+format goes on. A memory error on a counter-block or node write raises ``FaultCounter`` or
+``FaultNode`` (address 0), stops the format and locks the region. The state is then
+STOPPED and the FORMATTING record stays the newest.
 
 Recovery
 ~~~~~~~~
@@ -866,14 +874,19 @@ block for the tag mask. The first minor whose tag matches the line's stored tag 
 line's counter. The major is taken as stored. Several counter blocks are recovered at
 once.
 
-When every block is done, the found counters are written back, the tree is rebuilt bottom
-up over them with zero entries beyond the region and written, and the new root must equal
-the record's root. The engine then commits a CLOSED record and enters RUNNING.
+Each block's found counters are written back as soon as all of its lines are found, and
+the tree is rebuilt bottom up over them, with zero entries beyond the region, while later
+blocks are still being recovered. Blocks and nodes are written in any order. When the
+last block is in, the new root must equal the record's root. The engine then loads it
+into the root register, commits a CLOSED record once every write has its B, and enters
+RUNNING. Recovery writes no data line.
 
-A line that matches no trial raises ``FaultRecovery`` with the line index. A rebuilt root
-that differs raises ``FaultRoot``. Either stops recovery, locks the region and leaves the
-state STOPPED with nothing committed. The next boot tries again and fails again until
-the region is formatted.
+A line that matches no trial, or whose read returns an error, raises ``FaultRecovery``
+with the line index. A counter block whose read returns an error raises ``FaultCounter``
+with the block index. A rebuilt root that differs raises ``FaultRoot``. Any of these stops
+recovery, locks the region and leaves the state STOPPED with nothing committed. Counter
+blocks already written back keep the found counters, which a later recovery finds again.
+The next boot tries again and fails again until the region is formatted.
 
 Running
 ~~~~~~~
@@ -969,10 +982,14 @@ commits CLOSED, unless a counter-block, node or root check has failed, in which 
 commits nothing. Either way it raises ``drain_done_o`` and stays HALTED until reset.
 Unlike step 2, a write line still waiting for a credit, a counter fill or a line hazard
 is waited for and not answered SLVERR, so the bound is not assured (see the known issues
-list). Step 4 does not arise, because re-encryption is not built. In STOPPED and
-RECOVERING a falling ``pf_warn_ni`` goes to HALTED at once with ``drain_done_o`` set and
-commits nothing. A boot in progress runs to its end and is followed by a drain only if it
-enters RUNNING.
+list). Step 4 does not arise, because re-encryption is not built. In STOPPED a falling
+``pf_warn_ni`` goes to HALTED at once with ``drain_done_o`` set and commits nothing. A boot
+in progress runs to its end and is followed by a drain only if it enters RUNNING or
+RECOVERING. In FORMATTING and RECOVERING the sweep issues no new request, and the engine
+waits until the sweep's outstanding requests are answered and no memory write is
+outstanding, then enters HALTED without a commit. A FORMATTING or CLOSED commit that has
+already been offered to the record port is completed first, which leaves the newest record
+FORMATTING after an interrupted format and CLOSED after a finished one.
 
 Orderly shutdown
 ~~~~~~~~~~~~~~~~

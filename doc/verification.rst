@@ -323,6 +323,11 @@ case ends with the invariants below.
        drain, the next ones cut power at evenly spaced points of it and just after. A cut
        before the CLOSED commit must lock on OPEN at the next boot, a later one must
        recover and read back
+   * - ``top_sweep_speed``
+     - A 256 KiB region is formatted, written, committed when idle, reset and recovered.
+       Prints the format rate, from FORMAT to the CLOSED commit, and the recovery rate,
+       from the reset to the CLOSED commit with the key load and register set-up included,
+       both in lines a cycle
 
 The ``top_upd_*``, ``top_merge_aba_release`` and ``top_persist_reorder_n1`` cases push a
 level-1 node or a counter block out of its cache by touching other nodes or blocks in

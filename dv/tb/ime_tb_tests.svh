@@ -59,7 +59,8 @@ class ime_tb_tests;
         "top_pf_during_recovery",
         "top_pf_while_locked",
         "top_pf_after_lower_n",
-        "top_pf_cut_recover"
+        "top_pf_cut_recover",
+        "top_sweep_speed"
     };
     // The worst-case drain is specified for the large build
     foreach (all[i])
@@ -69,7 +70,7 @@ class ime_tb_tests;
   function longint unsigned budget(string name);
     case (name)
       "top_perf_random_write": return 3_000_000;
-      "top_perf_seq_read", "top_read_latency_saturated": return 600_000;
+      "top_perf_seq_read", "top_read_latency_saturated", "top_sweep_speed": return 600_000;
       "top_counter_miss", "top_upd_then_veri_same_node", "top_upd_miss_only_l1",
       "top_merge_fetched_node_checked", "top_merge_fetched_node_tampered",
       "top_merge_aba_release", "top_pf_cut_recover", "top_drain_worst_large", "top_persist_reorder_n1",
@@ -133,6 +134,7 @@ class ime_tb_tests;
       "top_pf_while_locked": top_pf_while_locked();
       "top_pf_after_lower_n": top_pf_after_lower_n();
       "top_pf_cut_recover": top_pf_cut_recover();
+      "top_sweep_speed": top_sweep_speed();
       default: known = 1'b0;
     endcase
   endtask
@@ -1867,6 +1869,37 @@ class ime_tb_tests;
         start_expect_open_lock("boot after a cut before the commit");
       end
     end
+  endtask
+
+  // Format and recovery of a 256 KiB region, timed from the command to the CLOSED commit
+  task top_sweep_speed();
+    bit ok;
+    engine_state_e state;
+    logic [31:0] status;
+    longint unsigned start;
+    longint unsigned lines;
+    env.region_log2 = 18;
+    lines = 64'd1 << (env.region_log2 - 6);
+    env.reset_engine();
+    env.start_engine(state, status, ok);
+    if (!ok) return;
+    start = cycle;
+    format_region(1'b0, ok);
+    if (!ok) return;
+    $display("MEASURED top_sweep_speed format_lines_per_cycle %0.3f (%0d lines, %0d cycles)",
+             real'(lines) / real'(env.nv_store.history_cycle[$] - start), lines,
+             env.nv_store.history_cycle[$] - start);
+    random_traffic(0, lines, 40, 80, 0, 16, ok);
+    env.wait_idle_commit(ok);
+    if (!ok) return;
+    env.reset_engine();
+    start = cycle;
+    start_expect_running("boot of the written region", ok);
+    if (!ok) return;
+    $display("MEASURED top_sweep_speed recover_lines_per_cycle %0.3f (%0d lines, %0d cycles from reset, key load included)",
+             real'(lines) / real'(env.nv_store.history_cycle[$] - start), lines,
+             env.nv_store.history_cycle[$] - start);
+    env.check_invariants();
   endtask
 
   // Updates of a block that its stored copy is behind
