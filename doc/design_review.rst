@@ -92,10 +92,10 @@ target, and every failing case is in the known issues list.
      - high
      - Commit only from RUNNING. During format or recovery commit nothing. While locked
        wait only for writes. A lower N is committed after every dirty block is persisted
-     - - ``top_pf_while_locked`` passes on the small build and fails on the large
-         build, see Known issues
+     - - ``top_pf_while_locked`` passes on both builds
        - ``top_pf_during_format``, ``top_pf_during_recovery`` and ``top_pf_after_lower_n``
-         fail on both builds, see Known issues
+         pass on both builds
+       - ``test-recover`` cases ``halt_format`` and ``halt_recover`` pass
        - ``test-ctr-cache`` case ``stop_loss_lowered_sweep_and_flush`` passes
    * - 9
      - After the first write the record is stale, so any reset, even one that clears a
@@ -103,14 +103,15 @@ target, and every failing case is in the known issues list.
      - high
      - Idle commit when nothing is live, and FORMAT as a command when stopped or locked
      - - ``top_root_idle_commit`` passes on both builds
-       - ``top_reset_quiet_then_boot`` and ``top_reset_midtraffic_then_format`` fail on
-         both builds, see Known issues
+       - ``top_reset_quiet_then_boot`` and ``top_reset_midtraffic_then_format`` pass on
+         both builds
        - ``test-root`` case ``idle_commit`` passes
    * - 10
      - A format resets counters under the same data key, so IVs repeat across formats
      - high
      - A format generation in the top 16 major bits, and a FORMATTING record first
-     - - ``top_format_twice_iv_unique`` fails on both builds, see Known issues
+     - - ``top_format_twice_iv_unique`` passes on both builds
+       - ``test-recover`` case ``format`` passes
        - ``test-root`` case ``requested_commits_and_format_generation`` passes
    * - 11
      - With the AES pipelines saturated, pads are still queued when data lands and the
@@ -176,7 +177,7 @@ target, and every failing case is in the known issues list.
      - medium
      - On lock, finish live chains and commit CLOSED unless a metadata check failed
      - - ``top_lock_node_fault_stays_open`` passes on both builds
-       - ``top_lock_transient_tag_recovers`` fails on both builds, see Known issues
+       - ``top_lock_transient_tag_recovers`` passes on both builds
    * - S6
      - In-order release delays counter fills at random write rates near 0.02 lines a
        cycle

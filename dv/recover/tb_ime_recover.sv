@@ -525,7 +525,7 @@ module tb_ime_recover;
     writes_at_done = data_writes + meta_writes;
     repeat (500) @(negedge clk);
     if (data_writes + meta_writes != writes_at_done) error("writes after the halted sweep ended");
-    finish($sformatf("halt_%s", is_format ? "format" : "recover"), errors_at_start);
+    finish(is_format ? string'("halt_format") : string'("halt_recover"), errors_at_start);
   endtask
 
   initial begin
