@@ -36,11 +36,7 @@ include $(wildcard model/model.mk)
 
 # Top-level cases that fail today, each listed in doc/known_issues.rst. They still run in
 # test-top-*-known and are reported, but do not fail the run.
-TOP_KNOWN_COMMON := top_early_counter_fill top_overflow_with_traffic top_overflow_partial_write \
-                    top_lock_transient_tag_recovers top_reset_quiet_then_boot \
-                    top_reset_midtraffic_then_format top_format_twice_iv_unique \
-                    top_pf_during_format top_pf_during_recovery top_pf_after_lower_n \
-                    top_pf_cut_recover
+TOP_KNOWN_COMMON := top_early_counter_fill top_overflow_with_traffic top_overflow_partial_write
 # Crash sweeps, recovery and re-encryption, waiting for ime_recover and ime_reenc
 TOP_KNOWN_PERSIST := top_sweep_pf_traffic_n1 top_sweep_pf_traffic_n4 top_sweep_pf_traffic_n8 \
                      top_sweep_cut_drain top_recover_replay_after_reboot top_recover_tamper_line \
@@ -51,7 +47,7 @@ TOP_KNOWN_PERSIST := top_sweep_pf_traffic_n1 top_sweep_pf_traffic_n4 top_sweep_p
                      top_reenc_other_page_miss top_reenc_tamper_line top_reenc_major_limit \
                      top_reenc_pf_points top_reenc_throughput
 TOP_KNOWN_small  := $(TOP_KNOWN_COMMON) $(TOP_KNOWN_PERSIST)
-TOP_KNOWN_large  := $(TOP_KNOWN_COMMON) $(TOP_KNOWN_PERSIST) top_replay_after_reboot top_same_line \
+TOP_KNOWN_large  := $(TOP_KNOWN_COMMON) $(TOP_KNOWN_PERSIST) top_same_line \
                     top_perf_random_write top_drain_worst_large top_drain_l1_miss_worst
 TOP_CASES        := $(shell sed -n '/string all\[\$$\] = /,/};/p' dv/tb/ime_tb_tests.svh | \
                       grep -o 'top_[a-z0-9_]*')
