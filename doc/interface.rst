@@ -891,7 +891,9 @@ its counter block is not on chip when the increment is made, it also takes a mis
 (16 large, 4 small, 1 formal). The engine finds this out with a probe of level 1, which
 pins that node until the chain has passed level 1. A credit returns when its chain ends,
 at the root or where it merges into a newer chain. An increment waits while the credit it
-needs is not free, and the write waits with it.
+needs is not free, and the write waits with it. A write that is probed once keeps its
+answer, and its pin, while it waits for its counter block or its page, so it is never
+probed twice.
 
 When no write or chain has been live for IDLE_CYCLES cycles and the newest record is OPEN
 or the root has changed since it was committed, the engine commits a CLOSED record. A
@@ -963,16 +965,19 @@ Once the drain has started it does not depend on ``pf_warn_ni`` any more. The en
 stays in HALTED until reset, even if ``pf_warn_ni`` rises again.
 
 The present RTL builds the drain in part. While ``pf_warn_ni`` is low the host port
-takes no AW or AR in any state, as in step 1. In DRAINING the engine waits until every
-write that has its increment has received its memory B and every chain has ended. It then
+takes no AW or AR in any state, as in step 1. From the first cycle of DRAINING the counter
+cache refuses every write line that waits for a credit, a counter fill or a page
+overflow, as in step 2. Such a line takes no increment and starts no chain. A read whose
+counter block is not cached, or is still being fetched, is refused too, which step 3
+allows. A write line still waiting for a line hazard is waited for, unlike step 2, so the
+bound is not assured (see the known issues list). The engine then waits until every
+write that has its increment has received its memory B and every chain has ended. It
 commits CLOSED, unless a counter-block, node or root check has failed, in which case it
 commits nothing. Either way it raises ``drain_done_o`` and stays HALTED until reset.
-Unlike step 2, a write line still waiting for a credit, a counter fill or a line hazard
-is waited for and not answered SLVERR, so the bound is not assured (see the known issues
-list). Step 4 does not arise, because re-encryption is not built. In STOPPED and
-RECOVERING a falling ``pf_warn_ni`` goes to HALTED at once with ``drain_done_o`` set and
-commits nothing. A boot in progress runs to its end and is followed by a drain only if it
-enters RUNNING.
+Step 4 does not arise, because re-encryption is not built. In STOPPED and RECOVERING a
+falling ``pf_warn_ni`` goes to HALTED at once with ``drain_done_o`` set and commits
+nothing. A boot in progress runs to its end and is followed by a drain only if it enters
+RUNNING.
 
 Orderly shutdown
 ~~~~~~~~~~~~~~~~
@@ -1292,6 +1297,11 @@ check. They are internal but fix every outcome above.
   closed to merging from then on.
 - A cache line is pinned while a chain that updated its node has been taken in by the
   level and not yet emitted upward, and while the level's intake step works on that node.
+- A probe of level 1 that finds the node on chip pins it there. The UPD chain of the
+  probed write gives the pin back with its message, and level 1 releases it when it takes
+  that message in. A write refused under lock or in a drain never starts its chain, so
+  its pin stays until reset. Neither state is followed by a write-back, so the pin is
+  harmless there.
 - Within a level, data read from a RAM for an intake decision is used only if the line was
   not written since the read. The hash port is not granted to the node the intake step
   changes in that cycle. A fetch response and a release in the cycle of an intake step see

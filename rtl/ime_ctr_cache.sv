@@ -12,12 +12,14 @@ module ime_ctr_cache
     parameter ime_cfg_t Cfg = CfgLarge,
     parameter int unsigned NumEnds = Cfg.tree_levels + 1,
     parameter int unsigned WaitEntries = Cfg.rd_outstanding + Cfg.wr_outstanding,
-    localparam int unsigned Sets = Cfg.ctr_lines / Cfg.ctr_ways
+    localparam int unsigned Sets = Cfg.ctr_lines / Cfg.ctr_ways,
+    localparam int unsigned PinCountWidth = $clog2(Cfg.upd_credits + 1)
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  ctl_t                           ctl_i,
     input  logic                           lock_i,
+    input  logic                           drain_i,
     input  logic                           writes_open_i,
     output logic                           inc_pending_o,
     // Line requests from the host slave
@@ -43,6 +45,7 @@ module ime_ctr_cache
     // Chains to level 1
     output logic                           chain_valid_o,
     output chain_msg_t                     chain_o,
+    output logic       [PinCountWidth-1:0] chain_pins_o,
     input  logic                           chain_ready_i,
     // Check records of fetched blocks
     output logic                           check_valid_o,
@@ -112,6 +115,7 @@ module ime_ctr_cache
     logic [ListIdxWidth-1:0]  list;
     logic                     credit;
     logic                     miss_credit;
+    logic                     pin;
     logic [MshrIdxWidth-1:0]  mshr;
     logic [BlockIdxWidth-1:0] block;
     logic [SetIdxWidth-1:0]   set;
@@ -195,6 +199,7 @@ module ime_ctr_cache
   logic [ListIdxWidth-1:0] take_list;
   logic take_credit;
   logic take_miss_credit;
+  logic take_pin;
   logic issue_idle;
   logic replay_room;
 
@@ -205,7 +210,7 @@ module ime_ctr_cache
   logic [ListIdxWidth-1:0] wait_pop_list;
   logic replay_valid;
   logic [ListIdxWidth-1:0] replay_list;
-  line_req_t replay_req;
+  wait_req_t replay_req;
   logic [Lists-1:0] list_empty;
   logic wait_full;
 
@@ -298,6 +303,7 @@ module ime_ctr_cache
       .rst_ni            (rst_ni),
       .init_i            (init),
       .lock_i            (lock_i),
+      .drain_i           (drain_i),
       .inc_pending_o     (inc_pending_o),
       .req_valid_i       (req_valid_i),
       .req_i             (req_i),
@@ -327,6 +333,7 @@ module ime_ctr_cache
       .take_list_o       (take_list),
       .take_credit_o     (take_credit),
       .take_miss_credit_o(take_miss_credit),
+      .take_pin_o        (take_pin),
       .idle_o            (issue_idle)
   );
 
@@ -346,6 +353,7 @@ module ime_ctr_cache
       s0_op.list        = take_list;
       s0_op.credit      = take_credit;
       s0_op.miss_credit = take_miss_credit;
+      s0_op.pin         = take_pin;
       s0_op.block       = block_of(take_req.line);
       s0_op.set         = set_of(block_of(take_req.line));
     end else if (take_sweep) begin
@@ -394,6 +402,7 @@ module ime_ctr_cache
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .lock_i          (lock_i),
+      .drain_i         (drain_i),
       .valid_i         (s1_valid_q),
       .op_i            (s1_q),
       .tag_rdata_i     (tag_rdata),
@@ -459,6 +468,7 @@ module ime_ctr_cache
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .init_o            (init),
+      .drain_i           (drain_i),
       .valid_i           (s2_valid_q),
       .op_i              (s2_q),
       .act_i             (s2_act_q),
@@ -638,7 +648,7 @@ module ime_ctr_cache
       .rst_ni        (rst_ni),
       .append_i      (wait_append),
       .append_list_i (wait_append_list),
-      .append_req_i  (s2_q.req),
+      .append_req_i  ('{req: s2_q.req, pin: s2_q.pin}),
       .pop_i         (wait_pop),
       .pop_list_i    (wait_pop_list),
       .replay_valid_o(replay_valid),
@@ -655,6 +665,7 @@ module ime_ctr_cache
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .lock_i        (lock_i),
+      .drain_i       (drain_i),
       .list_empty_i  (list_empty),
       .mshr_valid_i  (mshr_valid),
       .mshr_filled_i (mshr_filled),
@@ -685,6 +696,7 @@ module ime_ctr_cache
       .start_op_i   (chain_start_op),
       .start_block_i(s2_q.block),
       .start_miss_i (s2_q.miss_credit),
+      .start_pin_i  (s2_q.pin),
       .start_set_i  (s2_q.set),
       .start_way_i  (s2_q.way),
       .next_seq_o   (next_seq),
@@ -694,6 +706,7 @@ module ime_ctr_cache
       .hash_entry_i (chain_hash_entry),
       .chain_valid_o(chain_valid_o),
       .chain_o      (chain_o),
+      .chain_pins_o (chain_pins_o),
       .chain_ready_i(chain_ready_i),
       .end_valid_i  (end_valid_i),
       .end_i        (end_i),
@@ -763,6 +776,30 @@ module ime_ctr_cache
   wait_never_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_append |-> !wait_full)
   else $error("more waiting requests than line slots");
+
+  counter_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ctr_valid_o && !ctr_ready_i |=> ctr_valid_o && $stable(
+      ctr_o
+  ))
+  else $error("counter answer changed before it was taken");
+
+  meta_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   meta_valid_o && !meta_ready_i |=> meta_valid_o && $stable(
+      meta_req_o
+  ))
+  else $error("metadata request changed before it was taken");
+
+  // Credits in use never exceed the configuration, with the ones reserved in the pipeline
+  credits_with_reservations :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   32'(upd_used) + 32'(inflight_credit) <= Cfg.upd_credits)
+  else $error("update credits overcommitted");
+
+  idle_means_no_chain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> !chains_live_o)
+  else $error("idle while a chain is live");
 
   allocate_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mshr_alloc |-> mshr_free_any)

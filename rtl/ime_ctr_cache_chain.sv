@@ -3,7 +3,8 @@
 // Every chain the counter cache starts takes the next sequence number and a slot indexed by
 // that number. Messages leave for level 1 strictly in sequence order, an UPD only once its
 // hash has returned. A slot stays live until the chain's end record, which also hands back
-// the chain's credits. A cached line with an UPD that has not yet left is pinned.
+// the chain's credits. A cached line with an UPD that has not yet left is pinned, and an UPD
+// whose probe found its level-1 node on chip gives that level-1 pin back with its message.
 module ime_ctr_cache_chain
   import ime_pkg::*;
 #(
@@ -15,7 +16,8 @@ module ime_ctr_cache_chain
     localparam int unsigned SetIdxWidth = (Sets > 1) ? $clog2(Sets) : 1,
     localparam int unsigned WayIdxWidth = (Ways > 1) ? $clog2(Ways) : 1,
     localparam int unsigned SlotIdxWidth = $clog2(Slots),
-    localparam int unsigned CreditWidth = $clog2(Cfg.upd_credits + 1)
+    localparam int unsigned CreditWidth = $clog2(Cfg.upd_credits + 1),
+    localparam int unsigned PinCountWidth = $clog2(Cfg.upd_credits + 1)
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -24,6 +26,7 @@ module ime_ctr_cache_chain
     input  chain_op_e                      start_op_i,
     input  logic       [BlockIdxWidth-1:0] start_block_i,
     input  logic                           start_miss_i,
+    input  logic                           start_pin_i,
     input  logic       [  SetIdxWidth-1:0] start_set_i,
     input  logic       [  WayIdxWidth-1:0] start_way_i,
     output logic       [     SeqWidth-1:0] next_seq_o,
@@ -35,6 +38,7 @@ module ime_ctr_cache_chain
     // Messages to level 1
     output logic                           chain_valid_o,
     output chain_msg_t                     chain_o,
+    output logic       [PinCountWidth-1:0] chain_pins_o,
     input  logic                           chain_ready_i,
     // Chain ends
     input  logic       [      NumEnds-1:0] end_valid_i,
@@ -51,7 +55,6 @@ module ime_ctr_cache_chain
 
   localparam int unsigned Pins = Cfg.upd_credits;
   localparam int unsigned PinIdxWidth = (Pins > 1) ? $clog2(Pins) : 1;
-  localparam int unsigned PinCountWidth = $clog2(Pins + 1);
   localparam int unsigned EndCountWidth = $clog2(NumEnds + 1);
 
   if (Slots > (1 << (SeqWidth - 1)) || (1 << SlotIdxWidth) != Slots) begin : g_slot_check
@@ -69,6 +72,7 @@ module ime_ctr_cache_chain
   logic      [        Slots-1:0]                    live_q;
   logic      [        Slots-1:0]                    upd_q;
   logic      [        Slots-1:0]                    miss_q;
+  logic      [        Slots-1:0]                    l1_pin_q;
   logic      [        Slots-1:0]                    ready_q;
   logic      [        Slots-1:0][  PinIdxWidth-1:0] pin_idx_q;
   logic      [     SeqWidth-1:0]                    next_seq_q;
@@ -81,6 +85,7 @@ module ime_ctr_cache_chain
   chain_op_e                                        out_op_q;
   logic      [     SeqWidth-1:0]                    out_seq_q;
   logic      [  PinIdxWidth-1:0]                    out_pin_q;
+  logic                                             out_l1_pin_q;
   logic      [BlockIdxWidth-1:0]                    out_block;
   logic      [   EntryWidth-1:0]                    out_hash;
   logic                                             emit;
@@ -160,6 +165,7 @@ module ime_ctr_cache_chain
     chain_o.seq           = out_seq_q;
     chain_o.index         = out_block;
     chain_o.entry         = (out_op_q == ChainUpd) ? out_hash : '0;
+    chain_pins_o          = PinCountWidth'(out_l1_pin_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -168,6 +174,7 @@ module ime_ctr_cache_chain
       out_op_q    <= ChainVeri;
       out_seq_q   <= '0;
       out_pin_q   <= '0;
+      out_l1_pin_q <= 1'b0;
       emit_seq_q  <= '0;
     end else begin
       if (emit) begin
@@ -175,6 +182,7 @@ module ime_ctr_cache_chain
         out_op_q    <= upd_q[emit_slot] ? ChainUpd : ChainVeri;
         out_seq_q   <= emit_seq_q;
         out_pin_q   <= pin_idx_q[emit_slot];
+        out_l1_pin_q <= upd_q[emit_slot] && l1_pin_q[emit_slot];
         emit_seq_q  <= emit_seq_q + 1'b1;
       end else if (sent) begin
         out_valid_q <= 1'b0;
@@ -204,6 +212,7 @@ module ime_ctr_cache_chain
       live_q      <= '0;
       upd_q       <= '0;
       miss_q      <= '0;
+      l1_pin_q    <= '0;
       ready_q     <= '0;
       pin_idx_q   <= '0;
       next_seq_q  <= '0;
@@ -222,6 +231,7 @@ module ime_ctr_cache_chain
         live_q[start_slot]    <= 1'b1;
         upd_q[start_slot]     <= (start_op_i == ChainUpd);
         miss_q[start_slot]    <= (start_op_i == ChainUpd) && start_miss_i;
+        l1_pin_q[start_slot]  <= (start_op_i == ChainUpd) && start_pin_i;
         ready_q[start_slot]   <= (start_op_i == ChainVeri);
         pin_idx_q[start_slot] <= pin_add_idx;
         next_seq_q            <= next_seq_q + 1'b1;
@@ -322,6 +332,19 @@ module ime_ctr_cache_chain
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pin_add |-> pin_match || (pin_valid_q != '1))
   else $error("no pin entry free");
+
+  pins_with_upd :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   chain_valid_o && chain_pins_o != '0 |-> chain_o.op == ChainUpd &&
+                                                         chain_pins_o == PinCountWidth'(1))
+  else $error("level-1 pin given back by a chain other than one UPD");
+
+  pins_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   chain_valid_o && !chain_ready_i |=> $stable(
+      chain_pins_o
+  ))
+  else $error("level-1 pins changed before the chain message was taken");
 
   message_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

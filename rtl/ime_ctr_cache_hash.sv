@@ -166,6 +166,17 @@ module ime_ctr_cache_hash
                    hash_rsp_valid_i |-> hash_rsp_i.kind == AesCmac)
   else $error("hash port result is not a CMAC");
 
+  check_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   check_valid_o && !check_ready_i |=> check_valid_o && $stable(
+      check_o
+  ))
+  else $error("check record changed before it was taken");
+
+  veri_take_when_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) veri_take_o |-> veri_valid_i)
+  else $error("VERI hash job taken that was not offered");
+
   request_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    hash_valid_o && !hash_ready_i |=> hash_valid_o && $stable(

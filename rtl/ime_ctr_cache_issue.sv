@@ -2,10 +2,12 @@
 
 // Replays and new writes wait in separate queues, so a new write that waits for a free MSHR
 // never holds up the replays that free one. A write is admitted once the record is OPEN, its
-// probe of level 1 has been answered and its credits are free. Reads from the host slave go
-// straight to the pipeline. Every admission checks the room its operation may need later.
+// probe of level 1 has been answered and its credits are free. Each queue head keeps its own
+// probe answer, because an answer on chip pins the node at level 1 and only the chain of
+// that write gives the pin back. Reads from the host slave go straight to the pipeline.
 module ime_ctr_cache_issue
   import ime_pkg::*;
+  import ime_ctr_cache_pkg::*;
 #(
     parameter int unsigned ListIdxWidth = 3,
     parameter int unsigned ReplayDepth = 4,
@@ -15,6 +17,7 @@ module ime_ctr_cache_issue
     input  logic                          rst_ni,
     input  logic                          init_i,
     input  logic                          lock_i,
+    input  logic                          drain_i,
     output logic                          inc_pending_o,
     // Line requests from the host slave
     input  logic                          req_valid_i,
@@ -22,7 +25,7 @@ module ime_ctr_cache_issue
     output logic                          req_ready_o,
     // Replays popped from the waiting lists, one cycle after the pop
     input  logic                          replay_valid_i,
-    input  line_req_t                     replay_req_i,
+    input  wait_req_t                     replay_req_i,
     input  logic      [ ListIdxWidth-1:0] replay_list_i,
     output logic                          replay_room_o,
     // Probe of level 1
@@ -50,6 +53,7 @@ module ime_ctr_cache_issue
     output logic      [ ListIdxWidth-1:0] take_list_o,
     output logic                          take_credit_o,
     output logic                          take_miss_credit_o,
+    output logic                          take_pin_o,
     output logic                          idle_o
 );
 
@@ -57,7 +61,7 @@ module ime_ctr_cache_issue
   localparam logic ProbeGate = 1'b1;
 
   typedef struct packed {
-    line_req_t               req;
+    wait_req_t               req;
     logic [ListIdxWidth-1:0] list;
   } replay_entry_t;
 
@@ -78,14 +82,25 @@ module ime_ctr_cache_issue
   logic          [  $clog2(GateDepth+1)-1:0] unused_gate_count;
   logic                                      probe_offer_q;
   logic                                      probe_sent_q;
-  logic                                      probe_done_q;
-  logic                                      probe_on_chip_q;
   logic                                      probe_owner_q;
+  logic                                      probe_stale_q;
+  logic          [        BlockIdxWidth-1:0] probe_node_q;
+  logic                                      probe_busy;
   logic                                      probe_owner;
   logic                                      probe_now;
-  logic                                      probe_on_chip;
-  logic                                      probe_done_rq;
-  logic                                      probe_done_gt;
+  logic                                      rq_need;
+  logic                                      gt_need;
+  logic                                      rq_done_q;
+  logic                                      rq_on_chip_q;
+  logic                                      gt_done_q;
+  logic                                      gt_on_chip_q;
+  logic                                      rq_answer;
+  logic                                      gt_answer;
+  logic                                      rq_done;
+  logic                                      rq_on_chip;
+  logic                                      gt_done;
+  logic                                      gt_on_chip;
+  logic                                      closed;
   logic                                      replay_ok;
   logic                                      gate_ok;
   logic                                      take_replay;
@@ -136,58 +151,92 @@ module ime_ctr_cache_issue
       .count_o    (unused_gate_count)
   );
 
-  assign rq_write = rq_valid && (rq_head.req.op == LineWrite);
+  assign rq_write = rq_valid && (rq_head.req.req.op == LineWrite);
+
+  // No probe is started under lock or in a drain, where writes are refused
+  assign closed = lock_i || drain_i;
 
   // One probe at a time, for a replayed write first, the answer may come in the same cycle
-  assign probe_owner = (probe_offer_q || probe_sent_q || probe_done_q) ? probe_owner_q : !rq_write;
-  assign probe_valid_o = probe_offer_q ||
-                         (!lock_i && !probe_sent_q && !probe_done_q && (rq_write || gate_valid));
-  assign probe_node_o = (probe_owner == ProbeReplay) ? node_of(
-      rq_head.req.line
+  assign rq_need = rq_write && !rq_head.req.pin && !rq_done_q;
+  assign gt_need = gate_valid && !gt_done_q;
+  assign probe_busy = probe_offer_q || probe_sent_q;
+  assign probe_owner = probe_busy ? probe_owner_q : (rq_need ? ProbeReplay : ProbeGate);
+  assign probe_valid_o = probe_offer_q || (!probe_busy && !closed && (rq_need || gt_need));
+  assign probe_node_o = probe_offer_q ? probe_node_q : (probe_owner == ProbeReplay) ? node_of(
+      rq_head.req.req.line
   ) : node_of(
       gate_head.line
   );
   assign probe_now = probe_rsp_valid_i && (probe_sent_q || (probe_valid_o && probe_ready_i));
-  assign probe_on_chip = probe_done_q ? probe_on_chip_q : probe_on_chip_i;
-  assign probe_done_rq = (probe_done_q || probe_now) && (probe_owner == ProbeReplay);
-  assign probe_done_gt = (probe_done_q || probe_now) && (probe_owner == ProbeGate);
+
+  // An answer for a head that has left meanwhile is dropped
+  assign rq_answer = probe_now && !probe_stale_q && (probe_owner == ProbeReplay);
+  assign gt_answer = probe_now && !probe_stale_q && (probe_owner == ProbeGate);
+  assign rq_done = rq_head.req.pin || rq_done_q || rq_answer;
+  assign rq_on_chip = rq_head.req.pin || (rq_done_q ? rq_on_chip_q : probe_on_chip_i);
+  assign gt_done = gt_done_q || gt_answer;
+  assign gt_on_chip = gt_done_q ? gt_on_chip_q : probe_on_chip_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      probe_offer_q   <= 1'b0;
-      probe_sent_q    <= 1'b0;
-      probe_done_q    <= 1'b0;
-      probe_on_chip_q <= 1'b0;
-      probe_owner_q   <= ProbeReplay;
-    end else if ((take_replay && rq_write && probe_owner == ProbeReplay) ||
-                 (take_gate && probe_owner == ProbeGate) ||
-                 (rq_write && probe_done_q && probe_owner_q == ProbeGate)) begin
-      // A replayed write takes the probe from a new write, which may be the one waiting for
-      // the MSHR that the replay frees
-      probe_offer_q   <= 1'b0;
-      probe_sent_q    <= 1'b0;
-      probe_done_q    <= 1'b0;
-      probe_on_chip_q <= 1'b0;
+      probe_offer_q <= 1'b0;
+      probe_sent_q  <= 1'b0;
+      probe_owner_q <= ProbeReplay;
+      probe_stale_q <= 1'b0;
+      probe_node_q  <= '0;
     end else begin
-      // An offered probe keeps its owner until it is taken
+      // An offered probe keeps its owner and node until it is taken
+      if (probe_valid_o && !probe_busy) begin
+        probe_owner_q <= probe_owner;
+        probe_node_q  <= probe_node_o;
+      end
       probe_offer_q <= probe_valid_o && !probe_ready_i;
-      if (probe_valid_o) probe_owner_q <= probe_owner;
       if (probe_valid_o && probe_ready_i) probe_sent_q <= 1'b1;
+      if (probe_now) probe_sent_q <= 1'b0;
       if (probe_now) begin
-        probe_done_q    <= 1'b1;
-        probe_on_chip_q <= probe_on_chip_i;
+        probe_stale_q <= 1'b0;
+      end else if ((probe_valid_o || probe_sent_q) &&
+                   ((take_replay && probe_owner == ProbeReplay) ||
+                    (take_gate && probe_owner == ProbeGate))) begin
+        probe_stale_q <= 1'b1;
+      end
+    end
+  end
+
+  // Answers kept by each queue head until it is taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rq_done_q    <= 1'b0;
+      rq_on_chip_q <= 1'b0;
+      gt_done_q    <= 1'b0;
+      gt_on_chip_q <= 1'b0;
+    end else begin
+      if (take_replay) begin
+        rq_done_q    <= 1'b0;
+        rq_on_chip_q <= 1'b0;
+      end else if (rq_answer) begin
+        rq_done_q    <= 1'b1;
+        rq_on_chip_q <= probe_on_chip_i;
+      end
+      if (take_gate) begin
+        gt_done_q    <= 1'b0;
+        gt_on_chip_q <= 1'b0;
+      end else if (gt_answer) begin
+        gt_done_q    <= 1'b1;
+        gt_on_chip_q <= probe_on_chip_i;
       end
     end
   end
 
   assign inc_pending_o = (rq_write || gate_valid) && !lock_i;
 
-  // A write needs the OPEN record, an answered probe and its credits, under lock it is refused
+  // A write needs the OPEN record, an answered probe and its credits. Under lock or in a
+  // drain it goes on at once and is refused.
   assign replay_ok = room_req_i &&
-                     (!rq_write || lock_i || (probe_done_rq && room_write_i &&
-                                              (probe_on_chip || room_miss_i)));
+                     (!rq_write || closed || (rq_done && room_write_i &&
+                                              (rq_on_chip || room_miss_i)));
   assign gate_ok   = room_req_i && room_mshr_i &&
-                     (lock_i || (probe_done_gt && room_write_i && (probe_on_chip || room_miss_i)));
+                     (closed || (gt_done && room_write_i && (gt_on_chip || room_miss_i)));
 
   // Fills first, then replays, new writes, reads and sweeps, a sweep gets every other turn
   assign take_fill_o = !init_i && fill_valid_i && room_meta_i;
@@ -201,11 +250,13 @@ module ime_ctr_cache_issue
   assign take_request_o = take_replay || take_gate || take_read;
   assign take_replay_o = take_replay;
   assign take_list_o = rq_head.list;
-  assign take_credit_o = !lock_i && ((take_replay && rq_write) || take_gate);
-  assign take_miss_credit_o = take_credit_o && !probe_on_chip;
+  assign take_credit_o = !closed && ((take_replay && rq_write) || take_gate);
+  assign take_pin_o = (take_replay && rq_write && rq_done && rq_on_chip) ||
+                      (take_gate && gt_done && gt_on_chip);
+  assign take_miss_credit_o = take_credit_o && !take_pin_o;
 
   always_comb begin
-    if (take_replay) take_req_o = rq_head.req;
+    if (take_replay) take_req_o = rq_head.req.req;
     else if (take_gate) take_req_o = gate_head;
     else take_req_o = req_i;
   end
@@ -230,6 +281,36 @@ module ime_ctr_cache_issue
       req_i
   ))
   else $error("line request changed before it was taken");
+
+  answer_needs_probe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   probe_rsp_valid_i |-> probe_sent_q || (probe_valid_o && probe_ready_i))
+  else $error("probe answer without a probe");
+
+  one_probe_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) probe_sent_q |-> !probe_valid_o)
+  else $error("second probe before the first was answered");
+
+  one_admission :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {take_fill_o, take_replay, take_gate, take_read, take_sweep_o}
+  ))
+  else $error("more than one operation admitted in a cycle");
+
+  // A credited write has its answered probe, and only a write holds a pin
+  credit_after_probe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   take_credit_o |-> (take_replay ? rq_done : gt_done))
+  else $error("write admitted with a credit before its probe was answered");
+
+  pin_only_for_writes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   take_pin_o |-> take_gate || (take_replay && rq_write))
+  else $error("level-1 pin given to a read");
+
+  no_credit_when_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) closed |-> !take_credit_o)
+  else $error("credit taken under lock or in a drain");
 
   no_request_in_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_i |-> !req_ready_o)

@@ -2,7 +2,8 @@
 
 // The tag set read in the first stage is compared with the block, bypassing the set that
 // the third stage writes. A request hits, joins the waiting list of its MSHR or allocates
-// one. A fill picks a way that is neither pinned, protected nor touched by the third stage,
+// one. In a drain every request that would wait, and every write without a credit, is
+// refused. A fill picks a way that is neither pinned, protected nor touched by the third stage,
 // an empty one first, otherwise by a rotating pointer.
 module ime_ctr_cache_lookup
   import ime_pkg::*;
@@ -22,6 +23,7 @@ module ime_ctr_cache_lookup
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           lock_i,
+    input  logic                           drain_i,
     // Operation in the second stage
     input  logic                           valid_i,
     // The whole operation comes in, each stage uses its own fields
@@ -133,6 +135,8 @@ module ime_ctr_cache_lookup
       unique case (op_i.kind)
         OpRequest: begin
           if (lock_i) act = ActRefuse;
+          else if (drain_i && (!hit || (mshr_hit_i && !own_replay))) act = ActRefuse;
+          else if (drain_i && op_i.req.op == LineWrite && !op_i.credit) act = ActRefuse;
           else if (own_replay) act = ActHit;
           else if (mshr_hit_i) act = ActAppend;
           else if (hit) act = ActHit;
@@ -179,10 +183,33 @@ module ime_ctr_cache_lookup
   assign victim_o  = victim;
 
 `ifndef SYNTHESIS
+  one_way_hits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> $onehot0(hit_ways))
+  else $error("block cached in two ways of one set");
+
+  hit_is_cached :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) act == ActHit |-> hit)
+  else $error("request served from a way that does not hold its block");
+
+  victim_is_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) act == ActFill |-> !blocked[victim])
+  else $error("fill picked a pinned, protected or busy way");
+
+  no_wait_in_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   drain_i |-> !(act inside {ActAppend, ActAllocate}))
+  else $error("request set to wait for a fill in a drain");
+
+  action_fits_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   valid_i |-> (op_i.kind == OpRequest) ==
+                               (act inside {ActRefuse, ActAppend, ActAllocate, ActHit}))
+  else $error("second-stage decision does not fit the operation");
+
   // A replay always finds its filled block
   replay_hits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   valid_i && op_i.kind == OpRequest && op_i.replay && !lock_i &&
+                   valid_i && op_i.kind == OpRequest && op_i.replay && !lock_i && !drain_i &&
                    op_i.list != OverflowList |-> own_replay && hit)
   else $error("replayed request missed its filled block");
 `endif

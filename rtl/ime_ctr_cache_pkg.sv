@@ -1,6 +1,7 @@
 // Operation kinds and second-stage decisions shared by the counter cache pipeline
 
 package ime_ctr_cache_pkg;
+  import ime_pkg::*;
 
   typedef enum logic [1:0] {
     OpNone,
@@ -20,5 +21,11 @@ package ime_ctr_cache_pkg;
     ActFillRetry,
     ActSweep
   } action_e;
+
+  // A waiting request, and whether it holds a level-1 pin from an earlier probe
+  typedef struct packed {
+    line_req_t req;
+    logic      pin;
+  } wait_req_t;
 
 endpackage

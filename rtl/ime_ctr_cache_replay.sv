@@ -1,6 +1,7 @@
 // Replays of the counter cache waiting lists, and the rule that frees an MSHR
 
-// A list replays once its block has been filled, and every list at once under lock. Each
+// A list replays once its block has been filled, and every list at once under lock or in a
+// drain, where its requests are refused. Each
 // MSHR counts its replays between their pop and the end of the pipeline, and it is freed
 // only when its list is empty, none of its replays is still on the way and no request is
 // about to join it.
@@ -14,6 +15,7 @@ module ime_ctr_cache_replay #(
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  logic                    lock_i,
+    input  logic                    drain_i,
     // Lists and MSHRs
     input  logic [       Lists-1:0] list_empty_i,
     input  logic [       Mshrs-1:0] mshr_valid_i,
@@ -57,9 +59,10 @@ module ime_ctr_cache_replay #(
   always_comb begin
     for (int l = 0; l < Lists; l++) begin
       if (l < Mshrs) begin
-        replayable[l] = !list_empty_i[l] && mshr_valid_i[l] && (mshr_filled_i[l] || lock_i);
+        replayable[l] = !list_empty_i[l] && mshr_valid_i[l] &&
+                        (mshr_filled_i[l] || lock_i || drain_i);
       end else begin
-        replayable[l] = !list_empty_i[l] && lock_i;
+        replayable[l] = !list_empty_i[l] && (lock_i || drain_i);
       end
     end
   end
@@ -98,5 +101,22 @@ module ime_ctr_cache_replay #(
     end
   end
 
+`ifndef SYNTHESIS
+  pop_of_replayable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_o |-> replayable[pop_list_o])
+  else $error("pop of a list that may not replay");
+
+  for (genvar m = 0; m < Mshrs; m++) begin : g_count_check
+    replay_count_no_underflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     replay_down[m] && !replay_up[m] |-> replays_out_q[m] != '0)
+    else $error("replay left the pipeline that was never popped");
+
+    replay_count_no_overflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     replay_up[m] && !replay_down[m] |-> replays_out_q[m] != '1)
+    else $error("replay count overflow");
+  end
+`endif
 
 endmodule

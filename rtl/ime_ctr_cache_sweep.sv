@@ -94,6 +94,14 @@ module ime_ctr_cache_sweep #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> want_o)
   else $error("sweep step taken while no sweep runs");
 
+  want_while_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) want_o |-> active_q && 32'(ptr_q) < Lines)
+  else $error("sweep step offered outside a sweep");
+
+  flush_done_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_done_o |=> !flush_done_o)
+  else $error("flush done held for more than a cycle");
+
   bound_covers_interval :
   assert property (@(posedge clk_i) disable iff (!rst_ni || init_i) bound_q >= n_q)
   else $error("stop-loss bound below the interval in use");

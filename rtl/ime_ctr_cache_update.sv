@@ -2,6 +2,7 @@
 
 // A read hit is answered with its counter, a write hit raises its minor, writes the line
 // back and starts an UPD chain, and every Nth increment of a line persists the block. A
+// write that finds its page overflowing waits, or is refused in a drain. A
 // fill writes the released block into the chosen way after writing back a dirty victim. The
 // set and line written here are also held for one cycle, because the RAMs return the old
 // contents to a read in the next cycle.
@@ -26,6 +27,7 @@ module ime_ctr_cache_update
     input  logic                           rst_ni,
     // Tag-set initialization after reset
     output logic                           init_o,
+    input  logic                           drain_i,
     // Operation in the third stage
     input  logic                           valid_i,
     // The whole operation comes in, each stage uses its own fields
@@ -104,6 +106,7 @@ module ime_ctr_cache_update
   logic [MaxMinorWidth-1:0] minor;
   logic is_write;
   logic park;
+  logic park_refused;
   logic overflow;
   logic increment;
   logic persist;
@@ -143,6 +146,7 @@ module ime_ctr_cache_update
   assign is_write = valid_i && (act_i == ActHit) && (op_i.req.op == LineWrite);
   assign overflow = is_write && (minor == MinorMax);
   assign park = is_write && (overflow || (ovf_pending && op_i.block == ovf_block));
+  assign park_refused = park && drain_i;
   assign increment = is_write && !park;
   assign way_state = tags[op_i.way];
   assign count_next = {1'b0, way_state.count} + 1'b1;
@@ -232,7 +236,7 @@ module ime_ctr_cache_update
     out_o.major   = block.major;
     out_o.minor   = increment ? minor + 1'b1 : minor;
     out_o.refused = 1'b0;
-    if (valid_i && act_i == ActRefuse) begin
+    if ((valid_i && act_i == ActRefuse) || park_refused) begin
       out_push_o    = 1'b1;
       out_o.major   = '0;
       out_o.minor   = '0;
@@ -276,7 +280,7 @@ module ime_ctr_cache_update
     wait_append_list_o = ListIdxWidth'(op_i.mshr);
     if (valid_i && (act_i == ActAppend || act_i == ActAllocate)) begin
       wait_append_o = 1'b1;
-    end else if (park) begin
+    end else if (park && !drain_i) begin
       wait_append_o      = 1'b1;
       wait_append_list_o = OverflowList;
     end
@@ -285,7 +289,7 @@ module ime_ctr_cache_update
   ime_ctr_cache_overflow u_overflow (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .start_i         (overflow),
+      .start_i         (overflow && !drain_i),
       .start_block_i   (op_i.block),
       .start_major_i   (block.major),
       .pending_o       (ovf_pending),
@@ -297,6 +301,20 @@ module ime_ctr_cache_update
   );
 
 `ifndef SYNTHESIS
+  refused_takes_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   out_push_o && out_o.refused |-> !increment && !chain_start_o && !data_we_o)
+  else $error("refused request changed a counter");
+
+  no_park_in_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   drain_i |-> !(wait_append_o && wait_append_list_o == OverflowList))
+  else $error("write parked behind an overflow in a drain");
+
+  no_writes_in_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) init_q |-> !valid_i && !data_we_o)
+  else $error("operation in the third stage before the tag sets were cleared");
+
   // Increments use credits that were reserved for them
   increment_has_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) increment |-> op_i.credit)

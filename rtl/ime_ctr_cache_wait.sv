@@ -5,6 +5,7 @@
 // can hold every entry. A pop reads the head and presents the request one cycle later.
 module ime_ctr_cache_wait
   import ime_pkg::*;
+  import ime_ctr_cache_pkg::*;
 #(
     parameter int unsigned Entries = 40,
     parameter int unsigned Lists = 5,
@@ -16,12 +17,12 @@ module ime_ctr_cache_wait
     input  logic                         rst_ni,
     input  logic                         append_i,
     input  logic      [ListIdxWidth-1:0] append_list_i,
-    input  line_req_t                    append_req_i,
+    input  wait_req_t                    append_req_i,
     input  logic                         pop_i,
     input  logic      [ListIdxWidth-1:0] pop_list_i,
     output logic                         replay_valid_o,
     output logic      [ListIdxWidth-1:0] replay_list_o,
-    output line_req_t                    replay_req_o,
+    output wait_req_t                    replay_req_o,
     output logic      [       Lists-1:0] empty_o,
     output logic                         full_o
 );
@@ -55,7 +56,7 @@ module ime_ctr_cache_wait
 
   ime_ram_1r1w #(
       .Depth(Entries),
-      .Width($bits(line_req_t))
+      .Width($bits(wait_req_t))
   ) u_requests (
       .clk_i  (clk_i),
       .we_i   (append_i),

@@ -37,6 +37,7 @@ module ime_top
   localparam int unsigned MetaPorts = Levels + 1;
   localparam int unsigned FaultPorts = Levels + 4;
   localparam int unsigned PinWidth = $clog2(Cfg.upd_credits + 1);
+  localparam logic [3:0] StateDraining = 4'd5;
 
   // Reset
   logic rst_n;
@@ -180,6 +181,7 @@ module ime_top
   logic                                             probe_ready;
   logic                                             probe_rsp_valid;
   logic                                             probe_on_chip;
+  logic         [       PinWidth-1:0]               chain_pins;
   logic         [                3:0]               stop_loss_bound;
   logic                                             ctr_flush_done;
   logic                                             chains_live;
@@ -284,7 +286,8 @@ module ime_top
   assign write_done = line_done_valid && line_done_ready && (line_done.op == LineWrite);
   assign quiet      = ctr_idle && !chains_live && (level_idle == '1) && mem_idle;
 
-  // Status kept for the drain bound and the chain window, not used by any unit yet
+  // Status kept for the drain bound and the chain window, not used by any unit yet, and
+  // the probe's bits above the level-1 node index
   logic unused_status;
   assign unused_status = ^{mem_writes_idle, head_seq, verify_fail, probe_node};
 
@@ -323,6 +326,7 @@ module ime_top
       .rst_ni           (rst_n),
       .ctl_i            (ctl),
       .lock_i           (lock),
+      .drain_i          (mode_state == StateDraining),
       .writes_open_i    (writes_open),
       .inc_pending_o    (inc_pending),
       .req_valid_i      (line_req_valid),
@@ -343,6 +347,7 @@ module ime_top
       .hash_rsp_i       (hash_rsp[0]),
       .chain_valid_o    (chain_valid[0]),
       .chain_o          (chain[0]),
+      .chain_pins_o     (chain_pins),
       .chain_ready_i    (chain_ready[0]),
       .check_valid_o    (check_valid[0]),
       .check_o          (check[0]),
@@ -369,13 +374,9 @@ module ime_top
       .fault_o          (ctr_fault)
   );
 
-  assign probe_ready     = 1'b1;
-  assign probe_rsp_valid = probe_valid;
-  assign probe_on_chip   = 1'b0;
-
-  assign check_bad[0]    = 1'b0;
-  assign end_valid[0]    = 1'b0;
-  assign end_rec[0]      = '0;
+  assign check_bad[0] = 1'b0;
+  assign end_valid[0] = 1'b0;
+  assign end_rec[0]   = '0;
 
   // Levels 1 to H
   for (genvar k = 1; k <= Levels; k++) begin : g_level
@@ -388,13 +389,19 @@ module ime_top
     logic                 level_probe_rsp_valid;
     logic                 level_probe_on_chip;
 
-    // Probes stay off until the counter cache tells level 1 which pins a chain releases,
-    // because an unreleased pin blocks the shutdown flush. Every increment then counts as
-    // a level-1 miss for the credit rule.
-    logic                 unused_probe;
-    assign level_probe_valid = 1'b0;
-    assign level_probe_node = '0;
-    assign unused_probe = ^{level_probe_ready, level_probe_rsp_valid, level_probe_on_chip};
+    // Level 1 answers the counter cache's probe and takes back the pins its chains return
+    if (k == 1) begin : g_probe
+      assign level_probe_valid = probe_valid;
+      assign level_probe_node  = NodeWidth'(probe_node);
+      assign probe_ready       = level_probe_ready;
+      assign probe_rsp_valid   = level_probe_rsp_valid;
+      assign probe_on_chip     = level_probe_on_chip;
+    end else begin : g_no_probe
+      logic unused_probe;
+      assign level_probe_valid = 1'b0;
+      assign level_probe_node = '0;
+      assign unused_probe = ^{level_probe_ready, level_probe_rsp_valid, level_probe_on_chip};
+    end
 
     ime_tree_lvl #(
         .Cfg  (Cfg),
@@ -404,7 +411,7 @@ module ime_top
         .rst_ni          (rst_n),
         .chain_valid_i   (chain_valid[k-1]),
         .chain_i         (chain[k-1]),
-        .chain_pins_i    (PinWidth'(0)),
+        .chain_pins_i    ((k == 1) ? chain_pins : PinWidth'(0)),
         .chain_ready_o   (chain_ready[k-1]),
         .chain_valid_o   (chain_valid[k]),
         .chain_o         (chain[k]),

@@ -4,7 +4,9 @@
 // AES hash port and the level-1 probe. A keyed non-cryptographic hash stands in for CMAC,
 // because the unit only moves MACs. The reference model keeps every counter block, applies
 // writes in arrival order, and keeps the level-1 entry of every block as its UPD chains set
-// it, so a fetched block passes its check only if memory holds its newest content.
+// it, so a fetched block passes its check only if memory holds its newest content. The
+// stand-in for level 1 counts the pins its probe answers take, and every pin must come back
+// with an UPD chain of that node unless the test locks or drains.
 
 // Bench code: processes use blocking assignments and loose integer widths on purpose, and
 // some unit outputs are left open or unread
@@ -44,6 +46,7 @@ module tb_ime_ctr_cache;
   logic rst_n;
   ctl_t ctl;
   logic lock;
+  logic drain;
   logic writes_open;
   logic inc_pending;
 
@@ -65,6 +68,7 @@ module tb_ime_ctr_cache;
   aes_rsp_t   hash_rsp;
   logic       chain_valid;
   chain_msg_t chain;
+  logic [$clog2(Cfg.upd_credits+1)-1:0] chain_pins;
   logic       chain_ready;
   logic       check_valid;
   check_rec_t check;
@@ -101,6 +105,7 @@ module tb_ime_ctr_cache;
       .rst_ni           (rst_n),
       .ctl_i            (ctl),
       .lock_i           (lock),
+      .drain_i          (drain),
       .writes_open_i    (writes_open),
       .inc_pending_o    (inc_pending),
       .req_valid_i      (req_valid),
@@ -121,6 +126,7 @@ module tb_ime_ctr_cache;
       .hash_rsp_i       (hash_rsp),
       .chain_valid_o    (chain_valid),
       .chain_o          (chain),
+      .chain_pins_o     (chain_pins),
       .chain_ready_i    (chain_ready),
       .check_valid_o    (check_valid),
       .check_o          (check),
@@ -219,9 +225,9 @@ module tb_ime_ctr_cache;
   task automatic finish_test(string name, int unsigned errors_before, int unsigned mem_before);
     int unsigned found;
     found = (errors - errors_before) + (u_mem.errors - mem_before);
-    $display("  at cycle %0d: %0d reads and %0d writes answered, %0d refused, %0d VERI and %0d UPD chains, %0d early fills, %0d persists and write-backs so far",
+    $display("  at cycle %0d: %0d reads and %0d writes answered, %0d refused, %0d VERI and %0d UPD chains, %0d early fills, %0d persists and write-backs, %0d level-1 pins taken and %0d given back so far",
              cycle, answered_reads, answered_writes, refused_answers, veri_chains, upd_chains,
-             early_fills, total_writebacks);
+             early_fills, total_writebacks, pins_taken, pins_returned);
     if (found == 0) begin
       passed++;
       $display("PASS: %s", name);
@@ -313,6 +319,7 @@ module tb_ime_ctr_cache;
   int unsigned answered_reads;
   int unsigned refused_answers;
   int unsigned ctr_ready_pct;
+  bit       refuse_writes;
   bit       stop_traffic;
   bit       port_busy;
 
@@ -393,9 +400,13 @@ module tb_ime_ctr_cache;
     pend.line        = line;
     pend.major       = model_blk[block].major;
     pend.parked      = 1'b0;
-    pend.may_refuse  = lock;
-    pend.must_refuse = lock;
-    if (op == LineWrite) begin
+    pend.may_refuse  = lock || (op != LineWrite && drain);
+    pend.must_refuse = lock || (op == LineWrite && refuse_writes);
+    if (op == LineWrite && refuse_writes) begin
+      pend.minor       = model_blk[block].minor[j];
+      wr_pending[slot] = pend;
+      line_write[line] = 1'b1;
+    end else if (op == LineWrite) begin
       if (!lock && ((ovf_seen && block == ovf_block) || model_blk[block].minor[j] == MinorMax)) begin
         pend.parked = 1'b1;
         if (!ovf_seen) begin
@@ -696,6 +707,48 @@ module tb_ime_ctr_cache;
   assign probe_rsp_valid = probe_same_cycle ? (probe_valid && probe_ready) : probe_late_q;
   assign probe_on_chip   = probe_same_cycle ? probe_now_value : probe_value_q;
 
+  // Level-1 pins: an answer on chip takes one, an UPD chain of the node gives its pins back.
+  // The probe names the level-1 node, and a delayed answer belongs to the probe sent before
+  // it, because only one is outstanding.
+  int unsigned l1_pins[block_t];
+  block_t      probe_sent_node;
+  bit          pins_may_leak;
+  int unsigned pins_taken;
+  int unsigned pins_returned;
+
+  function automatic block_t l1_node(block_t block);
+    return block >> 3;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      l1_pins.delete();
+    end else begin
+      block_t node;
+      node = probe_same_cycle ? probe_node : probe_sent_node;
+      if (probe_valid && probe_ready) probe_sent_node = probe_node;
+      if (probe_rsp_valid && probe_on_chip) begin
+        if (!l1_pins.exists(node)) l1_pins[node] = 0;
+        l1_pins[node]++;
+        pins_taken++;
+      end
+      if (chain_valid && chain_ready && chain_pins != 0) begin
+        block_t chain_node;
+        chain_node = l1_node(chain.index);
+        if (chain.op != ChainUpd) begin
+          fail($sformatf("VERI chain %0d gives back %0d level-1 pins", chain.seq, chain_pins));
+        end else if (!l1_pins.exists(chain_node) || l1_pins[chain_node] < chain_pins) begin
+          fail($sformatf("UPD chain %0d gives back %0d pins of node %h, which holds fewer",
+                         chain.seq, chain_pins, chain_node));
+        end else begin
+          l1_pins[chain_node] -= chain_pins;
+          if (l1_pins[chain_node] == 0) l1_pins.delete(chain_node);
+          pins_returned += chain_pins;
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------------------
   // Common checks
   // ---------------------------------------------------------------------------------------
@@ -716,6 +769,11 @@ module tb_ime_ctr_cache;
                      rd_pending.size(), wr_pending.size(), idle, chains.size()));
     end
     repeat (4) @(negedge clk);
+    if (!pins_may_leak) begin
+      foreach (l1_pins[node]) begin
+        fail($sformatf("%0d level-1 pins of node %h never given back", l1_pins[node], node));
+      end
+    end
   endtask
 
   // Memory lags each block by fewer than N increments, none if it must be exact
@@ -769,7 +827,10 @@ module tb_ime_ctr_cache;
     rst_n = 1'b0;
     req_valid = 1'b0;
     lock = 1'b0;
+    drain = 1'b0;
+    refuse_writes = 1'b0;
     flush = 1'b0;
+    pins_may_leak = 1'b0;
     repeat (3) @(negedge clk);
     rd_pending.delete();
     wr_pending.delete();
@@ -1221,6 +1282,7 @@ module tb_ime_ctr_cache;
       begin
         repeat (800) @(negedge clk);
         lock = 1'b1;
+        pins_may_leak = 1'b1;
         foreach (rd_pending[s]) rd_pending[s].may_refuse = 1'b1;
         foreach (wr_pending[s]) wr_pending[s].may_refuse = 1'b1;
         repeat (200) @(negedge clk);
@@ -1239,6 +1301,127 @@ module tb_ime_ctr_cache;
     if (refused_answers == 0) fail("nothing was refused under lock");
     stop_traffic = 1'b0;
     finish_test("lock_refuses", e0, m0);
+  endtask
+
+  // Wait until every outstanding request has its answer
+  task automatic wait_answers(int unsigned limit, string what);
+    int unsigned n;
+    n = 0;
+    while ((rd_pending.size() != 0 || wr_pending.size() != 0) && n < limit) begin
+      @(negedge clk);
+      n++;
+    end
+    if (n >= limit) fail($sformatf("requests still waiting %s", what));
+  endtask
+
+  // From the drain on, writes that wait for a credit, a fill or an overflow are refused and
+  // take no increment, while chains already started run to their end
+  task automatic test_drain();
+    int unsigned e0;
+    int unsigned m0;
+    int unsigned writes0;
+    int unsigned refused0;
+    int unsigned upd0;
+    block_t      blocks[$];
+    block_t      b;
+    e0 = errors;
+    m0 = u_mem.errors;
+    ctl.stop_loss = 4'd8;
+
+    // Writes waiting for update credits
+    pick_blocks(blocks, 4, block_t'(32'h16_0000), 1'b0);
+    foreach (blocks[i]) preload(blocks[i], 1'b0);
+    foreach (blocks[i]) issue(LineRead, line_of(blocks[i], 0));
+    wait_quiet(20000);
+    hold_ends = 1'b1;
+    probe_on_chip_pct = 100;
+    writes0 = answered_writes;
+    for (int i = 0; i < int'(Cfg.upd_credits); i++) issue(LineWrite, line_of(blocks[i % 4], i % 64));
+    repeat (500) @(negedge clk);
+    if (answered_writes - writes0 != Cfg.upd_credits) fail("writes within the credits did not pass");
+    refuse_writes = 1'b1;
+    refused0 = refused_answers;
+    upd0 = upd_chains;
+    fork
+      for (int i = 0; i < 6; i++) issue(LineWrite, line_of(blocks[i % 4], 40 + i));
+    join_none
+    repeat (500) @(negedge clk);
+    if (answered_writes - writes0 != Cfg.upd_credits) fail("a write passed without a credit");
+    drain = 1'b1;
+    pins_may_leak = 1'b1;
+    wait fork;
+    wait_answers(5000, "for a credit in the drain");
+    if (refused_answers - refused0 != 6) fail("writes waiting for a credit were not refused");
+    hold_ends = 1'b0;
+    wait_quiet(40000);
+    if (upd_chains != upd0) fail("a refused write started an UPD chain");
+    finish_test("drain_refuses_credit_waiters", e0, m0);
+
+    // Writes waiting for a counter fill, reads beside them may go either way
+    e0 = errors;
+    m0 = u_mem.errors;
+    reset_dut();
+    set_defaults();
+    pick_blocks(blocks, 3, block_t'(32'h17_0000), 1'b0);
+    foreach (blocks[i]) preload(blocks[i], 1'b0);
+    hold_releases = 1'b1;
+    refuse_writes = 1'b1;
+    refused0 = refused_answers;
+    upd0 = upd_chains;
+    writes0 = answered_writes;
+    foreach (blocks[i]) begin
+      issue(LineRead, line_of(blocks[i], 1));
+      issue(LineWrite, line_of(blocks[i], 2));
+      issue(LineWrite, line_of(blocks[i], 3));
+    end
+    repeat (600) @(negedge clk);
+    if (answered_writes != writes0) fail("a write passed before its block was filled");
+    foreach (rd_pending[s]) rd_pending[s].may_refuse = 1'b1;
+    drain = 1'b1;
+    pins_may_leak = 1'b1;
+    wait_answers(5000, "for a fill in the drain");
+    if (refused_answers - refused0 < 6) fail("writes waiting for a fill were not refused");
+    hold_releases = 1'b0;
+    wait_quiet(40000);
+    if (upd_chains != upd0) fail("a refused write started an UPD chain");
+    finish_test("drain_refuses_fill_waiters", e0, m0);
+
+    // Writes waiting behind a page overflow
+    e0 = errors;
+    m0 = u_mem.errors;
+    reset_dut();
+    set_defaults();
+    b = block_t'(32'h18_0000);
+    preload(b, 1'b0);
+    model_blk[b].minor[5] = MaxMinorWidth'(MinorMax);
+    u_mem.poke(block_addr(b), model_blk[b], '0);
+    l1_entry[b] = block_entry(b, model_blk[b]);
+    issue(LineRead, line_of(b, 0));
+    wait_quiet(20000);
+    writes0 = answered_writes;
+    refused0 = refused_answers;
+    issue(LineWrite, line_of(b, 5));
+    issue(LineWrite, line_of(b, 6));
+    repeat (600) @(negedge clk);
+    if (answered_writes != writes0) fail("a write to the overflowing page passed");
+    foreach (wr_pending[s]) wr_pending[s].must_refuse = 1'b1;
+    drain = 1'b1;
+    pins_may_leak = 1'b1;
+    wait_answers(5000, "behind the overflow in the drain");
+    if (refused_answers - refused0 != 2) fail("writes waiting for the overflow were not refused");
+    wait_quiet(40000);
+    begin
+      block_t one[$];
+      one.push_back(b);
+      flush = 1'b1;
+      @(negedge clk);
+      flush = 1'b0;
+      while (!flush_done) @(negedge clk);
+      wait_quiet(20000);
+      check_memory(one, 1, 1'b1);
+    end
+    set_defaults();
+    finish_test("drain_refuses_overflow_waiters", e0, m0);
   endtask
 
   // Reset in mid-traffic, then a request in the first cycle after reset
@@ -1287,7 +1470,10 @@ module tb_ime_ctr_cache;
     req          = '0;
     req_valid    = 1'b0;
     lock         = 1'b0;
+    drain        = 1'b0;
     flush        = 1'b0;
+    pins_taken   = 0;
+    pins_returned = 0;
     veri_chains  = 0;
     upd_chains   = 0;
     early_fills  = 0;
@@ -1313,6 +1499,9 @@ module tb_ime_ctr_cache;
     test_sweep();
     test_overflow();
     test_lock();
+    reset_dut();
+    set_defaults();
+    test_drain();
     reset_dut();
     set_defaults();
     test_reset();
