@@ -56,3 +56,32 @@ elab-ctr-cache:
 	    proc; flatten; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
 	done
+
+# Mutant rows 16 and 17 proved equivalent to the shipped RTL with eqy. The row is applied to
+# a copy of its file, and each proof runs from reset with abc pdr, so it is unbounded.
+CTR_CACHE_EQY := $(abspath $(CTR_CACHE_OUT))/eqy
+
+.PHONY: eqy-ctr-cache
+eqy-ctr-cache:
+	@set -e; mkdir -p $(CTR_CACHE_EQY); \
+	prove() { \
+	  id=$$1; proof=$$2; params=$$3; work=$(CTR_CACHE_EQY)/m$$id$$4; \
+	  rm -rf $$work; mkdir -p $$work; \
+	  row=$$(awk -F'\t' -v id=$$id '$$1 == id' dv/mutants/table.tsv); \
+	  file=$$(echo "$$row" | cut -f3); line=$$(echo "$$row" | cut -f4); \
+	  old=$$(echo "$$row" | cut -f6); new=$$(echo "$$row" | cut -f7); \
+	  awk -v n="$$line" -v old="$$old" -v new="$$new" 'NR == n { t = $$0; \
+	    sub(/^[ \t]+/, "", t); sub(/[ \t]+$$/, "", t); \
+	    if (t != old) { print "row " n " does not match its line" > "/dev/stderr"; exit 1 } \
+	    match($$0, /^[ \t]*/); print substr($$0, 1, RLENGTH) new; next } { print }' \
+	    $$file > $$work/$$(basename $$file); \
+	  sed -e "s#@ROOT@#$(CURDIR)#g" -e "s#@GATE@#$$work/$$(basename $$file)#g" \
+	    -e "s#@PARAMS@#$$params#g" dv/ctr_cache/eqy/$$proof.eqy > $$work/m$$id.eqy; \
+	  echo "eqy: mutant $$id ($$proof $$params)"; \
+	  (cd $$work && eqy -f -d work m$$id.eqy > eqy.log 2>&1) || true; \
+	  if grep -q "DONE (PASS" $$work/eqy.log; then echo "  equivalent"; \
+	  else tail -n 20 $$work/eqy.log; echo "  not proved"; exit 1; fi; \
+	}; \
+	prove 16 sweep "-G Lines=2048 -G Ways=8" _large; \
+	prove 16 sweep "-G Lines=256 -G Ways=4" _small; \
+	prove 17 overflow "" ""
