@@ -81,9 +81,12 @@ target, and every failing case is in the known issues list.
        a top buffer that appends one version a chain, and exceeds 4,096 cycles
      - high
      - Lines not yet incremented get SLVERR, reads are not waited for, one re-encryption
-       at a time, speculative updates merge. The present RTL waits for those lines
-       instead, see Known issues
+       at a time, speculative updates merge. The counter cache refuses lines that wait
+       for a credit, a counter fill or an overflow. The present RTL still waits for a
+       line hazard, see Known issues
      - - ``top_drain_worst_large`` (large build only) fails, see Known issues
+       - ``test-ctr-cache`` cases ``drain_refuses_credit_waiters``,
+         ``drain_refuses_fill_waiters`` and ``drain_refuses_overflow_waiters`` pass
        - ``fv_drain_bound`` is not built
    * - 8
      - A drain during format commits a valid record over an unformatted region. A drain
