@@ -37,7 +37,6 @@ module ime_top
   localparam int unsigned MetaPorts = Levels + 1;
   localparam int unsigned FaultPorts = Levels + 4;
   localparam int unsigned PinWidth = $clog2(Cfg.upd_credits + 1);
-  localparam logic [3:0] StateDraining = 4'd5;
 
   // Reset
   logic rst_n;
