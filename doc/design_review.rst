@@ -170,8 +170,8 @@ target, and every failing case is in the known issues list.
      - high
      - Separate miss credits (16 large, 4 small) for chains whose level-1 node is not on
        chip
-     - - ``top_drain_l1_miss_worst`` passes on the small build. It fails on the large
-         build at 5,107 cycles against 4,096, see Known issues
+     - - ``top_drain_l1_miss_worst`` passes on both builds, with a drain of 339 cycles on
+         the large build
        - ``test-ctr-cache`` case ``credits_exhausted`` passes
    * - S5
      - One failed read locks the region with an OPEN record, so it is unrecoverable after
