@@ -81,9 +81,12 @@ target, and every failing case is in the known issues list.
        a top buffer that appends one version a chain, and exceeds 4,096 cycles
      - high
      - Lines not yet incremented get SLVERR, reads are not waited for, one re-encryption
-       at a time, speculative updates merge. The present RTL waits for those lines
-       instead, see Known issues
+       at a time, speculative updates merge. The counter cache refuses lines that wait
+       for a credit, a counter fill or an overflow. The present RTL still waits for a
+       line hazard, see Known issues
      - - ``top_drain_worst_large`` (large build only) fails, see Known issues
+       - ``test-ctr-cache`` cases ``drain_refuses_credit_waiters``,
+         ``drain_refuses_fill_waiters`` and ``drain_refuses_overflow_waiters`` pass
        - ``fv_drain_bound`` is not built
    * - 8
      - A drain during format commits a valid record over an unformatted region. A drain
@@ -168,8 +171,8 @@ target, and every failing case is in the known issues list.
      - high
      - Separate miss credits (16 large, 4 small) for chains whose level-1 node is not on
        chip
-     - - ``top_drain_l1_miss_worst`` passes on the small build. It fails on the large
-         build at 5,107 cycles against 4,096, see Known issues
+     - - ``top_drain_l1_miss_worst`` passes on both builds, with a drain of 339 cycles on
+         the large build
        - ``test-ctr-cache`` case ``credits_exhausted`` passes
    * - S5
      - One failed read locks the region with an OPEN record, so it is unrecoverable after
