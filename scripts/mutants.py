@@ -5,6 +5,8 @@ draw: for each named unit with fewer rows than its share, shuf picks the missing
 the unit's RTL (half control, half data, no reset branch or loop header, no line that carries
 or carried a row), and the first operator of a fixed list that fits the line gives the
 fault. Rows are only ever added.
+A row that survives its test passes only if dv/mutants/proofs.tsv names a make target that
+proves it equivalent and that target passes.
 relocate: a row whose line moved (same text, one place in its unit) gets the new place.
 run: each row of the named units is applied to a copy of the tree and its test is run
 there. A row is killed when the copy builds and its test fails (assertion, mismatch or
@@ -24,6 +26,7 @@ import tempfile
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 REMOVED = os.path.join(ROOT, "dv", "mutants", "removed.tsv")
+PROOFS = os.path.join(ROOT, "dv", "mutants", "proofs.tsv")
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
 
 # Share of the 30 mutants and the test that must catch them
@@ -296,6 +299,30 @@ def run_one(row, build):
     return row, ("killed" if result.returncode != 0 else "survived"), ""
 
 
+def read_proofs():
+    """Rows proved equivalent, each with the make target that runs its proof."""
+    if not os.path.exists(PROOFS):
+        return {}
+    with open(PROOFS) as handle:
+        lines = handle.read().splitlines()
+    proofs = {}
+    for text in lines[1:]:
+        fields = text.split("\t")
+        if len(fields) != 2:
+            sys.exit(f"mutants: unparsed proof line: {text!r}")
+        proofs[fields[0]] = fields[1]
+    return proofs
+
+
+def prove(target):
+    try:
+        result = subprocess.run(["make", "--no-print-directory", target], cwd=ROOT,
+                                capture_output=True, text=True, timeout=1800)
+    except subprocess.TimeoutExpired:
+        return False, f"{target}: time-out"
+    return result.returncode == 0, (result.stdout + result.stderr)[-2000:]
+
+
 def run(units, build):
     rows = [row for row in read_table() if row["unit"] in units]
     missing = [u for u in units if u not in {row["unit"] for row in rows}]
@@ -313,9 +340,32 @@ def run(units, build):
             if detail:
                 print(detail)
             results.append((row, verdict, waived))
-    killed = sum(1 for _, verdict, _ in results if verdict == "killed")
-    bad = [r for r, verdict, waived in results if verdict != "killed" and not waived]
-    waived = [r for r, verdict, waived in results if verdict != "killed" and waived]
+
+    # A survivor with a proof of equivalence passes once its proof target passes
+    proofs = read_proofs()
+    proved_targets = {}
+    for index, (row, verdict, waived) in enumerate(results):
+        target = proofs.get(row["id"])
+        if verdict != "survived" or not target:
+            continue
+        if target not in proved_targets:
+            proved_targets[target] = prove(target)
+        passed, detail = proved_targets[target]
+        print(f"mutant {row['id']:>3} proof {target}: {'equivalent' if passed else 'not proved'}")
+        if not passed:
+            print(detail)
+        else:
+            results[index] = (row, "proved", waived)
+
+    killed = sum(1 for _, verdict, _ in results if verdict in ("killed", "proved"))
+    bad = [r for r, verdict, waived in results
+           if verdict not in ("killed", "proved") and not waived]
+    waived = [r for r, verdict, waived in results
+              if verdict not in ("killed", "proved") and waived]
+    proved = [r["id"] for r, verdict, _ in results if verdict == "proved"]
+    if proved:
+        print(f"mutants: rows {' '.join(proved)} survive and are proved equivalent, "
+              f"counted as passed")
     if waived:
         print(f"mutants: rows {' '.join(r['id'] for r in waived)} survive and are waived as "
               f"equivalent, counted as skipped")
