@@ -59,7 +59,16 @@ class ime_tb_tests;
         "top_pf_during_recovery",
         "top_pf_while_locked",
         "top_pf_after_lower_n",
-        "top_pf_cut_recover"
+        "top_pf_cut_recover",
+        "top_same_line_long",
+        "top_drain_worst",
+        "top_drain_worst_reenc",
+        "top_drain_refused_lines",
+        "top_shutdown_every_level",
+        "top_shutdown_pf",
+        "top_locked_start_stopped",
+        "top_locked_shutdown",
+        "top_locked_format_halted"
     };
     // The worst-case drain is specified for the large build
     foreach (all[i])
@@ -75,12 +84,14 @@ class ime_tb_tests;
       "top_merge_aba_release", "top_pf_cut_recover", "top_drain_worst_large", "top_persist_reorder_n1",
       "top_drain_l1_miss_worst":
       return 1_500_000;
+      "top_same_line_long": return 1_200_000;
       default: return 400_000;
     endcase
   endfunction
 
   task run(string name, output bit known);
     known = 1'b1;
+    drain_knobs_default();
     case (name)
       "top_registers": top_registers();
       "top_before_start": top_before_start();
@@ -133,6 +144,15 @@ class ime_tb_tests;
       "top_pf_while_locked": top_pf_while_locked();
       "top_pf_after_lower_n": top_pf_after_lower_n();
       "top_pf_cut_recover": top_pf_cut_recover();
+      "top_same_line_long": top_same_line_long();
+      "top_drain_worst": top_drain_worst(1'b0);
+      "top_drain_worst_reenc": top_drain_worst(1'b1);
+      "top_drain_refused_lines": top_drain_refused_lines();
+      "top_shutdown_every_level": top_shutdown_every_level();
+      "top_shutdown_pf": top_shutdown_pf();
+      "top_locked_start_stopped": top_locked_start_stopped();
+      "top_locked_shutdown": top_locked_shutdown();
+      "top_locked_format_halted": top_locked_format_halted();
       default: known = 1'b0;
     endcase
   endtask
@@ -230,10 +250,11 @@ class ime_tb_tests;
     env.model.mode = ExpectEither;
     env.model.skip_limit = 64;
     // The drain bound assumes memory answers within 128 cycles, so memory runs at 64 cycles
-    // in order and without stalls from here on
-    env.mem.set_stalls(0, 0);
-    env.mem.jitter = 0;
-    env.mem.latency = 64;
+    // in order and without stalls from here on, unless a case asks for a slower memory
+    env.mem.set_stalls(pf_stall, 0);
+    env.mem.jitter = pf_jitter;
+    env.mem.latency = pf_latency;
+    env.nv.stall = pf_nv_stall;
     env.mem.reorder = 1'b0;
     env.mem.track_from = cycle;
     env.mem.worst_response = 0;
@@ -258,6 +279,7 @@ class ime_tb_tests;
       @(negedge env.vif.clk);
     end
     cycles = cycle - start;
+    note_drain(cycles);
     tb_info($sformatf("drain took %0d cycles (bound %0d)", cycles, Cfg.drain_bound));
     ime_tb_cover::hit("drain_done");
     if (cycles > Cfg.drain_bound) begin
@@ -1892,4 +1914,6 @@ class ime_tb_tests;
       end
     end
   endfunction
+
+`include "ime_tb_tests_drain.svh"
 endclass

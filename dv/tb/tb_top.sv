@@ -89,6 +89,7 @@ module tb_top;
       join_any
       disable fork;
       if (!known) tb_error("no such test");
+      tests.report_measured(list[i]);
       tb_info($sformatf(
               "%0d line writes and %0d re-encrypted lines matched, %0d read runs checked, %0d commits",
               env.model.writes_matched,

@@ -1,0 +1,620 @@
+// Long same-line traffic, drain, shutdown and locked-command cases, included in ime_tb_tests
+
+  longint unsigned drain_longest;
+  bit drain_seen;
+
+  // Memory and record port during a drain, inside what the drain bound assumes
+  int unsigned pf_latency = 64;
+  int unsigned pf_jitter = 0;
+  int unsigned pf_stall = 0;
+  int unsigned pf_nv_stall = 20;
+
+  function void drain_knobs_default();
+    drain_longest = 0;
+    drain_seen = 1'b0;
+    pf_latency = 64;
+    pf_jitter = 0;
+    pf_stall = 0;
+    pf_nv_stall = 20;
+  endfunction
+
+  function void note_drain(longint unsigned cycles);
+    drain_seen = 1'b1;
+    if (cycles > drain_longest) drain_longest = cycles;
+  endfunction
+
+  function void report_measured(string name);
+    if (drain_seen) begin
+      $display("MEASURED drain_cycles %s %0d on test-top-%s (bound %0d)", name, drain_longest,
+               BuildName, Cfg.drain_bound);
+    end
+  endfunction
+
+  // Same line and same block
+
+  // Lines whose written count stays under the minor's range, so no page overflows
+  function bit write_allowed(ime_tb_txn txn, ref int unsigned written[line_idx_t],
+                           input int unsigned limit);
+    foreach (txn.run_line[r]) begin
+      if (written.exists(txn.run_line[r]) && written[txn.run_line[r]] >= limit) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function void count_writes(ime_tb_txn txn, ref int unsigned written[line_idx_t]);
+    foreach (txn.run_line[r]) begin
+      if (!written.exists(txn.run_line[r])) written[txn.run_line[r]] = 0;
+      written[txn.run_line[r]]++;
+    end
+  endfunction
+
+  // Random FIXED, INCR and WRAP bursts, full, partial and narrow, on a few hot lines and
+  // the rest of their pages, with every channel stalling, for a fixed number of cycles
+  task top_same_line_long();
+    bit ok;
+    block_idx_t blocks[$];
+    int unsigned written[line_idx_t];
+    line_idx_t hot[4];
+    longint unsigned span = 200_000;
+    longint unsigned start;
+    longint unsigned bursts = 0;
+    longint unsigned last_rotate;
+    int unsigned pages = 4;
+    int unsigned limit = MinorMax - 3;
+    int unsigned in_flight = BuildName == "large" ? 96 : 40;
+    void'($value$plusargs("same_line_cycles=%d", span));
+
+    for (int unsigned b = 0; b < pages; b++) blocks.push_back(block_idx_t'(b));
+    void'(env.build_image(blocks));
+    foreach (blocks[b]) env.image.first_ctr[blocks[b]].minor = '0;
+    env.finish_image();
+    env.boot_clean(ok);
+    if (!ok) return;
+
+    env.id_range = 256;
+    env.host.set_stalls(25, 35);
+    env.mem.set_stalls(30, 30);
+    env.mem.jitter = 50;
+    env.nv.stall = 40;
+    foreach (hot[i]) hot[i] = line_idx_t'(env.rng.below(64 * pages));
+    hot[1] = hot[0] ^ 1;
+    start = cycle;
+    last_rotate = cycle;
+
+    while (cycle - start < span) begin
+      ime_tb_txn txn;
+      int unsigned pick = int'(env.rng.below(100));
+      line_idx_t line = hot[2'(env.rng.below(4))];
+      bit write = env.rng.chance(60);
+      bit partial = env.rng.chance(50);
+      while (env.host.outstanding() >= in_flight) @(posedge env.vif.clk);
+
+      // A new hot set now and then, and whenever a hot line nears the top minor
+      if (cycle - last_rotate > 20_000 ||
+          (written.exists(line) && written[line] >= limit - 8)) begin
+        foreach (hot[i]) hot[i] = line_idx_t'(env.rng.below(64 * pages));
+        hot[1] = hot[0] ^ 1;
+        last_rotate = cycle;
+        continue;
+      end
+
+      if (pick < 60) begin
+        txn = env.random_burst(write, line, 1, partial);
+      end else if (pick < 85) begin
+        txn = env.random_burst(write, line_idx_t'({line[ime_pkg::LineIdxWidth-1:6], 6'd0}), 64,
+                               partial);
+      end else begin
+        txn = env.line_txn(write, line_idx_t'(env.rng.below(64 * pages)));
+      end
+
+      if (write && !write_allowed(txn, written, limit)) continue;
+      if (write) begin
+        count_writes(txn, written);
+        env.host.write(txn);
+      end else begin
+        env.host.read(txn);
+      end
+      bursts++;
+      if (line == hot[0] || line == hot[1]) ime_tb_cover::hit("same_line_round");
+    end
+    tb_info($sformatf("%0d bursts in %0d cycles", bursts, cycle - start));
+    env.wait_idle(200_000, ok);
+    if (!ok) return;
+    env.host.set_stalls(10, 10);
+    env.mem.set_stalls(10, 10);
+    env.mem.jitter = 0;
+    env.check_invariants();
+  endtask
+
+  // Drain
+
+  // Distinct random pages over the largest region
+  function void random_blocks(int unsigned count, ref bit used[block_idx_t],
+                              ref block_idx_t blocks[$]);
+    while (count != 0) begin
+      block_idx_t block = block_idx_t'(env.rng.below(64'd1 << (RegionLog2Max - 12)));
+      if (used.exists(block)) continue;
+      used[block] = 1'b1;
+      blocks.push_back(block);
+      count--;
+    end
+  endfunction
+
+  // The worst drain the specification reasons about: every update credit held by a chain
+  // that hashes up to the root, more increments waiting for credits, counter misses whose
+  // chains fetch every level below the top, slow memory with ready stalls, and the record
+  // port stalling. Pages are spread over the largest region so that chains share only the
+  // top levels. pf_warn_n falls once a quarter, a half, three quarters and all of the
+  // credits' worth of lines have been written, one round each.
+  task top_drain_worst(bit overflow);
+    int unsigned credits = Cfg.upd_credits;
+    int unsigned targets[4] = '{credits / 4, credits / 2, 3 * credits / 4, credits};
+    for (int unsigned round = 0; round < 4; round++) begin
+      bit ok;
+      bit used[block_idx_t];
+      block_idx_t hot[$];
+      block_idx_t cold[$];
+      block_idx_t pages[$];
+      line_idx_t reads[$];
+      longint unsigned cycles;
+      longint unsigned start;
+      longint unsigned writes_before;
+      // The host's queued writes are dropped in a reset, never while AWVALID waits
+      if (round != 0) begin
+        env.reset_engine();
+        env.begin_test(env.rng.next64());
+      end
+      random_blocks(credits + credits / 2, used, hot);
+      random_blocks(Cfg.ctr_mshrs, used, cold);
+      env.region_log2 = RegionLog2Max;
+      pages = hot;
+      foreach (cold[i]) pages.push_back(cold[i]);
+      void'(env.build_image(pages));
+      if (overflow) env.image.first_ctr[hot[0]].minor[0] = 7'(MinorMax);
+      env.finish_image();
+      env.boot_clean(ok);
+      if (!ok) return;
+
+      // Counter blocks of the hot pages cached, the cold ones not
+      quiet_knobs();
+      env.id_range = 256;
+      foreach (hot[i]) reads.push_back({hot[i], 6'd1});
+      warm_lines(reads, 1'b0);
+      env.mem.latency = 100;
+      env.mem.jitter = 20;
+      env.mem.set_stalls(20, 0);
+      pf_latency = 96;
+      pf_jitter = 16;
+      pf_stall = 20;
+      pf_nv_stall = 60;
+
+      writes_before = env.mem.data_writes;
+      if (overflow) env.host.write(env.line_txn(1'b1, {hot[0], 6'd0}));
+      foreach (hot[i]) env.host.write(env.line_txn(1'b1, {hot[i], 6'(2 + i % 60)}));
+      foreach (cold[i]) env.host.write(env.line_txn(1'b1, {cold[i], 6'(3 + i % 60)}));
+      start = cycle;
+      while (env.mem.data_writes - writes_before < targets[round] && cycle - start < 4000)
+        @(posedge env.vif.clk);
+      tb_info($sformatf(
+              "round %0d: pf_warn_n %0d cycles after the first write, %0d lines written",
+              round,
+              cycle - start,
+              env.mem.data_writes - writes_before
+              ));
+      drain(cycles, ok);
+      if (!ok) return;
+      env.wait_accepted(20000, ok);
+      if (!ok) return;
+      // Recovery of a region this size does not fit in a simulation, so the record is checked
+      check_drain_record();
+      if (test_errors != 0) return;
+    end
+  endtask
+
+  // Single-line writes after a drain: a line in memory got OKAY, a line with SLVERR is not
+  // in memory
+  function void check_drain_outcome(ime_tb_txn txn, string label);
+    foreach (txn.run_write[r]) begin
+      ime_tb_line_write write = txn.run_write[r];
+      if (txn.runs() == 1 && write.matched && txn.bresp != ime_pkg::AxiOkay) begin
+        tb_error($sformatf("%s: line %h reached memory but its B is %s", label, write.line,
+                           resp_name(txn.bresp)));
+      end
+    end
+  endfunction
+
+  function void expect_refused_line(ime_tb_txn txn, int unsigned index, string label);
+    if (!txn.done) begin
+      tb_error($sformatf("%s: %s has no B", label, txn.describe()));
+      return;
+    end
+    if (txn.bresp != ime_pkg::AxiSlverr) begin
+      tb_error($sformatf("%s: BRESP %s, expected SLVERR", label, resp_name(txn.bresp)));
+    end
+    if (txn.run_write[index].matched) begin
+      tb_error($sformatf("%s: line %h reached memory", label, txn.run_line[index]));
+    end
+  endfunction
+
+  // Lines that wait for W data, a counter fill or a line hazard when pf_warn_n falls get
+  // SLVERR and stay out of memory, a line that has its increment completes with OKAY. A
+  // line waiting for a credit cannot be told apart from outside, so the other writes in
+  // flight are only held to OKAY in memory and SLVERR not in memory.
+  task top_drain_refused_lines();
+    bit ok;
+    longint unsigned cycles;
+    longint unsigned start;
+    block_idx_t cold = 40;
+    line_idx_t done_line = 2;
+    line_idx_t hazard_line = 64 + 5;
+    line_idx_t fill_line = {cold, 6'd1};
+    mem_line_t cold_addr;
+    ime_tb_txn done_write;
+    ime_tb_txn hazard_read;
+    ime_tb_txn hazard_write;
+    ime_tb_txn fill_write;
+    ime_tb_txn w_wait;
+    ime_tb_txn flood[$];
+    line_idx_t warm[$];
+
+    boot_pages(0, 48, ok);
+    if (!ok) return;
+    quiet_knobs();
+    env.id_range = 256;
+    for (int b = 0; b < 16; b++) warm.push_back(line_idx_t'(64 * b + 9));
+    warm_lines(warm, 1'b0);
+    cold_addr = node_addr(0, 64'(cold));
+    env.mem.count_accesses = 1'b1;
+    env.mem.extra_latency[mem_line_t'(hazard_line)] = 1500;
+    env.mem.extra_latency[mem_line_t'(done_line)] = 1000;
+    env.mem.extra_latency[cold_addr] = 1000;
+
+    // A read that holds its line, then a write that must wait behind it
+    hazard_read = env.line_txn(1'b0, hazard_line);
+    env.host.read(hazard_read);
+    start = cycle;
+    while (!env.mem.data_reads_out.exists(mem_line_t'(hazard_line)) && cycle - start < 2000)
+      @(posedge env.vif.clk);
+
+    // A write that has its increment and waits for its memory B
+    done_write = env.line_txn(1'b1, done_line);
+    env.host.write(done_write);
+    start = cycle;
+    while (!(done_write.run_write.size() != 0 && done_write.run_write[0].matched) &&
+           cycle - start < 2000)
+      @(posedge env.vif.clk);
+
+    hazard_write = env.line_txn(1'b1, hazard_line);
+    env.host.write(hazard_write);
+    fill_write = env.line_txn(1'b1, fill_line);
+    env.host.write(fill_write);
+    // As many more writes as the port takes, half on cached counters and half not
+    for (int i = 0; i < int'(Cfg.wr_outstanding) - 4; i++) begin
+      int unsigned n = i / 2;
+      line_idx_t line = i % 2 == 0 ? line_idx_t'(64 * (n % 16) + 20 + n / 16) :
+          line_idx_t'(64 * (16 + n % 24) + 10 + n / 24);
+      ime_tb_txn txn = env.line_txn(1'b1, line);
+      flood.push_back(txn);
+      env.host.write(txn);
+    end
+    start = cycle;
+    while (!(env.host.w_queue.size() == 0 && env.host.w_current == null &&
+             env.mem.access_count.exists(cold_addr)) && cycle - start < 4000)
+      @(posedge env.vif.clk);
+
+    // Two lines, the second still waiting for its W beats
+    env.host.w_gap = 0;
+    w_wait = new(1'b1, 8'd200, addr_t'({line_idx_t'(3), 6'd0}), 2 * BeatsPerLine - 1, SizeLog2,
+                 ime_pkg::AxiBurstIncr);
+    w_wait.fill_write(env.rng, 1'b0);
+    env.host.write(w_wait);
+    start = cycle;
+    while (w_wait.w_sent < BeatsPerLine && cycle - start < 2000) @(posedge env.vif.clk);
+    env.host.w_gap = 100;
+    while (!w_wait.addr_done && cycle - start < 2000) @(posedge env.vif.clk);
+
+    if (done_write.done || done_write.run_write.size() == 0 || !done_write.run_write[0].matched ||
+        !hazard_write.addr_done ||
+        !fill_write.addr_done || !w_wait.addr_done || hazard_read.done ||
+        !env.mem.access_count.exists(cold_addr)) begin
+      tb_abort($sformatf(
+               "set-up not reached: done %0d, hazard %0d/%0d, fill %0d, W %0d, counter read %0d",
+               done_write.done,
+               hazard_write.addr_done,
+               hazard_read.done,
+               fill_write.addr_done,
+               w_wait.addr_done,
+               env.mem.access_count.exists(
+                   cold_addr
+               )
+               ));
+      return;
+    end
+
+    fork
+      drain(cycles, ok);
+      begin
+        env.wait_cycles(20);
+        env.host.w_gap = 0;
+      end
+    join
+    if (!ok) return;
+    env.mem.extra_latency.delete();
+    env.wait_accepted(20000, ok);
+    if (!ok) return;
+    env.wait_cycles(500);
+
+    if (done_write.bresp != ime_pkg::AxiOkay) begin
+      tb_error($sformatf("incremented line: BRESP %s, expected OKAY", resp_name(done_write.bresp)));
+    end
+    expect_refused_line(w_wait, 1, "line waiting for W data");
+    if (!w_wait.run_write[0].matched && w_wait.run_write[0].refused) begin
+      tb_info("the first line of the two-line burst was cut as well");
+    end
+    expect_refused_line(hazard_write, 0, "line waiting behind a read of the line");
+    expect_refused_line(fill_write, 0, "line waiting for a counter fill");
+    foreach (flood[i]) check_drain_outcome(flood[i], "write in flight");
+    check_drain_outcome(done_write, "incremented line");
+    begin
+      int unsigned refused = 0;
+      foreach (flood[i]) if (flood[i].bresp == ime_pkg::AxiSlverr) refused++;
+      tb_info($sformatf("%0d of %0d writes in flight got SLVERR", refused, flood.size()));
+    end
+    check_drain_record();
+  endtask
+
+  // Orderly shutdown
+
+  // Blocks whose paths differ at every level, so that each level has several nodes on them
+  function void spread_blocks(ref block_idx_t blocks[$], input int unsigned extra);
+    bit used[block_idx_t];
+    for (int unsigned level = 1; level < TreeLevels; level++) begin
+      for (int unsigned j = 0; j < 8; j++) begin
+        block_idx_t block = block_idx_t'((64'(j) << (3 * level)) + env.rng.below(8));
+        if (used.exists(block)) continue;
+        used[block] = 1'b1;
+        blocks.push_back(block);
+      end
+    end
+    while (extra != 0) begin
+      block_idx_t block = block_idx_t'(env.rng.below(64'd1 << (RegionLog2Max - 12)));
+      if (used.exists(block)) continue;
+      used[block] = 1'b1;
+      blocks.push_back(block);
+      extra--;
+    end
+  endfunction
+
+  // A few writes to every block, fewer than N, so blocks and nodes stay dirty on chip
+  task dirty_everywhere(block_idx_t blocks[$], output bit ok);
+    foreach (blocks[i]) begin
+      int unsigned count = int'(env.rng.range(1, env.stop_loss - 2));
+      for (int unsigned k = 0; k < count; k++) begin
+        while (env.host.outstanding() >= 48) @(posedge env.vif.clk);
+        env.host.write(env.line_txn(1'b1, {blocks[i], 6'(env.rng.below(64))}));
+      end
+    end
+    env.wait_idle(200_000, ok);
+  endtask
+
+  // Counter blocks behind in memory and changed nodes at each level, before the shutdown
+  function void report_dirty(output int unsigned blocks_behind, output int unsigned levels_changed);
+    blocks_behind = 0;
+    levels_changed = 0;
+    foreach (env.model.ctr[block]) begin
+      line_t value;
+      tag_t user;
+      void'(env.store.read(node_addr(0, 64'(block)), value, user));
+      if (value != line_t'(env.model.ctr[block])) blocks_behind++;
+    end
+    void'(env.model.fold());
+    for (int unsigned level = 1; level <= TreeLevels; level++) begin
+      bit changed = 1'b0;
+      foreach (env.model.nodes[key]) begin
+        line_t value;
+        tag_t user;
+        if (key[63:56] != 8'(level)) continue;
+        void'(env.store.read(node_addr(level, {8'h0, key[55:0]}), value, user));
+        if (value != env.model.nodes[key]) changed = 1'b1;
+      end
+      if (changed) levels_changed++;
+    end
+  endfunction
+
+  task wait_drain_done(longint unsigned timeout, output bit ok);
+    longint unsigned start = cycle;
+    logic [31:0] status;
+    while (!env.vif.drain_done && cycle - start < timeout) @(posedge env.vif.clk);
+    env.read_reg(RegStatus, status);
+    ok = env.vif.drain_done && status[3:0] == StateHalted && status[StatusDrainDone];
+    if (!ok) begin
+      tb_error($sformatf("not HALTED with DRAIN_DONE %0d cycles on, STATUS %h", cycle - start,
+                         status));
+    end
+  endtask
+
+  // Dirty counter blocks and nodes at every level, SHUTDOWN, everything written back, a
+  // CLEAN record, and a boot from it reads every line back
+  task top_shutdown_every_level();
+    bit ok;
+    block_idx_t blocks[$];
+    int unsigned behind;
+    int unsigned levels;
+    ime_pkg::root_record_t newest;
+    logic [31:0] status;
+    env.region_log2 = RegionLog2Max;
+    env.stop_loss = 8;
+    spread_blocks(blocks, 16);
+    void'(env.build_image(blocks));
+    env.finish_image();
+    env.boot_clean(ok);
+    if (!ok) return;
+    env.id_range = 64;
+    dirty_everywhere(blocks, ok);
+    if (!ok) return;
+    report_dirty(behind, levels);
+    tb_info($sformatf("%0d of %0d counter blocks behind in memory, changed nodes on %0d of %0d levels",
+                      behind, blocks.size(), levels, TreeLevels));
+    if (behind == 0 || levels != TreeLevels) begin
+      tb_error("the writes left no dirty counter block or not every level with a changed node");
+    end
+
+    env.write_reg(RegCtrl, CtrlShutdown);
+    env.read_reg(RegStatus, status);
+    if (!(status[3:0] inside {StateShuttingDown, StateHalted})) begin
+      tb_error($sformatf("STATUS %h right after SHUTDOWN", status));
+    end
+    wait_drain_done(200_000, ok);
+    if (!ok) return;
+    void'(env.nv_store.newest(newest));
+    if (newest.state != ime_pkg::RecClean || newest.root != env.model.fold()) begin
+      tb_error($sformatf("record after shutdown: %s, model root %h", ime_tb_nv::describe(newest),
+                         env.model.fold()));
+    end
+    env.model.check_memory_lines(env.store);
+    env.model.check_memory_counters(env.store, 1'b1);
+    env.model.check_memory_nodes(env.store);
+    if (test_errors != 0) return;
+
+    env.reset_engine();
+    start_expect_running("boot from the CLEAN record", ok);
+    if (!ok) return;
+    env.check_invariants();
+  endtask
+
+  // pf_warn_n while the shutdown writes back: the shutdown becomes a drain that commits
+  // CLOSED within the drain bound
+  task top_shutdown_pf();
+    bit ok;
+    block_idx_t blocks[$];
+    longint unsigned cycles;
+    longint unsigned start;
+    longint unsigned meta_before;
+    int unsigned commits;
+    logic [31:0] status;
+    ime_pkg::root_record_t newest;
+    env.region_log2 = RegionLog2Max;
+    env.stop_loss = 8;
+    spread_blocks(blocks, 64);
+    void'(env.build_image(blocks));
+    env.finish_image();
+    env.boot_clean(ok);
+    if (!ok) return;
+    env.id_range = 64;
+    dirty_everywhere(blocks, ok);
+    if (!ok) return;
+    env.wait_cycles(env.idle_cycles + 2000);
+
+    commits = env.nv_store.history.size();
+    meta_before = env.mem.meta_writes;
+    env.write_reg(RegCtrl, CtrlShutdown);
+    start = cycle;
+    while (env.mem.meta_writes < meta_before + 16 && !env.vif.drain_done && cycle - start < 50_000)
+      @(posedge env.vif.clk);
+    env.read_reg(RegStatus, status);
+    if (status[3:0] != StateShuttingDown) begin
+      tb_abort($sformatf("shutdown not in progress before pf_warn_n, STATUS %h, %0d write-backs",
+                         status, env.mem.meta_writes - meta_before));
+      return;
+    end
+    drain(cycles, ok);
+    if (!ok) return;
+    env.wait_accepted(20000, ok);
+    for (int i = commits; i < env.nv_store.history.size(); i++) begin
+      if (env.nv_store.history[i].state == ime_pkg::RecClean) begin
+        tb_error("a CLEAN record was committed after pf_warn_n fell in the shutdown");
+      end
+    end
+    check_drain_record();
+  endtask
+
+  // Commands while LOCKED
+
+  // Quiet after a command: the state, LOCKED and CMD_REFUSED as given, nothing on the
+  // memory or record port
+  task expect_refused_command(logic [31:0] command, engine_state_e state, string label);
+    longint unsigned nv_reads = env.nv.reads;
+    longint unsigned nv_writes = env.nv.writes;
+    longint unsigned mem_before = env.mem.data_reads + env.mem.data_writes + env.mem.meta_reads +
+        env.mem.meta_writes;
+    bit done_before = env.vif.drain_done;
+    logic [31:0] status;
+    logic [31:0] irq;
+    env.read_reg(RegStatus, status);
+    if (status[StatusCmdRefused]) tb_error($sformatf("%s: CMD_REFUSED already set", label));
+    env.write_reg(RegIrqStatus, IrqCmdRefused);
+    env.write_reg(RegCtrl, command);
+    env.wait_cycles(3000);
+    env.read_reg(RegStatus, status);
+    env.read_reg(RegIrqStatus, irq);
+    if (status[3:0] != state || !status[StatusLocked]) begin
+      tb_error($sformatf("%s: STATUS %h, expected %s and LOCKED", label, status, state_name(state)));
+    end
+    if (!status[StatusCmdRefused] || !irq[3]) begin
+      tb_error($sformatf("%s: not refused, STATUS %h IRQ_STATUS %h", label, status, irq));
+    end
+    if (env.nv.reads != nv_reads || env.nv.writes != nv_writes) begin
+      tb_error($sformatf("%s: %0d record reads and %0d commits after the command", label,
+                         env.nv.reads - nv_reads, env.nv.writes - nv_writes));
+    end
+    if (env.mem.data_reads + env.mem.data_writes + env.mem.meta_reads + env.mem.meta_writes !=
+        mem_before) begin
+      tb_error($sformatf("%s: memory accessed after the command", label));
+    end
+    if (env.vif.drain_done != done_before) begin
+      tb_error($sformatf("%s: drain_done_o changed to %0d", label, env.vif.drain_done));
+    end
+  endtask
+
+  // START after a boot that locked on an OPEN record, still in STOPPED
+  task top_locked_start_stopped();
+    bit ok;
+    env.idle_cycles = 200_000;
+    boot_pages(0, 4, ok);
+    if (!ok) return;
+    for (int i = 0; i < 16; i++) env.host.write(env.line_txn(1'b1, line_idx_t'(env.rng.below(256))));
+    env.wait_idle(50_000, ok);
+    if (!ok) return;
+    env.reset_engine();
+    start_expect_open_lock("boot after writes without a commit");
+    if (test_errors != 0) return;
+    expect_refused_command(CtrlStart, StateStopped, "START while LOCKED in STOPPED");
+    env.expect_locked_traffic(0, 256, 10);
+  endtask
+
+  // A data-tag lock in RUNNING, then SHUTDOWN
+  task lock_running(output bit ok);
+    ime_tb_txn txn;
+    line_idx_t line = line_idx_t'(64 + env.rng.below(64));
+    boot_pages(0, 4, ok);
+    if (!ok) return;
+    random_traffic(0, 256, 30, 60, 0, 16, ok);
+    if (!ok) return;
+    read_line(line, txn);
+    env.store.flip_data_bit(mem_line_t'(line), int'(env.rng.below(512)));
+    env.model.line_expect[line] = ime_pkg::AxiSlverr;
+    read_line(line, txn);
+    env.expect_fault(ime_pkg::FaultDataTag, 0, 40'(line));
+    ok = test_errors == 0;
+  endtask
+
+  task top_locked_shutdown();
+    bit ok;
+    lock_running(ok);
+    if (!ok) return;
+    check_lock_record(1'b1);
+    expect_refused_command(CtrlShutdown, StateRunning, "SHUTDOWN while LOCKED");
+  endtask
+
+  // FORMAT while LOCKED in HALTED, after the drain of a locked region
+  task top_locked_format_halted();
+    bit ok;
+    longint unsigned cycles;
+    lock_running(ok);
+    if (!ok) return;
+    drain(cycles, ok);
+    if (!ok) return;
+    env.wait_accepted(20000, ok);
+    if (!ok) return;
+    expect_refused_command(CtrlFormat, StateHalted, "FORMAT while LOCKED in HALTED");
+  endtask
