@@ -49,8 +49,8 @@ TOP_CASES        := $(shell sed -n '/string all\[\$$\] = /,/};/p' dv/tb/ime_tb_t
 comma := ,
 empty :=
 space := $(empty) $(empty)
-top_pass_cases  = $(subst $(space),$(comma),$(strip $(filter-out $(TOP_KNOWN_$(1)) \
-                    $(if $(filter small,$(1)),top_drain_worst_large),$(TOP_CASES))))
+top_pass_cases  = $(subst $(space),$(comma),$(strip $(call top_order,$(filter-out \
+                    $(TOP_KNOWN_$(1)) $(if $(filter small,$(1)),top_drain_worst_large),$(TOP_CASES)))))
 top_known_cases = $(subst $(space),$(comma),$(strip $(TOP_KNOWN_$(1))))
 include $(wildcard syn/syn.mk)
 
@@ -87,28 +87,33 @@ elab: $(TOP_LIST)
 	    check -assert" ; \
 	done
 
-# The top-level bench runs the passing cases, then the known failures without failing
-TESTS := $(filter-out test-top-small test-top-large,$(TESTS)) top-small top-large
+# The top-level cases of a build run as parallel processes of its one bench binary, the
+# slow ones first. Known failures run beside them and are reported without failing the run.
+TOP_PROCESSES ?= 3
+TOP_SLOW := top_same_line_long top_perf_random_write top_perf_seq_read top_read_latency_saturated
+top_order = $(filter $(TOP_SLOW),$(1)) $(filter-out $(TOP_SLOW),$(1))
+TESTS := top-large top-small $(filter-out test-top-small test-top-large,$(TESTS))
 .PHONY: top-small top-large
-top-small top-large: top-%:
-	@$(MAKE) --no-print-directory test-top-$* TB_TOP_TEST=$(call top_pass_cases,$*)
-	@echo "known failures of test-top-$*, listed in doc/known_issues.rst:"
-	-@$(MAKE) --no-print-directory test-top-$* TB_TOP_TEST=$(call top_known_cases,$*) \
-	  2>&1 | grep -E "^(PASS|FAIL) "
+top-small top-large: top-%: $(TB_TOP_OUT)/%/tb
+	@dv/tb/run_top.sh $< $(TB_TOP_OUT)/$*/cases $(TOP_PROCESSES) \
+	  "$(call top_pass_cases,$*)" "$(call top_known_cases,$*)" $(TB_TOP_PLUSARGS)
 
-# Unit and top-level tests run side by side, a known failure is reported and does not
-# fail the run
+# Unit and top-level tests run side by side, each target's wall time is printed, and a
+# known failure is reported and does not fail the run
 TEST_JOBS ?= 4
 test:
-	@rm -rf $(BUILD)/logs; mkdir -p $(BUILD)/logs
+	@rm -rf $(BUILD)/logs; mkdir -p $(BUILD)/logs; date +%s > $(BUILD)/logs/start
 	@printf '%s\n' $(TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
-	  '$(MAKE) --no-print-directory {} > $(BUILD)/logs/{}.log 2>&1; echo $$? > $(BUILD)/logs/{}.rc'
+	  'start=$$(date +%s); $(MAKE) --no-print-directory {} > $(BUILD)/logs/{}.log 2>&1; \
+	   echo $$? > $(BUILD)/logs/{}.rc; echo $$(( $$(date +%s) - start )) > $(BUILD)/logs/{}.time'
 	@pass=0; fail=0; known=0; failed=""; \
 	for t in $(TESTS); do \
 	  rc=$$(cat $(BUILD)/logs/$$t.rc 2>/dev/null || echo missing); \
-	  echo "test: $$t"; \
+	  echo "test: $$t ($$(cat $(BUILD)/logs/$$t.time 2>/dev/null || echo '?') s)"; \
 	  if [ "$$rc" = 0 ]; then \
-	    pass=$$((pass+1)); grep -E "passed, [0-9]+ failed|MEASURED" $(BUILD)/logs/$$t.log | sed 's/^/  /'; \
+	    pass=$$((pass+1)); \
+	    grep -E "passed, [0-9]+ failed|MEASURED|^known failures|^  (PASS|FAIL) |^wall time" \
+	      $(BUILD)/logs/$$t.log | sed 's/^/  /'; \
 	  elif echo " $(KNOWN_FAIL) " | grep -q " $$t "; then \
 	    known=$$((known+1)); echo "  known failure, see doc/known_issues.rst"; \
 	  else \
@@ -117,6 +122,7 @@ test:
 	done; \
 	[ $$known -eq 0 ] || echo "known failures: $$known"; \
 	[ -z "$$failed" ] || echo "failed:$$failed"; \
+	echo "wall time of make test: $$(( $$(date +%s) - $$(cat $(BUILD)/logs/start) )) s"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$((pass+known)) -gt 0 ]
 

@@ -20,8 +20,9 @@ TB_TOP_ARGS ?=
 # are left in the build log and do not stop the bench, because the lint target owns them.
 TB_TOP_FLAGS := --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
                 -j $(JOBS) --x-assign unique --x-initial unique -Idv/tb dv/tb/tb.vlt
-TB_TOP_RUN := +test=$(TB_TOP_TEST) +seed=$(TB_TOP_SEED) +verilator+rand+reset+2 \
-              +verilator+seed+$(TB_TOP_SEED) $(TB_TOP_ARGS)
+TB_TOP_PLUSARGS := +seed=$(TB_TOP_SEED) +verilator+rand+reset+2 +verilator+seed+$(TB_TOP_SEED) \
+                   $(TB_TOP_ARGS)
+TB_TOP_RUN := +test=$(TB_TOP_TEST) $(TB_TOP_PLUSARGS)
 
 TESTS += test-top-small test-top-large crypto-check
 

@@ -1,0 +1,81 @@
+#!/usr/bin/env bash
+# Runs top-level cases as parallel processes of one bench binary and sums up their results
+#   run_top.sh <bench> <log dir> <processes> <passing cases> <known failures> [plusargs...]
+# Case lists are comma separated. A known failure is reported and never fails the run.
+set -uo pipefail
+
+bench=$1
+logs=$2
+processes=$3
+passing=${4//,/ }
+known=${5//,/ }
+shift 5
+export TOP_BENCH=$bench TOP_LOGS=$logs TOP_ARGS="$*"
+
+rm -rf "$logs"
+mkdir -p "$logs"
+
+run_case() {
+  local start end
+  start=$(date +%s.%N)
+  # shellcheck disable=SC2086
+  "$TOP_BENCH" +test="$1" $TOP_ARGS > "$TOP_LOGS/$1.log" 2>&1
+  echo $? > "$TOP_LOGS/$1.rc"
+  end=$(date +%s.%N)
+  echo "$start $end" | awk '{ printf "%.0f\n", $2 - $1 }' > "$TOP_LOGS/$1.time"
+}
+export -f run_case
+
+# Every case gets its own process, so a hung case holds one slot until its budget ends
+start=$(date +%s)
+printf '%s\n' $passing $known | xargs -P "$processes" -I{} bash -c 'run_case {}'
+wall=$(( $(date +%s) - start ))
+
+# Result line of a case, or a failure when its process gave none
+result() {
+  local line
+  line=$(grep -E "^(PASS|FAIL) $1 " "$logs/$1.log" 2>/dev/null | head -n 1)
+  if [ -z "$line" ]; then
+    line="FAIL $1 (no result, exit $(cat "$logs/$1.rc" 2>/dev/null || echo missing))"
+  fi
+  echo "$line, $(cat "$logs/$1.time" 2>/dev/null || echo '?') s"
+}
+
+pass=0
+fail=0
+failed=""
+for name in $passing; do
+  line=$(result "$name")
+  echo "$line"
+  if [[ $line == PASS* ]]; then
+    pass=$((pass + 1))
+  else
+    fail=$((fail + 1))
+    failed="$failed $name"
+    grep -E "^ERROR|^\[.*\] cycle" "$logs/$name.log" | tail -n 12 | sed 's/^/  /'
+  fi
+done
+for name in $passing $known; do
+  grep -h "^MEASURED" "$logs/$name.log" 2>/dev/null
+done
+
+# Cover points summed over the passing cases' processes
+for name in $passing; do cat "$logs/$name.log" 2>/dev/null; done |
+  awk '/^cover [^ ]+ +[0-9]+$/ { hits[$2] += $3 }
+       END { for (name in hits) printf "cover %-40s %d\n", name, hits[name] }' |
+  sort > "$logs/cover.txt"
+cat "$logs/cover.txt"
+echo "cover points: $(wc -l < "$logs/cover.txt"), not hit: $(awk '$3 == 0' "$logs/cover.txt" | wc -l)"
+
+if [ -n "$known" ]; then
+  echo "known failures, listed in doc/known_issues.rst:"
+  for name in $known; do
+    line=$(result "$name")
+    if [[ $line == PASS* ]]; then line="$line (now passes)"; fi
+    echo "  $line"
+  done
+fi
+[ -z "$failed" ] || echo "failed:$failed"
+echo "wall time $wall s with $processes processes"
+echo "$pass passed, $fail failed"
+[ "$fail" -eq 0 ] && [ "$pass" -gt 0 ]
