@@ -39,8 +39,10 @@ Bench structure
      - Sparse memory with tamper hooks, the memory AXI4 slave, the record slots
    * - ``ime_tb_ctl.svh``
      - APB4 master, key source and record port model
-   * - ``ime_tb_env.svh``, ``ime_tb_tests.svh``
+   * - ``ime_tb_env.svh``, ``ime_tb_tests.svh``, ``ime_tb_tests_*.svh``
      - Start sequences, traffic, end-of-test checks, and the test cases
+   * - ``run_top.sh``
+     - Runs the cases of one build as parallel processes and sums up their results
    * - ``ime_tb_if.sv``, ``tb_top.sv``
      - Interface with protocol assertions, and the top that runs the tests
    * - ``tb_crypto_check.sv``
@@ -162,11 +164,22 @@ Running the tests
      - More writes in the random write figures
    * - ``make crypto-check``
      - The crypto check above
+   * - ``make top-large``, ``make top-small``
+     - Every case of that build as in ``make test``, ``TOP_PROCESSES`` at a time (3 by
+       default), the known failures beside the others
 
 Each test case starts from a reset with fresh models, keys and memory, and has a cycle
 budget. A run ends with a cover report and the line ``N passed, N failed``, and calls
 ``$fatal`` when a test failed. A cycle watchdog over the whole run ends a hung simulation
 as a failure.
+
+``make test`` builds each build's bench once and runs every case in its own process of
+that binary, the slowest cases first. A case's stimulus depends only on the seed and the
+case name, so a case run alone repeats its run in a longer list. The results, the
+``MEASURED`` lines and the cover counts of all processes are summed up, each case's line
+gives its wall time, and the known failures are listed after the others. A case that
+hangs ends at its cycle budget and holds only its own process. ``make test`` prints the
+wall time of every target and of the whole run.
 
 Test cases
 ----------
@@ -203,6 +216,13 @@ case ends with the invariants below.
      - Reads, full writes and partial writes of four lines from 32 IDs at once
    * - ``top_same_block``
      - 300 requests to the 64 lines of one page, 70 percent writes
+   * - ``top_same_line_long``
+     - 200,000 cycles (``+same_line_cycles``) of random FIXED, INCR and WRAP bursts of
+       every size, full and partial, from 256 IDs, over four pages whose minors start at
+       zero. Most bursts go to a pair of adjacent hot lines and two more hot lines, which
+       change every 20,000 cycles, the rest to their pages. Host, memory and record port
+       stall on every channel, with memory jitter of 50 cycles. No line is written more
+       than 124 times, so no page overflows
    * - ``top_counter_miss``
      - One line in each of twice as many pages as the counter cache holds, written once and
        then read
@@ -306,6 +326,45 @@ case ends with the invariants below.
    * - ``top_drain_l1_miss_worst``
      - As many writes as update credits, each under another node two levels below the
        top, then ``pf_warn_ni``. Same checks
+   * - ``top_drain_worst``
+     - Four rounds, each over a fresh image of the largest region with pages spread at
+       random, so that chains share only the top levels. The counter blocks of one and a
+       half times as many pages as update credits are read into the cache, then each of
+       those pages gets a write, and as many other pages as the counter cache has MSHRs
+       get one too, which miss the tree below the top. ``pf_warn_ni`` falls once a
+       quarter, a half, three quarters and all of the credits' worth of lines have been
+       written to memory. Memory answers in 96 to 112 cycles with 20 percent ready stalls,
+       and the record port stalls up to 8 cycles. Each drain within 4,096 cycles, then the
+       checks of ``top_drain_worst_large``
+   * - ``top_drain_worst_reenc``
+     - As ``top_drain_worst``, with one more write first that overflows its page, so that
+       a re-encryption is in progress or waiting when ``pf_warn_ni`` falls
+   * - ``top_drain_refused_lines``
+     - When ``pf_warn_ni`` falls, one line has its increment and waits for its memory B,
+       one waits behind a slow read of the same line, one waits for its counter block,
+       the second line of a two-line burst waits for its W beats (sent during the drain),
+       and as many more writes as the host port takes are in flight. The incremented line
+       gets OKAY, the three waiting lines SLVERR and never reach memory, every other
+       single-line write in memory got OKAY, and the drain checks hold
+   * - ``top_shutdown_every_level``
+     - N = 8, pages chosen so that every level has up to eight nodes on their paths, one
+       to six writes a page, so the counter blocks and the nodes of every level are dirty
+       on chip. SHUTDOWN, then ``drain_done_o``, HALTED, CLEAN record with the model's root,
+       every counter block and node in memory exact, clean boot and read back
+   * - ``top_shutdown_pf``
+     - The same with 64 more pages. ``pf_warn_ni`` falls once 16 write-backs of the
+       shutdown have been issued. Drain within the bound, no CLEAN record, the checks of
+       a drain
+   * - ``top_locked_start_stopped``
+     - Writes, reset before an idle commit, boot locks on the OPEN record. START is
+       refused with CMD_REFUSED, the engine stays STOPPED and LOCKED and reads no record
+       and no memory
+   * - ``top_locked_shutdown``
+     - A data-tag lock in RUNNING. SHUTDOWN is refused, the engine stays RUNNING and
+       LOCKED, no commit, no memory access, ``drain_done_o`` stays low
+   * - ``top_locked_format_halted``
+     - A data-tag lock, then a drain to HALTED. FORMAT is refused, the engine stays
+       HALTED and LOCKED, no commit and no memory access
    * - ``top_pf_during_format``
      - ``pf_warn_ni`` in the format sweep. HALTED, only the FORMATTING record, the next
        boot needs a format, which then passes
@@ -424,10 +483,11 @@ Each figure is printed on a line starting with ``MEASURED`` and the make target'
        beat, with RREADY high and every read on its own ID. The worst case is compared
      - 16 (both)
    * - Drain time
-     - ``top_drain_*`` and ``top_pf_*``. Cycles from the first edge with ``pf_warn_ni``
-       low to ``drain_done_o`` high. From ``pf_warn_ni`` on, memory answers in order after
-       64 cycles without stalls, the slowest answer is checked against the 128 cycles the
-       bound assumes, and the record port stalls at most 8 cycles
+     - Every case that drains. Cycles from the first edge with ``pf_warn_ni`` low to
+       ``drain_done_o`` high, the longest of the case printed as ``MEASURED drain_cycles``.
+       From ``pf_warn_ni`` on, memory answers in order after 64 cycles without stalls
+       (``top_drain_worst*`` as given there), the slowest answer is checked against the
+       128 cycles the bound assumes, and the record port stalls at most 8 cycles
      - 4,096 (both)
 
 Status
