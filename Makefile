@@ -90,7 +90,8 @@ elab: $(TOP_LIST)
 # The top-level cases of a build run as parallel processes of its one bench binary, the
 # slow ones first. Known failures run beside them and are reported without failing the run.
 TOP_PROCESSES ?= 3
-TOP_SLOW := top_same_line_long top_perf_random_write top_perf_seq_read top_read_latency_saturated
+TOP_SLOW := top_perf_random_write top_perf_random_write_16mib top_perf_random_write_uniform \
+            top_same_line_long top_persist_reorder_n1 top_perf_seq_read
 top_order = $(filter $(TOP_SLOW),$(1)) $(filter-out $(TOP_SLOW),$(1))
 TESTS := top-large top-small $(filter-out test-top-small test-top-large,$(TESTS))
 .PHONY: top-small top-large

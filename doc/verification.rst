@@ -264,9 +264,10 @@ case ends with the invariants below.
    * - ``top_perf_seq_read``
      - Sequential 64-byte reads over 256 warm pages (64 small). Measures lines a cycle
    * - ``top_perf_random_write``
-     - Random full-line writes, region at the build maximum: over the largest window whose
-       nodes fit every level's cache after one warming pass, over 16 MiB, and uniform
-       over the whole region. Invariants after each figure
+     - Random full-line writes, region at the build maximum, over the largest window whose
+       nodes fit every level's cache after one warming pass
+   * - ``top_perf_random_write_16mib``, ``top_perf_random_write_uniform``
+     - The same over 16 MiB, and uniform over the whole region
    * - ``top_upd_then_veri_same_node``
      - A write whose level-1 node was pushed out of its cache set while its counter block
        stayed cached, then a read miss under the same level-2 node
@@ -475,7 +476,8 @@ Each figure is printed on a line starting with ``MEASURED`` and the make target'
        random lines, 256 IDs. B responses per cycle between the 10 % and 90 % points
      - 0.07 (large)
    * - Random writes, 16 MiB and uniform
-     - The same over a 16 MiB window, and uniform over the whole region without warming
+     - ``top_perf_random_write_16mib`` and ``top_perf_random_write_uniform``. The same over
+       a 16 MiB window, and uniform over the whole region without warming
      - reported only
    * - Read latency
      - ``top_read_latency`` and ``top_read_latency_saturated``. For every line, cycles

@@ -34,6 +34,8 @@ class ime_tb_tests;
         "top_read_latency_saturated",
         "top_perf_seq_read",
         "top_perf_random_write",
+        "top_perf_random_write_16mib",
+        "top_perf_random_write_uniform",
         "top_upd_then_veri_same_node",
         "top_upd_miss_only_l1",
         "top_merge_one_block_aes_loaded",
@@ -75,16 +77,44 @@ class ime_tb_tests;
     if (BuildName == "large" || all[i] != "top_drain_worst_large") list.push_back(all[i]);
   endfunction
 
+  // Cycle budgets, about twice what a case takes on the slower build where it passes. For
+  // a case that passes on no build yet, twice what its stimulus should need by the
+  // specification (a page re-encryption, a 16-page format or recovery), so that a hang
+  // ends here and not at a long wait inside the case.
   function longint unsigned budget(string name);
+    longint unsigned same_line_cycles = 200_000;
     case (name)
-      "top_perf_random_write": return 3_000_000;
-      "top_perf_seq_read", "top_read_latency_saturated": return 600_000;
-      "top_counter_miss", "top_upd_then_veri_same_node", "top_upd_miss_only_l1",
+      "top_registers", "top_decerr", "top_reset_first_cycle", "top_upd_then_veri_same_node",
+      "top_upd_miss_only_l1", "top_replay", "top_replay_after_reboot", "top_splice",
+      "top_tamper_counter", "top_tamper_node", "top_read_then_write_slow_read",
       "top_merge_fetched_node_checked", "top_merge_fetched_node_tampered",
-      "top_merge_aba_release", "top_pf_cut_recover", "top_drain_worst_large", "top_persist_reorder_n1",
-      "top_drain_l1_miss_worst":
-      return 1_500_000;
-      "top_same_line_long": return 1_200_000;
+      "top_merge_aba_release", "top_smoke", "top_before_start":
+      return 20_000;
+      "top_mem_error", "top_read_latency", "top_tamper_line", "top_tamper_tag",
+      "top_lock_node_fault_stays_open", "top_pf_while_locked", "top_key_refused",
+      "top_locked_start_stopped", "top_locked_shutdown", "top_locked_format_halted",
+      "top_drain_refused_lines", "top_drain_l1_miss_worst", "top_drain_worst_large":
+      return 40_000;
+      "top_root_idle_commit", "top_same_block", "top_same_line", "top_burst_types",
+      "top_merge_one_block_aes_loaded", "top_shutdown_clean", "top_unwarned_reset_restore_locks",
+      "top_read_latency_saturated", "top_early_counter_fill", "top_overflow_with_traffic",
+      "top_overflow_partial_write":
+      return 80_000;
+      "top_backpressure", "top_many_ids", "top_partial_narrow", "top_counter_miss",
+      "top_perf_seq_read", "top_shutdown_every_level", "top_lock_transient_tag_recovers",
+      "top_reset_quiet_then_boot", "top_reset_midtraffic_then_format",
+      "top_format_twice_iv_unique", "top_pf_during_format", "top_pf_during_recovery",
+      "top_pf_after_lower_n":
+      return 120_000;
+      "top_persist_reorder_n1", "top_shutdown_pf", "top_drain_worst", "top_drain_worst_reenc",
+      "top_pf_cut_recover":
+      return 250_000;
+      "top_same_line_long": begin
+        void'($value$plusargs("same_line_cycles=%d", same_line_cycles));
+        return 2 * same_line_cycles + 100_000;
+      end
+      "top_perf_random_write", "top_perf_random_write_16mib", "top_perf_random_write_uniform":
+      return 3_000_000;
       default: return 400_000;
     endcase
   endfunction
@@ -118,6 +148,8 @@ class ime_tb_tests;
       "top_read_latency_saturated": top_read_latency_saturated();
       "top_perf_seq_read": top_perf_seq_read();
       "top_perf_random_write": top_perf_random_write();
+      "top_perf_random_write_16mib": top_perf_random_write_other(1'b0);
+      "top_perf_random_write_uniform": top_perf_random_write_other(1'b1);
       "top_upd_then_veri_same_node": top_upd_then_veri_same_node();
       "top_upd_miss_only_l1": top_upd_miss_only_l1();
       "top_merge_one_block_aes_loaded": top_merge_one_block_aes_loaded();
@@ -1181,10 +1213,15 @@ class ime_tb_tests;
     void'($value$plusargs("perf_writes=%d", writes));
     random_write_figure(window_log2, 1'b0, writes, $sformatf("%0dMiB", 1 << (window_log2 - 20)),
                         BuildName == "large" ? 0.07 : 0.0);
-    env.begin_test(env.rng.next64());
-    random_write_figure(24, 1'b0, writes, "16MiB", 0.0);
-    env.begin_test(env.rng.next64());
-    random_write_figure(RegionLog2Max, 1'b1, writes / 2, "uniform", 0.0);
+  endtask
+
+  // The two figures reported beside the write target, each a case of its own so that the
+  // three can run side by side
+  task top_perf_random_write_other(bit uniform);
+    int unsigned writes = BuildName == "large" ? 4096 : 1024;
+    void'($value$plusargs("perf_writes=%d", writes));
+    if (uniform) random_write_figure(RegionLog2Max, 1'b1, writes / 2, "uniform", 0.0);
+    else random_write_figure(24, 1'b0, writes, "16MiB", 0.0);
   endtask
 
   // Blocks whose level-1 nodes share a cache set with the given node, under the usual

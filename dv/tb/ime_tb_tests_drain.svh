@@ -284,12 +284,13 @@
            cycle - start < 2000)
       @(posedge env.vif.clk);
 
+    tb_info($sformatf("incremented line in memory, B due in about %0d cycles", 1000));
     hazard_write = env.line_txn(1'b1, hazard_line);
     env.host.write(hazard_write);
     fill_write = env.line_txn(1'b1, fill_line);
     env.host.write(fill_write);
-    // As many more writes as the port takes, half on cached counters and half not
-    for (int i = 0; i < int'(Cfg.wr_outstanding) - 4; i++) begin
+    // As many more writes as the port takes beside the others, half on cached counters
+    for (int i = 0; i < int'(Cfg.wr_outstanding) - 7; i++) begin
       int unsigned n = i / 2;
       line_idx_t line = i % 2 == 0 ? line_idx_t'(64 * (n % 16) + 20 + n / 16) :
           line_idx_t'(64 * (16 + n % 24) + 10 + n / 24);
@@ -301,6 +302,8 @@
     while (!(env.host.w_queue.size() == 0 && env.host.w_current == null &&
              env.mem.access_count.exists(cold_addr)) && cycle - start < 4000)
       @(posedge env.vif.clk);
+
+    tb_info("writes behind the read, the counter fill and the others accepted");
 
     // Two lines, the second still waiting for its W beats
     env.host.w_gap = 0;
@@ -318,7 +321,7 @@
         !fill_write.addr_done || !w_wait.addr_done || hazard_read.done ||
         !env.mem.access_count.exists(cold_addr)) begin
       tb_abort($sformatf(
-               "set-up not reached: done %0d, hazard %0d/%0d, fill %0d, W %0d, counter read %0d",
+               "set-up not reached: done %0d, hazard %0d/%0d, fill %0d, W %0d, counter read %0d, %0d open",
                done_write.done,
                hazard_write.addr_done,
                hazard_read.done,
@@ -326,8 +329,10 @@
                w_wait.addr_done,
                env.mem.access_count.exists(
                    cold_addr
-               )
+               ),
+               env.host.outstanding()
                ));
+      env.host.report_open(12);
       return;
     end
 
