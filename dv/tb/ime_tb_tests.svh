@@ -93,11 +93,12 @@ class ime_tb_tests;
       "top_mem_error", "top_read_latency", "top_tamper_line", "top_tamper_tag",
       "top_lock_node_fault_stays_open", "top_pf_while_locked", "top_key_refused",
       "top_locked_start_stopped", "top_locked_shutdown", "top_locked_format_halted",
-      "top_drain_refused_lines", "top_drain_l1_miss_worst", "top_drain_worst_large":
+      "top_drain_l1_miss_worst", "top_drain_worst_large":
       return 40_000;
       "top_root_idle_commit", "top_same_block", "top_same_line", "top_burst_types",
       "top_merge_one_block_aes_loaded", "top_shutdown_clean", "top_unwarned_reset_restore_locks",
       "top_read_latency_saturated", "top_early_counter_fill", "top_overflow_with_traffic",
+      "top_drain_refused_lines",
       "top_overflow_partial_write":
       return 80_000;
       "top_backpressure", "top_many_ids", "top_partial_narrow", "top_counter_miss",

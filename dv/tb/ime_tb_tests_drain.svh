@@ -239,9 +239,24 @@
   // Lines that wait for W data, a counter fill or a line hazard when pf_warn_n falls get
   // SLVERR and stay out of memory, a line that has its increment completes with OKAY. A
   // line waiting for a credit cannot be told apart from outside, so the other writes in
-  // flight are only held to OKAY in memory and SLVERR not in memory.
+  // flight are only held to OKAY in memory and SLVERR not in memory. W beats follow AW
+  // order and the port may take no AW behind a write that waits, so each kind of wait
+  // gets a drain of its own: W data, then a counter fill, then a line hazard.
   task top_drain_refused_lines();
-    bit ok;
+    for (int unsigned round = 0; round < 3; round++) begin
+      bit ok;
+      if (round != 0) begin
+        env.reset_engine();
+        env.begin_test(env.rng.next64());
+      end
+      drain_refused_round(round, ok);
+      if (!ok || test_errors != 0) return;
+    end
+  endtask
+
+  task drain_refused_round(int unsigned kind, output bit ok);
+    bit hazard = kind == 2;
+    bit fill = kind == 1;
     longint unsigned cycles;
     longint unsigned start;
     block_idx_t cold = 40;
@@ -269,12 +284,14 @@
     env.mem.extra_latency[mem_line_t'(done_line)] = 1000;
     env.mem.extra_latency[cold_addr] = 1000;
 
-    // A read that holds its line, then a write that must wait behind it
-    hazard_read = env.line_txn(1'b0, hazard_line);
-    env.host.read(hazard_read);
-    start = cycle;
-    while (!env.mem.data_reads_out.exists(mem_line_t'(hazard_line)) && cycle - start < 2000)
-      @(posedge env.vif.clk);
+    // A read that holds its line
+    if (hazard) begin
+      hazard_read = env.line_txn(1'b0, hazard_line);
+      env.host.read(hazard_read);
+      start = cycle;
+      while (!env.mem.data_reads_out.exists(mem_line_t'(hazard_line)) && cycle - start < 2000)
+        @(posedge env.vif.clk);
+    end
 
     // A write that has its increment and waits for its memory B
     done_write = env.line_txn(1'b1, done_line);
@@ -283,57 +300,57 @@
     while (!(done_write.run_write.size() != 0 && done_write.run_write[0].matched) &&
            cycle - start < 2000)
       @(posedge env.vif.clk);
+    tb_info("incremented line in memory, its B held back by memory");
 
-    tb_info($sformatf("incremented line in memory, B due in about %0d cycles", 1000));
-    hazard_write = env.line_txn(1'b1, hazard_line);
-    env.host.write(hazard_write);
-    fill_write = env.line_txn(1'b1, fill_line);
-    env.host.write(fill_write);
-    // As many more writes as the port takes beside the others, half on cached counters
-    for (int i = 0; i < int'(Cfg.wr_outstanding) - 7; i++) begin
-      int unsigned n = i / 2;
-      line_idx_t line = i % 2 == 0 ? line_idx_t'(64 * (n % 16) + 20 + n / 16) :
-          line_idx_t'(64 * (16 + n % 24) + 10 + n / 24);
-      ime_tb_txn txn = env.line_txn(1'b1, line);
-      flood.push_back(txn);
-      env.host.write(txn);
-    end
-    start = cycle;
-    while (!(env.host.w_queue.size() == 0 && env.host.w_current == null &&
-             env.mem.access_count.exists(cold_addr)) && cycle - start < 4000)
-      @(posedge env.vif.clk);
-
-    tb_info("writes behind the read, the counter fill and the others accepted");
-
-    // Two lines, the second still waiting for its W beats
-    env.host.w_gap = 0;
-    w_wait = new(1'b1, 8'd200, addr_t'({line_idx_t'(3), 6'd0}), 2 * BeatsPerLine - 1, SizeLog2,
-                 ime_pkg::AxiBurstIncr);
-    w_wait.fill_write(env.rng, 1'b0);
-    env.host.write(w_wait);
-    start = cycle;
-    while (w_wait.w_sent < BeatsPerLine && cycle - start < 2000) @(posedge env.vif.clk);
-    env.host.w_gap = 100;
-    while (!w_wait.addr_done && cycle - start < 2000) @(posedge env.vif.clk);
-
-    if (done_write.done || done_write.run_write.size() == 0 || !done_write.run_write[0].matched ||
-        !hazard_write.addr_done ||
-        !fill_write.addr_done || !w_wait.addr_done || hazard_read.done ||
-        !env.mem.access_count.exists(cold_addr)) begin
-      tb_abort($sformatf(
-               "set-up not reached: done %0d, hazard %0d/%0d, fill %0d, W %0d, counter read %0d, %0d open",
-               done_write.done,
-               hazard_write.addr_done,
-               hazard_read.done,
-               fill_write.addr_done,
-               w_wait.addr_done,
-               env.mem.access_count.exists(
-                   cold_addr
-               ),
-               env.host.outstanding()
-               ));
-      env.host.report_open(12);
-      return;
+    if (hazard) begin
+      // A write behind the read of its line
+      hazard_write = env.line_txn(1'b1, hazard_line);
+      env.host.write(hazard_write);
+      start = cycle;
+      while (hazard_write.w_sent != hazard_write.beats() && cycle - start < 2000)
+        @(posedge env.vif.clk);
+      if (done_write.done || !hazard_write.addr_done || hazard_read.done) begin
+        tb_abort($sformatf("set-up not reached: done %0d, write %0d, read %0d", done_write.done,
+                           hazard_write.addr_done, hazard_read.done));
+        return;
+      end
+    end else if (fill) begin
+      // A write waiting for its counter block
+      fill_write = env.line_txn(1'b1, fill_line);
+      env.host.write(fill_write);
+      start = cycle;
+      while (!(fill_write.w_sent == fill_write.beats() && env.mem.access_count.exists(cold_addr))
+             && cycle - start < 2000)
+        @(posedge env.vif.clk);
+      if (done_write.done || !fill_write.addr_done || !env.mem.access_count.exists(cold_addr)) begin
+        tb_abort($sformatf("set-up not reached: done %0d, fill %0d, counter read %0d",
+                           done_write.done, fill_write.addr_done,
+                           env.mem.access_count.exists(cold_addr)));
+        return;
+      end
+    end else begin
+      // Writes on cached counters, then two lines, the second still waiting for its W beats
+      for (int i = 0; i < int'(Cfg.wr_outstanding) - 4; i++) begin
+        ime_tb_txn txn = env.line_txn(1'b1, line_idx_t'(64 * (i % 16) + 20 + i / 16));
+        flood.push_back(txn);
+        env.host.write(txn);
+      end
+      start = cycle;
+      while (!(env.host.w_queue.size() == 0 && env.host.w_current == null) && cycle - start < 2000)
+        @(posedge env.vif.clk);
+      w_wait = new(1'b1, 8'd200, addr_t'({line_idx_t'(3), 6'd0}), 2 * BeatsPerLine - 1,
+                   SizeLog2, ime_pkg::AxiBurstIncr);
+      w_wait.fill_write(env.rng, 1'b0);
+      env.host.write(w_wait);
+      start = cycle;
+      while (w_wait.w_sent < BeatsPerLine && cycle - start < 2000) @(posedge env.vif.clk);
+      env.host.w_gap = 100;
+      if (done_write.done || !w_wait.addr_done) begin
+        tb_abort($sformatf("set-up not reached: done %0d, W %0d", done_write.done,
+                           w_wait.addr_done));
+        env.host.report_open(12);
+        return;
+      end
     end
 
     fork
@@ -352,19 +369,18 @@
     if (done_write.bresp != ime_pkg::AxiOkay) begin
       tb_error($sformatf("incremented line: BRESP %s, expected OKAY", resp_name(done_write.bresp)));
     end
-    expect_refused_line(w_wait, 1, "line waiting for W data");
-    if (!w_wait.run_write[0].matched && w_wait.run_write[0].refused) begin
-      tb_info("the first line of the two-line burst was cut as well");
-    end
-    expect_refused_line(hazard_write, 0, "line waiting behind a read of the line");
-    expect_refused_line(fill_write, 0, "line waiting for a counter fill");
-    foreach (flood[i]) check_drain_outcome(flood[i], "write in flight");
-    check_drain_outcome(done_write, "incremented line");
-    begin
+    if (hazard) begin
+      expect_refused_line(hazard_write, 0, "line waiting behind a read of the line");
+    end else if (fill) begin
+      expect_refused_line(fill_write, 0, "line waiting for a counter fill");
+    end else begin
       int unsigned refused = 0;
+      expect_refused_line(w_wait, 1, "line waiting for W data");
+      foreach (flood[i]) check_drain_outcome(flood[i], "write in flight");
       foreach (flood[i]) if (flood[i].bresp == ime_pkg::AxiSlverr) refused++;
-      tb_info($sformatf("%0d of %0d writes in flight got SLVERR", refused, flood.size()));
+      tb_info($sformatf("%0d of %0d other writes in flight got SLVERR", refused, flood.size()));
     end
+    check_drain_outcome(done_write, "incremented line");
     check_drain_record();
   endtask
 
