@@ -341,12 +341,14 @@ case ends with the invariants below.
      - As ``top_drain_worst``, with one more write first that overflows its page, so that
        a re-encryption is in progress or waiting when ``pf_warn_ni`` falls
    * - ``top_drain_refused_lines``
-     - When ``pf_warn_ni`` falls, one line has its increment and waits for its memory B,
-       one waits behind a slow read of the same line, one waits for its counter block,
-       the second line of a two-line burst waits for its W beats (sent during the drain),
-       and as many more writes as the host port takes are in flight. The incremented line
-       gets OKAY, the three waiting lines SLVERR and never reach memory, every other
-       single-line write in memory got OKAY, and the drain checks hold
+     - Three drains, each with one line that has its increment and waits for its memory
+       B. In the first, writes on cached counters fill the port and the second line of a
+       two-line burst waits for its W beats, which are sent during the drain. In the
+       second, a write waits for its counter block, and in the third, a write waits
+       behind a slow read of its line. The incremented line gets OKAY, the waiting lines
+       SLVERR and never reach memory, every other single-line write in memory got OKAY,
+       and the drain checks hold. W beats follow AW order and the port may take no AW
+       behind a waiting write, so the three waits cannot share one drain
    * - ``top_shutdown_every_level``
      - N = 8, pages chosen so that every level has up to eight nodes on their paths, one
        to six writes a page, so the counter blocks and the nodes of every level are dirty
