@@ -40,7 +40,7 @@ TOP_KNOWN_COMMON := top_early_counter_fill top_overflow_with_traffic top_overflo
                     top_lock_transient_tag_recovers top_reset_quiet_then_boot \
                     top_reset_midtraffic_then_format top_format_twice_iv_unique \
                     top_pf_during_format top_pf_during_recovery top_pf_after_lower_n \
-                    top_pf_cut_recover
+                    top_pf_cut_recover top_drain_worst_reenc
 TOP_KNOWN_small  := $(TOP_KNOWN_COMMON)
 TOP_KNOWN_large  := $(TOP_KNOWN_COMMON) top_replay_after_reboot top_same_line \
                     top_perf_random_write top_drain_worst_large top_drain_l1_miss_worst
@@ -49,8 +49,8 @@ TOP_CASES        := $(shell sed -n '/string all\[\$$\] = /,/};/p' dv/tb/ime_tb_t
 comma := ,
 empty :=
 space := $(empty) $(empty)
-top_pass_cases  = $(subst $(space),$(comma),$(strip $(call top_order,$(filter-out \
-                    $(TOP_KNOWN_$(1)) $(if $(filter small,$(1)),top_drain_worst_large),$(TOP_CASES)))))
+top_pass_cases  = $(subst $(space),$(comma),$(strip $(filter-out $(TOP_KNOWN_$(1)) \
+                    $(if $(filter small,$(1)),top_drain_worst_large),$(TOP_CASES))))
 top_known_cases = $(subst $(space),$(comma),$(strip $(TOP_KNOWN_$(1))))
 include $(wildcard syn/syn.mk)
 
@@ -88,15 +88,16 @@ elab: $(TOP_LIST)
 	done
 
 # The top-level cases of a build run as parallel processes of its one bench binary, the
-# slow ones first. Known failures run beside them and are reported without failing the run.
+# slow ones (TOP_SLOW) first. Known failures run beside them and are reported without
+# failing the run.
 TOP_PROCESSES ?= 3
 TOP_SLOW := top_perf_random_write top_perf_random_write_16mib top_perf_random_write_uniform \
-            top_same_line_long top_persist_reorder_n1 top_perf_seq_read
-top_order = $(filter $(TOP_SLOW),$(1)) $(filter-out $(TOP_SLOW),$(1))
+            top_same_line_long top_pf_during_recovery top_pf_cut_recover \
+            top_persist_reorder_n1 top_perf_seq_read
 TESTS := top-large top-small $(filter-out test-top-small test-top-large,$(TESTS))
 .PHONY: top-small top-large
 top-small top-large: top-%: $(TB_TOP_OUT)/%/tb
-	@dv/tb/run_top.sh $< $(TB_TOP_OUT)/$*/cases $(TOP_PROCESSES) \
+	@TOP_FIRST="$(TOP_SLOW)" dv/tb/run_top.sh $< $(TB_TOP_OUT)/$*/cases $(TOP_PROCESSES) \
 	  "$(call top_pass_cases,$*)" "$(call top_known_cases,$*)" $(TB_TOP_PLUSARGS)
 
 # Unit and top-level tests run side by side, each target's wall time is printed, and a

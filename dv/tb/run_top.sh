@@ -2,6 +2,7 @@
 # Runs top-level cases as parallel processes of one bench binary and sums up their results
 #   run_top.sh <bench> <log dir> <processes> <passing cases> <known failures> [plusargs...]
 # Case lists are comma separated. A known failure is reported and never fails the run.
+# Cases named in TOP_FIRST start first, whichever list they are in.
 set -uo pipefail
 
 bench=$1
@@ -27,8 +28,15 @@ run_case() {
 export -f run_case
 
 # Every case gets its own process, so a hung case holds one slot until its budget ends
+order=""
+for name in ${TOP_FIRST:-}; do
+  case " $passing $known " in *" $name "*) order="$order $name" ;; esac
+done
+for name in $passing $known; do
+  case " $order " in *" $name "*) ;; *) order="$order $name" ;; esac
+done
 start=$(date +%s)
-printf '%s\n' $passing $known | xargs -P "$processes" -I{} bash -c 'run_case {}'
+printf '%s\n' $order | xargs -P "$processes" -I{} bash -c 'run_case {}'
 wall=$(( $(date +%s) - start ))
 
 # Result line of a case, or a failure when its process gave none
