@@ -250,7 +250,7 @@
         env.begin_test(env.rng.next64());
       end
       drain_refused_round(round, ok);
-      if (!ok || test_errors != 0) return;
+      if (!ok) return;
     end
   endtask
 
@@ -345,6 +345,8 @@
       start = cycle;
       while (w_wait.w_sent < BeatsPerLine && cycle - start < 2000) @(posedge env.vif.clk);
       env.host.w_gap = 100;
+      tb_info($sformatf("two-line write accepted with %0d of %0d W beats", w_wait.w_sent,
+                        w_wait.beats()));
       if (done_write.done || !w_wait.addr_done) begin
         tb_abort($sformatf("set-up not reached: done %0d, W %0d", done_write.done,
                            w_wait.addr_done));
@@ -357,6 +359,10 @@
       drain(cycles, ok);
       begin
         env.wait_cycles(20);
+        if (w_wait != null) begin
+          tb_info($sformatf("W beats sent from here, %0d of %0d taken", w_wait.w_sent,
+                            w_wait.beats()));
+        end
         env.host.w_gap = 0;
       end
     join
