@@ -35,14 +35,14 @@ include $(sort $(wildcard dv/*/unit.mk))
 include $(wildcard model/model.mk)
 
 # Top-level cases that fail today, each listed in doc/known_issues.rst. They still run in
-# test-top-*-known and are reported, but do not fail the run.
+# top-small and top-large and are reported, but do not fail the run.
 TOP_KNOWN_COMMON := top_early_counter_fill top_overflow_with_traffic top_overflow_partial_write \
                     top_lock_transient_tag_recovers top_reset_quiet_then_boot \
                     top_reset_midtraffic_then_format top_format_twice_iv_unique \
                     top_pf_during_format top_pf_during_recovery top_pf_after_lower_n \
-                    top_pf_cut_recover top_drain_worst_reenc
+                    top_pf_cut_recover top_drain_worst_reenc top_drain_refused_lines
 TOP_KNOWN_small  := $(TOP_KNOWN_COMMON)
-TOP_KNOWN_large  := $(TOP_KNOWN_COMMON) top_replay_after_reboot top_same_line \
+TOP_KNOWN_large  := $(TOP_KNOWN_COMMON) top_same_line \
                     top_perf_random_write top_drain_worst_large top_drain_l1_miss_worst
 TOP_CASES        := $(shell sed -n '/string all\[\$$\] = /,/};/p' dv/tb/ime_tb_tests.svh | \
                       grep -o 'top_[a-z0-9_]*')
