@@ -355,6 +355,8 @@
       end
     end
 
+    // Requests made from the drain on get the memory the drain bound assumes
+    env.mem.extra_latency.delete();
     fork
       drain(cycles, ok);
       begin
@@ -367,9 +369,11 @@
       end
     join
     if (!ok) return;
-    env.mem.extra_latency.delete();
     env.wait_accepted(20000, ok);
-    if (!ok) return;
+    if (!ok) begin
+      env.host.report_open(8);
+      return;
+    end
     env.wait_cycles(500);
 
     if (done_write.bresp != ime_pkg::AxiOkay) begin
