@@ -355,12 +355,15 @@
       end
     end
 
-    // Requests made from the drain on get the memory the drain bound assumes
+    // Requests made from the drain on get the memory the drain bound assumes. Responses stay
+    // out of order across IDs, so none of them queues behind the slow ones made before.
     env.mem.extra_latency.delete();
     fork
       drain(cycles, ok);
       begin
-        env.wait_cycles(20);
+        env.wait_cycles(1);
+        env.mem.reorder = 1'b1;
+        env.wait_cycles(19);
         if (w_wait != null) begin
           tb_info($sformatf("W beats sent from here, %0d of %0d taken", w_wait.w_sent,
                             w_wait.beats()));
