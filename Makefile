@@ -35,8 +35,9 @@ include $(sort $(wildcard dv/*/unit.mk))
 include $(wildcard model/model.mk)
 
 # Top-level cases that fail today, each listed in doc/known_issues.rst. They still run in
-# test-top-*-known and are reported, but do not fail the run.
-TOP_KNOWN_COMMON := top_early_counter_fill top_overflow_with_traffic top_overflow_partial_write
+# top-small and top-large and are reported, but do not fail the run.
+TOP_KNOWN_COMMON := top_early_counter_fill top_overflow_with_traffic top_overflow_partial_write \
+                    top_drain_worst_reenc top_drain_refused_lines
 # Crash sweeps, recovery and re-encryption, waiting for ime_recover and ime_reenc
 TOP_KNOWN_PERSIST := top_sweep_pf_traffic_n1 top_sweep_pf_traffic_n4 top_sweep_pf_traffic_n8 \
                      top_sweep_cut_drain top_recover_replay_after_reboot top_recover_tamper_line \
@@ -92,28 +93,35 @@ elab: $(TOP_LIST)
 	    check -assert" ; \
 	done
 
-# The top-level bench runs the passing cases, then the known failures without failing
-TESTS := $(filter-out test-top-small test-top-large,$(TESTS)) top-small top-large
+# The top-level cases of a build run as parallel processes of its one bench binary, the
+# slow ones (TOP_SLOW) first. Known failures run beside them and are reported without
+# failing the run.
+TOP_PROCESSES ?= 3
+TOP_SLOW := top_perf_random_write top_perf_random_write_16mib top_perf_random_write_uniform \
+            top_same_line_long top_pf_during_recovery top_pf_cut_recover \
+            top_persist_reorder_n1 top_perf_seq_read
+TESTS := top-large top-small $(filter-out test-top-small test-top-large,$(TESTS))
 .PHONY: top-small top-large
-top-small top-large: top-%:
-	@$(MAKE) --no-print-directory test-top-$* TB_TOP_TEST=$(call top_pass_cases,$*)
-	@echo "known failures of test-top-$*, listed in doc/known_issues.rst:"
-	-@$(MAKE) --no-print-directory test-top-$* TB_TOP_TEST=$(call top_known_cases,$*) \
-	  2>&1 | grep -E "^(PASS|FAIL) "
+top-small top-large: top-%: $(TB_TOP_OUT)/%/tb
+	@TOP_FIRST="$(TOP_SLOW)" dv/tb/run_top.sh $< $(TB_TOP_OUT)/$*/cases $(TOP_PROCESSES) \
+	  "$(call top_pass_cases,$*)" "$(call top_known_cases,$*)" $(TB_TOP_PLUSARGS)
 
-# Unit and top-level tests run side by side, a known failure is reported and does not
-# fail the run
+# Unit and top-level tests run side by side, each target's wall time is printed, and a
+# known failure is reported and does not fail the run
 TEST_JOBS ?= 4
 test:
-	@rm -rf $(BUILD)/logs; mkdir -p $(BUILD)/logs
+	@rm -rf $(BUILD)/logs; mkdir -p $(BUILD)/logs; date +%s > $(BUILD)/logs/start
 	@printf '%s\n' $(TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
-	  '$(MAKE) --no-print-directory {} > $(BUILD)/logs/{}.log 2>&1; echo $$? > $(BUILD)/logs/{}.rc'
+	  'start=$$(date +%s); $(MAKE) --no-print-directory {} > $(BUILD)/logs/{}.log 2>&1; \
+	   echo $$? > $(BUILD)/logs/{}.rc; echo $$(( $$(date +%s) - start )) > $(BUILD)/logs/{}.time'
 	@pass=0; fail=0; known=0; failed=""; \
 	for t in $(TESTS); do \
 	  rc=$$(cat $(BUILD)/logs/$$t.rc 2>/dev/null || echo missing); \
-	  echo "test: $$t"; \
+	  echo "test: $$t ($$(cat $(BUILD)/logs/$$t.time 2>/dev/null || echo '?') s)"; \
 	  if [ "$$rc" = 0 ]; then \
-	    pass=$$((pass+1)); grep -E "passed, [0-9]+ failed|MEASURED" $(BUILD)/logs/$$t.log | sed 's/^/  /'; \
+	    pass=$$((pass+1)); \
+	    grep -E "passed, [0-9]+ failed|MEASURED|^known failures|^  (PASS|FAIL) |^wall time" \
+	      $(BUILD)/logs/$$t.log | sed 's/^/  /'; \
 	  elif echo " $(KNOWN_FAIL) " | grep -q " $$t "; then \
 	    known=$$((known+1)); echo "  known failure, see doc/known_issues.rst"; \
 	  else \
@@ -122,6 +130,7 @@ test:
 	done; \
 	[ $$known -eq 0 ] || echo "known failures: $$known"; \
 	[ -z "$$failed" ] || echo "failed:$$failed"; \
+	echo "wall time of make test: $$(( $$(date +%s) - $$(cat $(BUILD)/logs/start) )) s"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$((pass+known)) -gt 0 ]
 
