@@ -404,10 +404,17 @@ host addresses. Counter blocks and each tree level lie in a metadata window at a
 by register, with the level sizes fixed by the build's largest region. Data and metadata
 use separate ID ranges. Metadata reads that unblock chains go first, data next, and
 write-backs last, with an age limit so write-backs cannot starve. The master keeps
-same-address order for metadata: a read waits for an earlier write's B, and two writes to
-one address stay on one ID or the later replaces the queued one. Without this, two persists
-of one counter block on different IDs could land out of order and a later fetch would
-fail its check. WUSER carries the tag, on the first beat of a line on the 128-bit bus.
+same-address order for metadata: a read waits for an earlier write's B, a write waits until
+an earlier read has its data, and two writes to one address stay on one ID or the later
+replaces the queued one. Without this, two persists of one counter block on different IDs
+could land out of order and a later fetch would fail its check, and a read issued just
+ahead of a write (re-encryption and recovery make such pairs) could return the new
+content. The write waits at the master's intake, so a write held there also holds the
+other ports' writes for at most one read latency. WUSER carries the tag, on the first beat
+of a line on the 128-bit bus.
+
+A write answer carries the written block or node index in the low bits of its data. The
+answer's tag has only 8 bits, and a client logs a failed write with the whole index.
 
 Budgets
 -------

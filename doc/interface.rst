@@ -429,6 +429,7 @@ The port itself guarantees these orderings, which a memory monitor can check:
 - A data line never has a write outstanding together with any other read or write of the
   same line. Reads of one line may overlap.
 - A metadata read is not issued while a write to the same address is outstanding.
+- A metadata write is not issued while a read of the same address is outstanding.
 - Two writes to one metadata address that are outstanding at the same time carry the same
   ID and were issued in the order they were made. A queued write may instead be replaced by
   a later write to the same address before it is issued.
@@ -1233,6 +1234,10 @@ requests meet.
    * - One metadata address
      - A read and an earlier write
      - The read waits until the write has its B
+   * - One metadata address
+     - A write and an earlier read
+     - The write waits until the read has its data, so the read returns the content from
+       before the write
    * - One metadata address
      - Two writes
      - They keep their order on one ID, or the later replaces the queued one

@@ -113,31 +113,36 @@ module ime_mem_mst
   // Metadata write table
   // ---------------------------------------------------------------------------------------
 
-  logic [ NumMetaPorts-1:0]                  meta_rd_blocked;
-  logic                                      wr_take;
-  logic [ NumMetaPorts-1:0]                  meta_wr_gnt;
-  logic                                      w_stage_free;
-  logic                                      data_wr_first;
-  logic                                      w_take_meta;
-  logic [EntryIdxWidth-1:0]                  w_issue_entry;
-  logic [   LevelWidth-1:0]                  w_issue_level;
-  logic [BlockIdxWidth-1:0]                  w_issue_index;
-  logic [    LineWidth-1:0]                  meta_wdata;
-  logic                                      b_fifo_out_valid;
-  logic                                      b_meta;
-  logic [EntryIdxWidth-1:0]                  b_entry;
-  logic                                      b_error;
-  logic                                      b_room;
-  logic                                      b_pop;
-  logic [ NumMetaPorts-1:0]                  ack_out_valid;
-  logic [ NumMetaPorts-1:0][MemTagWidth-1:0] ack_out_tag;
-  logic [ NumMetaPorts-1:0]                  ack_out_error;
-  logic [ NumMetaPorts-1:0]                  ack_pop;
-  logic                                      table_idle;
+  logic [ NumMetaPorts-1:0]                    meta_rd_blocked;
+  logic                                        wr_take;
+  logic [ NumMetaPorts-1:0]                    meta_wr_gnt;
+  logic                                        w_stage_free;
+  logic                                        data_wr_first;
+  logic                                        w_take_meta;
+  logic [EntryIdxWidth-1:0]                    w_issue_entry;
+  logic [   LevelWidth-1:0]                    w_issue_level;
+  logic [BlockIdxWidth-1:0]                    w_issue_index;
+  logic [    LineWidth-1:0]                    meta_wdata;
+  logic                                        b_fifo_out_valid;
+  logic                                        b_meta;
+  logic [EntryIdxWidth-1:0]                    b_entry;
+  logic                                        b_error;
+  logic                                        b_room;
+  logic                                        b_pop;
+  logic [ NumMetaPorts-1:0]                    ack_out_valid;
+  logic [ NumMetaPorts-1:0][  MemTagWidth-1:0] ack_out_tag;
+  logic [ NumMetaPorts-1:0]                    ack_out_error;
+  logic [ NumMetaPorts-1:0][BlockIdxWidth-1:0] ack_out_index;
+  logic [ NumMetaPorts-1:0]                    ack_pop;
+  logic                                        table_idle;
+  logic [    MetaReadIds:0]                    open_read_valid;
+  logic [    MetaReadIds:0][   LevelWidth-1:0] open_read_level;
+  logic [    MetaReadIds:0][BlockIdxWidth-1:0] open_read_index;
 
   ime_mem_mst_wtab #(
       .NumMetaPorts     (NumMetaPorts),
       .Entries          (MetaWriteEntries),
+      .Reads            (MetaReadIds + 1),
       .WriteBackAgeLimit(WriteBackAgeLimit)
   ) u_wtab (
       .clk_i        (clk_i),
@@ -147,6 +152,9 @@ module ime_mem_mst
       .meta_req_i   (meta_req_i),
       .rd_blocked_o (meta_rd_blocked),
       .wr_take_o    (wr_take),
+      .read_valid_i (open_read_valid),
+      .read_level_i (open_read_level),
+      .read_index_i (open_read_index),
       .wr_gnt_o     (meta_wr_gnt),
       .stage_free_i (w_stage_free),
       .data_ready_i (data_wr_first),
@@ -163,6 +171,7 @@ module ime_mem_mst
       .ack_valid_o  (ack_out_valid),
       .ack_tag_o    (ack_out_tag),
       .ack_error_o  (ack_out_error),
+      .ack_index_o  (ack_out_index),
       .ack_pop_i    (ack_pop),
       .idle_o       (table_idle)
   );
@@ -443,6 +452,25 @@ module ime_mem_mst
     end
   end
 
+  // Addresses of metadata reads in flight, for the write table. The read granted in this
+  // cycle takes the top position.
+  logic [MetaReadIds-1:0][   LevelWidth-1:0] rd_level_q;
+  logic [MetaReadIds-1:0][BlockIdxWidth-1:0] rd_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_level_q <= '0;
+      rd_index_q <= '0;
+    end else if (ar_take_meta) begin
+      rd_level_q[meta_rd_slot-DataReadIds] <= meta_req_i[meta_rd_idx].level;
+      rd_index_q[meta_rd_slot-DataReadIds] <= meta_req_i[meta_rd_idx].index;
+    end
+  end
+
+  assign open_read_valid = {ar_take_meta, rd_busy_q[DataReadIds+:MetaReadIds]};
+  assign open_read_level = {meta_req_i[meta_rd_idx].level, rd_level_q};
+  assign open_read_index = {meta_req_i[meta_rd_idx].index, rd_index_q};
+
   // Read slot pool
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -538,14 +566,14 @@ module ime_mem_mst
 
   always_comb begin
     for (int p = 0; p < NumMetaPorts; p++) begin
-      meta_rd_rsp[p]      = resp_valid && resp_meta && (resp_port == PortWidth'(p));
-      ack_pop[p]          = ack_out_valid[p] && !meta_rd_rsp[p];
+      meta_rd_rsp[p] = resp_valid && resp_meta && (resp_port == PortWidth'(p));
+      ack_pop[p] = ack_out_valid[p] && !meta_rd_rsp[p];
       meta_rsp_valid_o[p] = meta_rd_rsp[p] || ack_out_valid[p];
       meta_rsp_o[p].write = !meta_rd_rsp[p];
-      meta_rsp_o[p].tag   = meta_rd_rsp[p] ? resp_tag : ack_out_tag[p];
-      meta_rsp_o[p].data  = meta_rd_rsp[p] ? resp_data : '0;
+      meta_rsp_o[p].tag   = meta_rd_rsp[p] ? resp_tag : ack_out_tag[p];      // A write answer names its block or node in the low data bits for the fault log
+      meta_rsp_o[p].data = meta_rd_rsp[p] ? resp_data : LineWidth'(ack_out_index[p]);
       meta_rsp_o[p].error = meta_rd_rsp[p] ? resp_error : ack_out_error[p];
-      meta_ready_o[p]     = (ar_take_meta && meta_rd_gnt[p]) || (wr_take && meta_wr_gnt[p]);
+      meta_ready_o[p] = (ar_take_meta && meta_rd_gnt[p]) || (wr_take && meta_wr_gnt[p]);
     end
   end
 

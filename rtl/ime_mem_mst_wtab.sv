@@ -3,54 +3,61 @@
 // Every metadata write takes an entry and its data goes into a small RAM. A write to an
 // address that is still queued replaces the queued one and answers it at once. A write
 // behind one already on the bus waits for that one's B, so two writes to one address keep
-// their order. Reads of an address in the table are held off. The oldest ready entries go
-// to the bus after data writes, or ahead of them once one has waited WriteBackAgeLimit.
+// their order. Reads of an address in the table are held off, and a write is not taken
+// while a read of its address is in flight. The oldest ready entries go to the bus after
+// data writes, or ahead of them once one has waited WriteBackAgeLimit.
 module ime_mem_mst_wtab
   import ime_pkg::*;
 #(
     parameter int unsigned NumMetaPorts = 4,
     parameter int unsigned Entries = 16,
+    parameter int unsigned Reads = 8,
     parameter int unsigned WriteBackAgeLimit = 256,
     localparam int unsigned MetaPortWidth = (NumMetaPorts > 1) ? $clog2(NumMetaPorts) : 1,
     localparam int unsigned EntryIdxWidth = (Entries > 1) ? $clog2(Entries) : 1
 ) (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
-    input  logic                                           active_i,
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             active_i,
     // Metadata requests of every port
-    input  logic      [ NumMetaPorts-1:0]                  meta_valid_i,
-    input  meta_req_t [ NumMetaPorts-1:0]                  meta_req_i,
-    output logic      [ NumMetaPorts-1:0]                  rd_blocked_o,
-    output logic                                           wr_take_o,
-    output logic      [ NumMetaPorts-1:0]                  wr_gnt_o,
+    input  logic      [ NumMetaPorts-1:0]                    meta_valid_i,
+    input  meta_req_t [ NumMetaPorts-1:0]                    meta_req_i,
+    output logic      [ NumMetaPorts-1:0]                    rd_blocked_o,
+    output logic                                             wr_take_o,
+    // Metadata reads in flight, from their grant until their line has returned
+    input  logic      [        Reads-1:0]                    read_valid_i,
+    input  logic      [        Reads-1:0][   LevelWidth-1:0] read_level_i,
+    input  logic      [        Reads-1:0][BlockIdxWidth-1:0] read_index_i,
+    output logic      [ NumMetaPorts-1:0]                    wr_gnt_o,
     // Issue to the write stage
-    input  logic                                           stage_free_i,
-    input  logic                                           data_ready_i,
-    output logic                                           issue_o,
-    output logic      [EntryIdxWidth-1:0]                  issue_entry_o,
-    output logic      [   LevelWidth-1:0]                  issue_level_o,
-    output logic      [BlockIdxWidth-1:0]                  issue_index_o,
-    output logic      [    LineWidth-1:0]                  issue_data_o,
+    input  logic                                             stage_free_i,
+    input  logic                                             data_ready_i,
+    output logic                                             issue_o,
+    output logic      [EntryIdxWidth-1:0]                    issue_entry_o,
+    output logic      [   LevelWidth-1:0]                    issue_level_o,
+    output logic      [BlockIdxWidth-1:0]                    issue_index_o,
+    output logic      [    LineWidth-1:0]                    issue_data_o,
     // B of a metadata write
-    input  logic                                           b_valid_i,
-    input  logic      [EntryIdxWidth-1:0]                  b_entry_i,
-    input  logic                                           b_error_i,
-    output logic                                           b_room_o,
-    input  logic                                           b_pop_i,
+    input  logic                                             b_valid_i,
+    input  logic      [EntryIdxWidth-1:0]                    b_entry_i,
+    input  logic                                             b_error_i,
+    output logic                                             b_room_o,
+    input  logic                                             b_pop_i,
     // Answers to the ports
-    output logic      [ NumMetaPorts-1:0]                  ack_valid_o,
-    output logic      [ NumMetaPorts-1:0][MemTagWidth-1:0] ack_tag_o,
-    output logic      [ NumMetaPorts-1:0]                  ack_error_o,
-    input  logic      [ NumMetaPorts-1:0]                  ack_pop_i,
-    output logic                                           idle_o
+    output logic      [ NumMetaPorts-1:0]                    ack_valid_o,
+    output logic      [ NumMetaPorts-1:0][  MemTagWidth-1:0] ack_tag_o,
+    output logic      [ NumMetaPorts-1:0]                    ack_error_o,
+    output logic      [ NumMetaPorts-1:0][BlockIdxWidth-1:0] ack_index_o,
+    input  logic      [ NumMetaPorts-1:0]                    ack_pop_i,
+    output logic                                             idle_o
 );
 
   localparam int unsigned AgeWidth = $clog2(WriteBackAgeLimit + 1);
   localparam int unsigned AckDepth = 2;
-
   typedef struct packed {
-    logic [MemTagWidth-1:0] tag;
-    logic                   error;
+    logic [MemTagWidth-1:0]   tag;
+    logic [BlockIdxWidth-1:0] index;
+    logic                     error;
   } ack_t;
 
   logic [     Entries-1:0]                    entry_valid_q;
@@ -98,6 +105,7 @@ module ime_mem_mst_wtab
   logic      [ NumMetaPorts-1:0] ack_in_ready;
   logic      [ NumMetaPorts-1:0] ack_push_b;
   logic                          replace_ack_ok;
+  logic                          wr_read_open;
   logic                          w_take_meta;
   logic      [EntryIdxWidth-1:0] w_issue_entry;
 
@@ -142,13 +150,24 @@ module ime_mem_mst_wtab
         wr_free_any = 1'b1;
       end
     end
+  end  // A write waits while a read of its address is in flight, a read granted in this cycle
+  // included. Memory may order a read and a write on different IDs either way, so only
+  // this keeps the read from returning the new content.
+  always_comb begin
+    wr_read_open = 1'b0;
+    for (int r = 0; r < Reads; r++) begin
+      if (read_valid_i[r] && read_level_i[r] == wr_in.level && read_index_i[r] == wr_in.index) begin
+        wr_read_open = 1'b1;
+      end
+    end
   end
 
   // A replaced write is answered at once, its data can no longer reach memory
   assign wr_replace = (wr_in_queued != '0);
   assign replace_ack_ok = ack_in_ready[entry_port_q[wr_replace_idx]] &&
                           !ack_push_b[entry_port_q[wr_replace_idx]];
-  assign wr_take = active_i && meta_wr_any && (wr_replace ? replace_ack_ok : wr_free_any);
+  assign wr_take = active_i && meta_wr_any && !wr_read_open &&
+                   (wr_replace ? replace_ack_ok : wr_free_any);
   assign wr_alloc = wr_take && !wr_replace;
   assign wr_take_o = wr_take;
 
@@ -286,9 +305,11 @@ module ime_mem_mst_wtab
     always_comb begin
       if (ack_push_b[p]) begin
         ack_in.tag   = entry_tag_q[b_entry_i];
+        ack_in.index = entry_index_q[b_entry_i];
         ack_in.error = b_error_i;
       end else begin
         ack_in.tag   = entry_tag_q[wr_replace_idx];
+        ack_in.index = entry_index_q[wr_replace_idx];
         ack_in.error = 1'b0;
       end
     end
@@ -312,6 +333,7 @@ module ime_mem_mst_wtab
 
     assign ack_tag_o[p]   = ack_out.tag;
     assign ack_error_o[p] = ack_out.error;
+    assign ack_index_o[p] = ack_out.index;
   end
 
   assign idle_o = (entry_valid_q == '0);
@@ -325,6 +347,9 @@ module ime_mem_mst_wtab
   b_pop_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_pop_i |-> b_valid_i && b_room_o)
   else $error("ime_mem_mst_wtab B taken while its answer queue was full");
+  no_write_over_open_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_take |-> !wr_read_open)
+  else $error("ime_mem_mst_wtab write taken while a read of its address is in flight");
 
   alloc_into_free_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_alloc |-> !entry_valid_q[wr_free_idx])

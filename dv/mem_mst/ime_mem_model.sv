@@ -52,6 +52,7 @@ module ime_mem_model
   int unsigned     reads;
   int unsigned     writes;
   int unsigned     meta_read_after_write;
+  int unsigned     meta_write_after_read;
   int unsigned     meta_write_pairs;
   longint unsigned cycle;
   longint unsigned order_count;
@@ -165,6 +166,7 @@ module ime_mem_model
     reads                 = 0;
     writes                = 0;
     meta_read_after_write = 0;
+    meta_write_after_read = 0;
     meta_write_pairs      = 0;
     cycle                 = 0;
     order_count           = 0;
@@ -231,6 +233,11 @@ module ime_mem_model
         if (!mem_req_i.aw.id[MemIdWidth-1] && check_data_lines &&
             read_pending(mem_req_i.aw.addr)) begin
           report($sformatf("data write to %h while a read of it is outstanding",
+                           mem_req_i.aw.addr));
+        end
+        if (mem_req_i.aw.id[MemIdWidth-1] && read_pending(mem_req_i.aw.addr)) begin
+          meta_write_after_read++;
+          report($sformatf("metadata write to %h while a read of it is outstanding",
                            mem_req_i.aw.addr));
         end
         txn.id    = mem_req_i.aw.id;

@@ -188,6 +188,7 @@ module tb_ime_mem_mst;
   typedef struct {
     bit                  write;
     addr_t               addr;
+    longint unsigned     index;
     line_t               data;
     logic [TagWidth-1:0] user;
   } pending_t;
@@ -287,6 +288,11 @@ module tb_ime_mem_mst;
               if (meta_rsp[p].error && !u_mem.is_error_addr(pend.addr)) begin
                 fail($sformatf("metadata write %h answered with an error", pend.addr));
               end
+              // The answer names the whole block or node index, for the fault log
+              if (meta_rsp[p].data != line_t'(pend.index)) begin
+                fail($sformatf("metadata write %h answered for index %0h, expected %0h",
+                               pend.addr, meta_rsp[p].data[BlockIdxWidth-1:0], pend.index));
+              end
             end else begin
               if (meta_rsp[p].error != u_mem.is_error_addr(pend.addr)) begin
                 fail($sformatf("metadata read %h error flag %0b", pend.addr, meta_rsp[p].error));
@@ -375,6 +381,7 @@ module tb_ime_mem_mst;
     t    = free_tag(p, 1'b1);
     pend.write = write;
     pend.addr  = addr;
+    pend.index = index;
     if (write) begin
       pend.data = random_line();
       if (!u_mem.is_error_addr(addr)) ref_meta[addr] = pend.data;
@@ -572,6 +579,41 @@ module tb_ime_mem_mst;
     finish_test("meta_same_address_order", e0, m0);
   endtask
 
+  // A metadata read and a later write to the same address from another port, against a
+  // memory that takes read data when the read starts and applies a write at its B. The
+  // read must return the old content, so the write waits until the read has its data.
+  task automatic test_meta_read_then_write();
+    int unsigned e0;
+    int unsigned m0;
+    e0 = errors;
+    m0 = u_mem.errors;
+    u_mem.ready_pct   = 100;
+    u_mem.rsp_pct     = 100;
+    u_mem.min_latency = 20;
+    u_mem.max_latency = 60;
+    for (int i = 0; i < 24; i++) begin
+      int unsigned     level;
+      longint unsigned index;
+      level = (i % 2) ? 1 : 0;
+      index = longint'(300 + i);
+      meta_access(2, 1'b1, level, index);
+      wait_idle(2000);
+      fork
+        meta_access(0, 1'b0, level, index);
+        begin
+          repeat (i % 3) @(negedge clk);
+          meta_access(1, 1'b1, level, index);
+        end
+      join
+      wait_idle(2000);
+      if (u_mem.peek(spec_meta_addr(level, index)) != ref_meta[spec_meta_addr(level, index)]) begin
+        fail($sformatf("metadata %h does not hold the later write", spec_meta_addr(level, index)));
+      end
+    end
+    if (u_mem.meta_write_after_read != 0) fail("metadata write issued behind an open read");
+    finish_test("meta_read_then_write", e0, m0);
+  endtask
+
   // Metadata reads before data reads, data writes before write-backs, write-back age limit
   task automatic test_qos();
     int unsigned     e0;
@@ -647,10 +689,14 @@ module tb_ime_mem_mst;
     u_mem.ready_pct = 80;
     u_mem.error_addr.push_back(addr_t'({40'd5555, 6'b0}));
     u_mem.error_addr.push_back(spec_meta_addr(1, 33));
+    u_mem.error_addr.push_back(spec_meta_addr(0, 70001));
     data_write(0, 40'd5555);
     wait_idle(2000);
     data_read(1, 40'd5555);
     meta_access(1, 1'b1, 1, 33);
+    wait_idle(2000);
+    // A write error on a block past the tag's range is answered with its whole index
+    meta_access(2, 1'b1, 0, 70001);
     wait_idle(2000);
     meta_access(1, 1'b0, 1, 33);
     wait_idle(2000);
@@ -729,6 +775,7 @@ module tb_ime_mem_mst;
     test_address_map();
     test_data_lines();
     test_meta_order();
+    test_meta_read_then_write();
     test_qos();
     test_errors();
     test_reset();
