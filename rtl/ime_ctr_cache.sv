@@ -742,7 +742,8 @@ module ime_ctr_cache
       fault_valid_o <= meta_rsp_valid_i && meta_rsp_i.error;
       fault_o.kind <= FaultCounter;
       fault_o.level <= '0;
-      fault_o.index <= meta_rsp_i.write ? LineIdxWidth'(meta_rsp_i.tag) : LineIdxWidth'(fetch_block);
+      fault_o.index <= meta_rsp_i.write ? LineIdxWidth'(meta_rsp_i.data[BlockIdxWidth-1:0]) :
+                                          LineIdxWidth'(fetch_block);
     end
   end
 

@@ -262,7 +262,7 @@ module ime_ctr_cache_update
       meta_o.index = block_at(way_state.tag, op_i.set);
       meta_o.data  = data;
     end
-    // A write answer only carries its tag, the low block bits name it in a fault
+    // The tag only tells write answers apart in traces, the answer names the block in its data
     if (meta_o.write) meta_o.tag = MemTagWidth'(meta_o.index);
   end
 
