@@ -230,6 +230,7 @@ module tb_tree;
   bit              hash_serial;
   bit              hash_reverse;
   int unsigned     root_ready_pct;
+  int unsigned     check_delay_min;
   int unsigned     check_delay_max;
   int              upd_credits;
   int              miss_credits;
@@ -318,6 +319,10 @@ module tb_tree;
   int unsigned                    cover_buffer_full;
   int unsigned                    cover_probe_on_chip;
   int unsigned                    cover_multi_pop;
+  int unsigned                    cover_store_reread;
+  int unsigned                    cover_merge;
+  int unsigned                    cover_fill_merge;
+  int unsigned                    cover_pop_merge;
 
   // ---------------------------------------------------------------------------------------
   // Tree model, folded from the counters
@@ -725,8 +730,49 @@ module tb_tree;
   // ---------------------------------------------------------------------------------------
 
   for (genvar k = 1; k <= H; k++) begin : g_cover
+    longint unsigned trusted_at;
+    longint unsigned trusted_node;
+    longint unsigned fetch_at;
+
     always @(posedge clk) begin
-      if (rst_n) begin
+      if (!rst_n) begin
+        trusted_at = 0;
+        fetch_at   = 0;
+      end else begin
+        // Pipeline cases of the level model: a read of the store right behind a trusted
+        // write to the same line, merges close to a fill, and a merge into an entry whose
+        // chain has ended and waits for its release
+        if (g_lvl[k].u_lvl.op == 3'd5 && g_lvl[k].u_lvl.in_read &&
+            g_lvl[k].u_lvl.in_msg.child_fetched && trusted_at != 0 &&
+            cycle - trusted_at <= 3 && g_lvl[k].u_lvl.in_node == trusted_node) begin
+          cover_store_reread++;
+        end
+        if (g_lvl[k].u_lvl.op == 3'd5 && g_lvl[k].u_lvl.in_trusted_update) begin
+          trusted_at   = cycle;
+          trusted_node = g_lvl[k].u_lvl.in_node;
+        end
+        if (g_lvl[k].u_lvl.op == 3'd5 && g_lvl[k].u_lvl.in_merge) begin
+          cover_merge++;
+          if (fetch_at != 0 && cycle - fetch_at <= 4) cover_fill_merge++;
+          begin
+            int owner;
+            owner = seq_owner[g_lvl[k].u_lvl.buf_entries[g_lvl[k].u_lvl.in_buf].seq];
+            if (chains.exists(owner) && chains[owner].ended && !chains[owner].released) begin
+              cover_pop_merge++;
+            end
+          end
+        end
+        if (meta_rsp_valid[k] && !meta_rsp[k].write) fetch_at = cycle;
+        // A popped entry carries the seq of the newest chain merged into it, which must
+        // have passed
+        if (g_lvl[k].u_lvl.op == 3'd1) begin
+          int id;
+          id = seq_owner[g_lvl[k].u_lvl.pop_entry.seq];
+          if (!chains.exists(id) || !chains[id].released) begin
+            $display("ERROR: level %0d entry released before every chain in it passed", k);
+            errors++;
+          end
+        end
         if (g_lvl[k].u_lvl.op == 3'd1 && g_lvl[k].u_lvl.u_store.pop_to_memory) cover_pop_memory++;
         if (g_lvl[k].u_lvl.u_chain.emit && g_lvl[k].u_lvl.u_chain.head.update &&
             g_lvl[k].u_lvl.u_chain.head.state == 3'd4) begin
@@ -844,7 +890,7 @@ module tb_tree;
               mem_store[key(0, block)]
           )
       };
-      job.at = cycle + longint'($urandom_range(check_delay_max));
+      job.at = cycle + longint'($urandom_range(check_delay_max, check_delay_min));
       check_q.push_back(job);
     end
   endfunction
@@ -934,6 +980,7 @@ module tb_tree;
     hash_serial     = 1'b0;
     hash_reverse    = 1'b0;
     root_ready_pct  = 80;
+    check_delay_min = 0;
     check_delay_max = 30;
     upd_credits     = Cfg.upd_credits;
     miss_credits    = Cfg.miss_credits;
@@ -1837,6 +1884,183 @@ module tb_tree;
     end_test("pinned_line");
   endtask
 
+  // More counter fetches than MSHRs, which the counter cache never starts. The level-0
+  // check records fill the verifier's record pool before any expect arrives, and the one
+  // that finds the pool full fails closed: a counter fault for its block and a lock. The
+  // pool's own assertion that it never overflows is switched off for this case.
+  task automatic test_pverify_pool_full();
+    int              pool;
+    longint unsigned overflow_block;
+    begin_test("pverify_pool_full");
+    pool            = Cfg.ctr_mshrs;
+    mem_lat_min     = 300;
+    mem_lat_max     = 320;
+    check_delay_max = 0;
+    overflow_block  = block_at(pool, 0);
+    $assertoff(0, tb_tree.u_pverify.g_pair[0].u_pair.no_pool_overflow);
+    for (int i = 0; i <= pool; i++) begin
+      start_chain(1'b0, block_at(i, 0), '0, 1'b0, 1'b0);
+      step();
+    end
+    wait_lock("a check record that found the pool full");
+    $asserton(0, tb_tree.u_pverify.g_pair[0].u_pair.no_pool_overflow);
+    if (!abort) expect_one_fault(FaultCounter, 0, overflow_block);
+    if (!abort && released_count != 0) begin
+      $display("ERROR: %0d chains released after the pool overflowed", released_count);
+      errors++;
+    end
+    end_test("pverify_pool_full");
+  endtask
+
+  // Level pipeline cases. Each one sweeps the delay of its second event over a few cycles so
+  // that one run of the sweep meets the first event, and a cover count shows that it did.
+
+  // A trusted write to a cached node, then a read miss of the same block right behind it.
+  // The read's expected entry must be the one the write left in the line.
+  task automatic test_pipe_store_reread();
+    int unsigned reread_before;
+    begin_test("pipe_store_reread");
+    relax_credits();
+    reread_before = cover_store_reread;
+    veri(block_at(6, 0));
+    quiesce();
+    for (int delay = 0; delay < 5 && !abort; delay++) begin
+      upd(block_at(6, 0));
+      evict(block_at(6, 0));
+      step(delay);
+      veri(block_at(6, 0));
+      quiesce();
+    end
+    final_check();
+    if (cover_store_reread == reread_before) begin
+      $display("ERROR: no read of a line right behind a trusted write to it");
+      errors++;
+    end
+    end_test("pipe_store_reread");
+  endtask
+
+  // Trusted writes to every cached node of one level-1 set, kept up while a read miss of
+  // another node of that set is fetched and released. The release finds every way pinned
+  // and goes to memory, and nothing hangs.
+  task automatic test_pipe_pin_apply();
+    int unsigned memory_before;
+    longint unsigned other;
+    begin_test("pipe_pin_apply");
+    relax_credits();
+    memory_before = cover_pop_memory;
+    other = Cfg.node_ways[0] * L1Sets;
+    for (int n = 0; n < Cfg.node_ways[0]; n++) begin
+      veri(block_at(n * L1Sets, 0));
+      for (int o = 1; o <= 6; o++) preload(block_at(n * L1Sets, o));
+    end
+    quiesce();
+    mem_lat_min  = 20;
+    mem_lat_max  = 30;
+    hash_lat_min = 60;
+    hash_lat_max = 80;
+    for (int delay = 0; delay < 6 && !abort; delay++) begin
+      for (int round = 0; round < 20 && !abort; round++) begin
+        for (int n = 0; n < Cfg.node_ways[0]; n++) upd(block_at(n * L1Sets, 1 + delay));
+        if (round == 2) veri(block_at(other, delay));
+        step(2 + delay);
+      end
+      quiesce();
+    end
+    final_check();
+    if (cover_pop_memory == memory_before) begin
+      $display("ERROR: no release met a set with every way pinned");
+      errors++;
+    end
+    end_test("pipe_pin_apply");
+  endtask
+
+  // Two speculative writes to one uncached node with the hash port free. The hash sent up
+  // for the second chain covers both updates.
+  task automatic test_pipe_grant_yields();
+    int unsigned merge_before;
+    begin_test("pipe_grant_yields");
+    relax_credits();
+    merge_before = cover_merge;
+    for (int delay = 0; delay < 6 && !abort; delay++) begin
+      hash_ready_pct = 100;
+      hash_lat_min   = 20;
+      hash_lat_max   = 30;
+      preload(block_at(3, 0));
+      preload(block_at(3, 1));
+      upd(block_at(3, 0));
+      step(delay);
+      upd(block_at(3, 1));
+      final_check();
+      reset_keep();
+    end
+    if (cover_merge == merge_before) begin
+      $display("ERROR: the second write never merged into the first one's entry");
+      errors++;
+    end
+    end_test("pipe_grant_yields");
+  endtask
+
+  // Two speculative writes to an uncached node, the second timed against the fetch
+  // response of the first. The hash sent up covers both updates.
+  task automatic test_pipe_fill_merge();
+    int unsigned fill_before;
+    begin_test("pipe_fill_merge");
+    relax_credits();
+    fill_before = cover_fill_merge;
+    for (int delay = 0; delay < 10 && !abort; delay++) begin
+      mem_lat_min   = 40;
+      mem_lat_max   = 40;
+      mem_ready_pct = 100;
+      preload(block_at(4, 2));
+      preload(block_at(4, 3));
+      upd(block_at(4, 2));
+      step(34 + delay);
+      upd(block_at(4, 3));
+      final_check();
+      reset_keep();
+    end
+    if (cover_fill_merge == fill_before) begin
+      $display("ERROR: no merge close to a fill");
+      errors++;
+    end
+    end_test("pipe_fill_merge");
+  endtask
+
+  // A read miss on an uncached node, then a speculative write to it timed against the
+  // read's release. The entry stays in the buffer until the write's chain passes.
+  task automatic test_pipe_pop_merge();
+    int unsigned pop_merge_before;
+    begin_test("pipe_pop_merge");
+    relax_credits();
+    pop_merge_before = cover_pop_merge;
+    for (int delay = 0; delay < 12 && !abort; delay++) begin
+      int              read_id;
+      longint unsigned check_at;
+      // The read's level-0 check comes late, so its chain ends first and its release
+      // follows the check by a fixed few cycles
+      mem_lat_min     = 30;
+      mem_lat_max     = 30;
+      mem_ready_pct   = 100;
+      root_ready_pct  = 100;
+      check_delay_min = 200;
+      check_delay_max = 200;
+      preload(block_at(5, 1));
+      read_id = next_id;
+      veri(block_at(5, 0));
+      check_at = cycle + 200;
+      foreach (check_q[i]) if (check_q[i].rec.seq == SeqWidth'(read_id)) check_at = check_q[i].at;
+      while (!abort && cycle + 8 < check_at + delay) step();
+      upd(block_at(5, 1));
+      final_check();
+      reset_keep();
+    end
+    if (cover_pop_merge == pop_merge_before) begin
+      $display("ERROR: no merge into an entry whose chain waited for its release");
+      errors++;
+    end
+    end_test("pipe_pop_merge");
+  endtask
+
   // Reset in mid-traffic, then a message in the first cycle after reset
   task automatic test_reset_mid_traffic();
     begin_test("reset_mid_traffic");
@@ -1910,6 +2134,12 @@ module tb_tree;
     if (wanted("case2_replay")) test_case2_replay();
     if (wanted("early_two_reads")) test_early_two_reads();
     if (wanted("pinned_line")) test_pinned_line();
+    if (wanted("pverify_pool_full")) test_pverify_pool_full();
+    if (wanted("pipe_store_reread")) test_pipe_store_reread();
+    if (wanted("pipe_pin_apply")) test_pipe_pin_apply();
+    if (wanted("pipe_grant_yields")) test_pipe_grant_yields();
+    if (wanted("pipe_fill_merge")) test_pipe_fill_merge();
+    if (wanted("pipe_pop_merge")) test_pipe_pop_merge();
     if (wanted("random")) begin
       for (int s = 0; s < 4; s++) test_random(seed_base * 100 + s, 150);
     end
@@ -1918,6 +2148,9 @@ module tb_tree;
         "coverage: pop to memory %0d, merged fetcher %0d, merged end %0d, pending stall %0d, buffer full %0d, probe on chip %0d, multi pop %0d",
         cover_pop_memory, cover_merged_fetcher, cover_merged_end, cover_pending_stall,
         cover_buffer_full, cover_probe_on_chip, cover_multi_pop);
+    $display(
+        "coverage: store re-read %0d, merge %0d, merge after fill %0d, merge before release %0d",
+        cover_store_reread, cover_merge, cover_fill_merge, cover_pop_merge);
     if (skipped_tests != 0) $display("%0d skipped", skipped_tests);
     $display("%0d passed, %0d failed", passed_tests, failed_tests);
     if (failed_tests != 0) $fatal(1, "tree bench failed");
