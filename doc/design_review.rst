@@ -54,13 +54,14 @@ target, and every failing case is in the known issues list.
      - Two persists of one counter block on different IDs land out of order and a refetch
        fails. A line write after a read of that line overwrites it before the read returns
      - medium
-     - Same-address metadata writes keep their order. A line write waits for earlier
-       reads of the line
+     - Same-address metadata writes keep their order, and a metadata write waits for an
+       earlier read of its address. A line write waits for earlier reads of the line
      - - ``top_persist_reorder_n1`` and ``top_read_then_write_slow_read`` pass on both
          builds
        - ``test-ctr-cache`` case
          ``stop_loss_n1_two_writes_one_page_reordering_memory`` passes
-       - ``test-mem-mst`` case ``meta_same_address_order`` passes
+       - ``test-mem-mst`` cases ``meta_same_address_order`` and ``meta_read_then_write``
+         pass
    * - 5
      - Credits held until the root cap random writes near 0.058 lines a cycle
      - high

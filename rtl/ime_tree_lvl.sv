@@ -393,7 +393,7 @@ module ime_tree_lvl
   assign new_entry_idx = buf_tail;
 
   // ---------------------------------------------------------------------------------------
-  // Chain queue, node table and buffer
+  // Store, chain queue, node table and buffer
   // ---------------------------------------------------------------------------------------
 
   localparam int unsigned RspIndexWidth = (QueueWidth > EntryIdxWidth) ? QueueWidth : EntryIdxWidth;
