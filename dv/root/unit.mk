@@ -54,3 +54,11 @@ elab-root:
 	    -G Small=$$small; hierarchy -check -top ime_root_lint; proc; flatten; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
 	done
+
+# Mutant row 21 runs the root buffer's ring the other way round. Entries then sit in other
+# slots but every access goes through the same index function, so the outputs cannot
+# differ. eqy proves it for both builds.
+.PHONY: eqy-root-ring
+eqy-root-ring:
+	$(PYTHON) scripts/mutant_eqy.py --row 21 --config dv/mutants/ring_21.eqy --param SMALL=1,0 \
+	  --jobs $(JOBS) --build $(BUILD)/eqy
