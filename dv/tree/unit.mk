@@ -1,5 +1,5 @@
 # ime_tree_lvl and ime_pverify together, formal-size and small builds in test-tree, the
-# large build in test-tree-large (its bench takes several minutes to compile)
+# large build in test-tree-large
 
 BUILD     ?= build
 VERILATOR ?= verilator
@@ -13,7 +13,12 @@ TREE_BENCH   := dv/tree/tb_tree_pkg.sv dv/tree/tb_tree.sv
 TREE_CONFIGS ?= formal small
 TREE_SEEDS   ?= 1 2 3
 
-TESTS += test-tree
+# Every level is its own module variant, nine of them in the large build, and the C++ took
+# many minutes at the default -Os. Built without optimization it compiles in about half the
+# time, and the few hundred thousand cycles a bench runs stay short.
+TREE_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
+TESTS += test-tree test-tree-large
 
 .PHONY: test-tree test-tree-large lint-tree
 
@@ -23,8 +28,8 @@ define tree_bench
 	@set -e; for c in $(1); do \
 	  case $$c in formal) d= ;; small) d=-DTB_SMALL ;; large) d=-DTB_LARGE ;; esac; \
 	  echo "test-tree: build $$c"; \
-	  $(VERILATOR) $(VERILATOR_TB_FLAGS) $$d $(TREE_FILES) $(TREE_BENCH) --top-module tb_tree \
-	    -Mdir $(TREE_BUILD)/$$c -o tb > $(TREE_BUILD)/build_$$c.log 2>&1 \
+	  $(VERILATOR) $(VERILATOR_TB_FLAGS) $$d -MAKEFLAGS "$(TREE_OPT)" $(TREE_FILES) $(TREE_BENCH) \
+	    --top-module tb_tree -Mdir $(TREE_BUILD)/$$c -o tb > $(TREE_BUILD)/build_$$c.log 2>&1 \
 	    || { tail -n 40 $(TREE_BUILD)/build_$$c.log; exit 1; }; \
 	  for s in $(TREE_SEEDS); do \
 	    echo "test-tree: run $$c seed $$s"; \
