@@ -17,8 +17,8 @@ UNIT_LISTS := rtl/common.f rtl/ime_aes.f rtl/ime_ghash.f rtl/ime_line_dp.f rtl/i
 UNIT_LINTS := lint-aes elab-aes lint-ghash lint-line-dp lint-tree lint-mem-mst elab-mem-mst \
               lint-ctr-cache elab-ctr-cache lint-root elab-root lint-axi-slv elab-axi-slv \
               lint-csr elab-csr
-# ime_pverify, ime_ctr_cache and ime_root have surviving rows, see doc/known_issues.rst
-MUTANT_UNITS := ime_aes ime_ghash ime_line_dp ime_tree_lvl ime_mem_mst ime_axi_slv ime_csr
+# ime_ctr_cache and ime_root have surviving rows, see doc/known_issues.rst
+MUTANT_UNITS := ime_aes ime_ghash ime_line_dp ime_tree_lvl ime_pverify ime_mem_mst ime_axi_slv ime_csr
 TOP_LIST   := $(BUILD)/ime.f
 
 # Verilator warnings waived for the whole design
