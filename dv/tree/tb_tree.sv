@@ -1902,6 +1902,13 @@ module tb_tree;
       start_chain(1'b0, block_at(i, 0), '0, 1'b0, 1'b0);
       step();
     end
+    // The lock must follow the overflowing check at once, long before any expect can
+    // arrive from level 1 and end up in the pool itself
+    for (int wait_cycles = 0; wait_cycles < 40 && !pv_lock; wait_cycles++) step();
+    if (!pv_lock) begin
+      $display("ERROR: the check record that found the pool full did not fail at once");
+      errors++;
+    end
     wait_lock("a check record that found the pool full");
     $asserton(0, tb_tree.u_pverify.g_pair[0].u_pair.no_pool_overflow);
     if (!abort) expect_one_fault(FaultCounter, 0, overflow_block);
