@@ -13,10 +13,10 @@ TREE_BENCH   := dv/tree/tb_tree_pkg.sv dv/tree/tb_tree.sv
 TREE_CONFIGS ?= formal small
 TREE_SEEDS   ?= 1 2 3
 
-# Every level is its own module variant, nine of them in the large build, and the C++ took
-# many minutes at the default -Os. Built without optimization it compiles in about half the
-# time, and the few hundred thousand cycles a bench runs stay short.
-TREE_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+# The large build has nine level variants and the longest C++ build. Without optimization
+# it built in 12 minutes where -O1 took 25 on the same loaded machine, at the cost of a
+# slower run. The formal and small builds keep the default.
+TREE_LARGE_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 TESTS += test-tree test-tree-large
 
@@ -27,8 +27,9 @@ define tree_bench
 	@mkdir -p $(TREE_BUILD)
 	@set -e; for c in $(1); do \
 	  case $$c in formal) d= ;; small) d=-DTB_SMALL ;; large) d=-DTB_LARGE ;; esac; \
+	  if [ $$c = large ]; then set -- -MAKEFLAGS "$(TREE_LARGE_OPT)"; else set --; fi; \
 	  echo "test-tree: build $$c"; \
-	  $(VERILATOR) $(VERILATOR_TB_FLAGS) $$d -MAKEFLAGS "$(TREE_OPT)" $(TREE_FILES) $(TREE_BENCH) \
+	  $(VERILATOR) $(VERILATOR_TB_FLAGS) $$d "$$@" $(TREE_FILES) $(TREE_BENCH) \
 	    --top-module tb_tree -Mdir $(TREE_BUILD)/$$c -o tb > $(TREE_BUILD)/build_$$c.log 2>&1 \
 	    || { tail -n 40 $(TREE_BUILD)/build_$$c.log; exit 1; }; \
 	  for s in $(TREE_SEEDS); do \
