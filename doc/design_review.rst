@@ -54,13 +54,14 @@ target, and every failing case is in the known issues list.
      - Two persists of one counter block on different IDs land out of order and a refetch
        fails. A line write after a read of that line overwrites it before the read returns
      - medium
-     - Same-address metadata writes keep their order. A line write waits for earlier
-       reads of the line
+     - Same-address metadata writes keep their order, and a metadata write waits for an
+       earlier read of its address. A line write waits for earlier reads of the line
      - - ``top_persist_reorder_n1`` and ``top_read_then_write_slow_read`` pass on both
          builds
        - ``test-ctr-cache`` case
          ``stop_loss_n1_two_writes_one_page_reordering_memory`` passes
-       - ``test-mem-mst`` case ``meta_same_address_order`` passes
+       - ``test-mem-mst`` cases ``meta_same_address_order`` and ``meta_read_then_write``
+         pass
    * - 5
      - Credits held until the root cap random writes near 0.058 lines a cycle
      - high
@@ -83,9 +84,12 @@ target, and every failing case is in the known issues list.
        a top buffer that appends one version a chain, and exceeds 4,096 cycles
      - high
      - Lines not yet incremented get SLVERR, reads are not waited for, one re-encryption
-       at a time, speculative updates merge. The present RTL waits for those lines
-       instead, see Known issues
+       at a time, speculative updates merge. The counter cache refuses lines that wait
+       for a credit, a counter fill or an overflow. The present RTL still waits for a
+       line hazard, see Known issues
      - - ``top_drain_worst_large`` (large build only) fails, see Known issues
+       - ``test-ctr-cache`` cases ``drain_refuses_credit_waiters``,
+         ``drain_refuses_fill_waiters`` and ``drain_refuses_overflow_waiters`` pass
        - ``fv_drain_bound`` is not built
    * - 8
      - A drain during format commits a valid record over an unformatted region. A drain
@@ -94,10 +98,10 @@ target, and every failing case is in the known issues list.
      - high
      - Commit only from RUNNING. During format or recovery commit nothing. While locked
        wait only for writes. A lower N is committed after every dirty block is persisted
-     - - ``top_pf_while_locked`` passes on the small build and fails on the large
-         build, see Known issues
+     - - ``top_pf_while_locked`` passes on both builds
        - ``top_pf_during_format``, ``top_pf_during_recovery`` and ``top_pf_after_lower_n``
-         fail on both builds, see Known issues
+         pass on both builds
+       - ``test-recover`` cases ``halt_format`` and ``halt_recover`` pass
        - ``test-ctr-cache`` case ``stop_loss_lowered_sweep_and_flush`` passes
    * - 9
      - After the first write the record is stale, so any reset, even one that clears a
@@ -105,14 +109,15 @@ target, and every failing case is in the known issues list.
      - high
      - Idle commit when nothing is live, and FORMAT as a command when stopped or locked
      - - ``top_root_idle_commit`` passes on both builds
-       - ``top_reset_quiet_then_boot`` and ``top_reset_midtraffic_then_format`` fail on
-         both builds, see Known issues
+       - ``top_reset_quiet_then_boot`` and ``top_reset_midtraffic_then_format`` pass on
+         both builds
        - ``test-root`` case ``idle_commit`` passes
    * - 10
      - A format resets counters under the same data key, so IVs repeat across formats
      - high
      - A format generation in the top 16 major bits, and a FORMATTING record first
-     - - ``top_format_twice_iv_unique`` fails on both builds, see Known issues
+     - - ``top_format_twice_iv_unique`` passes on both builds
+       - ``test-recover`` case ``format`` passes
        - ``test-root`` case ``requested_commits_and_format_generation`` passes
    * - 11
      - With the AES pipelines saturated, pads are still queued when data lands and the
@@ -169,8 +174,8 @@ target, and every failing case is in the known issues list.
      - high
      - Separate miss credits (16 large, 4 small) for chains whose level-1 node is not on
        chip
-     - - ``top_drain_l1_miss_worst`` passes on the small build. It fails on the large
-         build at 5,107 cycles against 4,096, see Known issues
+     - - ``top_drain_l1_miss_worst`` passes on both builds, with a drain of 339 cycles on
+         the large build
        - ``test-ctr-cache`` case ``credits_exhausted`` passes
    * - S5
      - One failed read locks the region with an OPEN record, so it is unrecoverable after
@@ -178,7 +183,7 @@ target, and every failing case is in the known issues list.
      - medium
      - On lock, finish live chains and commit CLOSED unless a metadata check failed
      - - ``top_lock_node_fault_stays_open`` passes on both builds
-       - ``top_lock_transient_tag_recovers`` fails on both builds, see Known issues
+       - ``top_lock_transient_tag_recovers`` passes on both builds
    * - S6
      - In-order release delays counter fills at random write rates near 0.02 lines a
        cycle

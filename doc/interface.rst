@@ -14,12 +14,9 @@ metadata address or the root, it gives the outcome or says that the order is fre
 
 .. note::
 
-   Status. Re-encryption (ime_reenc), format and recovery (ime_recover) are not built
-   yet. Until they are, FORMAT is refused with CMD_REFUSED, a boot on a CLOSED record
-   enters RECOVERING and stays there until reset, and a write whose increment overflows
-   its minor waits until reset. The power-fail drain and the orderly shutdown are built in
-   part (see Power-fail drain). Everything is specified here in full, and the known issues
-   list tracks what is missing.
+   Status. The power-fail drain and the orderly shutdown are built in part (see
+   Power-fail drain). Everything is specified here in
+   full, and the known issues list tracks what is missing.
 
 Builds
 ------
@@ -429,6 +426,7 @@ The port itself guarantees these orderings, which a memory monitor can check:
 - A data line never has a write outstanding together with any other read or write of the
   same line. Reads of one line may overlap.
 - A metadata read is not issued while a write to the same address is outstanding.
+- A metadata write is not issued while a read of the same address is outstanding.
 - Two writes to one metadata address that are outstanding at the same time carry the same
   ID and were issued in the order they were made. A queued write may instead be replaced by
   a later write to the same address before it is issued.
@@ -835,9 +833,9 @@ Format
 
 FORMAT initializes the configured region. The new generation is the generation of the
 newest valid record plus one, or 1 when there is none. If the slots have not been read
-since reset, the engine first reads them (BOOTING). A FORMAT while the generation is
-0xFFFF is refused with CMD_REFUSED, because the next generation would repeat IVs. The
-region then needs a new data key and cleared record slots.
+since reset, the engine first reads them, with STATE already FORMATTING. A FORMAT while the
+generation is 0xFFFF is refused with CMD_REFUSED, because the next generation would repeat
+IVs. The region then needs a new data key and cleared record slots.
 
 The format sequence is:
 
@@ -849,11 +847,21 @@ The format sequence is:
    with the new root.
 5. Commit a CLOSED record and clear NEED_FORMAT.
 
+Steps 2 to 4 overlap. The lines, the counter blocks and the nodes are written in any
+order, and the commit in step 5 waits until every one of those writes has its B. Each
+line is written exactly once.
+
 A format from STOPPED ends in RUNNING. A format while LOCKED waits until no write or chain
-is live, clears the caches and the buffers, formats, and ends in STOPPED with LOCKED still
-set, because only reset clears a lock. The next reset and START then boot the new region.
-Because the generation only grows, a region formatted again under the same data key never
-repeats an IV.
+is live, formats, and ends in STOPPED with LOCKED still set, because only reset clears a
+lock. The caches and buffers keep their old contents, which nothing reads before that
+reset clears them. The next reset and START then boot the new region. Because the
+generation only grows, a region formatted again under the same data key never repeats an
+IV.
+
+A memory error on a line write raises ``FaultMemError`` with the line index, and the
+format goes on. A memory error on a counter-block or node write raises ``FaultCounter`` or
+``FaultNode`` (address 0), stops the format and locks the region. The state is then
+STOPPED and the FORMATTING record stays the newest.
 
 Recovery
 ~~~~~~~~
@@ -866,14 +874,19 @@ block for the tag mask. The first minor whose tag matches the line's stored tag 
 line's counter. The major is taken as stored. Several counter blocks are recovered at
 once.
 
-When every block is done, the found counters are written back, the tree is rebuilt bottom
-up over them with zero entries beyond the region and written, and the new root must equal
-the record's root. The engine then commits a CLOSED record and enters RUNNING.
+Each block's found counters are written back as soon as all of its lines are found, and
+the tree is rebuilt bottom up over them, with zero entries beyond the region, while later
+blocks are still being recovered. Blocks and nodes are written in any order. When the
+last block is in, the new root must equal the record's root. The engine then loads it
+into the root register, commits a CLOSED record once every write has its B, and enters
+RUNNING. Recovery writes no data line.
 
-A line that matches no trial raises ``FaultRecovery`` with the line index. A rebuilt root
-that differs raises ``FaultRoot``. Either stops recovery, locks the region and leaves the
-state STOPPED with nothing committed. The next boot tries again and fails again until
-the region is formatted.
+A line that matches no trial, or whose read returns an error, raises ``FaultRecovery``
+with the line index. A counter block whose read returns an error raises ``FaultCounter``
+with the block index. A rebuilt root that differs raises ``FaultRoot``. Any of these stops
+recovery, locks the region and leaves the state STOPPED with nothing committed. Counter
+blocks already written back keep the found counters, which a later recovery finds again.
+The next boot tries again and fails again until the region is formatted.
 
 Running
 ~~~~~~~
@@ -891,7 +904,9 @@ its counter block is not on chip when the increment is made, it also takes a mis
 (16 large, 4 small, 1 formal). The engine finds this out with a probe of level 1, which
 pins that node until the chain has passed level 1. A credit returns when its chain ends,
 at the root or where it merges into a newer chain. An increment waits while the credit it
-needs is not free, and the write waits with it.
+needs is not free, and the write waits with it. A write that is probed once keeps its
+answer, and its pin, while it waits for its counter block or its page, so it is never
+probed twice.
 
 When no write or chain has been live for IDLE_CYCLES cycles and the newest record is OPEN
 or the root has changed since it was committed, the engine commits a CLOSED record. A
@@ -1009,18 +1024,24 @@ Once the drain has started it does not depend on ``pf_warn_ni`` any more. The en
 stays in HALTED until reset, even if ``pf_warn_ni`` rises again.
 
 The present RTL builds the drain in part. While ``pf_warn_ni`` is low the host port
-takes no AW or AR in any state, as in step 1. In DRAINING the engine waits until every
-write that has its increment has received its memory B and every chain has ended. It then
-commits CLOSED, unless a counter-block, node or root check has failed, in which case it
-commits nothing. Either way it raises ``drain_done_o`` and stays HALTED until reset.
-The host port follows step 2 for lines waiting for W data or a line hazard. Unlike step
-2, a write line still waiting for a credit or a counter fill is waited for and not
-answered SLVERR, so the bound is not assured (see the known issues list). A
-re-encryption in progress completes as in step 4, no page starts one once ``pf_warn_ni``
-has fallen, and a write that waits for an overflowing page gets SLVERR as step 2 says. In
-STOPPED and RECOVERING a falling ``pf_warn_ni`` goes to HALTED at once with
-``drain_done_o`` set and commits nothing. A boot in progress runs to its end and is
-followed by a drain only if it enters RUNNING.
+takes no AW or AR in any state, as in step 1. The host port answers SLVERR for write lines
+that wait for W data or a line hazard, and from the first cycle of DRAINING the counter
+cache refuses every write line that waits for a credit, a counter fill or a page
+overflow, as in step 2. Such a line takes no increment and starts no chain. A read whose
+counter block is not cached, or is still being fetched, is refused too, which step 3
+allows. A re-encryption in progress completes and is committed as in step 4, and no page
+starts one once ``pf_warn_ni`` has fallen. The engine then waits until every write that
+has its increment has received its memory B and every chain has ended. It commits CLOSED,
+unless a counter-block, node or root check has failed, in which case it commits nothing.
+Either way it raises ``drain_done_o`` and stays HALTED until reset. The bound is not yet
+shown in every case (see the known issues list).
+In STOPPED a falling ``pf_warn_ni`` goes to HALTED at once with ``drain_done_o`` set and
+commits nothing. A boot in progress runs to its end and is followed by a drain only if it
+enters RUNNING or RECOVERING. In FORMATTING and RECOVERING the sweep issues no new
+request, and the engine waits until the sweep's outstanding requests are answered and no
+memory write is outstanding, then enters HALTED without a commit. A FORMATTING or CLOSED
+commit that has already been offered to the record port is completed first, which leaves
+the newest record FORMATTING after an interrupted format and CLOSED after a finished one.
 
 Orderly shutdown
 ~~~~~~~~~~~~~~~~
@@ -1282,6 +1303,10 @@ requests meet.
      - A read and an earlier write
      - The read waits until the write has its B
    * - One metadata address
+     - A write and an earlier read
+     - The write waits until the read has its data, so the read returns the content from
+       before the write
+   * - One metadata address
      - Two writes
      - They keep their order on one ID, or the later replaces the queued one
    * - Root
@@ -1340,6 +1365,11 @@ check. They are internal but fix every outcome above.
   closed to merging from then on.
 - A cache line is pinned while a chain that updated its node has been taken in by the
   level and not yet emitted upward, and while the level's intake step works on that node.
+- A probe of level 1 that finds the node on chip pins it there. The UPD chain of the
+  probed write gives the pin back with its message, and level 1 releases it when it takes
+  that message in. A write refused under lock or in a drain never starts its chain, so
+  its pin stays until reset. Neither state is followed by a write-back, so the pin is
+  harmless there.
 - Within a level, data read from a RAM for an intake decision is used only if the line was
   not written since the read. The hash port is not granted to the node the intake step
   changes in that cycle. A fetch response and a release in the cycle of an intake step see

@@ -39,8 +39,10 @@ Bench structure
      - Sparse memory with tamper hooks, the memory AXI4 slave, the record slots
    * - ``ime_tb_ctl.svh``
      - APB4 master, key source and record port model
-   * - ``ime_tb_env.svh``, ``ime_tb_tests.svh``
+   * - ``ime_tb_env.svh``, ``ime_tb_tests.svh``, ``ime_tb_tests_*.svh``
      - Start sequences, traffic, end-of-test checks, and the test cases
+   * - ``run_top.sh``
+     - Runs the cases of one build as parallel processes and sums up their results
    * - ``ime_tb_if.sv``, ``tb_top.sv``
      - Interface with protocol assertions, and the top that runs the tests
    * - ``tb_crypto_check.sv``
@@ -160,13 +162,30 @@ Running the tests
      - More log lines, for example every record commit
    * - ``TB_TOP_ARGS=+perf_writes=8192``
      - More writes in the random write figures
+   * - ``TB_TOP_ARGS=+sweep_stride=8``
+     - Another stride for the crash sweeps (1 on the small build and 4 on the large one
+       otherwise)
+   * - ``TB_TOP_ARGS=+sweep_from=120``
+     - Start the crash sweeps at that cycle of their window, to repeat one failing trial.
+       The drain sweep then skips its measuring trial and counts down from there
    * - ``make crypto-check``
      - The crypto check above
+   * - ``make top-large``, ``make top-small``
+     - Every case of that build as in ``make test``, ``TOP_PROCESSES`` at a time (3 by
+       default), the known failures beside the others
 
 Each test case starts from a reset with fresh models, keys and memory, and has a cycle
 budget. A run ends with a cover report and the line ``N passed, N failed``, and calls
 ``$fatal`` when a test failed. A cycle watchdog over the whole run ends a hung simulation
 as a failure.
+
+``make test`` builds each build's bench once and runs every case in its own process of
+that binary, the slowest cases first. A case's stimulus depends only on the seed and the
+case name, so a case run alone repeats its run in a longer list. The results, the
+``MEASURED`` lines and the cover counts of all processes are summed up, each case's line
+gives its wall time, and the known failures are listed after the others. A case that
+hangs ends at its cycle budget and holds only its own process. ``make test`` prints the
+wall time of every target and of the whole run.
 
 Test cases
 ----------
@@ -203,6 +222,13 @@ case ends with the invariants below.
      - Reads, full writes and partial writes of four lines from 32 IDs at once
    * - ``top_same_block``
      - 300 requests to the 64 lines of one page, 70 percent writes
+   * - ``top_same_line_long``
+     - 200,000 cycles (``+same_line_cycles``) of random FIXED, INCR and WRAP bursts of
+       every size, full and partial, from 256 IDs, over four pages whose minors start at
+       zero. Most bursts go to a pair of adjacent hot lines and two more hot lines, which
+       change every 20,000 cycles, the rest to their pages. Host, memory and record port
+       stall on every channel, with memory jitter of 50 cycles. No line is written more
+       than 124 times, so no page overflows
    * - ``top_counter_miss``
      - One line in each of twice as many pages as the counter cache holds, written once and
        then read
@@ -244,9 +270,10 @@ case ends with the invariants below.
    * - ``top_perf_seq_read``
      - Sequential 64-byte reads over 256 warm pages (64 small). Measures lines a cycle
    * - ``top_perf_random_write``
-     - Random full-line writes, region at the build maximum: over the largest window whose
-       nodes fit every level's cache after one warming pass, over 16 MiB, and uniform
-       over the whole region. Invariants after each figure
+     - Random full-line writes, region at the build maximum, over the largest window whose
+       nodes fit every level's cache after one warming pass
+   * - ``top_perf_random_write_16mib``, ``top_perf_random_write_uniform``
+     - The same over 16 MiB, and uniform over the whole region
    * - ``top_upd_then_veri_same_node``
      - A write whose level-1 node was pushed out of its cache set while its counter block
        stayed cached, then a read miss under the same level-2 node
@@ -306,6 +333,47 @@ case ends with the invariants below.
    * - ``top_drain_l1_miss_worst``
      - As many writes as update credits, each under another node two levels below the
        top, then ``pf_warn_ni``. Same checks
+   * - ``top_drain_worst``
+     - Four rounds, each over a fresh image of the largest region with pages spread at
+       random, so that chains share only the top levels. The counter blocks of one and a
+       half times as many pages as update credits are read into the cache, then each of
+       those pages gets a write, and as many other pages as the counter cache has MSHRs
+       get one too, which miss the tree below the top. ``pf_warn_ni`` falls once a
+       quarter, a half, three quarters and all of the credits' worth of lines have been
+       written to memory. Memory answers in 96 to 112 cycles with 20 percent ready stalls,
+       and the record port stalls up to 8 cycles. Each drain within 4,096 cycles, then the
+       checks of ``top_drain_worst_large``
+   * - ``top_drain_worst_reenc``
+     - As ``top_drain_worst``, with one more write first that overflows its page, so that
+       a re-encryption is in progress or waiting when ``pf_warn_ni`` falls
+   * - ``top_drain_refused_lines``
+     - Three drains, each with one line that has its increment and waits for its memory
+       B. In the first, writes on cached counters fill the port and the second line of a
+       two-line burst waits for its W beats, which are sent during the drain. In the
+       second, a write waits for its counter block, and in the third, a write waits
+       behind a slow read of its line. The incremented line gets OKAY, the waiting lines
+       SLVERR and never reach memory, every other single-line write in memory got OKAY,
+       and the drain checks hold. W beats follow AW order and the port may take no AW
+       behind a waiting write, so the three waits cannot share one drain
+   * - ``top_shutdown_every_level``
+     - N = 8, pages chosen so that every level has up to eight nodes on their paths, one
+       to six writes a page, so the counter blocks and the nodes of every level are dirty
+       on chip. SHUTDOWN, then ``drain_done_o``, HALTED, CLEAN record with the model's root,
+       every counter block and node in memory exact, clean boot and read back
+   * - ``top_shutdown_pf``
+     - The same with 64 more pages. ``pf_warn_ni`` falls once 16 write-backs of the
+       shutdown have been issued. Drain within the bound, no CLEAN record, the checks of
+       a drain
+   * - ``top_locked_start_stopped``
+     - Writes, reset before an idle commit, boot locks on the OPEN record. START is
+       refused with CMD_REFUSED, the engine stays STOPPED and LOCKED and reads no record
+       and no memory
+   * - ``top_locked_shutdown``
+     - A data-tag lock in RUNNING. SHUTDOWN is refused, the engine stays RUNNING and
+       LOCKED, no commit, no memory access, ``drain_done_o`` stays low
+   * - ``top_locked_format_halted``
+     - A data-tag lock, then a drain to HALTED. FORMAT is refused, the engine stays
+       HALTED and LOCKED, no commit and no memory access
    * - ``top_pf_during_format``
      - ``pf_warn_ni`` in the format sweep. HALTED, only the FORMATTING record, the next
        boot needs a format, which then passes
@@ -323,6 +391,11 @@ case ends with the invariants below.
        drain, the next ones cut power at evenly spaced points of it and just after. A cut
        before the CLOSED commit must lock on OPEN at the next boot, a later one must
        recover and read back
+   * - ``top_sweep_speed``
+     - A 256 KiB region is formatted, written, committed when idle, reset and recovered.
+       Prints the format rate, from FORMAT to the CLOSED commit, and the recovery rate,
+       from the reset to the CLOSED commit with the key load and register set-up included,
+       both in lines a cycle
 
 The ``top_upd_*``, ``top_merge_aba_release`` and ``top_persist_reorder_n1`` cases push a
 level-1 node or a counter block out of its cache by touching other nodes or blocks in
@@ -330,6 +403,148 @@ the same set. They assume a set index of the node or block index modulo the numb
 sets, which the specification leaves free. Their data, fault and root checks hold
 whatever the caches do, but the condition they aim at shows only in the memory cover
 points (a level-1 fetch without a counter fetch).
+
+Crash sweeps, recovery and re-encryption
+----------------------------------------
+
+These cases check format, boot recovery and re-encryption from the ports, and sweep a
+crash over every cycle of a window. They start from a preformatted image of a 64 KiB
+region (16 pages, ``region_log2`` = 16) unless a row says otherwise, so that a recovery
+sweep of the whole region takes a few thousand cycles.
+
+A boot that must recover is checked the same way everywhere. The newest record before the
+boot must be CLOSED and hold the model's root. The boot must end in RUNNING, unlocked, with
+a CLOSED commit of the same root and a sequence number one higher. Every counter block and
+every node of the region in memory must then equal the model's, because recovery writes the
+found counters and the rebuilt tree back. Next, every line written before the crash is
+written once more. Its memory write must match the model's next counter, so a counter that
+recovery found too low shows up as a repeated IV. The case ends with the invariants below.
+A boot is allowed 20,000 cycles plus 2 x (beats a line) + 8 cycles for every line of the
+region before it counts as stuck.
+
+A boot that must fail recovery is checked for the fault kind, level and address, LOCKED in
+STOPPED, no data line written and no record committed. A second boot after a reset must
+fail in the same way.
+
+Crash sweeps
+~~~~~~~~~~~~
+
+Every trial of a sweep starts from reset with the same seed, so the trials differ only in
+the cycle that the sweep moves. In each trial block 1 is first written N-1 or 2N-1 times,
+which leaves its stored copy exactly N-1 updates behind its lines, and the bench checks
+that lag in memory after the power cut. The traffic is full-line writes (40 %), partial
+writes (20 %) and reads (40 %) over pages 2 to 15 on 32 IDs, all queued at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``top_sweep_pf_traffic_n1``, ``_n4``, ``_n8``
+     - N = 1, 4 or 8. 40 bursts are queued, and after 300 cycles a window of 64 cycles
+       opens. Trial k drops ``pf_warn_ni`` at cycle k of the window. The drain must end
+       within its bound, power is cut at ``drain_done_o``, and the next boot must recover
+       as above
+   * - ``top_sweep_cut_drain``
+     - N = 4. 12 bursts are queued and ``pf_warn_ni`` falls 150 cycles later. The first
+       trial measures the drain window W from ``pf_warn_ni`` to ``drain_done_o`` and cuts
+       power at ``drain_done_o``. The next trials cut power W+1, W, and so on down to 0
+       cycles after ``pf_warn_ni`` falls. After a cut the newest record must be CLOSED, and
+       the boot must then recover, or OPEN, and the boot must then lock with
+       ``FaultOpenRecord``. The cut in the cycle ``pf_warn_ni`` falls must lock. That
+       region is then formatted while locked, booted and written, with no repeated IV
+
+The small build runs every cycle of both windows, 64 trials for each N and W+3 trials of
+the drain sweep. The large build runs both sweeps at a stride of 4 cycles (16 trials for
+each N, and every fourth cut of the drain window), because it simulates at less than
+half the speed of the small build. ``TB_TOP_ARGS=+sweep_stride=n`` changes the stride for a local run. The
+cuts run from the end of the drain window down, so that a boot that cannot recover stops
+the sweep at its first trial.
+
+Recovery cases
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``top_recover_replay_after_reboot``
+     - A line written once, its memory copy, tag and counter block saved, the line written
+       five more times, a drain and a power cut, the saved copies put back. Every trial of
+       the old line matches, so the rebuilt root differs: ``FaultRoot``, level H+1,
+       address 0
+   * - ``top_recover_tamper_line``
+     - A data bit of a written line flipped after the power cut. ``FaultRecovery`` with the
+       line index
+   * - ``top_recover_tamper_counter``
+     - Bit 6 of one minor flipped in a stored counter block after the power cut, which
+       moves it by 64, more than any N. ``FaultRecovery`` with that line's index
+   * - ``top_recover_tamper_node``
+     - An entry flipped in a level-1 and a level-2 node after the power cut. Recovery never
+       reads a stored node, so it passes and the rebuilt tree replaces both
+   * - ``top_recover_no_trial``
+     - A stored counter block saved, one of its lines written N+1 times, the old block put
+       back after the power cut. The line matches no trial: ``FaultRecovery`` with its
+       index
+   * - ``top_recover_root_differs``
+     - One bit of the root flipped in the newest record. ``FaultRoot``
+   * - ``top_recover_region_sizes``
+     - Random traffic, drain, cut and recovery of a 64 KiB and a 256 KiB region
+   * - ``top_recover_stop_loss``
+     - Drain, cut and recovery for every N from 1 to 8, with block 1 exactly N-1 behind
+
+Re-encryption cases
+~~~~~~~~~~~~~~~~~~~
+
+The pages of these cases start near their limits: every minor between 111 and 118 and
+every major at the generation followed by 0x1_FFFF_FF00 plus up to 127, with one line of
+the page under test at minor 127. Its first write overflows, and no other line can
+overflow within a case. The model accepts a line write under (major+1, 0) as that line's
+re-encryption once a write waits on the page, and it checks every later write against
+(major+1, 1) and up. A monitor fails the case if lines of two pages are ever between their
+old and new major at the same time. Every case that does not lock ends with the
+invariants.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``top_reenc_traffic_full``
+     - Four writes of the hot line, each followed by eight reads and full writes of random
+       lines of the page on 32 IDs, with the memory stalling 40 % of cycles on every
+       channel and answering with up to 40 cycles of jitter. One page re-encrypted
+   * - ``top_reenc_traffic_partial``
+     - As above with partial writes among the requests to the page
+   * - ``top_reenc_two_pages_at_once``
+     - Two pages overflow in the same cycle, with reads and writes of both in flight. Both
+       pages are re-encrypted, one after the other
+   * - ``top_reenc_two_pages_back_to_back``
+     - The second page overflows once the first page's first line has moved, so it waits
+       its turn
+   * - ``top_reenc_other_page_miss``
+     - Reads and writes of three pages not cached since boot, issued once the first line
+       has moved. Each must be answered within 20,000 cycles
+   * - ``top_reenc_tamper_line``
+     - Another line of the page flipped in memory before the overflow. ``FaultDataTag``
+       with its index, lock, and no data write under the lock
+   * - ``top_reenc_major_limit``
+     - The major's low 33 bits all set and one minor at 127. The overflowing write gets
+       SLVERR, ``FaultCounter`` with the block index, lock, and neither a data line nor
+       the counter block is written
+   * - ``top_reenc_pf_points``
+     - ``pf_warn_ni`` 16 cycles after the overflowing write's AW, and after 1, 32, 63 and
+       64 lines have moved. No page is left half moved at ``drain_done_o``, the CLOSED
+       record holds the model's root, and the boot after the power cut recovers
+   * - ``top_reenc_throughput``
+     - A read stream over 16 warm pages (32 large), once alone and once with the overflow
+       issued first. While the page is re-encrypted the stream must keep at least a quarter
+       of its rate without re-encryption. The specification gives no figure, so the quarter
+       is our reading of "other pages keep flowing". Printed as a MEASURED line
 
 Invariants
 ----------
@@ -416,7 +631,8 @@ Each figure is printed on a line starting with ``MEASURED`` and the make target'
        random lines, 256 IDs. B responses per cycle between the 10 % and 90 % points
      - 0.07 (large)
    * - Random writes, 16 MiB and uniform
-     - The same over a 16 MiB window, and uniform over the whole region without warming
+     - ``top_perf_random_write_16mib`` and ``top_perf_random_write_uniform``. The same over
+       a 16 MiB window, and uniform over the whole region without warming
      - reported only
    * - Read latency
      - ``top_read_latency`` and ``top_read_latency_saturated``. For every line, cycles
@@ -424,10 +640,11 @@ Each figure is printed on a line starting with ``MEASURED`` and the make target'
        beat, with RREADY high and every read on its own ID. The worst case is compared
      - 16 (both)
    * - Drain time
-     - ``top_drain_*`` and ``top_pf_*``. Cycles from the first edge with ``pf_warn_ni``
-       low to ``drain_done_o`` high. From ``pf_warn_ni`` on, memory answers in order after
-       64 cycles without stalls, the slowest answer is checked against the 128 cycles the
-       bound assumes, and the record port stalls at most 8 cycles
+     - Every case that drains. Cycles from the first edge with ``pf_warn_ni`` low to
+       ``drain_done_o`` high, the longest of the case printed as ``MEASURED drain_cycles``.
+       From ``pf_warn_ni`` on, memory answers in order after 64 cycles without stalls
+       (``top_drain_worst*`` as given there), the slowest answer is checked against the
+       128 cycles the bound assumes, and the record port stalls at most 8 cycles
      - 4,096 (both)
 
 Status
@@ -436,3 +653,12 @@ Status
 ``make crypto-check`` passes with 1,286 comparisons. The top-level bench builds and runs
 against ``ime_top`` while its units are being integrated, and every case that fails stands
 in the known issues list with its reason.
+
+The crash sweeps, the recovery cases and the re-encryption cases run against a design
+that has neither ``ime_recover`` nor ``ime_reenc`` yet, so each of them stops at its first
+boot on a CLOSED record or at its first overflowing write. In the sweeps and the recovery
+cases everything before the first recovery passes on both builds: the drain ends within its
+bound, the CLOSED record holds the model's root, and the lagging block is exactly N-1
+behind in memory. A run of the drain
+sweep from its cut at cycle 200 down to cycle 0 locked on the OPEN record in all 201 trials
+on the small build.

@@ -2,6 +2,7 @@
 
 // A read hit is answered with its counter, a write hit raises its minor, writes the line
 // back and starts an UPD chain, and every Nth increment of a line persists the block. A
+// write that finds its page overflowing waits, or is refused in a drain. A
 // fill writes the released block into the chosen way after writing back a dirty victim. The
 // commit of a re-encrypted page writes major+1 with every minor at zero, persists it and
 // starts its chain like an increment. The set and line written here are also held for one
@@ -27,6 +28,7 @@ module ime_ctr_cache_update
     input  logic                           rst_ni,
     // Tag-set initialization after reset
     output logic                           init_o,
+    input  logic                           drain_i,
     // Operation in the third stage
     input  logic                           valid_i,
     // The whole operation comes in, each stage uses its own fields
@@ -75,7 +77,6 @@ module ime_ctr_cache_update
     input  logic                           reenc_done_valid_i,
     output logic                           reenc_done_ready_o,
     input  logic                           reenc_done_ok_i,
-    input  logic                           drain_i,
     output logic                           commit_valid_o,
     output logic       [BlockIdxWidth-1:0] commit_block_o,
     input  logic                           commit_take_i,
@@ -117,6 +118,7 @@ module ime_ctr_cache_update
   logic is_write;
   logic commit;
   logic park;
+  logic park_refused;
   logic overflow;
   logic increment;
   logic persist;
@@ -158,6 +160,7 @@ module ime_ctr_cache_update
   assign commit = valid_i && (act_i == ActHit) && (op_i.kind == OpCommit);
   assign overflow = is_write && (minor == MinorMax);
   assign park = is_write && (overflow || (ovf_pending && op_i.block == ovf_block));
+  assign park_refused = park && drain_i;
   assign increment = (is_write && !park) || commit;
   assign way_state = tags[op_i.way];
   assign count_next = {1'b0, way_state.count} + 1'b1;
@@ -251,7 +254,7 @@ module ime_ctr_cache_update
     out_o.major   = block.major;
     out_o.minor   = increment ? minor + 1'b1 : minor;
     out_o.refused = 1'b0;
-    if (valid_i && act_i == ActRefuse && op_i.kind == OpRequest) begin
+    if ((valid_i && act_i == ActRefuse && op_i.kind == OpRequest) || park_refused) begin
       out_push_o    = 1'b1;
       out_o.major   = '0;
       out_o.minor   = '0;
@@ -281,7 +284,7 @@ module ime_ctr_cache_update
       meta_o.index = block_at(way_state.tag, op_i.set);
       meta_o.data  = data;
     end
-    // A write answer only carries its tag, the low block bits name it in a fault
+    // The tag only tells write answers apart in traces, the answer names the block in its data
     if (meta_o.write) meta_o.tag = MemTagWidth'(meta_o.index);
   end
 
@@ -295,7 +298,7 @@ module ime_ctr_cache_update
     wait_append_list_o = ListIdxWidth'(op_i.mshr);
     if (valid_i && (act_i == ActAppend || act_i == ActAllocate)) begin
       wait_append_o = 1'b1;
-    end else if (park) begin
+    end else if (park && !drain_i) begin
       wait_append_o      = 1'b1;
       wait_append_list_o = OverflowList;
     end
@@ -327,6 +330,20 @@ module ime_ctr_cache_update
   assign hold_block_o = ovf_block;
 
 `ifndef SYNTHESIS
+  refused_takes_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   out_push_o && out_o.refused |-> !increment && !chain_start_o && !data_we_o)
+  else $error("refused request changed a counter");
+
+  no_park_in_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   drain_i |-> !(wait_append_o && wait_append_list_o == OverflowList))
+  else $error("write parked behind an overflow in a drain");
+
+  no_writes_in_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) init_q |-> !valid_i && !data_we_o)
+  else $error("operation in the third stage before the tag sets were cleared");
+
   // Increments use credits that were reserved for them
   increment_has_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) increment |-> op_i.credit)

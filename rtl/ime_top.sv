@@ -35,8 +35,12 @@ module ime_top
   localparam int unsigned Levels = Cfg.tree_levels;
   localparam int unsigned Pipes = Cfg.aes_pipes;
   localparam int unsigned HashPorts = Levels + 1;
-  localparam int unsigned MetaPorts = Levels + 1;
-  localparam int unsigned FaultPorts = Levels + 5;
+  localparam int unsigned MetaPorts = Levels + 2;
+  localparam int unsigned RecoverMeta = Levels + 1;
+  localparam int unsigned DataPorts = 3;
+  localparam int unsigned RecoverData = 1;
+  localparam int unsigned ReencData = 2;
+  localparam int unsigned FaultPorts = Levels + 6;
   localparam int unsigned PinWidth = $clog2(Cfg.upd_credits + 1);
 
   // Reset
@@ -66,7 +70,7 @@ module ime_top
   logic                                             aes_keys_ready;
   logic                                             powers_ready;
   logic                                             keys_ready;
-  fault_t                                           faults                [FaultPorts];
+  fault_t                                           faults              [FaultPorts];
 
   // Boot and commit
   logic                                             boot_start;
@@ -83,6 +87,29 @@ module ime_top
   logic         [     EntryWidth-1:0]               root;
   logic         [GenerationWidth-1:0]               generation;
   logic         [               31:0]               record_seq;
+  root_record_t                                     record;
+  logic                                             root_load;
+
+  // Format and recovery sweep
+  logic                                             sweep_start;
+  logic                                             sweep_format;
+  logic                                             sweep_halt;
+  logic                                             sweep_done;
+  logic                                             sweep_ok;
+  logic                                             sweep_busy;
+  logic         [     EntryWidth-1:0]               sweep_root;
+  logic                                             sweep_fault_valid;
+  fault_t                                           sweep_fault;
+  logic                                             rec_aes_valid;
+  aes_req_t                                         rec_aes_req;
+  logic                                             rec_aes_ready;
+  logic         [          Pipes-1:0]               rec_aes_rsp_valid;
+  aes_rsp_t     [          Pipes-1:0]               rec_aes_rsp;
+  logic                                             rec_ghash_valid;
+  ghash_req_t                                       rec_ghash_req;
+  logic                                             rec_ghash_ready;
+  logic                                             rec_ghash_rsp_valid;
+  ghash_rsp_t                                       rec_ghash_rsp;
 
   // Host lines
   logic                                             line_req_valid;
@@ -132,16 +159,17 @@ module ime_top
   ghash_rsp_t                                       ghash_wr_rsp;
 
   // Memory clients
-  logic                                             data_rd_valid;
-  logic                                             data_rd_ready;
-  data_rd_req_t                                     data_rd_req;
-  logic                                             data_rd_rsp_valid;
-  data_rd_rsp_t                                     data_rd_rsp;
-  logic                                             data_wr_valid;
-  logic                                             data_wr_ready;
-  data_wr_req_t                                     data_wr_req;
-  logic                                             data_wr_rsp_valid;
-  data_wr_rsp_t                                     data_wr_rsp;
+  // Data port 0 is the line data path, port 1 the sweep and port 2 re-encryption
+  logic         [      DataPorts-1:0]               data_rd_valid;
+  logic         [      DataPorts-1:0]               data_rd_ready;
+  data_rd_req_t [      DataPorts-1:0]               data_rd_req;
+  logic         [      DataPorts-1:0]               data_rd_rsp_valid;
+  data_rd_rsp_t [      DataPorts-1:0]               data_rd_rsp;
+  logic         [      DataPorts-1:0]               data_wr_valid;
+  logic         [      DataPorts-1:0]               data_wr_ready;
+  data_wr_req_t [      DataPorts-1:0]               data_wr_req;
+  logic         [      DataPorts-1:0]               data_wr_rsp_valid;
+  data_wr_rsp_t [      DataPorts-1:0]               data_wr_rsp;
   logic         [      MetaPorts-1:0]               meta_valid;
   meta_req_t    [      MetaPorts-1:0]               meta_req;
   logic         [      MetaPorts-1:0]               meta_ready;
@@ -181,6 +209,7 @@ module ime_top
   logic                                             probe_ready;
   logic                                             probe_rsp_valid;
   logic                                             probe_on_chip;
+  logic         [       PinWidth-1:0]               chain_pins;
   logic         [                3:0]               stop_loss_bound;
   logic                                             ctr_flush_done;
   logic                                             chains_live;
@@ -216,16 +245,6 @@ module ime_top
   aes_req_t                                         reenc_aes_req;
   logic         [          Pipes-1:0]               reenc_aes_rsp_valid;
   aes_rsp_t     [          Pipes-1:0]               reenc_aes_rsp;
-  logic                                             reenc_rd_valid;
-  logic                                             reenc_rd_ready;
-  data_rd_req_t                                     reenc_rd_req;
-  logic                                             reenc_rd_rsp_valid;
-  data_rd_rsp_t                                     reenc_rd_rsp;
-  logic                                             reenc_wr_valid;
-  logic                                             reenc_wr_ready;
-  data_wr_req_t                                     reenc_wr_req;
-  logic                                             reenc_wr_rsp_valid;
-  data_wr_rsp_t                                     reenc_wr_rsp;
   logic                                             reenc_ghash_valid;
   logic                                             reenc_ghash_ready;
   ghash_req_t                                       reenc_ghash_req;
@@ -289,7 +308,8 @@ module ime_top
   for (genvar k = 0; k < Levels; k++) begin : g_level_fault
     assign faults[4+k] = level_fault_valid[k] ? level_fault[k] : '0;
   end
-  assign faults[Levels+4] = reenc_fault;
+  assign faults[Levels+4] = sweep_fault_valid ? sweep_fault : '0;
+  assign faults[Levels+5] = reenc_fault;
 
   // Engine mode
   ime_mode #(
@@ -308,6 +328,15 @@ module ime_top
       .boot_config_err_i (boot_config_err),
       .boot_run_i        (boot_run),
       .boot_recover_i    (boot_recover),
+      .generation_i      (generation),
+      .sweep_start_o     (sweep_start),
+      .sweep_format_o    (sweep_format),
+      .sweep_halt_o      (sweep_halt),
+      .sweep_done_i      (sweep_done),
+      .sweep_ok_i        (sweep_ok),
+      .sweep_busy_i      (sweep_busy),
+      .mem_writes_idle_i (mem_writes_idle),
+      .root_load_o       (root_load),
       .lock_i            (lock),
       .meta_fail_i       (verify_lock),
       .pf_warn_ni        (pf_warn_ni),
@@ -332,12 +361,64 @@ module ime_top
   assign write_done = line_done_valid && line_done_ready && (line_done.op == LineWrite);
   assign quiet      = ctr_idle && !chains_live && (level_idle == '1) && mem_idle && !reenc_busy;
 
-  // Status kept for the drain bound and the chain window, not used by any unit yet
+  // Status kept for the drain bound and the chain window, not used by any unit yet, and
+  // the probe's bits above the level-1 node index
   logic unused_status;
-  assign unused_status = ^{mem_writes_idle, head_seq, verify_fail, probe_node};
+  assign unused_status = ^{head_seq, verify_fail, probe_node};
+
+  // Recovery takes the root and N of the newest record, the other fields stay in ime_root
+  logic unused_record;
+  assign unused_record = ^{record.magic, record.seq, record.state, record.generation,
+                           record.region_log2, record.stop_loss[7:4], record.zero};
+
+  // Format and recovery over the configured region
+  ime_recover #(
+      .Cfg(Cfg)
+  ) u_recover (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .ctl_i              (ctl),
+      .start_i            (sweep_start),
+      .format_i           (sweep_format),
+      .generation_i       (generation),
+      .stop_loss_i        (record.stop_loss[3:0]),
+      .root_expect_i      (record.root),
+      .halt_i             (sweep_halt),
+      .done_o             (sweep_done),
+      .ok_o               (sweep_ok),
+      .root_o             (sweep_root),
+      .busy_o             (sweep_busy),
+      .fault_valid_o      (sweep_fault_valid),
+      .fault_o            (sweep_fault),
+      .aes_valid_o        (rec_aes_valid),
+      .aes_req_o          (rec_aes_req),
+      .aes_ready_i        (rec_aes_ready),
+      .aes_rsp_valid_i    (rec_aes_rsp_valid),
+      .aes_rsp_i          (rec_aes_rsp),
+      .ghash_valid_o      (rec_ghash_valid),
+      .ghash_req_o        (rec_ghash_req),
+      .ghash_ready_i      (rec_ghash_ready),
+      .ghash_rsp_valid_i  (rec_ghash_rsp_valid),
+      .ghash_rsp_i        (rec_ghash_rsp),
+      .data_rd_valid_o    (data_rd_valid[RecoverData]),
+      .data_rd_req_o      (data_rd_req[RecoverData]),
+      .data_rd_ready_i    (data_rd_ready[RecoverData]),
+      .data_rd_rsp_valid_i(data_rd_rsp_valid[RecoverData]),
+      .data_rd_rsp_i      (data_rd_rsp[RecoverData]),
+      .data_wr_valid_o    (data_wr_valid[RecoverData]),
+      .data_wr_req_o      (data_wr_req[RecoverData]),
+      .data_wr_ready_i    (data_wr_ready[RecoverData]),
+      .data_wr_rsp_valid_i(data_wr_rsp_valid[RecoverData]),
+      .data_wr_rsp_i      (data_wr_rsp[RecoverData]),
+      .meta_valid_o       (meta_valid[RecoverMeta]),
+      .meta_req_o         (meta_req[RecoverMeta]),
+      .meta_ready_i       (meta_ready[RecoverMeta]),
+      .meta_rsp_valid_i   (meta_rsp_valid[RecoverMeta]),
+      .meta_rsp_i         (meta_rsp[RecoverMeta])
+  );
 
   // A falling pf_warn_ni ends normal operation until reset, so no page starts re-encryption
-  // after it and writes waiting for one are refused
+  // after it, also in HALTED where the counter cache no longer sees a drain
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       pf_seen_q <= 1'b0;
@@ -396,7 +477,7 @@ module ime_top
       .rst_ni              (rst_n),
       .ctl_i               (ctl),
       .lock_i              (lock),
-      .drain_i             (pf_seen_q),
+      .drain_i             (mode_state == StateDraining),
       .writes_open_i       (writes_open),
       .inc_pending_o       (inc_pending),
       .req_valid_i         (line_req_valid),
@@ -417,6 +498,7 @@ module ime_top
       .hash_rsp_i          (hash_rsp[0]),
       .chain_valid_o       (chain_valid[0]),
       .chain_o             (chain[0]),
+      .chain_pins_o        (chain_pins),
       .chain_ready_i       (chain_ready[0]),
       .check_valid_o       (check_valid[0]),
       .check_o             (check[0]),
@@ -449,13 +531,9 @@ module ime_top
       .fault_o             (ctr_fault)
   );
 
-  assign probe_ready     = 1'b1;
-  assign probe_rsp_valid = probe_valid;
-  assign probe_on_chip   = 1'b0;
-
-  assign check_bad[0]    = 1'b0;
-  assign end_valid[0]    = 1'b0;
-  assign end_rec[0]      = '0;
+  assign check_bad[0] = 1'b0;
+  assign end_valid[0] = 1'b0;
+  assign end_rec[0]   = '0;
 
   // Levels 1 to H
   for (genvar k = 1; k <= Levels; k++) begin : g_level
@@ -468,13 +546,19 @@ module ime_top
     logic                 level_probe_rsp_valid;
     logic                 level_probe_on_chip;
 
-    // Probes stay off until the counter cache tells level 1 which pins a chain releases,
-    // because an unreleased pin blocks the shutdown flush. Every increment then counts as
-    // a level-1 miss for the credit rule.
-    logic                 unused_probe;
-    assign level_probe_valid = 1'b0;
-    assign level_probe_node = '0;
-    assign unused_probe = ^{level_probe_ready, level_probe_rsp_valid, level_probe_on_chip};
+    // Level 1 answers the counter cache's probe and takes back the pins its chains return
+    if (k == 1) begin : g_probe
+      assign level_probe_valid = probe_valid;
+      assign level_probe_node  = NodeWidth'(probe_node);
+      assign probe_ready       = level_probe_ready;
+      assign probe_rsp_valid   = level_probe_rsp_valid;
+      assign probe_on_chip     = level_probe_on_chip;
+    end else begin : g_no_probe
+      logic unused_probe;
+      assign level_probe_valid = 1'b0;
+      assign level_probe_node = '0;
+      assign unused_probe = ^{level_probe_ready, level_probe_rsp_valid, level_probe_on_chip};
+    end
 
     ime_tree_lvl #(
         .Cfg  (Cfg),
@@ -484,7 +568,7 @@ module ime_top
         .rst_ni          (rst_n),
         .chain_valid_i   (chain_valid[k-1]),
         .chain_i         (chain[k-1]),
-        .chain_pins_i    (PinWidth'(0)),
+        .chain_pins_i    ((k == 1) ? chain_pins : PinWidth'(0)),
         .chain_ready_o   (chain_ready[k-1]),
         .chain_valid_o   (chain_valid[k]),
         .chain_o         (chain[k]),
@@ -541,7 +625,7 @@ module ime_top
       .boot_run_o        (boot_run),
       .boot_recover_o    (boot_recover),
       .boot_open_fault_o (),
-      .record_o          (),
+      .record_o          (record),
       .slots_read_o      (),
       .chain_valid_i     (chain_valid[Levels]),
       .chain_i           (chain[Levels]),
@@ -555,8 +639,8 @@ module ime_top
       .release_valid_i   (release_valid),
       .release_i         (release_msg),
       .root_o            (root),
-      .root_load_i       (1'b0),
-      .root_value_i      ('0),
+      .root_load_i       (root_load),
+      .root_value_i      (sweep_root),
       .running_i         (running),
       .lock_i            (lock),
       .meta_fail_i       (verify_lock),
@@ -600,9 +684,7 @@ module ime_top
       .lock_o         (verify_lock)
   );
 
-  // Re-encryption, memory data port 1, the GHASH recovery port and the AES re-encryption
-  // class. Recovery runs only at boot and re-encryption only when running, so the two never
-  // share the GHASH port at once.
+  // Re-encryption
   ime_reenc #(
       .Cfg(Cfg)
   ) u_reenc (
@@ -629,16 +711,16 @@ module ime_top
       .aes_req_o        (reenc_aes_req),
       .aes_rsp_valid_i  (reenc_aes_rsp_valid),
       .aes_rsp_i        (reenc_aes_rsp),
-      .rd_req_valid_o   (reenc_rd_valid),
-      .rd_req_ready_i   (reenc_rd_ready),
-      .rd_req_o         (reenc_rd_req),
-      .rd_rsp_valid_i   (reenc_rd_rsp_valid),
-      .rd_rsp_i         (reenc_rd_rsp),
-      .wr_req_valid_o   (reenc_wr_valid),
-      .wr_req_ready_i   (reenc_wr_ready),
-      .wr_req_o         (reenc_wr_req),
-      .wr_rsp_valid_i   (reenc_wr_rsp_valid),
-      .wr_rsp_i         (reenc_wr_rsp),
+      .rd_req_valid_o   (data_rd_valid[ReencData]),
+      .rd_req_ready_i   (data_rd_ready[ReencData]),
+      .rd_req_o         (data_rd_req[ReencData]),
+      .rd_rsp_valid_i   (data_rd_rsp_valid[ReencData]),
+      .rd_rsp_i         (data_rd_rsp[ReencData]),
+      .wr_req_valid_o   (data_wr_valid[ReencData]),
+      .wr_req_ready_i   (data_wr_ready[ReencData]),
+      .wr_req_o         (data_wr_req[ReencData]),
+      .wr_rsp_valid_i   (data_wr_rsp_valid[ReencData]),
+      .wr_rsp_i         (data_wr_rsp[ReencData]),
       .ghash_req_valid_o(reenc_ghash_valid),
       .ghash_req_ready_i(reenc_ghash_ready),
       .ghash_req_o      (reenc_ghash_req),
@@ -680,16 +762,16 @@ module ime_top
       .wr_pad_req_o        (wr_pad_req),
       .wr_pad_rsp_valid_i  (wr_pad_rsp_valid),
       .wr_pad_rsp_i        (wr_pad_rsp),
-      .data_rd_req_valid_o (data_rd_valid),
-      .data_rd_req_ready_i (data_rd_ready),
-      .data_rd_req_o       (data_rd_req),
-      .data_rd_rsp_valid_i (data_rd_rsp_valid),
-      .data_rd_rsp_i       (data_rd_rsp),
-      .data_wr_req_valid_o (data_wr_valid),
-      .data_wr_req_ready_i (data_wr_ready),
-      .data_wr_req_o       (data_wr_req),
-      .data_wr_rsp_valid_i (data_wr_rsp_valid),
-      .data_wr_rsp_i       (data_wr_rsp),
+      .data_rd_req_valid_o (data_rd_valid[0]),
+      .data_rd_req_ready_i (data_rd_ready[0]),
+      .data_rd_req_o       (data_rd_req[0]),
+      .data_rd_rsp_valid_i (data_rd_rsp_valid[0]),
+      .data_rd_rsp_i       (data_rd_rsp[0]),
+      .data_wr_req_valid_o (data_wr_valid[0]),
+      .data_wr_req_ready_i (data_wr_ready[0]),
+      .data_wr_req_o       (data_wr_req[0]),
+      .data_wr_rsp_valid_i (data_wr_rsp_valid[0]),
+      .data_wr_rsp_i       (data_wr_rsp[0]),
       .wbuf_req_valid_o    (wbuf_req_valid),
       .wbuf_req_ready_i    (wbuf_req_ready),
       .wbuf_req_o          (wbuf_req),
@@ -741,17 +823,34 @@ module ime_top
       .reenc_ready_o      (reenc_aes_ready),
       .reenc_rsp_valid_o  (reenc_aes_rsp_valid),
       .reenc_rsp_o        (reenc_aes_rsp),
-      .recover_valid_i    (1'b0),
-      .recover_req_i      ('0),
-      .recover_ready_o    (),
-      .recover_rsp_valid_o(),
-      .recover_rsp_o      (),
+      .recover_valid_i    (rec_aes_valid),
+      .recover_req_i      (rec_aes_req),
+      .recover_ready_o    (rec_aes_ready),
+      .recover_rsp_valid_o(rec_aes_rsp_valid),
+      .recover_rsp_o      (rec_aes_rsp),
       .hash_valid_i       (hash_valid),
       .hash_req_i         (hash_req),
       .hash_ready_o       (hash_ready),
       .hash_rsp_valid_o   (hash_rsp_valid),
       .hash_rsp_o         (hash_rsp)
   );
+
+  // The GHASH recovery port is shared with re-encryption. Recovery runs only at boot and
+  // re-encryption only while running, so the port follows the sweep's busy flag.
+  logic       ghash_rec_valid;
+  logic       ghash_rec_ready;
+  ghash_req_t ghash_rec_req;
+  logic       ghash_rec_rsp_valid;
+  ghash_rsp_t ghash_rec_rsp;
+
+  assign ghash_rec_valid       = sweep_busy ? rec_ghash_valid : reenc_ghash_valid;
+  assign ghash_rec_req         = sweep_busy ? rec_ghash_req : reenc_ghash_req;
+  assign rec_ghash_ready       = sweep_busy && ghash_rec_ready;
+  assign reenc_ghash_ready     = !sweep_busy && ghash_rec_ready;
+  assign rec_ghash_rsp_valid   = sweep_busy && ghash_rec_rsp_valid;
+  assign reenc_ghash_rsp_valid = !sweep_busy && ghash_rec_rsp_valid;
+  assign rec_ghash_rsp         = ghash_rec_rsp;
+  assign reenc_ghash_rsp       = ghash_rec_rsp;
 
   // GHASH multipliers
   ime_ghash #(
@@ -772,11 +871,11 @@ module ime_top
       .wr_req_i       (ghash_wr_req),
       .wr_rsp_valid_o (ghash_wr_rsp_valid),
       .wr_rsp_o       (ghash_wr_rsp),
-      .rec_req_valid_i(reenc_ghash_valid),
-      .rec_req_ready_o(reenc_ghash_ready),
-      .rec_req_i      (reenc_ghash_req),
-      .rec_rsp_valid_o(reenc_ghash_rsp_valid),
-      .rec_rsp_o      (reenc_ghash_rsp)
+      .rec_req_valid_i(ghash_rec_valid),
+      .rec_req_ready_o(ghash_rec_ready),
+      .rec_req_i      (ghash_rec_req),
+      .rec_rsp_valid_o(ghash_rec_rsp_valid),
+      .rec_rsp_o      (ghash_rec_rsp)
   );
 
   // Memory master
@@ -784,22 +883,22 @@ module ime_top
       .Cfg         (Cfg),
       .mem_req_t   (mem_req_t),
       .mem_rsp_t   (mem_rsp_t),
-      .NumDataPorts(2),
+      .NumDataPorts(DataPorts),
       .NumMetaPorts(MetaPorts)
   ) u_mem_mst (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
       .ctl_i              (ctl),
-      .data_rd_valid_i    ({reenc_rd_valid, data_rd_valid}),
-      .data_rd_req_i      ({reenc_rd_req, data_rd_req}),
-      .data_rd_ready_o    ({reenc_rd_ready, data_rd_ready}),
-      .data_rd_rsp_valid_o({reenc_rd_rsp_valid, data_rd_rsp_valid}),
-      .data_rd_rsp_o      ({reenc_rd_rsp, data_rd_rsp}),
-      .data_wr_valid_i    ({reenc_wr_valid, data_wr_valid}),
-      .data_wr_req_i      ({reenc_wr_req, data_wr_req}),
-      .data_wr_ready_o    ({reenc_wr_ready, data_wr_ready}),
-      .data_wr_rsp_valid_o({reenc_wr_rsp_valid, data_wr_rsp_valid}),
-      .data_wr_rsp_o      ({reenc_wr_rsp, data_wr_rsp}),
+      .data_rd_valid_i    (data_rd_valid),
+      .data_rd_req_i      (data_rd_req),
+      .data_rd_ready_o    (data_rd_ready),
+      .data_rd_rsp_valid_o(data_rd_rsp_valid),
+      .data_rd_rsp_o      (data_rd_rsp),
+      .data_wr_valid_i    (data_wr_valid),
+      .data_wr_req_i      (data_wr_req),
+      .data_wr_ready_o    (data_wr_ready),
+      .data_wr_rsp_valid_o(data_wr_rsp_valid),
+      .data_wr_rsp_o      (data_wr_rsp),
       .meta_valid_i       (meta_valid),
       .meta_req_i         (meta_req),
       .meta_ready_o       (meta_ready),
@@ -810,5 +909,20 @@ module ime_top
       .idle_o             (mem_idle),
       .writes_idle_o      (mem_writes_idle)
   );
+
+`ifndef SYNTHESIS
+  // Recovery and re-encryption share the GHASH recovery port
+  recovery_and_reenc_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(sweep_busy && reenc_busy))
+  else $error("recovery and re-encryption active at once");
+
+  reenc_ghash_outside_recovery :
+  assert property (@(posedge clk_i) disable iff (!rst_n) reenc_ghash_valid |-> !sweep_busy)
+  else $error("re-encryption asked for GHASH during recovery");
+
+  recovery_ghash_while_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_n) rec_ghash_valid |-> sweep_busy)
+  else $error("recovery asked for GHASH while not busy");
+`endif
 
 endmodule
