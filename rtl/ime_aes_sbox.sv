@@ -1,10 +1,11 @@
-// AES S-boxes for several bytes, in composite-field and bit-sliced form
+// AES S-boxes for several bytes, as a shared gate network of 32 ANDs and 83 XORs
 
-// Each byte is mapped into GF((2^4)^2), with GF(2^4) = GF(2)[x]/(x^4 + x + 1) and
-// y^2 = y + x^3, where the inverse costs three 4-bit multiplies and a 4-bit inverse. The
-// inverse map and the AES affine step are merged into one output matrix. We keep the bytes
-// bit-sliced (plane j holds bit j of every byte), so every step below works on all bytes
-// at once and the simulator sees one expression per plane rather than one per byte.
+// We use the published depth-16 circuit of Boyar and Peralta: a linear layer of 23 XORs
+// takes the byte into GF((2^4)^2) coordinates, a nonlinear middle of 32 ANDs and 30 XORs
+// inverts, and a linear layer of 30 XORs with four XNORs maps back and adds the affine
+// constant. Bytes are bit-sliced (plane j holds bit j of every byte) so each gate below
+// works on all bytes at once. Keep the gates as written, because regrouping them by the
+// bit order of the byte loses the sharing that makes the network small.
 module ime_aes_sbox #(
     parameter int unsigned Bytes = 16
 ) (
@@ -13,94 +14,156 @@ module ime_aes_sbox #(
 );
 
   typedef logic [Bytes-1:0] plane_t;
-  typedef plane_t [3:0] nibble_t;
-  typedef plane_t [7:0] octet_t;
 
-  localparam logic [7:0] AffineConst = 8'h63;
-
-  // Row j lists the input bits that sum to output bit j. MapIn sends x to 0x20 (x times y),
-  // a root of x^8 + x^4 + x^3 + x + 1 in the composite field, and MapOut is its inverse
-  // followed by the affine matrix.
-  localparam logic [7:0][7:0] MapIn = {8'ha0, 8'hac, 8'hd2, 8'h70, 8'h18, 8'hfc, 8'h04, 8'ha1};
-  localparam logic [7:0][7:0] MapOut = {8'h06, 8'hd0, 8'hee, 8'h3b, 8'h25, 8'h69, 8'h3f, 8'h45};
-
-  function automatic octet_t map_planes(octet_t planes, logic [7:0][7:0] rows);
-    octet_t result;
-    for (int j = 0; j < 8; j++) begin
-      result[j] = '0;
-      for (int i = 0; i < 8; i++) begin
-        if (rows[j][i]) result[j] ^= planes[i];
-      end
-    end
-    return result;
-  endfunction
-
-  // Product reduced with x^4 = x + 1
-  function automatic nibble_t gf16_mul(nibble_t a, nibble_t b);
-    plane_t [6:0] p;
-    p[0] = a[0] & b[0];
-    p[1] = (a[1] & b[0]) ^ (a[0] & b[1]);
-    p[2] = (a[2] & b[0]) ^ (a[1] & b[1]) ^ (a[0] & b[2]);
-    p[3] = (a[3] & b[0]) ^ (a[2] & b[1]) ^ (a[1] & b[2]) ^ (a[0] & b[3]);
-    p[4] = (a[3] & b[1]) ^ (a[2] & b[2]) ^ (a[1] & b[3]);
-    p[5] = (a[3] & b[2]) ^ (a[2] & b[3]);
-    p[6] = a[3] & b[3];
-    return {p[3] ^ p[6], p[2] ^ p[5] ^ p[6], p[1] ^ p[4] ^ p[5], p[0] ^ p[4]};
-  endfunction
-
-  function automatic nibble_t gf16_square(nibble_t a);
-    return {a[3], a[1] ^ a[3], a[2], a[0] ^ a[2]};
-  endfunction
-
-  function automatic nibble_t gf16_times_x3(nibble_t a);
-    return {a[0] ^ a[3], a[2] ^ a[3], a[1] ^ a[2], a[1]};
-  endfunction
-
-  // Inverse in algebraic normal form, zero maps to zero
-  function automatic nibble_t gf16_inverse(nibble_t a);
-    nibble_t r;
-    r[0] = a[0] ^ a[1] ^ a[2] ^ (a[0] & a[2]) ^ (a[1] & a[2]) ^ (a[0] & a[1] & a[2]) ^ a[3]
-        ^ (a[1] & a[2] & a[3]);
-    r[1] = (a[0] & a[1]) ^ (a[0] & a[2]) ^ (a[1] & a[2]) ^ a[3] ^ (a[1] & a[3])
-        ^ (a[0] & a[1] & a[3]);
-    r[2] = (a[0] & a[1]) ^ a[2] ^ (a[0] & a[2]) ^ a[3] ^ (a[0] & a[3]) ^ (a[0] & a[2] & a[3]);
-    r[3] = a[1] ^ a[2] ^ a[3] ^ (a[0] & a[3]) ^ (a[1] & a[3]) ^ (a[2] & a[3])
-        ^ (a[1] & a[2] & a[3]);
-    return r;
-  endfunction
-
-  octet_t  in_planes;
-  octet_t  mapped;
-  nibble_t high;
-  nibble_t low;
-  nibble_t norm;
-  nibble_t norm_inverse;
-  octet_t  inverse;
-  octet_t  out_planes;
+  // Input planes, u[0] is the most significant bit of each byte
+  plane_t [7:0] u;
+  plane_t [27:1] t;
+  plane_t [63:1] m;
+  plane_t [29:0] l;
+  plane_t [7:0] s;
 
   always_comb begin
     for (int n = 0; n < Bytes; n++) begin
       for (int j = 0; j < 8; j++) begin
-        in_planes[j][n] = data_i[n][j];
-        data_o[n][j] = out_planes[j][n];
+        u[j][n] = data_i[n][7-j];
+        data_o[n][7-j] = s[j][n];
       end
     end
   end
 
-  assign mapped = map_planes(in_planes, MapIn);
-  assign high = mapped[7:4];
-  assign low = mapped[3:0];
+  // Top linear layer
+  assign t[1] = u[0] ^ u[3];
+  assign t[2] = u[0] ^ u[5];
+  assign t[3] = u[0] ^ u[6];
+  assign t[4] = u[3] ^ u[5];
+  assign t[5] = u[4] ^ u[6];
+  assign t[6] = t[1] ^ t[5];
+  assign t[7] = u[1] ^ u[2];
+  assign t[8] = u[7] ^ t[6];
+  assign t[9] = u[7] ^ t[7];
+  assign t[10] = t[6] ^ t[7];
+  assign t[11] = u[1] ^ u[5];
+  assign t[12] = u[2] ^ u[5];
+  assign t[13] = t[3] ^ t[4];
+  assign t[14] = t[6] ^ t[11];
+  assign t[15] = t[5] ^ t[11];
+  assign t[16] = t[5] ^ t[12];
+  assign t[17] = t[9] ^ t[16];
+  assign t[18] = u[3] ^ u[7];
+  assign t[19] = t[7] ^ t[18];
+  assign t[20] = t[1] ^ t[19];
+  assign t[21] = u[6] ^ u[7];
+  assign t[22] = t[7] ^ t[21];
+  assign t[23] = t[2] ^ t[22];
+  assign t[24] = t[2] ^ t[10];
+  assign t[25] = t[20] ^ t[17];
+  assign t[26] = t[3] ^ t[16];
+  assign t[27] = t[1] ^ t[12];
 
-  // Inverse of high*y + low
-  assign norm = gf16_times_x3(gf16_square(high)) ^ gf16_mul(high, low) ^ gf16_square(low);
-  assign norm_inverse = gf16_inverse(norm);
-  assign inverse = {gf16_mul(high, norm_inverse), gf16_mul(high ^ low, norm_inverse)};
+  // Inversion in the composite field
+  assign m[1] = t[13] & t[6];
+  assign m[2] = t[23] & t[8];
+  assign m[3] = t[14] ^ m[1];
+  assign m[4] = t[19] & u[7];
+  assign m[5] = m[4] ^ m[1];
+  assign m[6] = t[3] & t[16];
+  assign m[7] = t[22] & t[9];
+  assign m[8] = t[26] ^ m[6];
+  assign m[9] = t[20] & t[17];
+  assign m[10] = m[9] ^ m[6];
+  assign m[11] = t[1] & t[15];
+  assign m[12] = t[4] & t[27];
+  assign m[13] = m[12] ^ m[11];
+  assign m[14] = t[2] & t[10];
+  assign m[15] = m[14] ^ m[11];
+  assign m[16] = m[3] ^ m[2];
+  assign m[17] = m[5] ^ t[24];
+  assign m[18] = m[8] ^ m[7];
+  assign m[19] = m[10] ^ m[15];
+  assign m[20] = m[16] ^ m[13];
+  assign m[21] = m[17] ^ m[15];
+  assign m[22] = m[18] ^ m[13];
+  assign m[23] = m[19] ^ t[25];
+  assign m[24] = m[22] ^ m[23];
+  assign m[25] = m[22] & m[20];
+  assign m[26] = m[21] ^ m[25];
+  assign m[27] = m[20] ^ m[21];
+  assign m[28] = m[23] ^ m[25];
+  assign m[29] = m[28] & m[27];
+  assign m[30] = m[26] & m[24];
+  assign m[31] = m[20] & m[23];
+  assign m[32] = m[27] & m[31];
+  assign m[33] = m[27] ^ m[25];
+  assign m[34] = m[21] & m[22];
+  assign m[35] = m[24] & m[34];
+  assign m[36] = m[24] ^ m[25];
+  assign m[37] = m[21] ^ m[29];
+  assign m[38] = m[32] ^ m[33];
+  assign m[39] = m[23] ^ m[30];
+  assign m[40] = m[35] ^ m[36];
+  assign m[41] = m[38] ^ m[40];
+  assign m[42] = m[37] ^ m[39];
+  assign m[43] = m[37] ^ m[38];
+  assign m[44] = m[39] ^ m[40];
+  assign m[45] = m[42] ^ m[41];
+  assign m[46] = m[44] & t[6];
+  assign m[47] = m[40] & t[8];
+  assign m[48] = m[39] & u[7];
+  assign m[49] = m[43] & t[16];
+  assign m[50] = m[38] & t[9];
+  assign m[51] = m[37] & t[17];
+  assign m[52] = m[42] & t[15];
+  assign m[53] = m[45] & t[27];
+  assign m[54] = m[41] & t[10];
+  assign m[55] = m[44] & t[13];
+  assign m[56] = m[40] & t[23];
+  assign m[57] = m[39] & t[19];
+  assign m[58] = m[43] & t[3];
+  assign m[59] = m[38] & t[22];
+  assign m[60] = m[37] & t[20];
+  assign m[61] = m[42] & t[1];
+  assign m[62] = m[45] & t[4];
+  assign m[63] = m[41] & t[2];
 
-  always_comb begin
-    out_planes = map_planes(inverse, MapOut);
-    for (int j = 0; j < 8; j++) begin
-      if (AffineConst[j]) out_planes[j] = ~out_planes[j];
-    end
-  end
+  // Bottom linear layer with the affine constant
+  assign l[0] = m[61] ^ m[62];
+  assign l[1] = m[50] ^ m[56];
+  assign l[2] = m[46] ^ m[48];
+  assign l[3] = m[47] ^ m[55];
+  assign l[4] = m[54] ^ m[58];
+  assign l[5] = m[49] ^ m[61];
+  assign l[6] = m[62] ^ l[5];
+  assign l[7] = m[46] ^ l[3];
+  assign l[8] = m[51] ^ m[59];
+  assign l[9] = m[52] ^ m[53];
+  assign l[10] = m[53] ^ l[4];
+  assign l[11] = m[60] ^ l[2];
+  assign l[12] = m[48] ^ m[51];
+  assign l[13] = m[50] ^ l[0];
+  assign l[14] = m[52] ^ m[61];
+  assign l[15] = m[55] ^ l[1];
+  assign l[16] = m[56] ^ l[0];
+  assign l[17] = m[57] ^ l[1];
+  assign l[18] = m[58] ^ l[8];
+  assign l[19] = m[63] ^ l[4];
+  assign l[20] = l[0] ^ l[1];
+  assign l[21] = l[1] ^ l[7];
+  assign l[22] = l[3] ^ l[12];
+  assign l[23] = l[18] ^ l[2];
+  assign l[24] = l[15] ^ l[9];
+  assign l[25] = l[6] ^ l[10];
+  assign l[26] = l[7] ^ l[9];
+  assign l[27] = l[8] ^ l[10];
+  assign l[28] = l[11] ^ l[14];
+  assign l[29] = l[11] ^ l[17];
+
+  assign s[0] = l[6] ^ l[24];
+  assign s[1] = ~(l[16] ^ l[26]);
+  assign s[2] = ~(l[19] ^ l[28]);
+  assign s[3] = l[6] ^ l[21];
+  assign s[4] = l[20] ^ l[22];
+  assign s[5] = l[25] ^ l[29];
+  assign s[6] = ~(l[13] ^ l[27]);
+  assign s[7] = ~(l[6] ^ l[23]);
 
 endmodule
