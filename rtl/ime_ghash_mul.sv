@@ -1,11 +1,11 @@
 // GF(2^128) multiplier in GCM bit order, three pipeline stages
 //
-// One level of Karatsuba turns the product into three 64x64 carry-less products
-// (low halves, high halves and the sums of the halves). Each of them is accumulated
-// over the three stages, a third of the first operand's bits per stage, and the last
-// stage recombines the halves and reduces modulo x^128 + x^7 + x^2 + x + 1. GCM puts
-// the coefficient of x^0 in bit 127, so operands are bit-reversed on the way in and the
-// product on the way out.
+// Two levels of Karatsuba turn the product into nine 32x32 carry-less products. Each
+// stage takes a third of the first operand's bits in every one of them, recombines the
+// nine partial products and reduces the result modulo x^128 + x^7 + x^2 + x + 1, which
+// is all linear, so the stages only pass a 128-bit sum on. GCM puts the coefficient of
+// x^0 in bit 127, so operands are bit-reversed on the way in and the product on the way
+// out.
 
 module ime_ghash_mul #(
     localparam int unsigned Width = ime_pkg::BlockWidth
@@ -19,31 +19,60 @@ module ime_ghash_mul #(
     output logic [Width-1:0] product_o
 );
 
-  localparam int unsigned Half = Width / 2;
-  localparam int unsigned PartWidth = 2 * Half - 1;
+  localparam int unsigned Quarter = Width / 4;
+  localparam int unsigned Operands = 9;
+  localparam int unsigned SmallWidth = 2 * Quarter - 1;
+  localparam int unsigned HalfWidth = Width - 1;
   localparam int unsigned FullWidth = 2 * Width - 1;
-  localparam int unsigned Parts = 3;
   localparam int unsigned Stages = 3;
 
-  // First bit of the operand handled in each stage
-  localparam int unsigned Cut1 = 22;
-  localparam int unsigned Cut2 = 43;
+  // First bit of every 32-bit operand handled in each stage
+  localparam int unsigned Cut1 = 11;
+  localparam int unsigned Cut2 = 22;
 
-  typedef logic [PartWidth-1:0] part_t;
-  typedef logic [Half-1:0] half_t;
+  typedef logic [3:0][Quarter-1:0] quarters_t;
+  typedef logic [Operands-1:0][Quarter-1:0] operands_t;
+  typedef logic [SmallWidth-1:0] small_t;
+  typedef logic [HalfWidth-1:0] half_t;
 
-  // Carry-less product of a[hi-1:lo] and b, shifted into place
-  function automatic part_t clmul_range(half_t a, half_t b, int unsigned lo, int unsigned hi);
-    part_t acc;
+  function automatic logic [Width-1:0] bit_reverse(logic [Width-1:0] value);
+    return {<<{value}};
+  endfunction
+
+  // Karatsuba operands, three per half and three for the sum of the halves
+  function automatic operands_t karatsuba_operands(quarters_t q);
+    operands_t o;
+    o[0] = q[0];
+    o[1] = q[1];
+    o[2] = q[0] ^ q[1];
+    o[3] = q[2];
+    o[4] = q[3];
+    o[5] = q[2] ^ q[3];
+    o[6] = q[0] ^ q[2];
+    o[7] = q[1] ^ q[3];
+    o[8] = o[6] ^ o[7];
+    return o;
+  endfunction
+
+  // Carry-less product of a[hi-1:lo] and b
+  function automatic small_t clmul_range(logic [Quarter-1:0] a, logic [Quarter-1:0] b,
+                                         int unsigned lo, int unsigned hi);
+    small_t acc;
     acc = '0;
     for (int unsigned i = lo; i < hi; i++) begin
-      acc ^= {PartWidth{a[i]}} & (PartWidth'(b) << i);
+      acc ^= {SmallWidth{a[i]}} & (SmallWidth'(b) << i);
     end
     return acc;
   endfunction
 
-  function automatic logic [Width-1:0] bit_reverse(logic [Width-1:0] value);
-    return {<<{value}};
+  function automatic half_t combine_small(small_t low, small_t high, small_t mid);
+    return (HalfWidth'(high) << (2 * Quarter)) ^ (HalfWidth'(low ^ high ^ mid) << Quarter) ^
+        HalfWidth'(low);
+  endfunction
+
+  function automatic logic [FullWidth-1:0] combine_half(half_t low, half_t high, half_t mid);
+    return (FullWidth'(high) << Width) ^ (FullWidth'(low ^ high ^ mid) << (Width / 2)) ^
+        FullWidth'(low);
   endfunction
 
   // Fold bits 254..128 down twice with x^128 = x^7 + x^2 + x + 1
@@ -59,21 +88,29 @@ module ime_ghash_mul #(
         (Width'(spill) << 2) ^ (Width'(spill) << 7);
   endfunction
 
-  // Karatsuba operands
-  logic  [Width-1:0] a_poly;
-  logic  [Width-1:0] b_poly;
-  half_t             a_part [Parts];
-  half_t             b_part [Parts];
+  // Reduced product over bits [hi-1:lo] of every operand of a
+  function automatic logic [Width-1:0] partial_product(quarters_t a, quarters_t b, int unsigned lo,
+                                                       int unsigned hi);
+    operands_t a_ops;
+    operands_t b_ops;
+    small_t [Operands-1:0] products;
+    half_t [2:0] halves;
+    a_ops = karatsuba_operands(a);
+    b_ops = karatsuba_operands(b);
+    for (int unsigned k = 0; k < Operands; k++) begin
+      products[k] = clmul_range(a_ops[k], b_ops[k], lo, hi);
+    end
+    for (int unsigned j = 0; j < 3; j++) begin
+      halves[j] = combine_small(products[3*j], products[3*j+1], products[3*j+2]);
+    end
+    return reduce(combine_half(halves[0], halves[1], halves[2]));
+  endfunction
+
+  quarters_t a_poly;
+  quarters_t b_poly;
 
   assign a_poly = bit_reverse(a_i);
   assign b_poly = bit_reverse(b_i);
-
-  assign a_part[0] = a_poly[Half-1:0];
-  assign a_part[1] = a_poly[Width-1:Half];
-  assign a_part[2] = a_poly[Half-1:0] ^ a_poly[Width-1:Half];
-  assign b_part[0] = b_poly[Half-1:0];
-  assign b_part[1] = b_poly[Width-1:Half];
-  assign b_part[2] = b_poly[Half-1:0] ^ b_poly[Width-1:Half];
 
   logic [Stages-1:0] valid_q;
 
@@ -85,56 +122,28 @@ module ime_ghash_mul #(
     end
   end
 
-  // Stage 1
-  part_t                 stage1_acc_q[Parts];
-  logic  [Half-Cut1-1:0] stage1_a_q  [Parts];
-  half_t                 stage1_b_q  [Parts];
+  // Stage registers are data, valid_q qualifies them
+  logic [Width-1:0] stage1_sum_q;
+  quarters_t        stage1_a_q;
+  quarters_t        stage1_b_q;
+  logic [Width-1:0] stage2_sum_q;
+  quarters_t        stage2_a_q;
+  quarters_t        stage2_b_q;
+  logic [Width-1:0] product_q;
 
+  // Operand bits below the cut of a stage are never read again
   always_ff @(posedge clk_i) begin
-    if (in_valid_i) begin
-      for (int unsigned k = 0; k < Parts; k++) begin
-        stage1_acc_q[k] <= clmul_range(a_part[k], b_part[k], 0, Cut1);
-        stage1_a_q[k]   <= a_part[k][Half-1:Cut1];
-        stage1_b_q[k]   <= b_part[k];
-      end
-    end
-  end
-
-  // Stage 2
-  part_t                 stage2_acc_q[Parts];
-  logic  [Half-Cut2-1:0] stage2_a_q  [Parts];
-  half_t                 stage2_b_q  [Parts];
-
-  always_ff @(posedge clk_i) begin
-    if (valid_q[0]) begin
-      for (int unsigned k = 0; k < Parts; k++) begin
-        stage2_acc_q[k] <= stage1_acc_q[k] ^ clmul_range(
-            {stage1_a_q[k], Cut1'(0)}, stage1_b_q[k], Cut1, Cut2
-        );
-        stage2_a_q[k] <= stage1_a_q[k][Half-Cut1-1:Cut2-Cut1];
-        stage2_b_q[k] <= stage1_b_q[k];
-      end
-    end
-  end
-
-  // Stage 3, recombine and reduce
-  part_t                 part_full    [Parts];
-  logic  [FullWidth-1:0] product_full;
-  logic  [    Width-1:0] product_q;
-
-  always_comb begin
-    for (int unsigned k = 0; k < Parts; k++) begin
-      part_full[k] = stage2_acc_q[k] ^
-          clmul_range({stage2_a_q[k], Cut2'(0)}, stage2_b_q[k], Cut2, Half);
-    end
-    product_full = (FullWidth'(part_full[1]) << Width) ^
-        (FullWidth'(part_t'(part_full[2] ^ part_full[0] ^ part_full[1])) << Half) ^
-        FullWidth'(part_full[0]);
+    stage1_sum_q <= partial_product(a_poly, b_poly, 0, Cut1);
+    stage1_a_q   <= a_poly;
+    stage1_b_q   <= b_poly;
+    stage2_sum_q <= stage1_sum_q ^ partial_product(stage1_a_q, stage1_b_q, Cut1, Cut2);
+    stage2_a_q   <= stage1_a_q;
+    stage2_b_q   <= stage1_b_q;
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
-      product_q <= bit_reverse(reduce(product_full));
+      product_q <= bit_reverse(stage2_sum_q ^ partial_product(stage2_a_q, stage2_b_q, Cut2, Quarter));
     end
   end
 
