@@ -53,6 +53,7 @@ package ime_pkg;
     int unsigned  tree_levels;
     int unsigned  aes_pipes;
     int unsigned  ghash_mults;
+    // CMAC jobs live at once, at least one for every stage of every AES pipeline
     int unsigned  cmac_slots;
     int unsigned  rd_outstanding;
     int unsigned  wr_outstanding;
@@ -75,7 +76,7 @@ package ime_pkg;
       tree_levels: 9,
       aes_pipes: 4,
       ghash_mults: 4,
-      cmac_slots: 32,
+      cmac_slots: 64,
       rd_outstanding: 128,
       wr_outstanding: 64,
       ctr_lines: 2048,
@@ -96,7 +97,7 @@ package ime_pkg;
       tree_levels: 7,
       aes_pipes: 1,
       ghash_mults: 1,
-      cmac_slots: 8,
+      cmac_slots: 16,
       rd_outstanding: 32,
       wr_outstanding: 8,
       ctr_lines: 256,

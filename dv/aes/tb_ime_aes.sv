@@ -32,8 +32,11 @@ module tb_ime_aes;
   localparam int unsigned SlotsPerPipe = Cfg.cmac_slots / Cfg.aes_pipes;
 
   // Worst case cycles between two grants: a five-block job on pipelines of which CMAC passes
-  // hold at most SlotsPerPipe of every 15 cycles, plus one pinned CMAC head waiting a pass
-  localparam int unsigned FreeSlotsPerPass = PassCycles - SlotsPerPipe;
+  // hold at most SlotsPerPipe of every 15 cycles, plus one pinned CMAC head waiting a pass.
+  // With a slot for every stage the passes can fill a pipeline, but each job ends within five
+  // passes, so at least a fifth of the stages comes free every pass.
+  localparam int unsigned FreeSlotsPerPass =
+      (SlotsPerPipe + PassCycles / 5 > PassCycles) ? PassCycles / 5 : PassCycles - SlotsPerPipe;
   localparam int unsigned CyclesPerGrant =
       (5 * PassCycles + Pipes * FreeSlotsPerPass - 1) / (Pipes * FreeSlotsPerPass) + PassCycles;
   localparam longint StarveBound = NumHashPorts * WeightSum * CyclesPerGrant;
@@ -672,11 +675,12 @@ module tb_ime_aes;
     check(rate >= 0.95 * Pipes, $sformatf(
           "read pad rate %0.2f below %0d blocks a cycle", rate, Pipes));
 
-    // CMAC jobs on every hash port, limited by the slots
-    jobs = Small ? 40 : 160;
+    // CMAC jobs on every hash port, limited by the slots, enough to last past the window
+    jobs = Small ? 100 : 400;
     start_measure();
     for (int i = 0; i < jobs; i++) push(HashPort0 + i % NumHashPorts, AesCmac, KeyTree, 0, i);
     window_rate(2 * CmacCycles, 2 * CmacCycles, rate);
+    check(port_q[HashPort0].size() != 0, "hash saturation ran dry before the end of its window");
     drain("hash saturation", 6000);
     measuring = 1'b0;
     expected  = real'(Cfg.cmac_slots) * 5.0 / real'(CmacCycles);
