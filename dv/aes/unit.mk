@@ -56,9 +56,9 @@ lint-aes:
 	@set -e; for small in 0 1; do \
 	  echo "lint: verilator ime_aes Small=$$small"; \
 	  $(VERILATOR) --lint-only -Wall $(AES_WAIVE) -f rtl/common.f -f rtl/ime_aes.f \
-	    dv/aes/ime_aes_lint.sv --top-module ime_aes_lint -GSmall=$$small; \
+	    syn/wrappers/ime_aes_syn.sv --top-module ime_aes_syn -GSmall=$$small; \
 	  echo "lint: slang ime_aes Small=$$small"; \
-	  $(SLANG) -q -f rtl/common.f -f rtl/ime_aes.f dv/aes/ime_aes_lint.sv --top ime_aes_lint \
+	  $(SLANG) -q -f rtl/common.f -f rtl/ime_aes.f syn/wrappers/ime_aes_syn.sv --top ime_aes_syn \
 	    -G Small=$$small; \
 	done
 
@@ -67,7 +67,7 @@ elab-aes:
 	@set -e; for small in 0 1; do \
 	  echo "elab: yosys ime_aes Small=$$small"; \
 	  TMPDIR=/tmp $(YOSYS) -q -l $(AES_OUT)/elab_$$small.log -p "read_slang -f rtl/common.f \
-	    -f rtl/ime_aes.f dv/aes/ime_aes_lint.sv --top ime_aes_lint -G Small=$$small; \
-	    hierarchy -check -top ime_aes_lint; proc; flatten; opt_clean; \
+	    -f rtl/ime_aes.f syn/wrappers/ime_aes_syn.sv --top ime_aes_syn -G Small=$$small; \
+	    hierarchy -check -top ime_aes_syn; proc; flatten; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
 	done

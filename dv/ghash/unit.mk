@@ -43,10 +43,10 @@ test-ghash: $(GHASH_VEC)/k1_pow_lh.hex
 lint-ghash:
 	@set -e; for s in 0 1; do \
 	  echo "lint-ghash: Small=$$s"; \
-	  $(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET $(GHASH_FILES) dv/ghash/ime_ghash_lint.sv \
-	    --top-module ime_ghash_lint -GSmall=$$s; \
-	  $(SLANG) -q $(GHASH_FILES) dv/ghash/ime_ghash_lint.sv --top ime_ghash_lint -G Small=$$s; \
-	  $(YOSYS) -q -p "read_slang $(GHASH_FILES) dv/ghash/ime_ghash_lint.sv --top ime_ghash_lint -G Small=$$s; \
-	    hierarchy -check -top ime_ghash_lint; proc; flatten; opt_clean; \
+	  $(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET $(GHASH_FILES) syn/wrappers/ime_ghash_syn.sv \
+	    --top-module ime_ghash_syn -GSmall=$$s; \
+	  $(SLANG) -q $(GHASH_FILES) syn/wrappers/ime_ghash_syn.sv --top ime_ghash_syn -G Small=$$s; \
+	  $(YOSYS) -q -p "read_slang $(GHASH_FILES) syn/wrappers/ime_ghash_syn.sv --top ime_ghash_syn -G Small=$$s; \
+	    hierarchy -check -top ime_ghash_syn; proc; flatten; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
 	done

@@ -10,6 +10,7 @@ VERILATOR_TB_FLAGS ?= --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-fa
 LINE_DP_BUILD := $(BUILD)/line_dp
 LINE_DP_VEC   := $(LINE_DP_BUILD)/vectors
 LINE_DP_FILES := -f rtl/common.f -f rtl/ime_ghash.f -f rtl/ime_line_dp.f
+LINE_DP_LINT_FILES := -f rtl/common.f -f rtl/ime_line_dp.f
 LINE_DP_SRC   := rtl/common.f rtl/ime_ghash.f rtl/ime_line_dp.f \
                  $(shell cat rtl/common.f rtl/ime_ghash.f rtl/ime_line_dp.f) \
                  dv/line_dp/tb_ime_line_dp.sv
@@ -42,10 +43,10 @@ test-line-dp: $(LINE_DP_VEC)/pow_h.hex
 lint-line-dp:
 	@set -e; for s in 0 1; do \
 	  echo "lint-line-dp: Small=$$s"; \
-	  $(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET $(LINE_DP_FILES) dv/line_dp/ime_line_dp_lint.sv \
-	    --top-module ime_line_dp_lint -GSmall=$$s; \
-	  $(SLANG) -q $(LINE_DP_FILES) dv/line_dp/ime_line_dp_lint.sv --top ime_line_dp_lint -G Small=$$s; \
-	  $(YOSYS) -q -p "read_slang $(LINE_DP_FILES) dv/line_dp/ime_line_dp_lint.sv --top ime_line_dp_lint -G Small=$$s; \
-	    hierarchy -check -top ime_line_dp_lint; proc; flatten; opt_clean; \
+	  $(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET $(LINE_DP_LINT_FILES) syn/wrappers/ime_line_dp_syn.sv \
+	    --top-module ime_line_dp_syn -GSmall=$$s; \
+	  $(SLANG) -q $(LINE_DP_LINT_FILES) syn/wrappers/ime_line_dp_syn.sv --top ime_line_dp_syn -G Small=$$s; \
+	  $(YOSYS) -q -p "read_slang $(LINE_DP_LINT_FILES) syn/wrappers/ime_line_dp_syn.sv --top ime_line_dp_syn -G Small=$$s; \
+	    hierarchy -check -top ime_line_dp_syn; proc; flatten; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
 	done

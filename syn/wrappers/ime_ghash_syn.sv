@@ -1,4 +1,4 @@
-// Synthesis top for ime_ghash in either shipped build
+// Synthesis, lint and elaboration top for ime_ghash in either shipped build
 
 module ime_ghash_syn
   import ime_pkg::*;

@@ -1,4 +1,4 @@
-// Synthesis top for ime_line_dp in either shipped build
+// Synthesis, lint and elaboration top for ime_line_dp in either shipped build
 
 module ime_line_dp_syn
   import ime_pkg::*;
