@@ -65,14 +65,16 @@ module ime_ghash_mul #(
     return acc;
   endfunction
 
-  function automatic half_t combine_small(small_t low, small_t high, small_t mid);
-    return (HalfWidth'(high) << (2 * Quarter)) ^ (HalfWidth'(low ^ high ^ mid) << Quarter) ^
-        HalfWidth'(low);
+  function automatic half_t combine_small(small_t low, small_t high, small_t sums);
+    small_t middle;
+    middle = low ^ high ^ sums;
+    return (HalfWidth'(high) << (2 * Quarter)) ^ (HalfWidth'(middle) << Quarter) ^ HalfWidth'(low);
   endfunction
 
-  function automatic logic [FullWidth-1:0] combine_half(half_t low, half_t high, half_t mid);
-    return (FullWidth'(high) << Width) ^ (FullWidth'(low ^ high ^ mid) << (Width / 2)) ^
-        FullWidth'(low);
+  function automatic logic [FullWidth-1:0] combine_half(half_t low, half_t high, half_t sums);
+    half_t middle;
+    middle = low ^ high ^ sums;
+    return (FullWidth'(high) << Width) ^ (FullWidth'(middle) << (Width / 2)) ^ FullWidth'(low);
   endfunction
 
   // Fold bits 254..128 down twice with x^128 = x^7 + x^2 + x + 1
