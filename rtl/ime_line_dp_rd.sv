@@ -72,10 +72,13 @@ module ime_line_dp_rd #(
   } pad_job_t;
 
   typedef struct packed {
-    slot_t                slot;
-    logic                 error;
-    logic [LineWidth-1:0] plain;
+    slot_t slot;
+    logic  error;
   } plain_t;
+
+  typedef logic [$clog2(PlainDepth)-1:0] plain_ptr_t;
+
+  localparam plain_ptr_t LastPlainPtr = plain_ptr_t'(PlainDepth - 1);
 
   typedef struct packed {
     slot_t slot;
@@ -341,7 +344,6 @@ module ime_line_dp_rd #(
 
     plain_in.slot  = check_slot_q;
     plain_in.error = line_error;
-    plain_in.plain = blocks_line(plain_blocks);
   end
 
   assign ghash_req_valid_o = check_valid_q && plain_ready;
@@ -363,6 +365,43 @@ module ime_line_dp_rd #(
       .out_ready_i(result_take),
       .out_data_o (plain_head),
       .count_o    (unused_plain_count)
+  );
+
+  // Plaintext in RAM beside the queue. The head is read again every cycle and the next
+  // entry on a pop, so the output follows the head one cycle after a write. A GHASH answer
+  // takes at least three cycles, so the head is never taken before its data is read.
+  plain_ptr_t                 plain_write_ptr_q;
+  plain_ptr_t                 plain_read_ptr_q;
+  plain_ptr_t                 plain_read_ptr_next;
+  plain_ptr_t                 plain_read_addr;
+  logic       [LineWidth-1:0] plain_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plain_write_ptr_q <= '0;
+      plain_read_ptr_q  <= '0;
+    end else begin
+      if (check_advance) begin
+        plain_write_ptr_q <= (plain_write_ptr_q == LastPlainPtr) ? '0 : plain_write_ptr_q + 1'b1;
+      end
+      if (result_take) plain_read_ptr_q <= plain_read_ptr_next;
+    end
+  end
+
+  assign plain_read_ptr_next = (plain_read_ptr_q == LastPlainPtr) ? '0 : plain_read_ptr_q + 1'b1;
+  assign plain_read_addr = result_take ? plain_read_ptr_next : plain_read_ptr_q;
+
+  ime_ram_1r1w #(
+      .Depth(PlainDepth),
+      .Width(LineWidth)
+  ) u_plain_ram (
+      .clk_i  (clk_i),
+      .we_i   (check_advance),
+      .waddr_i(plain_write_ptr_q),
+      .wdata_i(blocks_line(plain_blocks)),
+      .re_i   (1'b1),
+      .raddr_i(plain_read_addr),
+      .rdata_o(plain_data)
   );
 
   // GHASH answers that find the result stage busy wait here
@@ -399,7 +438,7 @@ module ime_line_dp_rd #(
   assign check_push = ghash_rsp_valid_i && (check_queued || !result_take);
   assign result_match = check_queued ? check_head.match : ghash_rsp_i.match;
   assign result_slot_o = plain_head.slot;
-  assign result_data_o = plain_head.plain;
+  assign result_data_o = plain_data;
   assign result_kind_o = plain_head.error ? FaultMemError : result_match ? FaultNone : FaultDataTag;
 
   // The answer tag only feeds the order check, the tag value is for writes
@@ -512,6 +551,24 @@ module ime_line_dp_rd #(
                    result_valid_o |-> (check_queued ? check_head.slot : check_now.slot) ==
                    plain_head.slot)
   else $error("ime_line_dp_rd GHASH answers out of order");
+
+  logic plain_written_q;
+  plain_ptr_t plain_written_ptr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plain_written_q <= 1'b0;
+      plain_written_ptr_q <= '0;
+    end else begin
+      plain_written_q <= check_advance;
+      plain_written_ptr_q <= plain_write_ptr_q;
+    end
+  end
+
+  plain_read_after_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   result_valid_o |-> !(plain_written_q && plain_written_ptr_q == plain_read_ptr_q))
+  else $error("ime_line_dp_rd plaintext taken in the cycle after its write");
 
   check_stage_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
