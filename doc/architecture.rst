@@ -371,15 +371,18 @@ AES and GHASH sharing
 All AES work goes through ime_aes. Single blocks (recovery trials), five-block counter
 jobs (pads and tag masks) and CMAC jobs (counter blocks and nodes) are tagged requests
 from class ports. An 80-byte CMAC message is five whole blocks, and a hash is five chained
-passes with the subkey K1, which is derived at key load. The CMAC sequencer keeps each
-job's message and chaining value, and a pass returning from a pipeline re-enters before
-new work. A weighted arbiter divides the pipelines between read pads, write pads, hashes,
+passes with the subkey K1, which is derived at key load. The CMAC sequencer keeps the
+messages of its jobs in one RAM a pipeline. A pass returning from a pipeline re-enters it
+in the next cycle, before new work, so its chaining value travels with it and is never
+stored. Every pipeline has 16 job slots, one more than its 15 stages, so hashing can fill
+a pipeline (64 jobs in the large build, 16 in the small one). A weighted arbiter divides the pipelines between read pads, write pads, hashes,
 re-encryption and recovery, so that no class starves and a sequential read stream gets the
 pipelines it needs.
 
-Each pipeline stage holds one round. The S-boxes are a composite-field design, which maps
-a byte into GF((2^4)^2) and inverts it there with three 4-bit multiplies and a 4-bit
-inverse. This is the compact S-box that the area budget assumes.
+Each pipeline stage holds one round. The S-boxes use the published gate network of
+Boyar and Peralta (32 ANDs and 83 XORs, 16 gates deep), which inverts in GF((2^4)^2) with
+its linear maps merged into shared XORs. Round keys of both keys are stored in flops and
+expanded one round key a cycle when a key is loaded.
 
 GHASH over four ciphertext blocks and the length block is written as
 C1 H^5 + C2 H^4 + C3 H^3 + C4 H^2 + L H. H^2 to H^5 and L H are computed once when the
@@ -387,10 +390,11 @@ data key is loaded. A line then needs four independent multiplies instead of a s
 of five. The large build has four multipliers, one line a cycle. The small build has one,
 and read products take priority on it to hold the read latency budget.
 
-Each multiplier is cut into three stages and uses one level of Karatsuba, so a product is
-three 64 by 64 carry-less products (the low halves, the high halves and the sums of the
-halves). Each of them takes a third of the first operand's bits in each stage, and the
-last stage recombines the halves and reduces the result.
+Each multiplier is cut into three stages and uses two levels of Karatsuba, so a product
+is nine 32 by 32 carry-less products. Each stage takes a third of the first operand's bits
+in all nine of them. Recombining the products and reducing the result are linear, so every
+stage does both for its own share and adds the reduced 128-bit result to the sum it
+passes on.
 
 Tags replace the truncated HMAC-SHA1 of the reference designs, which cost hundreds of
 cycles a line. Tree hashing uses CMAC on the same AES pipelines, and the engine carries no
