@@ -202,14 +202,11 @@ module ime_ghash #(
     end
   end
 
+  // Side data shifts without enables, side_line_q qualifies it
   always_ff @(posedge clk_i) begin
-    if (line_issue) begin
-      side_q[0] <= issue_side;
-    end
+    side_q[0] <= issue_side;
     for (int unsigned s = 1; s < MulStages; s++) begin
-      if (side_line_q[s-1]) begin
-        side_q[s] <= side_q[s-1];
-      end
+      side_q[s] <= side_q[s-1];
     end
   end
 
