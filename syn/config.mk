@@ -16,7 +16,7 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
 
-# Flat by default, SYN_HIERARCHY=1 keeps large modules apart in synth_stat.txt
+# SYN_HIERARCHY=1 keeps large modules apart in synth_stat.txt
 export SYNTH_HIERARCHICAL = $(or $(SYN_HIERARCHY),0)
 
 # Every macro the RAM wrappers can choose

@@ -45,20 +45,51 @@ proc path_levels { path_end } {
 
 file delete -force $report_file
 
-# Cells, with SRAM macros counted apart
+# The unit of an instance is the first instance below the top wrapper's own instance,
+# together with the generate blocks above it (g_level[3].u_level). Glue logic of the top
+# counts as "top".
+proc unit_of { name } {
+  set parts [split [string map {"\\" ""} $name] "/."]
+  set parts [lrange $parts 0 end-1]
+  if { [llength $parts] > 0 && [string match "u_top*" [lindex $parts 0]] } {
+    set parts [lrange $parts 1 end]
+  }
+  set unit {}
+  foreach part $parts {
+    lappend unit $part
+    if { ![string match "g_*" $part] } {
+      return [join $unit "."]
+    }
+  }
+  return "top"
+}
+
+# Cells, with SRAM macros counted apart, in total and by unit
 set cells 0
 set flops 0
 set macros 0
 set macro_types [dict create]
+set unit_cells [dict create]
+set unit_flops [dict create]
+set unit_macros [dict create]
 foreach inst [[ord::get_db_block] getInsts] {
   set master [$inst getMaster]
+  set unit [unit_of [$inst getName]]
+  if { ![dict exists $unit_cells $unit] } {
+    dict set unit_cells $unit 0
+    dict set unit_flops $unit 0
+    dict set unit_macros $unit 0
+  }
   if { [$master getType] == "BLOCK" } {
     incr macros
     dict incr macro_types [$master getName]
+    dict incr unit_macros $unit
   } else {
     incr cells
+    dict incr unit_cells $unit
     if { [string match "DFF*" [$master getName]] } {
       incr flops
+      dict incr unit_flops $unit
     }
   }
 }
@@ -70,6 +101,31 @@ dict for {type count} $macro_types {
   line $report_file "  $type $count"
 }
 report_cell_usage -file "$out_dir/cell_usage.json"
+
+# Largest units first. A flat netlist names its gates without their module, so only a run
+# that keeps the hierarchy can be split by unit.
+section $report_file "units"
+set unit_fh [open "$out_dir/units.txt" w]
+if { $::env(SYNTH_HIERARCHICAL) } {
+  set unit_rows {}
+  dict for {unit count} $unit_cells {
+    lappend unit_rows [list $unit $count [dict get $unit_flops $unit] \
+      [dict get $unit_macros $unit]]
+  }
+  set header [format "%-40s %10s %10s %7s" "unit" "cells" "flops" "macros"]
+  line $report_file $header
+  puts $unit_fh $header
+  foreach row [lsort -integer -decreasing -index 1 $unit_rows] {
+    lassign $row unit count unit_flop_count unit_macro_count
+    set text [format "%-40s %10d %10d %7d" $unit $count $unit_flop_count $unit_macro_count]
+    line $report_file $text
+    puts $unit_fh $text
+  }
+} else {
+  line $report_file "flat netlist, not split by unit"
+  puts $unit_fh "flat netlist, not split by unit"
+}
+close $unit_fh
 
 # Setup at the slow corner. Path ends are read out at once, because any later timing
 # command frees them.
@@ -123,5 +179,5 @@ report_checks -path_delay max -scenes WC -format full_clock_expanded \
   -fields {fanout cap slew} -digits 1 >> $report_file
 
 set fh [open "$out_dir/summary.txt" w]
-puts $fh "$name cells $cells macros $macros wns_wc $wns ps levels $worst_levels hold_bc $hold_wns ps"
+puts $fh "$name cells $cells flops $flops macros $macros wns_wc $wns ps levels $worst_levels hold_bc $hold_wns ps"
 close $fh

@@ -1,14 +1,19 @@
 # ASAP7 synthesis and timing in the stock OpenROAD flow
 
-# Each run goes to $(BUILD)/syn/<name>, the top or <BLOCK>_<CFG>, with _hier when
-# SYN_HIERARCHY=1 keeps the module hierarchy
+# Each run goes to $(BUILD)/syn/<name>. A whole build, ime_top_small or ime_top_large, always
+# keeps its module hierarchy. A unit runs as <BLOCK>_<CFG>, with _hier when SYN_HIERARCHY=1
+# keeps its hierarchy too.
 
 SYN_BUILD   := $(BUILD)/syn
 SYN_CORES   ?= 4
 SYN_HIERARCHY ?= 0
 SYN_SUFFIX  := $(if $(filter 1,$(SYN_HIERARCHY)),_hier)
-SYN_SECTIONS := "cells" "setup WC" "paths WC" "hold BC" "worst path WC"
+SYN_SECTIONS := "cells" "units" "setup WC" "paths WC" "hold BC" "worst path WC"
 SYN_TARGET_CELLS := 200000
+
+# Whole builds for make synth. SYN_BUILDS=large runs one alone, and its line replaces that
+# build's line in the summary.
+SYN_BUILDS ?= small large
 
 # Unit file lists, after rtl/common.f
 SYN_LIST_ime_aes     := rtl/ime_aes.f
@@ -21,10 +26,9 @@ syn_sources = $(abspath $(shell sed -e 's://.*::' -e 's:#.*::' $(1)))
 # The flow runs with a clean environment so that our command line stays out of it
 SYN_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKEOVERRIDES -u MAKELEVEL \
            make -C $(FLOW_HOME) --no-print-directory \
-           DESIGN_CONFIG=$(abspath syn/config.mk) SYN_DIR=$(abspath syn) NUM_CORES=$(SYN_CORES) \
-           SYN_HIERARCHY=$(SYN_HIERARCHY)
+           DESIGN_CONFIG=$(abspath syn/config.mk) SYN_DIR=$(abspath syn) NUM_CORES=$(SYN_CORES)
 
-# $(1) name, $(2) top module, $(3) sources, $(4) top parameters
+# $(1) name, $(2) top module, $(3) sources, $(4) top parameters, $(5) 1 to keep the hierarchy
 define syn_run
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "synth: FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
@@ -32,10 +36,10 @@ define syn_run
 	@mkdir -p $(SYN_BUILD)/$(1)
 	@echo "synth: $(1), log in $(SYN_BUILD)/$(1)/flow.log"
 	@$(SYN_FLOW) WORK_HOME=$(abspath $(SYN_BUILD)/$(1)/orfs) SYN_NAME=$(1) SYN_TOP=$(2) \
-	  SYN_FILES="$(3)" SYN_PARAMS="$(4)" synth > $(SYN_BUILD)/$(1)/flow.log 2>&1 || \
+	  SYN_FILES="$(3)" SYN_PARAMS="$(4)" SYN_HIERARCHY=$(5) synth > $(SYN_BUILD)/$(1)/flow.log 2>&1 || \
 	  { tail -n 30 $(SYN_BUILD)/$(1)/flow.log; echo "synth: $(1) failed in synthesis"; exit 1; }
 	@$(SYN_FLOW) WORK_HOME=$(abspath $(SYN_BUILD)/$(1)/orfs) SYN_NAME=$(1) SYN_TOP=$(2) \
-	  SYN_FILES="$(3)" SYN_PARAMS="$(4)" SYN_REPORT_DIR=$(abspath $(SYN_BUILD)/$(1)) \
+	  SYN_FILES="$(3)" SYN_PARAMS="$(4)" SYN_HIERARCHY=$(5) SYN_REPORT_DIR=$(abspath $(SYN_BUILD)/$(1)) \
 	  RUN_SCRIPT=$(abspath syn/report.tcl) RUN_LOG_NAME_STEM=syn_report run \
 	  > $(SYN_BUILD)/$(1)/report.log 2>&1 || \
 	  { tail -n 30 $(SYN_BUILD)/$(1)/report.log; echo "synth: $(1) failed in timing"; exit 1; }
@@ -46,7 +50,8 @@ define syn_run
 	done
 	@grep -q "Chip area" $(SYN_BUILD)/$(1)/synth_stat.txt || \
 	  { echo "synth: $(1) synth_stat.txt lacks the area"; exit 1; }
-	@grep -Eq "^$(1) cells [0-9]+ macros [0-9]+ wns_wc -?[0-9.]+ ps" $(SYN_BUILD)/$(1)/summary.txt || \
+	@grep -Eq "^$(1) cells [0-9]+ flops [0-9]+ macros [0-9]+ wns_wc -?[0-9.]+ ps levels [0-9]+ hold_bc -?[0-9.]+ ps$$" \
+	  $(SYN_BUILD)/$(1)/summary.txt || \
 	  { echo "synth: $(1) summary line is malformed"; exit 1; }
 	@touch $(SYN_BUILD)/summary.txt
 	@grep -v "^$(1) " $(SYN_BUILD)/summary.txt > $(SYN_BUILD)/summary.tmp || true
@@ -55,17 +60,27 @@ define syn_run
 	@cat $(SYN_BUILD)/$(1)/summary.txt
 endef
 
-.PHONY: synth synth-block
+.PHONY: synth synth-block $(addprefix synth-,$(SYN_BUILDS))
+
+synth: $(addprefix synth-,$(SYN_BUILDS))
+	@for b in $(SYN_BUILDS); do \
+	  test -f $(SYN_BUILD)/ime_top_$$b/units.txt || { echo "synth: no unit table for $$b"; exit 1; }; \
+	  echo "synth: units of ime_top_$$b"; cat $(SYN_BUILD)/ime_top_$$b/units.txt; \
+	done
+	@echo "synth: summary in $(SYN_BUILD)/summary.txt"
+	@cat $(SYN_BUILD)/summary.txt
+	@cells=$$(awk '$$1 == "ime_top_small" {print $$3}' $(SYN_BUILD)/summary.txt); \
+	if [ -z "$$cells" ]; then \
+	  echo "synth: the small build has no result, its cell target is not measured"; \
+	elif [ $$cells -lt $(SYN_TARGET_CELLS) ]; then \
+	  echo "synth: small build $$cells cells, under the $(SYN_TARGET_CELLS) target"; \
+	else \
+	  echo "synth: small build $$cells cells, target of under $(SYN_TARGET_CELLS) missed"; \
+	fi
 
 # The lists are read directly, as $(TOP_LIST) is not rebuilt when a unit list is added
-synth:
-	$(call syn_run,ime_top_small$(SYN_SUFFIX),ime_top_small,$(call syn_sources,$(UNIT_LISTS) rtl/top.f),)
-	@cells=$$(awk '{print $$3}' $(SYN_BUILD)/ime_top_small$(SYN_SUFFIX)/summary.txt); \
-	if [ $$cells -lt $(SYN_TARGET_CELLS) ]; then \
-	  echo "synth: $$cells cells, under the $(SYN_TARGET_CELLS) target"; \
-	else \
-	  echo "synth: $$cells cells, target of under $(SYN_TARGET_CELLS) missed"; \
-	fi
+synth-small synth-large: synth-%:
+	$(call syn_run,ime_top_$*,ime_top_$*,$(call syn_sources,$(UNIT_LISTS) rtl/top.f),,1)
 
 synth-block:
 	@test -n "$(BLOCK)" && test -n "$(SYN_LIST_$(BLOCK))" || \
@@ -74,7 +89,7 @@ synth-block:
 	  { echo "synth-block: CFG must be large or small"; exit 1; }
 	@test -f syn/wrappers/$(BLOCK)_syn.sv || { echo "synth-block: no syn/wrappers/$(BLOCK)_syn.sv"; exit 1; }
 	$(call syn_run,$(BLOCK)_$(CFG)$(SYN_SUFFIX),$(BLOCK)_syn,$(call syn_sources,rtl/common.f $(SYN_LIST_$(BLOCK))) \
-	  $(abspath syn/wrappers/$(BLOCK)_syn.sv),Small $(if $(filter small,$(CFG)),1,0))
+	  $(abspath syn/wrappers/$(BLOCK)_syn.sv),Small $(if $(filter small,$(CFG)),1,0),$(SYN_HIERARCHY))
 
 # RAM wrappers mapped onto the macro models, checked against an array model
 .PHONY: ram-macros
