@@ -17,9 +17,12 @@ Running
    * - Command
      - What it does
    * - ``make synth``
-     - Synthesizes the small build, ``ime_top_small``, from the integrated file list and
-       reports cells and timing. It also says whether the cell count is under the target
-       of 200,000 cells without SRAM macros.
+     - Synthesizes and times both whole builds, ``ime_top_small`` and ``ime_top_large``,
+       from the integrated file list with the module hierarchy kept. It prints the unit
+       table of each build and the summary, and says whether the small build is under the
+       target of 200,000 cells without SRAM macros. ``SYN_BUILDS=small`` or
+       ``SYN_BUILDS=large`` runs one build, and its line replaces that build's line in the
+       summary.
    * - ``make synth-block BLOCK=ime_aes CFG=small``
      - Synthesizes one unit in the large or small build through its top in
        ``syn/wrappers/<BLOCK>_syn.sv``. BLOCK is ``ime_aes``, ``ime_ghash`` or
@@ -28,8 +31,9 @@ Running
      - Simulates the RAM wrappers mapped onto the macro models against an array model.
        It is part of ``make test``.
 
-``SYN_HIERARCHY=1`` keeps the larger modules apart, so that ``synth_stat.txt`` lists cells
-by module. ``SYN_CORES`` sets the OpenROAD threads (4 by default). Every run starts from
+A whole build always keeps the larger modules apart, so that the cell counts and the unit
+table come from one netlist. For a unit, ``SYN_HIERARCHY=1`` does the same, so that
+``synth_stat.txt`` lists cells by module. ``SYN_CORES`` sets the OpenROAD threads (4 by default). Every run starts from
 an empty work folder, so its reports always match the sources it read. On a shared
 eight-core machine the units took from 4 minutes (``ime_ghash``, small) to 49 minutes
 (``ime_aes``, large), with at most 2.4 GB of memory.
@@ -37,14 +41,14 @@ eight-core machine the units took from 4 minutes (``ime_ghash``, small) to 49 mi
 A unit needs its own synthesis top because the configuration struct cannot be set from the
 command line. Each top instantiates the unit with ``CfgLarge`` or ``CfgSmall`` picked by a
 one-bit ``Small`` parameter, which the flow sets, and brings every port of the unit out
-unchanged. A new unit gets a top in ``syn/wrappers/`` and its file list in
-``SYN_LIST_<unit>`` in ``syn/syn.mk``.
+unchanged. The unit's lint and elaboration targets use the same top. A new unit gets a top
+in ``syn/wrappers/`` and its file list in ``SYN_LIST_<unit>`` in ``syn/syn.mk``.
 
 Reports
 -------
 
-Every run writes to ``build/syn/<name>/``, where the name is ``ime_top_small`` or
-``<unit>_<build>``.
+Every run writes to ``build/syn/<name>/``, where the name is ``ime_top_small``,
+``ime_top_large`` or ``<unit>_<build>``.
 
 .. list-table::
    :header-rows: 1
@@ -53,12 +57,14 @@ Every run writes to ``build/syn/<name>/``, where the name is ``ime_top_small`` o
    * - File
      - Contents
    * - ``summary.txt``
-     - One line: standard cells, SRAM macros, worst setup slack at the slow corner, logic
-       levels on that path and worst hold slack at the fast corner
+     - One line: standard cells, flip-flops, SRAM macros, worst setup slack at the slow
+       corner, logic levels on that path and worst hold slack at the fast corner
+   * - ``units.txt``
+     - Standard cells, flip-flops and macros of every unit, largest first
    * - ``timing.rpt``
-     - Cell and macro counts, setup summary at the slow corner, the ten worst endpoints
-       with slack, logic levels, start and end, hold summary at the fast corner, and the
-       worst path in full
+     - Cell and macro counts, the unit table, setup summary at the slow corner, the ten
+       worst endpoints with slack, logic levels, start and end, hold summary at the fast
+       corner, and the worst path in full
    * - ``synth_stat.txt``
      - Yosys statistics by cell type and the chip area
    * - ``cell_usage.json``
@@ -67,9 +73,13 @@ Every run writes to ``build/syn/<name>/``, where the name is ``ime_top_small`` o
      - Logs of the synthesis and the timing step. The flow's own logs and netlist are in
        ``orfs/``.
 
-The one-line summary is printed at the end and collected in ``build/syn/summary.txt``.
+The one-line summary is printed at the end and collected in ``build/syn/summary.txt``, one
+line a run. A unit in the table is the instance below the top (``u_aes`` for ime_aes), with
+the generate block in front of it where there is one (``g_level[3].u_level`` for level 3
+of the tree). Cells of the top's own glue logic count as ``top``.
 The target fails if the flow fails, if the netlist has no constrained path, or if a
-section of ``timing.rpt``, the area in ``synth_stat.txt`` or the summary line is missing.
+section of ``timing.rpt``, the area in ``synth_stat.txt``, the summary line or a unit table
+is missing.
 Negative slack and a missed cell target are results and do not fail the target.
 
 Logic levels count the cells on a path after its launching flop, macro or input port.
@@ -190,12 +200,12 @@ an array model. It also checks the macro and tiling that each array picks.
 Results
 -------
 
-Each figure below was measured by the make target in its row. The unit's own tests passed
-on exactly the sources that the run read. Slack is before placement, as explained above.
+Each figure below was measured by the make target in its row, on sources whose unit tests
+passed. Slack is before placement, as explained above.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 8 12 10 7 11 7 12 10 19
+   :widths: 14 8 12 10 7 11 12 10 19
 
    * - Block
      - Build
@@ -203,132 +213,80 @@ on exactly the sources that the run read. Slack is before placement, as explaine
      - Flip-flops
      - Macros
      - Setup slack, WC (ps)
-     - Levels
      - Register to register, WC (ps)
      - Hold slack, BC (ps)
      - Measured by
    * - ime_aes
      - small
-     - 141,421
-     - 12,098
-     - 0
-     - +339.9
-     - 17
-     - +767.0
-     - +25.3
+     - 112,347
+     - 7,516
+     - 12
+     - +212.9
+     - +525.0
+     - -6.5
      - ``make synth-block BLOCK=ime_aes CFG=small``
-   * - ime_aes
-     - large
-     - 470,317
-     - 33,403
-     - 0
-     - +190.4
-     - 19
-     - +696.7
-     - +25.3
-     - ``make synth-block BLOCK=ime_aes CFG=large``
    * - ime_ghash
      - small
-     - 42,539
-     - 2,705
+     - 33,001
+     - 2,195
      - 0
-     - +621.9
-     - 22
-     - +1,035.0
-     - +32.6
+     - +508.5
+     - +908.8
+     - +26.1
      - ``make synth-block BLOCK=ime_ghash CFG=small``
-   * - ime_ghash
-     - large
-     - 118,259
-     - 5,741
-     - 0
-     - +746.4
-     - 7
-     - +1,317.8
-     - +32.6
-     - ``make synth-block BLOCK=ime_ghash CFG=large``
    * - ime_line_dp
-     - small
-     - 64,185
-     - 9,825
-     - 20
-     - +506.8
-     - 11
-     - +671.5
+     - large
+     - 114,399
+     - 15,872
+     - 44
+     - +85.2
+     - +235.9
      - -30.0
-     - ``make synth-block BLOCK=ime_line_dp CFG=small``
+     - ``make synth-block BLOCK=ime_line_dp CFG=large``
 
-Every setup path meets timing at the slow corner, so no path needs another pipeline stage
-yet. The worst path of ``ime_aes`` in both builds runs from the key select bit of a hash
-request (``hash_req_i``) through the class arbiter to ``recover_ready_o``, because ready is
-the grant and so depends on the requests in the same cycle. It has the half cycle that our
-port budgets leave for a path from input to output, and 17 to 19 levels of logic. This is
-the path to watch after placement. The worst path of ``ime_ghash`` in the large build is
-the same kind (``wr_req_valid_i`` to ``wr_req_ready_o``, 7 levels), and in the small build
-it runs from ``wr_req_valid_i`` into the first multiplier stage.
+Before the changes below, the same targets gave 141,421 cells and 12,098 flip-flops for
+ime_aes and 42,539 cells and 2,705 flip-flops for ime_ghash in the small build. The
+reductions come from these changes:
 
-The 20 macros of ``ime_line_dp`` in the small build are all ``fakeregfile_64x64``: two for
-each 40 x 128 pad and ciphertext array and four for the 40 x 193 array that also holds the
-tag. Its hold violations (1,297 endpoints, -30 ps) are all at macro input pins. The macro
-libraries ask for 50 ps of hold, more than a flop's clock-to-output at the fast corner or
-the 20 ps minimum input delay, so a flop or input that drives a macro pin directly fails.
-Hold buffers are inserted in layout after clock tree synthesis, so we leave them there.
+- The S-box is the Boyar and Peralta network of 32 ANDs and 83 XORs. The composite-field
+  S-box it replaces mapped to about 370 cells a byte.
+- The CMAC message store has 16 slots a pipeline (8,192 bits), so it is built from 12
+  ``fakeregfile_32x46`` macros instead of 4,096 flops.
+- The multiplier uses two levels of Karatsuba and passes one reduced 128-bit sum between
+  its stages.
+- Pipeline stages of the multiplier and the GHASH side data run without enable muxes.
 
-``ime_line_dp`` in the large build does not synthesize. Its read side queues plaintext in
-an ``ime_fifo`` of 8 entries of 521 bits (``u_rd.u_plain_queue``), 4,168 bits of flops, and
-the flow stops at the array limit above.
+The timing step of the ime_aes run stopped on a report script that was being edited
+while it ran, so it was run again on the same netlist with the final script through the
+flow's ``run`` target. Its worst setup path runs from a hash request (``hash_req_i``)
+through the class arbiter and the slot choice to the busy flags of the CMAC slots, 22
+levels in the three quarters of a cycle that the input budget leaves. The 12 macros are
+the CMAC store. Its 512 hold violations match the width of the store's write data, but we
+have not traced them to their endpoints. The macro libraries ask for 50 ps of hold, more
+than a flop's clock-to-output at the fast corner or the 20 ps minimum input delay, so a
+flop or input that drives a macro pin directly fails. Hold buffers are inserted in layout
+after clock tree synthesis.
 
-In the small build the two units come to 183,960 cells, which leaves 16,040 cells of the
-200,000-cell target for every other unit. The architecture's budget for them was about
-82,000 (47,000 for the AES pipeline and 35,000 for the multiplier). The whole small build
-has not been measured yet (see below).
-
-Where the cells of ime_aes go
------------------------------
-
-A run with the hierarchy kept, ``make synth-block BLOCK=ime_aes CFG=small SYN_HIERARCHY=1``,
-splits the small build's AES unit by module. It optimizes less across module boundaries
-and comes to 158,608 cells instead of 141,421, so its figures only show the shares.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 30 20
-
-   * - Part
-     - Module
-     - Cells
-   * - S-boxes of the 14 rounds (224 bytes)
-     - ``ime_aes_sbox``
-     - 83,258
-   * - Key expansion and stored round keys, both keys
-     - ``ime_aes_keyexp``
-     - 21,026
-   * - CMAC message store, 8 x 512 bits
-     - ``ime_ram_1r1w``
-     - 21,714
-   * - Request routing and result ports
-     - ``ime_aes``
-     - 14,198
-   * - Linear layers of the rounds
-     - ``ime_aes_round``
-     - 7,332
-   * - Pipeline registers
-     - ``ime_aes_pipe``
-     - 7,103
-   * - Issue window, CMAC sequencer and class arbiter
-     - ``ime_aes_issue``, ``ime_aes_cmac``, ``ime_wrr_arb``
-     - 3,977
-
-The S-boxes take about 370 cells a byte. The CMAC store holds exactly 4,096 bits, so by the
-wrapper rule it stays in flops and costs as much as both key schedules.
+The read plaintext queue of ime_line_dp keeps only slot and error in flops and the
+plaintext in an ``ime_ram_1r1w``, so the large build no longer has a flop array over
+4,096 bits, and it synthesizes. Its 44 macros are 42 ``fakeregfile_128x64`` and two
+``fakeregfile_64x64``. Its worst setup path runs from the tag of a returning memory read
+(``data_rd_rsp_i``) through the pad check of that slot to the read address of the
+ciphertext macros, 20 levels in the three quarters of a cycle that the input budget
+leaves. Its worst hold slack, -30 ps, matches an input that drives a macro pin directly
+(20 ps against 50 ps of hold), but its violations were not traced either.
 
 What was not run
 ----------------
 
-``make synth`` runs but has no result yet. ``ime_top_small`` does not instantiate the
-units yet and ties its outputs to zero, so the netlist has no constrained path and the
-target fails at the timing step. The 200,000-cell target of the small build is therefore
-not measured.
+``make synth`` has no result for either whole build yet. A run of the small build with
+the changes above had been mapping module by module for two hours on a shared eight-core
+machine, and had reached the first tree level, when these figures were written. The large
+build has several times as many modules, and its run was stopped in its generic synthesis
+because it could not finish in the time left. The 200,000-cell target of the small build is therefore not measured, and
+neither is 480 MHz in the whole builds. The figures above cover single units. ime_aes and
+ime_ghash in the large build and ime_line_dp in the small build were not run again after
+the changes.
 
 ``make pnr`` is outside this work for now. Nothing has been placed or routed, the reset
 tree has not been built or timed, and no gate-level simulation of a synthesized netlist
