@@ -101,7 +101,8 @@ elab: $(TOP_LIST)
 TOP_PROCESSES ?= 3
 TOP_SLOW := top_perf_random_write top_perf_random_write_16mib top_perf_random_write_uniform \
             top_same_line_long top_pf_during_recovery top_pf_cut_recover \
-            top_persist_reorder_n1 top_perf_seq_read
+            top_persist_reorder_n1 top_perf_seq_read top_sweep_cut_drain top_sweep_pf_traffic_n8 \
+            top_sweep_pf_traffic_n4 top_sweep_pf_traffic_n1
 TESTS := top-large top-small $(filter-out test-top-small test-top-large,$(TESTS))
 .PHONY: top-small top-large
 top-small top-large: top-%: $(TB_TOP_OUT)/%/tb
