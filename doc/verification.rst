@@ -647,6 +647,31 @@ Each figure is printed on a line starting with ``MEASURED`` and the make target'
        128 cycles the bound assumes, and the record port stalls at most 8 cycles
      - 4,096 (both)
 
+Mutants
+-------
+
+``make mutants`` checks that the unit testbenches catch one-line faults. The table
+``dv/mutants/table.tsv`` holds one row a fault: the unit, the file and line, the old and new
+text, and the make target that must catch it. These are deliberate test bugs. Each is applied
+to a copy of the tree and never to the product, and the row is killed when its target fails
+in that copy (an assertion, a mismatch or the cycle watchdog). A build error or a wall-clock
+time-out is reported and never counts as a kill.
+
+``scripts/mutants.py draw`` picks the lines with ``shuf`` from a seeded source, 30 rows
+across the units by a fixed share, half in control logic. Reset branches, loop headers,
+port connections, declarations and assertions are never drawn, nor a line that carries or
+once carried a row. The fault is the first operator of a fixed list that fits the line. The
+table is committed before any run, and rows are only ever added. A row whose code moved to
+another line or file follows it (``scripts/mutants.py relocate``), and a row whose line is
+gone, or which does not build, moves to ``dv/mutants/removed.tsv`` with its reason, after
+which the unit's share is drawn again.
+
+A row that survives its test needs a new test or a proof. ``dv/mutants/proofs.tsv`` names
+the make target that proves a row equivalent with eqy, and ``make mutants`` runs that target
+for every survivor it names: rows 16 and 17 by ``make eqy-ctr-cache`` and row 21 by ``make
+eqy-root-ring``. At most two rows may be waived with a written reason instead, and rows 10
+and 23 are. A proved row counts as passed and a waived one as skipped in the closing line.
+
 Status
 ------
 

@@ -265,7 +265,7 @@ def run_one(row, build):
     work = os.path.join(build, f"m{int(row['id']):02d}")
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    for item in ("rtl", "dv", "scripts", "Makefile"):
+    for item in ("rtl", "dv", "syn", "scripts", "Makefile"):
         source = os.path.join(ROOT, item)
         target = os.path.join(work, item)
         if os.path.isdir(source):
