@@ -70,7 +70,7 @@ module ime_top
   logic                                             aes_keys_ready;
   logic                                             powers_ready;
   logic                                             keys_ready;
-  fault_t                                           faults              [FaultPorts];
+  fault_t                                           faults                [FaultPorts];
 
   // Boot and commit
   logic                                             boot_start;
