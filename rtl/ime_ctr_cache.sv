@@ -815,8 +815,10 @@ module ime_ctr_cache
     end
   end
 
+  // A page still offered when a drain begins is never taken, because no page starts in a
+  // drain, so the drain does not wait for it
   assign idle_o = !init && !s1_valid_q && !s2_valid_q && issue_idle && !replay_valid &&
-                  !ovf_offer && !commit_valid &&
+                  !(ovf_offer && !drain_i) && !commit_valid &&
                   (list_empty == '1) && mshr_idle && chain_idle && hash_idle && !meta_valid_o &&
                   !ctr_valid_o && !sweep_active;
 
