@@ -215,8 +215,10 @@ module ime_ctr_cache_lookup
 
   action_fits_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   valid_i |-> (op_i.kind == OpRequest) ==
-                               (act inside {ActRefuse, ActAppend, ActAllocate, ActHit}))
+                   valid_i |-> (op_i.kind == OpRequest) ?
+                               (act inside {ActRefuse, ActAppend, ActAllocate, ActHit}) :
+                               (op_i.kind == OpCommit) ? (act inside {ActRefuse, ActHit}) :
+                               !(act inside {ActRefuse, ActAppend, ActAllocate, ActHit}))
   else $error("second-stage decision does not fit the operation");
 
   // A replay always finds its filled block
