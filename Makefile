@@ -37,21 +37,15 @@ include $(wildcard model/model.mk)
 
 # Top-level cases that fail today, each listed in doc/known_issues.rst. They still run in
 # top-small and top-large and are reported, but do not fail the run.
-TOP_KNOWN_COMMON := top_early_counter_fill top_overflow_with_traffic top_overflow_partial_write \
-                    top_drain_worst_reenc top_drain_refused_lines
-# Re-encryption cases, waiting for ime_reenc
-TOP_KNOWN_REENC := top_reenc_traffic_full top_reenc_traffic_partial \
-                   top_reenc_two_pages_back_to_back top_reenc_two_pages_at_once \
-                   top_reenc_other_page_miss top_reenc_tamper_line top_reenc_major_limit \
-                   top_reenc_pf_points top_reenc_throughput
+TOP_KNOWN_COMMON := top_early_counter_fill top_drain_worst_reenc top_drain_refused_lines
 # Crash sweeps and recovery cases not yet run on the large build since recovery landed
 TOP_KNOWN_RECOVER := top_sweep_pf_traffic_n1 top_sweep_pf_traffic_n4 top_sweep_pf_traffic_n8 \
                      top_sweep_cut_drain top_recover_replay_after_reboot top_recover_tamper_line \
                      top_recover_tamper_counter top_recover_tamper_node top_recover_no_trial \
-                     top_recover_root_differs top_recover_region_sizes top_recover_stop_loss
-TOP_KNOWN_small  := $(TOP_KNOWN_COMMON) $(TOP_KNOWN_REENC)
-TOP_KNOWN_large  := $(TOP_KNOWN_COMMON) $(TOP_KNOWN_REENC) $(TOP_KNOWN_RECOVER) top_same_line \
-                    top_perf_random_write top_drain_worst_large top_drain_l1_miss_worst
+                     top_recover_root_differs top_recover_region_sizes
+TOP_KNOWN_small  := $(TOP_KNOWN_COMMON)
+TOP_KNOWN_large  := $(TOP_KNOWN_COMMON) $(TOP_KNOWN_RECOVER) top_perf_random_write \
+                    top_drain_worst_large
 TOP_CASES        := $(shell sed -n '/string all\[\$$\] = /,/};/p' dv/tb/ime_tb_tests.svh | \
                       grep -o 'top_[a-z0-9_]*')
 comma := ,
