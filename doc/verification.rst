@@ -275,8 +275,13 @@ case ends with the invariants below.
    * - ``top_merge_aba_release``
      - Three rounds of writes to uncached level-1 nodes A, B, A
    * - ``top_early_counter_fill``
-     - 63 writes whose chains miss every level up to H-2, then a read miss whose chain
-       ends at a cached level-1 node. The read must complete before ROOT changes
+     - A read caches level-1 node 0. Then one write fewer than level 1 has ways (3 small,
+       7 large), each under a level-1 node of its own and missing every level up to H-2.
+       The specification fixes no set mapping or replacement for the tree caches, and this
+       many writes cannot displace node 0 under any of them. The bench waits for every B,
+       so that the writes' update chains are older, and then issues a read miss under node
+       0. ROOT must not have moved yet, node 0 must not be fetched again, and the read must
+       complete before ROOT changes
    * - ``top_overflow_with_traffic``
      - Two lines start at minor 126 and 127. Six writes to one, with reads and writes of
        the page in flight. A page is re-encrypted, no IV repeats

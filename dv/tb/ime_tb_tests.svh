@@ -1421,14 +1421,17 @@ class ime_tb_tests;
   // A read miss with a trusted end completes while older update chains are still open
   task top_early_counter_fill();
     bit ok;
+    int unsigned writes = Cfg.node_ways[0] - 1;
+    mem_line_t read_node = node_addr(1, 0);
     block_idx_t blocks[$];
+    ime_tb_txn write_txns[$];
     ime_tb_txn read_txn;
     ime_tb_txn txn;
     logic [63:0] root_before;
     logic [63:0] root;
     longint unsigned read_done;
     longint unsigned root_moved = 0;
-    for (int i = 0; i < 64; i++) blocks.push_back(block_idx_t'(i << (3 * (TreeLevels - 2))));
+    for (int i = 0; i <= writes; i++) blocks.push_back(block_idx_t'(i << (3 * (TreeLevels - 2))));
     blocks.push_back(block_idx_t'(1));
     blocks.push_back(block_idx_t'(2));
     build_blocks(blocks);
@@ -1437,9 +1440,26 @@ class ime_tb_tests;
     quiet_knobs();
     read_line(line_idx_t'({block_idx_t'(1), 6'd0}), txn);
     env.read_root(root_before);
+
+    // Only ways - 1 writes, each under a level-1 node of its own, so the read's level-1 node
+    // stays cached whatever the set mapping and replacement. Waiting for every B puts each
+    // write's increment, and so its update chain, ahead of the read's counter miss.
     env.id_range = 128;
-    for (int i = 1; i < 64; i++) env.host.write(env.line_txn(1'b1, {blocks[i], 6'(i)}));
-    env.wait_cycles(150);
+    for (int i = 1; i <= writes; i++) begin
+      txn = env.line_txn(1'b1, {blocks[i], 6'(i)});
+      env.host.write(txn);
+      write_txns.push_back(txn);
+    end
+    foreach (write_txns[i]) begin
+      wait_txn(write_txns[i], 20000, ok);
+      if (!ok) return;
+    end
+    env.read_root(root);
+    if (root != root_before) tb_error("the root moved before the read miss was issued");
+
+    // Read miss under the cached level-1 node
+    env.mem.access_count.delete();
+    env.mem.count_accesses = 1'b1;
     read_txn = env.line_txn(1'b0, {block_idx_t'(2), 6'd4});
     read_txn.id = 200;
     env.host.read(read_txn);
@@ -1448,10 +1468,19 @@ class ime_tb_tests;
       if (root != root_before && root_moved == 0) root_moved = cycle;
       if (cycle - read_txn.cycle_queued > 20000) break;
     end
+    env.mem.count_accesses = 1'b0;
+    if (env.mem.access_count.exists(read_node)) begin
+      tb_error("level-1 node 0 was fetched again, so the read miss did not end at level 1");
+    end
     read_done = read_txn.cycle_done;
+    tb_info($sformatf(
+            "read issued at %0d, done at %0d, root moved at %0d",
+            read_txn.cycle_queued,
+            read_done,
+            root_moved
+            ));
     if (!read_txn.done) tb_error("read miss not answered");
     else if (root_moved != 0 && root_moved < read_done) begin
-      tb_info($sformatf("root moved at %0d, read done at %0d", root_moved, read_done));
       tb_error("the read miss waited until the older update chains reached the root");
     end
     env.check_invariants();
