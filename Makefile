@@ -37,8 +37,8 @@ include $(wildcard model/model.mk)
 
 # Top-level cases that fail today, each listed in doc/known_issues.rst. They still run in
 # top-small and top-large and are reported, but do not fail the run.
-TOP_KNOWN_COMMON := top_early_counter_fill top_overflow_with_traffic top_overflow_partial_write \
-                    top_drain_worst_reenc top_drain_refused_lines
+TOP_KNOWN_COMMON := top_overflow_with_traffic top_overflow_partial_write top_drain_worst_reenc \
+                    top_drain_refused_lines
 # Re-encryption cases, waiting for ime_reenc
 TOP_KNOWN_REENC := top_reenc_traffic_full top_reenc_traffic_partial \
                    top_reenc_two_pages_back_to_back top_reenc_two_pages_at_once \

@@ -188,7 +188,7 @@ target, and every failing case is in the known issues list.
      - medium
      - Early counter fill for a VERI chain ending at a trusted cached node, buffer pops
        still in order
-     - - ``top_early_counter_fill`` fails on both builds, see Known issues
+     - - ``top_early_counter_fill`` passes on both builds
        - ``test-tree`` cases ``early_release`` and ``early_two_reads`` pass
        - ``test-ctr-cache`` case ``releases_early_and_in_order`` passes
 
