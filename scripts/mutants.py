@@ -343,13 +343,14 @@ def run(units, build):
 
     # A survivor with a proof of equivalence passes once its proof target passes
     proofs = read_proofs()
-    proved_targets = {}
+    targets = sorted({proofs[row["id"]] for row, verdict, _ in results
+                      if verdict == "survived" and row["id"] in proofs})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(targets))) as pool:
+        proved_targets = dict(zip(targets, pool.map(prove, targets)))
     for index, (row, verdict, waived) in enumerate(results):
         target = proofs.get(row["id"])
         if verdict != "survived" or not target:
             continue
-        if target not in proved_targets:
-            proved_targets[target] = prove(target)
         passed, detail = proved_targets[target]
         print(f"mutant {row['id']:>3} proof {target}: {'equivalent' if passed else 'not proved'}")
         if not passed:
