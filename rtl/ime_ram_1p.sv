@@ -222,8 +222,14 @@ module ime_ram_1p #(
   end
 
 `ifndef SYNTHESIS
+  // The wrapper has no reset, and the flops that drive a request keep their power-up value
+  // until the first clock edge under reset, so the checks start after that edge
+  logic checks_on;
+  initial checks_on = 1'b0;
+  always @(posedge clk_i) checks_on <= 1'b1;
+
   address_in_range :
-  assert property (@(posedge clk_i) req_i |-> (32'(addr_i) < Depth))
+  assert property (@(posedge clk_i) disable iff (!checks_on) req_i |-> (32'(addr_i) < Depth))
   else $error("ime_ram_1p address out of range");
 `endif
 

@@ -171,12 +171,18 @@ module ime_ram_1r1w #(
   end
 
 `ifndef SYNTHESIS
+  // The wrapper has no reset, and the flops that drive a request keep their power-up value
+  // until the first clock edge under reset, so the checks start after that edge
+  logic checks_on;
+  initial checks_on = 1'b0;
+  always @(posedge clk_i) checks_on <= 1'b1;
+
   write_address_in_range :
-  assert property (@(posedge clk_i) we_i |-> (32'(waddr_i) < Depth))
+  assert property (@(posedge clk_i) disable iff (!checks_on) we_i |-> (32'(waddr_i) < Depth))
   else $error("ime_ram_1r1w write address out of range");
 
   read_address_in_range :
-  assert property (@(posedge clk_i) re_i |-> (32'(raddr_i) < Depth))
+  assert property (@(posedge clk_i) disable iff (!checks_on) re_i |-> (32'(raddr_i) < Depth))
   else $error("ime_ram_1r1w read address out of range");
 `endif
 

@@ -32,7 +32,6 @@ class ime_tb_env;
     nv = new(vif, rng);
     apb = new(vif);
     keys = new(vif);
-    vif.rst_n = 1'b0;
     vif.pf_warn_n = 1'b1;
   endfunction
 

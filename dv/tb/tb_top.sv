@@ -10,6 +10,13 @@ module tb_top;
 
   ime_tb_if tb_if (.clk(clk));
 
+  // Power-on reset falls just after time 0, so every flop sees an asserted reset before the
+  // first clock edge, whatever random value the simulator gave it at start
+  initial begin
+    tb_if.rst_n = 1'b1;
+    #1ps tb_if.rst_n = 1'b0;
+  end
+
 `ifdef IME_TB_SMALL
   `define IME_TB_DUT ime_top_small
 `else
