@@ -63,6 +63,7 @@ class ime_tb_mem;
   bit count_accesses;
   longint unsigned track_from;
   longint unsigned worst_response;
+  longint unsigned untracked_done;
 
   function new(virtual ime_tb_if vif_in, ime_tb_rand rng_in);
     vif = vif_in;
@@ -83,11 +84,17 @@ class ime_tb_mem;
   endfunction
 
   // Power loss or reset: writes without a B never happened
-  // Slowest answer, from address handshake to the last response handshake
+  // Slowest answer, from address handshake to the last response handshake. An answer queued
+  // behind one that was asked before tracking began (a case's own slow answer) is timed from
+  // that answer's end, because memory answers in order after pf_warn_n
   function void note_response(ime_tb_mem_rsp entry);
-    if (entry.issued >= track_from && cycle - entry.issued > worst_response) begin
-      worst_response = cycle - entry.issued;
+    longint unsigned from;
+    if (entry.issued < track_from) begin
+      untracked_done = cycle;
+      return;
     end
+    from = (untracked_done > entry.issued) ? untracked_done : entry.issued;
+    if (cycle - from > worst_response) worst_response = cycle - from;
   endfunction
 
   function void reset();

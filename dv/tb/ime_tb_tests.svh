@@ -337,6 +337,7 @@ class ime_tb_tests;
     env.mem.reorder = 1'b0;
     env.mem.track_from = cycle;
     env.mem.worst_response = 0;
+    env.mem.untracked_done = 0;
     @(negedge env.vif.clk);
     env.vif.pf_warn_n = 1'b0;
   endtask
