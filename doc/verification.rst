@@ -43,6 +43,8 @@ Bench structure
      - Start sequences, traffic, end-of-test checks, and the test cases
    * - ``ime_tb_if.sv``, ``tb_top.sv``
      - Interface with protocol assertions, and the top that runs the tests
+   * - ``ime_tb_perf.sv``
+     - Performance counters read from the design through hierarchical references
    * - ``tb_crypto_check.sv``
      - The check of the model's crypto against the Python reference
 
@@ -582,6 +584,13 @@ Each figure is printed on a line starting with ``MEASURED`` and the make target'
        64 cycles without stalls, the slowest answer is checked against the 128 cycles the
        bound assumes, and the record port stalls at most 8 cycles
      - 4,096 (both)
+
+The random-write cases also print the bench's performance counters over the same window,
+one ``MEASURED`` line each, named after the case and the window (for example
+``test-top-large.random_write_64MiB.l9_busy``). They are read through hierarchical
+references from ``ime_tb_perf``, sampled at the falling edge, and describe the design
+without checking it. Shares are of cycles, except the AES use figures, which are of
+pipeline input slots (cycles times pipelines). The other cases leave the counters off.
 
 Status
 ------

@@ -50,6 +50,10 @@ package ime_tb_base_pkg;
   string current_test = "";
   bit verbose;
 
+  // Window and name of the performance counters in ime_tb_perf
+  bit perf_on;
+  string perf_label = "";
+
   function automatic void tb_error(string msg);
     error_count++;
     test_errors++;

@@ -1177,13 +1177,17 @@ class ime_tb_tests;
     while (env.host.lines_written < writes / 10) @(posedge env.vif.clk);
     start_cycle = cycle;
     start_lines = env.host.lines_written;
+    perf_label = $sformatf("test-top-%s.random_write_%s", BuildName, label);
+    perf_on = 1'b1;
     while (env.host.lines_written < writes - writes / 10) begin
       if (cycle - start_cycle > 400 * writes) begin
+        perf_on = 1'b0;
         tb_abort($sformatf("random writes stalled (%s)", label));
         return;
       end
       @(posedge env.vif.clk);
     end
+    perf_on = 1'b0;
     rate = real'(env.host.lines_written - start_lines) / real'(cycle - start_cycle);
     $display(
         "MEASURED test-top-%s random_write_%s %0.4f lines per cycle over %0d writes (limit %s)",

@@ -36,6 +36,8 @@ module tb_top;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  ime_tb_perf u_perf ();
+
   ime_tb_env   env;
   ime_tb_tests tests;
   int unsigned passed;

@@ -31,7 +31,7 @@ $(TB_TOP_OUT)/%/tb: $(TOP_LIST) $(TB_TOP_RTL) $(TB_TOP_SOURCES)
 	@mkdir -p $(TB_TOP_OUT)/$*
 	@echo "test-top-$*: build"
 	@$(VERILATOR) $(TB_TOP_FLAGS) $(if $(filter small,$*),+define+IME_TB_SMALL) -f $(TOP_LIST) \
-	  $(TB_TOP_BENCH) dv/tb/tb_top.sv --top-module tb_top -Mdir $(TB_TOP_OUT)/$* -o tb \
+	  $(TB_TOP_BENCH) dv/tb/ime_tb_perf.sv dv/tb/tb_top.sv --top-module tb_top -Mdir $(TB_TOP_OUT)/$* -o tb \
 	  > $(TB_TOP_OUT)/build_$*.log 2>&1 || { tail -n 40 $(TB_TOP_OUT)/build_$*.log; exit 1; }
 
 test-top-large: $(TB_TOP_OUT)/large/tb
