@@ -45,6 +45,9 @@ module ime_tb_perf;
   longint unsigned no_mshr_room;
   longint unsigned probes;
   longint unsigned probes_off_chip;
+  longint unsigned probes_refused;
+  longint unsigned pin_sum;
+  longint unsigned pin_peak;
 
   // Chains, from leaving the counter cache to their end
   longint unsigned chain_start[Seqs];
@@ -127,6 +130,9 @@ module ime_tb_perf;
     no_mshr_room = 0;
     probes = 0;
     probes_off_chip = 0;
+    probes_refused = 0;
+    pin_sum = 0;
+    pin_peak = 0;
     end_count = '{default: '{default: 0}};
     end_sum = '{default: '{default: 0}};
     level_busy = '{default: 0};
@@ -181,6 +187,11 @@ module ime_tb_perf;
     show("ctr_no_mshr_room", ratio(no_mshr_room, cycles));
     show("l1_probes", $sformatf("%0d", probes));
     show("l1_probes_off_chip", $sformatf("%0d", probes_off_chip));
+    show("l1_probes_refused_on_chip", $sformatf("%0d", probes_refused));
+    show("l1_pins_mean", ratio(pin_sum, cycles));
+    show("l1_pins_peak", $sformatf("%0d", pin_peak));
+    show("l1_pins_capacity", $sformatf(
+         "%0d", $bits(tb_top.u_dut.u_top.g_level[1].u_level.g_probe.u_pin.valid_q)));
     for (int k = 1; k <= Levels + 1; k++) begin
       string where = k == Levels + 1 ? "root" : $sformatf("l%0d", k);
       show($sformatf("chain_upd_end_%s", where), $sformatf("%0d", end_count[1][k]));
@@ -240,6 +251,7 @@ module ime_tb_perf;
       int unsigned mshr;
       int unsigned upd;
       int unsigned miss;
+      int unsigned pins;
       cycles++;
       for (int p = 0; p < Pipes; p++) begin
         if (aes_in_valid[p]) begin
@@ -273,6 +285,14 @@ module ime_tb_perf;
         probes++;
         if (!tb_top.u_dut.u_top.u_ctr_cache.u_issue.probe_on_chip_i) probes_off_chip++;
       end
+      if (tb_top.u_dut.u_top.g_level[1].u_level.g_probe.u_pin.probe_valid_i &&
+          tb_top.u_dut.u_top.g_level[1].u_level.g_probe.u_pin.probe_on_chip_i &&
+          !tb_top.u_dut.u_top.g_level[1].u_level.g_probe.u_pin.accept) begin
+        probes_refused++;
+      end
+      pins = $countones(tb_top.u_dut.u_top.g_level[1].u_level.g_probe.u_pin.valid_q);
+      pin_sum += pins;
+      if (pins > pin_peak) pin_peak = pins;
 
       for (int k = 1; k <= Levels; k++) begin
         if (lvl_busy[k]) level_busy[k]++;
