@@ -506,3 +506,120 @@ The write target is measured with random full-line writes in a region configured
 over the whole 512 GiB are reported beside it. The uniform case misses the four lowest
 tree levels on nearly every write and is capped near 0.03 lines a cycle by the speculative
 buffers.
+
+Where random-write time goes
+----------------------------
+
+The random-write cases of the top-level bench (``top_perf_random_write`` and its 16 MiB and
+uniform companions, in ``make test-top-large`` and ``make test-top-small``) print counters
+read from the design beside each figure. We use them to find the resource that holds the
+write rate down. The figures below are from those targets with seed 1, on the window case,
+before and after the CMAC slots were doubled (32 to 64 large, 8 to 16 small). Shares
+are of cycles, and AES use is of pipeline input slots.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Counter, window case
+     - Large, 32 slots
+     - Large, 64 slots
+     - Small, 8 slots
+     - Small, 16 slots
+   * - Lines a cycle (target 0.07, large)
+     - 0.0557
+     - 0.0566
+     - 0.0130
+     - 0.0170
+   * - AES input slots used for hashes, for pads
+     - 0.461, 0.070
+     - 0.467, 0.071
+     - 0.508, 0.065
+     - 0.618, 0.085
+   * - CMAC jobs in flight, mean and peak
+     - 28.4, 32
+     - 28.7, 44
+     - 7.8, 8
+     - 9.8, 16
+   * - Cycles with no free CMAC slot
+     - 0.228
+     - 0
+     - 0.840
+     - 0
+   * - Level-1 probes, answered off chip
+     - 5,304, 3,425
+     - 5,300, 3,413
+     - 1,225, 611
+     - 1,165, 572
+   * - Level-1 pin slots in use, mean of 8 (large) or 4 (small)
+     - 6.4
+     - 6.3
+     - 3.2
+     - 2.8
+   * - Miss credits in use, mean of 16 (large) or 4 (small)
+     - 14.5
+     - 14.4
+     - 2.7
+     - 3.0
+   * - Cycles with no miss credit free
+     - 0.568
+     - 0.546
+     - 0.288
+     - 0.397
+   * - Counter MSHRs in use, mean of 16 (large) or 4 (small)
+     - 11.7
+     - 11.5
+     - 3.5
+     - 3.1
+   * - Cycles with no MSHR free
+     - 0.326
+     - 0.338
+     - 0.742
+     - 0.560
+   * - Counter fill latency from miss to fill, mean and peak
+     - 206, 465
+     - 197, 288
+     - 290, 606
+     - 199, 259
+   * - Update credits in use, mean and peak of 64 (large) or 16 (small)
+     - 33.5, 44
+     - 33.0, 47
+     - 10.5, 15
+     - 10.3, 16
+   * - Busiest tree level's central operation (level 1)
+     - 0.264
+     - 0.269
+     - 0.062
+     - 0.081
+
+A large-build write costs its five pad blocks and about 33 hash blocks, the counter block's
+check, its new hash and one node job at each level up to where the update merges. The
+update chains end at levels 4 and 5 (1,057 and 1,455 of them, after 379 and 445 cycles) or
+at the root (721, after 852 cycles), and a counter check ends at level 1 after about 80
+cycles. The speculative buffers stay empty in the window case, because every node is
+cached and trusted, and no level's central operation is busy more than 27 % of cycles.
+
+With 32 slots the CMAC jobs did look like the limit, 89 % occupied with none free in 23 %
+of cycles, while the pipelines were only half used. Doubling the slots removed every wait
+for a slot but left the jobs in flight at about 29 and moved the large figure by 1.6 %.
+The hash service is not the limit on the large build. The small build, with one pipeline,
+gained 31 %.
+
+The limit is the miss credits, and behind them the level-1 pin slots. A write whose
+level-1 node is found on chip is pinned there and needs no miss credit, but the pin table
+holds eight nodes (four small). When it is full the probe answers off chip. In the window
+case every off-chip answer we counted was such a refusal of a node that was in fact cached
+(3,413 of 5,300 probes on the large build). Those writes each take one of the 16 miss
+credits and hold it for the life of the update chain, about 510 cycles on average. With
+14.4 credits in use that is 0.028 writes a cycle, about half the writes, and 16 credits
+cap them at 0.031. The miss credits are exhausted in 55 % of cycles, and the MSHRs, which
+wait behind them, in 34 %. The small build with 16 slots shows the same pattern (572 of
+1,165 probes refused, no miss credit free in 40 % of cycles and no MSHR in 56 %). More pin slots at level 1, or a pin that is shared by every
+probe of one node, should be the next step, and we have not tried either.
+
+Uniform writes over the whole region are limited as the budget predicts. On the large
+build with 32 slots they reached 0.0101 lines a cycle (``make test-top-large``, case
+``top_perf_random_write``, which still ran all three figures then). The level-1
+speculative buffer was full in 97 % of cycles, the mean counter fill latency was 1,574
+cycles and every MSHR was busy in 99 % of cycles. The 16 MiB window went from 0.0653 to
+0.0701 lines a cycle on the large build with the slots doubled.
