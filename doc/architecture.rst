@@ -614,12 +614,13 @@ credits and hold it for the life of the update chain, about 510 cycles on averag
 14.4 credits in use that is 0.028 writes a cycle, about half the writes, and 16 credits
 cap them at 0.031. The miss credits are exhausted in 55 % of cycles, and the MSHRs, which
 wait behind them, in 34 %. The small build with 16 slots shows the same pattern (572 of
-1,165 probes refused, no miss credit free in 40 % of cycles and no MSHR in 56 %). More pin slots at level 1, or a pin that is shared by every
-probe of one node, should be the next step, and we have not tried either.
+1,165 probes refused, no miss credit free in 40 % of cycles and no MSHR in 56 %). More
+pin slots at level 1, or a pin shared by every probe of one node, should be the next
+step, and we have not tried either.
 
 Uniform writes over the whole region are limited as the budget predicts. On the large
-build with 32 slots they reached 0.0101 lines a cycle (``make test-top-large``, case
-``top_perf_random_write``, which still ran all three figures then). The level-1
-speculative buffer was full in 97 % of cycles, the mean counter fill latency was 1,574
-cycles and every MSHR was busy in 99 % of cycles. The 16 MiB window went from 0.0653 to
-0.0701 lines a cycle on the large build with the slots doubled.
+build they reached 0.0101 lines a cycle both before and after the slot change
+(``top_perf_random_write_uniform`` after it). The level-1 speculative buffer was full in
+97 % of cycles, the mean counter fill latency was about 1,580 cycles and every MSHR was
+busy in 99 % of cycles. The 16 MiB window (``top_perf_random_write_16mib``) went from
+0.0653 to 0.0701 lines a cycle on the large build with the slots doubled.
