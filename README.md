@@ -19,8 +19,10 @@ host  ime_axi_slv --> ime_ctr_cache --> ime_tree_lvl 1 --> ... --> ime_tree_lvl 
 AXI4 =>   ^  |           |  level 0        |  check, expect, end records      |         |
   |       |  v           v                 v                                  v         |
   |   ime_line_dp <--> ime_ghash        ime_pverify (in-order release) <------+         |
-  |       |                                                                             |
-  |       +--------------> ime_mem_mst <---- counter blocks and tree nodes              |
+  |       |               ^  ^                                                          |
+  |       |    ime_reenc -+  +- ime_recover    (page re-encryption, format, recovery)   |
+  |       |        |                |          share the AES, GHASH and memory ports    |
+  |       +--------+-> ime_mem_mst <+--- counter blocks and tree nodes                  |
   +------------------------------|------------------------------------------------------+
                                  v
                    memory AXI4, tag in 64-bit xUSER
@@ -37,6 +39,10 @@ AXI4 =>   ^  |           |  level 0        |  check, expect, end records      | 
 - Counter blocks persisted every N updates (N from 1 to 8 at run time), a two-slot root
   record with OPEN, CLOSED, CLEAN and FORMATTING states, idle commits, and a power-fail
   drain.
+- Format with a generation in every major, and boot recovery that tries minors up to N
+  ahead over several counter blocks at once, rebuilds the tree and compares the root.
+- Re-encryption of a page under the next major on minor overflow, its 64 lines pipelined,
+  while other pages keep flowing.
 - Failed checks answer SLVERR with poison data, log the address and kind, raise an
   interrupt and lock the region until reset.
 
@@ -46,40 +52,47 @@ outstanding, 16 KiB and 32 KiB.
 
 ## Status
 
-Every unit of the read and write path to the root is built and wired into `ime_top`:
-`ime_axi_slv`, `ime_csr`, `ime_ctr_cache`, `ime_aes`, `ime_ghash`, `ime_line_dp`,
-`ime_tree_lvl`, `ime_pverify`, `ime_root`, `ime_mem_mst`, and the mode block `ime_mode`.
-Re-encryption (`ime_reenc`) and recovery and format (`ime_recover`) are not built yet, so
-the engine starts only from a CLEAN record over a preformatted image, and a minor overflow
-stalls writes to its page. Everything that is not finished or fails is listed in
-`doc/known_issues.rst`.
+All twelve units are built and wired into `ime_top` on both builds: `ime_axi_slv`, `ime_csr`,
+`ime_ctr_cache`, `ime_aes`, `ime_ghash`, `ime_line_dp`, `ime_tree_lvl`, `ime_pverify`,
+`ime_root`, `ime_mem_mst`, `ime_recover` and `ime_reenc`, with the mode block `ime_mode`.
+The engine formats a region, recovers from a CLOSED record by trial decryption, starts from
+a CLEAN record, re-encrypts a page on minor overflow while other pages keep flowing, and
+drains on `pf_warn_n`. SymbiYosys proofs, the coverage target and `make pnr` are not built,
+and `make synth` has no whole-build result yet. Everything that is not finished or fails is
+listed in `doc/known_issues.rst`.
 
 ## Measured results
 
-Measured by the top-level testbench with a 100-cycle memory model.
+Measured by the top-level testbench with a 100-cycle memory model, `make top-large` and
+`make top-small` (both run in `make test`), case names in parentheses.
 
-| Figure | Target | Large | Small | Measured by |
+| Figure | Target | Large | Small | Case |
 |---|---|---|---|---|
-| Sequential 64-byte reads, warm counter cache (lines a cycle) | at least 0.75, large | 0.800 | 0.200 | `make test-top-large`, `make test-top-small` (top_perf_seq_read) |
-| Last memory beat to first host beat, counter hit (cycles) | at most 16 | 12 | 15 | same (top_read_latency) |
-| The same with the AES pipelines saturated (cycles) | at most 16 | 12 | 15 | same (top_read_latency_saturated) |
-| Random full-line writes, 512 GiB region, window whose nodes fit every level's cache (lines a cycle) | at least 0.07, large | 0.0224, missed | 0.0058 | same (top_perf_random_write) |
-| Random writes over a 16 MiB window (lines a cycle) | none | 0.0252 | 0.0056 | same |
-| Uniform random writes over the whole region (lines a cycle) | none | 0.0103 | 0.0044 | same |
+| Sequential 64-byte reads, warm counter cache (lines a cycle) | at least 0.75, large | 0.800 | 0.200 | top_perf_seq_read |
+| Last memory beat to first host beat, counter hit (cycles) | at most 16 | 12 | 15 | top_read_latency |
+| The same with the AES pipelines saturated (cycles) | at most 16 | 12 | 15 | top_read_latency_saturated |
+| Random full-line writes, 512 GiB region, window whose nodes fit every level's cache (lines a cycle) | at least 0.07, large | 0.0566, missed | 0.0170 | top_perf_random_write |
+| Random writes over a 16 MiB window (lines a cycle) | none | 0.0701 | 0.0087 | top_perf_random_write_16mib |
+| Uniform random writes over the whole region (lines a cycle) | none | 0.0101 | 0.0051 | top_perf_random_write_uniform |
+| Longest drain in the worst-case drain cases (cycles) | at most 4,096 | 2,451 | 1,203 | top_drain_worst_large, top_drain_worst |
+| Format of a 256 KiB region (lines a cycle) | none | 0.455 | 0.070 | top_sweep_speed |
+| Recovery of a 256 KiB region, N = 4, key load included (lines a cycle) | none | 0.432 | 0.209 | top_sweep_speed |
+
+Re-encryption of one page takes 407 cycles on the large build and 858 on the small one with
+the AES pipelines to itself, and 883 and 1,356 cycles when it wins one AES grant in four
+against a 128-cycle memory (`make test-reenc`). The drain bound counts 1,024 and 1,536.
 
 Single units through the ASAP7 flow's synthesis, timed at the slow corner at 480 MHz
-(2,083 ps), measured by `make synth-block BLOCK=<unit> CFG=<build>`:
+(2,083 ps) before placement, measured by `make synth-block BLOCK=<unit> CFG=<build>`:
 
-| Unit | Build | Cells (no SRAM macros) | Worst setup slack |
-|---|---|---|---|
-| ime_aes | large | 470,317 | +190.4 ps |
-| ime_aes | small | 141,421 | +339.9 ps |
-| ime_ghash | large | 118,259 | +746.4 ps |
-| ime_ghash | small | 42,539 | +621.9 ps |
+| Unit | Build | Cells (no SRAM macros) | Macros | Worst setup slack |
+|---|---|---|---|---|
+| ime_aes | small | 112,347 | 12 | +212.9 ps |
+| ime_ghash | small | 33,001 | 0 | +508.5 ps |
+| ime_line_dp | large | 114,399 | 44 | +85.2 ps |
 
-The two units alone come to about 184,000 cells in the small build, against a target of
-under 200,000 cells for the whole small build. `make synth` of the whole small build has
-not been run to the end yet, so that target is not measured. Details are in
+The small build's target is under 200,000 cells for the whole build after `make synth`.
+That run has not finished yet, so the target is not measured. Details are in
 `doc/synthesis.rst`.
 
 ## Running
@@ -87,15 +100,18 @@ not been run to the end yet, so that target is not measured. Details are in
 ```
 make lint test elab mutants   # the CI command
 make test-top-small TB_TOP_TEST=top_smoke   # one top-level case
+make top-large TOP_PROCESSES=3              # every top-level case of one build, in parallel
+make eqy-ctr-cache eqy-root-ring            # equivalence proofs of surviving mutants
 make model                    # Murphi protocol models (needs Debian's rumur package)
 make synth-block BLOCK=ime_aes CFG=small    # ASAP7 synthesis of one unit
+make synth                    # ASAP7 synthesis of both whole builds
 ```
 
-`make test` runs every unit testbench and the top-level bench on both builds. The
-top-level cases that fail today run after the passing ones and are reported without
-failing the run; each is named in `doc/known_issues.rst`. The tools are Verilator 5,
-slang, Yosys with its slang frontend, and Python 3 with the `cryptography` package, which
-provides the independent AES, GCM and CMAC values.
+`make test` runs every unit testbench and the top-level bench on both builds and prints
+each target's wall time. The top-level cases that fail today run beside the passing ones
+and are reported without failing the run; each is named in `doc/known_issues.rst`. The
+tools are Verilator 5, slang, Yosys with its slang frontend, eqy, and Python 3 with the
+`cryptography` package, which provides the independent AES, GCM and CMAC values.
 
 ## Layout
 
@@ -107,4 +123,4 @@ provides the independent AES, GCM and CMAC values.
 | `model/` | Murphi models of the chain protocol |
 | `syn/` | ASAP7 flow configuration, constraints and synthesis tops |
 | `sw/` | C register header `ime_regs.h` |
-| `scripts/` | The mutant draw and run script |
+| `scripts/` | The mutant draw, run and proof scripts |
