@@ -689,15 +689,12 @@ and 23 are. A proved row counts as passed and a waived one as skipped in the clo
 Status
 ------
 
-``make crypto-check`` passes with 1,286 comparisons. The top-level bench builds and runs
-against ``ime_top`` while its units are being integrated, and every case that fails stands
-in the known issues list with its reason.
+``make crypto-check`` passes with 1,286 comparisons. The top-level bench runs against the
+whole engine with ``ime_recover`` and ``ime_reenc`` in place, and every case that fails
+stands in the known issues list with its reason.
 
-The crash sweeps, the recovery cases and the re-encryption cases run against a design
-that has neither ``ime_recover`` nor ``ime_reenc`` yet, so each of them stops at its first
-boot on a CLOSED record or at its first overflowing write. In the sweeps and the recovery
-cases everything before the first recovery passes on both builds: the drain ends within its
-bound, the CLOSED record holds the model's root, and the lagging block is exactly N-1
-behind in memory. A run of the drain
-sweep from its cut at cycle 200 down to cycle 0 locked on the OPEN record in all 201 trials
-on the small build.
+On the small build the crash sweeps run at every cycle of their windows and pass: the
+traffic sweeps for N = 1, 4 and 8 and the drain sweep, whose 2.2 million cycles make it the
+longest case of ``make top-small``. On the large build they run at the stride given above
+and pass, as do the recovery cases. The re-encryption cases pass on both builds, except
+where the known issues list says otherwise.
