@@ -32,12 +32,13 @@ Failing cases and missed targets
   on both builds at seed 1, but with the image's minors it did not reproduce the hang that
   ``top_same_line`` showed on the large build, which was a minor overflow waiting for
   re-encryption.
-- The top-level bench stops at the first clock edge for some seeds other than the default
-  (``TB_TOP_SEED`` 2 stopped on ``address_in_range`` of ``ime_ram_1p``), because flops keep
-  their random power-up value until the first edge under reset while the RAM wrappers'
-  checks have no reset. The bench now drives a reset edge before the first clock, and the
-  RAM wrappers' checks start after the first edge. Seeds other than 1 do not run in
-  ``make test``.
+- The top-level bench fails for some seeds other than the default. With random initial
+  values the reset synchronizer at the top can start low, so the internal reset never has
+  an edge, and every flop keeps its power-up value until the first clock edge. The bench now
+  drives a reset edge just after time 0, and the RAM wrappers' checks, which have no reset,
+  start after the first edge. ``top_smoke`` then passes with ``TB_TOP_SEED`` 1, 3, 4 and 5,
+  and with 2 and 6 the bench's own check still sees a port offer a transfer before the first
+  edge. Only seed 1 runs in ``make test``.
 
 Specification gaps
 ------------------
