@@ -67,7 +67,9 @@ target, and every failing case is in the known issues list.
      - high
      - A credit returns when its chain ends, at the root or at a merge
      - - ``top_perf_random_write`` passes on the small build, which has no limit. It fails
-         on the large build at 0.0224 lines a cycle against 0.07, see Known issues
+         on the large build at 0.0566 lines a cycle against 0.07, where the level-1 pin
+         slots leave the miss credits exhausted, see the architecture's performance section
+         and Known issues
    * - 6
      - A write waiting for its page's re-encryption holds the line lock that
        re-encryption needs
@@ -84,10 +86,13 @@ target, and every failing case is in the known issues list.
        a top buffer that appends one version a chain, and exceeds 4,096 cycles
      - high
      - Lines not yet incremented get SLVERR, reads are not waited for, one re-encryption
-       at a time, speculative updates merge. The counter cache refuses lines that wait
-       for a credit, a counter fill or an overflow. The present RTL still waits for a
-       line hazard, see Known issues
-     - - ``top_drain_worst_large`` (large build only) fails, see Known issues
+       at a time, speculative updates merge. The host slave answers SLVERR for lines that
+       wait for W data or a line hazard, and the counter cache refuses lines that wait for
+       a credit, a counter fill or an overflow
+     - - ``top_drain_worst_large`` (large build only), ``top_drain_l1_miss_worst`` and
+         ``top_drain_worst`` pass and print their longest drain
+       - ``top_drain_refused_lines`` fails on the bench's own memory-latency check, see
+         Known issues
        - ``test-ctr-cache`` cases ``drain_refuses_credit_waiters``,
          ``drain_refuses_fill_waiters`` and ``drain_refuses_overflow_waiters`` pass
        - ``fv_drain_bound`` is not built
@@ -131,9 +136,9 @@ target, and every failing case is in the known issues list.
        190k to 200k cells
      - medium
      - Data in RAMs with tags in flops, one Karatsuba level in the multiplier
-     - - ``make synth`` has not measured the small build yet. ime_aes and ime_ghash
-         alone come to about 184,000 cells, so the target of 200,000 is expected to be
-         missed (see Synthesis and Known issues)
+     - - ``make synth`` has no whole-build result yet. ime_aes and ime_ghash alone come
+         to about 145,000 cells in the small build after the compact S-box and the
+         Karatsuba multiplier (see Synthesis and Known issues)
    * - 13
      - A 16 MiB benchmark window is the most favourable size for the write target
      - low
