@@ -350,7 +350,9 @@ case ends with the invariants below.
        checks of ``top_drain_worst_large``
    * - ``top_drain_worst_reenc``
      - As ``top_drain_worst``, with one more write first that overflows its page, so that
-       a re-encryption is in progress or waiting when ``pf_warn_ni`` falls
+       a re-encryption is in progress or waiting when ``pf_warn_ni`` falls. The page is
+       re-encrypted completely or not at all. If it had not moved by then, the write that
+       overflowed gets SLVERR and never reaches memory
    * - ``top_drain_refused_lines``
      - Three drains, each with one line that has its increment and waits for its memory
        B. In the first, writes on cached counters fill the port and the second line of a
@@ -509,8 +511,11 @@ every major at the generation followed by 0x1_FFFF_FF00 plus up to 127, with one
 the page under test at minor 127. Its first write overflows, and no other line can
 overflow within a case. The model accepts a line write under (major+1, 0) as that line's
 re-encryption once a write waits on the page, and it checks every later write against
-(major+1, 1) and up. A monitor fails the case if lines of two pages are ever between their
-old and new major at the same time. Every case that does not lock ends with the
+(major+1, 1) and up. A drain can refuse the waiting write after the page was handed off,
+which the ports do not show, so the model still accepts the page's re-encryption after
+that refusal. After ``drain_done_o`` a page must have moved completely or not at all. A
+monitor fails the case if lines of two pages are ever between their old and new major at
+the same time. Every case that does not lock ends with the
 invariants.
 
 .. list-table::

@@ -57,6 +57,7 @@ class ime_tb_model;
 
   ime_tb_line_state lines[line_idx_t];
   ime_tb_reenc_state reenc[block_idx_t];
+  bit overflow_refused[block_idx_t];
   bit iv_used[ime_pkg::iv_t];
   expect_mode_e mode;
   ime_pkg::axi_resp_e line_expect[line_idx_t];
@@ -88,6 +89,7 @@ class ime_tb_model;
     dirty.delete();
     lines.delete();
     reenc.delete();
+    overflow_refused.delete();
     line_expect.delete();
   endfunction
 
@@ -316,6 +318,21 @@ class ime_tb_model;
     end
   endfunction
 
+  // A refused write that would have overflowed may have handed its page off before the
+  // refusal. The ports do not show which, so we still accept the page's re-encryption.
+  function void note_overflow_refused(ime_tb_line_write write);
+    ime_tb_line_state state;
+    ime_pkg::iv_t iv;
+    if (!covers_line(write.line)) return;
+    state = line_state(write.line);
+    iv = current_iv(write.line);
+    foreach (state.pending[i]) begin
+      if (state.pending[i] != write) continue;
+      if (int'(iv.minor) + i >= MinorMax) overflow_refused[block_idx_t'(write.line >> 6)] = 1'b1;
+      break;
+    end
+  endfunction
+
   function void on_write_resp(ime_tb_txn txn, ime_pkg::axi_resp_e resp);
     ime_pkg::axi_resp_e expected = ime_pkg::AxiOkay;
     bit either = 1'b0;
@@ -340,6 +357,7 @@ class ime_tb_model;
         end
       end else if (!write.matched && !write.refused) begin
         write.refused = 1'b1;
+        note_overflow_refused(write);
         remove_pending(write);
       end
     end
@@ -406,6 +424,7 @@ class ime_tb_model;
     ctr[block].major = reenc[block].new_major;
     for (int off = 0; off < 64; off++) ctr[block].minor[off] = reenc[block].new_minor[off];
     reenc.delete(block);
+    overflow_refused.delete(block);
     dirty[block] = 1'b1;
     reenc_pages++;
     ime_tb_cover::hit("page_reencrypted");
@@ -442,9 +461,11 @@ class ime_tb_model;
             block
         ) && !reenc[block].moved[line[5:0]]) || (!reenc.exists(
             block
-        ) && overflow_waiting(
+        ) && (overflow_waiting(
             block
-        ))) begin
+        ) || overflow_refused.exists(
+            block
+        )))) begin
       iv = '{line: line, major: ctr[block].major + 1, minor: '0};
       if (line_matches(plain, iv, data, user)) begin
         ime_tb_version version;
@@ -561,6 +582,7 @@ class ime_tb_model;
 
   // Power loss or reset: writes without a memory B are gone
   function void on_reset();
+    overflow_refused.delete();
     foreach (lines[line]) begin
       ime_tb_line_state state = lines[line];
       block_idx_t block = block_idx_t'(line >> 6);
@@ -577,6 +599,19 @@ class ime_tb_model;
         ctr[block].minor[line[5:0]] = iv.minor;
       end
       dirty[block] = 1'b1;
+    end
+  endfunction
+
+  // A page in progress completes in a drain, and a page not started stays as it was
+  function void check_reenc_settled();
+    foreach (reenc[block]) begin
+      tb_error($sformatf(
+               "page %h partly re-encrypted, %0d of 64 lines moved",
+               block,
+               $countones(
+                   reenc[block].moved
+               )
+               ));
     end
   endfunction
 

@@ -390,6 +390,7 @@ class ime_tb_tests;
     env.read_root(root);
     if (root != expected)
       tb_error($sformatf("ROOT registers %h after the drain, model %h", root, expected));
+    env.model.check_reenc_settled();
     env.model.check_memory_lines(env.store);
     env.model.check_memory_counters(env.store, 1'b0);
   endtask

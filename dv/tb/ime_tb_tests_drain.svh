@@ -159,6 +159,9 @@
       longint unsigned cycles;
       longint unsigned start;
       longint unsigned writes_before;
+      longint unsigned pages_before;
+      bit moved_before;
+      ime_tb_txn overflow_write;
       // The host's queued writes are dropped in a reset, never while AWVALID waits
       if (round != 0) begin
         env.reset_engine();
@@ -189,7 +192,11 @@
       pf_nv_stall = 60;
 
       writes_before = env.mem.data_writes;
-      if (overflow) env.host.write(env.line_txn(1'b1, {hot[0], 6'd0}));
+      pages_before = env.model.reenc_pages;
+      if (overflow) begin
+        overflow_write = env.line_txn(1'b1, {hot[0], 6'd0});
+        env.host.write(overflow_write);
+      end
       foreach (hot[i]) env.host.write(env.line_txn(1'b1, {hot[i], 6'(2 + i % 60)}));
       foreach (cold[i]) env.host.write(env.line_txn(1'b1, {cold[i], 6'(3 + i % 60)}));
       start = cycle;
@@ -201,10 +208,17 @@
               cycle - start,
               env.mem.data_writes - writes_before
               ));
+      moved_before = env.model.reenc_pages != pages_before;
       drain(cycles, ok);
       if (!ok) return;
       env.wait_accepted(20000, ok);
       if (!ok) return;
+
+      // A page not yet moved when pf_warn_n falls still holds back the write that overflowed
+      if (overflow && !moved_before) begin
+        expect_refused_line(overflow_write, 0, $sformatf("round %0d overflowing write", round));
+      end
+
       // Recovery of a region this size does not fit in a simulation, so the record is checked
       check_drain_record();
       if (test_errors != 0) return;
