@@ -37,7 +37,7 @@ include $(wildcard model/model.mk)
 
 # Top-level cases that fail today, each listed in doc/known_issues.rst. They still run in
 # top-small and top-large and are reported, but do not fail the run.
-TOP_KNOWN_COMMON := top_drain_worst_reenc top_drain_refused_lines
+TOP_KNOWN_COMMON := top_drain_refused_lines
 # Crash sweeps and recovery cases not yet run on the large build since recovery landed
 TOP_KNOWN_RECOVER := top_sweep_pf_traffic_n1 top_sweep_pf_traffic_n4 top_sweep_pf_traffic_n8 \
                      top_sweep_cut_drain top_recover_replay_after_reboot top_recover_tamper_line \
