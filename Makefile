@@ -37,15 +37,9 @@ include $(wildcard model/model.mk)
 
 # Top-level cases that fail today, each listed in doc/known_issues.rst. They still run in
 # top-small and top-large and are reported, but do not fail the run.
-TOP_KNOWN_COMMON := top_drain_refused_lines
-# Crash sweeps and recovery cases not yet run on the large build since recovery landed
-TOP_KNOWN_RECOVER := top_sweep_pf_traffic_n1 top_sweep_pf_traffic_n4 top_sweep_pf_traffic_n8 \
-                     top_sweep_cut_drain top_recover_replay_after_reboot top_recover_tamper_line \
-                     top_recover_tamper_counter top_recover_tamper_node top_recover_no_trial \
-                     top_recover_root_differs top_recover_region_sizes
+TOP_KNOWN_COMMON :=
 TOP_KNOWN_small  := $(TOP_KNOWN_COMMON)
-TOP_KNOWN_large  := $(TOP_KNOWN_COMMON) $(TOP_KNOWN_RECOVER) top_perf_random_write \
-                    top_drain_worst_large
+TOP_KNOWN_large  := $(TOP_KNOWN_COMMON) top_perf_random_write
 TOP_CASES        := $(shell sed -n '/string all\[\$$\] = /,/};/p' dv/tb/ime_tb_tests.svh | \
                       grep -o 'top_[a-z0-9_]*')
 comma := ,

@@ -18,20 +18,19 @@ Features not built
 Failing cases and missed targets
 --------------------------------
 
-- Random writes on the large build miss the target of 0.07 lines a cycle
-  (``top_perf_random_write`` in ``make top-large``). The figure and the limiting resource are
-  given in the architecture's performance section and in the README.
-- ``top_drain_refused_lines`` fails on both builds. Its three drains now answer SLVERR for a
-  line waiting for W data, for a counter fill and behind a read of its line, and each drain
-  ends within its bound. The case still reports that memory answered a request after
-  ``pf_warn_n`` in more than the 128 cycles the bound assumes, because it holds a response
-  back on purpose before the drain and memory answers in order from then on. The bench now
-  times such an answer from the end of the held one, and the case has not been rerun with
-  that change.
+- Random writes on the large build reach 0.0566 lines a cycle against the target of 0.07
+  (``top_perf_random_write`` in ``make top-large``). Connecting the level-1 probe raised the
+  figure from 0.0224 to 0.0557, and doubling the CMAC slots to 64 raised it to 0.0566 with no
+  job waiting for a slot any more. The bench counters show the 16 miss credits exhausted in
+  55 percent of cycles, because the eight level-1 pin slots are full and refuse probes for
+  nodes that are cached (3,413 of 5,300 probes). More pin slots, or one pin shared by every
+  probe of a node, have not been tried. The architecture's performance section gives the
+  breakdown.
 - ``top_same_line_long`` (200,000 cycles of random same-line and same-block traffic) passes
-  on both builds at seed 1, but with the image's minors it did not reproduce the hang that
-  ``top_same_line`` showed on the large build, which was a minor overflow waiting for
-  re-encryption.
+  on both builds at seed 1, but it did not reproduce the hang that ``top_same_line`` showed
+  on the large build before re-encryption was built (a line whose minor overflowed waited
+  for a re-encryption that never came, and its write queue blocked a FIXED burst). No case
+  drives minors to overflow under random same-line traffic.
 - The top-level bench fails for some seeds other than the default. With random initial
   values the reset synchronizer at the top can start low, so the internal reset never has
   an edge, and every flop keeps its power-up value until the first clock edge. The bench now
@@ -59,6 +58,17 @@ Specification gaps
 Other limits
 ------------
 
+- The drain bound counts 1,024 cycles (large) and 1,536 (small) for one re-encryption.
+  ``test-reenc`` measures 883 and 1,356 cycles when re-encryption wins one AES grant in four
+  against a 128-cycle memory, but some of its backpressure rounds take longer (1,028 cycles
+  on the large build, 1,529 and 1,737 on the small one) and the bench does not check them
+  against the allowance. With every other AES class busy re-encryption's share of the grants
+  can fall to one in thirteen. The top-level drain cases that include a re-encryption stay
+  within 4,096 cycles (2,103 large, 1,872 small in ``top_drain_worst_reenc``).
+- A host read of a page under re-encryption waits until its line has moved, and a waiting
+  stream head holds the requests behind it.
+- A read error during re-encryption locks the region and is tested in ``test-reenc`` only.
+  No top-level case covers it.
 - A FORMAT issued after reset before the record slots have been read is not refused at
   generation 0xFFFF, because the check uses the generation read at boot. Such a format
   would wrap the generation to 0.

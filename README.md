@@ -74,8 +74,8 @@ Measured by the top-level testbench with a 100-cycle memory model, `make top-lar
 | Random full-line writes, 512 GiB region, window whose nodes fit every level's cache (lines a cycle) | at least 0.07, large | 0.0566, missed | 0.0170 | top_perf_random_write |
 | Random writes over a 16 MiB window (lines a cycle) | none | 0.0701 | 0.0087 | top_perf_random_write_16mib |
 | Uniform random writes over the whole region (lines a cycle) | none | 0.0101 | 0.0051 | top_perf_random_write_uniform |
-| Longest drain in the worst-case drain cases (cycles) | at most 4,096 | 2,451 | 1,203 | top_drain_worst_large, top_drain_worst |
-| Format of a 256 KiB region (lines a cycle) | none | 0.455 | 0.070 | top_sweep_speed |
+| Longest drain in the worst-case drain cases (cycles) | at most 4,096 | 2,103 | 1,872 | top_drain_worst, top_drain_worst_reenc, top_drain_worst_large |
+| Format of a 256 KiB region (lines a cycle) | none | 0.456 | 0.070 | top_sweep_speed |
 | Recovery of a 256 KiB region, N = 4, key load included (lines a cycle) | none | 0.432 | 0.209 | top_sweep_speed |
 
 Re-encryption of one page takes 407 cycles on the large build and 858 on the small one with
