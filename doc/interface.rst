@@ -998,6 +998,17 @@ From the first rising clock edge at which ``pf_warn_ni`` is sampled low to
 holds when memory answers every request within 128 cycles of its address handshake and
 the record port takes a write within 16 cycles of ``nv_req_o.valid``.
 
+The worst case follows from the steps above. Every update credit is live, every chain
+misses the tree below its top levels, one re-encryption is in progress, memory answers in
+96 to 112 cycles with ready stalls, and the record port stalls. The chains overlap, so the
+drain is set by the longest chain (one fetch and one hash a level up to the root), the
+queue of hashes at the single top nodes where the chains merge, the re-encryption's
+allowance of 1,024 cycles (large) or 1,536 (small) running beside them, the last B
+responses and the commit. The cases ``top_drain_worst`` and ``top_drain_worst_reenc``
+build this situation with pf_warn_ni falling at four points of the traffic. They measure
+at most 1,848 and 2,103 cycles on the large build and 1,203 and 1,872 on the small one
+(``make top-large`` and ``make top-small``).
+
 In the other states a falling ``pf_warn_ni`` ends as follows, within the same bound:
 
 .. list-table::
