@@ -1005,7 +1005,7 @@ drain is set by the longest chain (one fetch and one hash a level up to the root
 queue of hashes at the single top nodes where the chains merge, the re-encryption's
 allowance of 1,024 cycles (large) or 1,536 (small) running beside them, the last B
 responses and the commit. The cases ``top_drain_worst`` and ``top_drain_worst_reenc``
-build this situation with pf_warn_ni falling at four points of the traffic. They measure
+build this situation with ``pf_warn_ni`` falling at four points of the traffic. They measure
 at most 1,848 and 2,103 cycles on the large build and 1,203 and 1,872 on the small one
 (``make top-large`` and ``make top-small``).
 
