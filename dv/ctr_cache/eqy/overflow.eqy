@@ -23,6 +23,10 @@ gold-nomatch major
 gate-nomatch major
 gold-nomatch first
 gate-nomatch first
+gold-nomatch ctr
+gate-nomatch ctr
+gold-nomatch commit_block
+gate-nomatch commit_block
 
 # All outputs in one partition, so that no output becomes a free cut point of another
 [collect *]
