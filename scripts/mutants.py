@@ -5,12 +5,12 @@ draw: for each named unit with fewer rows than its share, shuf picks the missing
 the unit's RTL (half control, half data, no reset branch or loop header, no line that carries
 or carried a row), and the first operator of a fixed list that fits the line gives the
 fault. Rows are only ever added.
-A row that survives its test passes only if dv/mutants/proofs.tsv names a make target that
-proves it equivalent and that target passes.
 relocate: a row whose line moved (same text, one place in its unit) gets the new place.
 run: each row of the named units is applied to a copy of the tree and its test is run
 there. A row is killed when the copy builds and its test fails (assertion, mismatch or
 the cycle watchdog). A build error or a wall-clock time-out is reported, never a kill.
+A row that survives its test passes only if dv/mutants/proofs.tsv names a make target that
+proves it equivalent and that target passes.
 """
 
 import argparse
@@ -160,18 +160,23 @@ def mutate(line, seed):
     return None
 
 
-def read_table():
-    if not os.path.exists(TABLE):
+def read_tsv(path, columns):
+    """Rows of a tab-separated file with a header line, each as a dict of its columns."""
+    if not os.path.exists(path):
         return []
-    with open(TABLE) as handle:
+    with open(path) as handle:
         lines = handle.read().splitlines()
     rows = []
     for text in lines[1:]:
         fields = text.split("\t")
-        if len(fields) != len(COLUMNS):
-            sys.exit(f"mutants: unparsed table line: {text!r}")
-        rows.append(dict(zip(COLUMNS, fields)))
+        if len(fields) != len(columns):
+            sys.exit(f"mutants: unparsed line in {os.path.basename(path)}: {text!r}")
+        rows.append(dict(zip(columns, fields)))
     return rows
+
+
+def read_table():
+    return read_tsv(TABLE, COLUMNS)
 
 
 def write_table(rows):
@@ -183,11 +188,7 @@ def write_table(rows):
 
 
 def read_removed():
-    if not os.path.exists(REMOVED):
-        return []
-    with open(REMOVED) as handle:
-        lines = handle.read().splitlines()
-    return [dict(zip(COLUMNS + ["reason"], text.split("\t"))) for text in lines[1:]]
+    return read_tsv(REMOVED, COLUMNS + ["reason"])
 
 
 def draw(units):
@@ -301,17 +302,7 @@ def run_one(row, build):
 
 def read_proofs():
     """Rows proved equivalent, each with the make target that runs its proof."""
-    if not os.path.exists(PROOFS):
-        return {}
-    with open(PROOFS) as handle:
-        lines = handle.read().splitlines()
-    proofs = {}
-    for text in lines[1:]:
-        fields = text.split("\t")
-        if len(fields) != 2:
-            sys.exit(f"mutants: unparsed proof line: {text!r}")
-        proofs[fields[0]] = fields[1]
-    return proofs
+    return {row["id"]: row["target"] for row in read_tsv(PROOFS, ["id", "target"])}
 
 
 def prove(target):
@@ -358,7 +349,7 @@ def run(units, build):
         else:
             results[index] = (row, "proved", waived)
 
-    killed = sum(1 for _, verdict, _ in results if verdict in ("killed", "proved"))
+    passed = sum(1 for _, verdict, _ in results if verdict in ("killed", "proved"))
     bad = [r for r, verdict, waived in results
            if verdict not in ("killed", "proved") and not waived]
     waived = [r for r, verdict, waived in results
@@ -370,7 +361,7 @@ def run(units, build):
     if waived:
         print(f"mutants: rows {' '.join(r['id'] for r in waived)} survive and are waived as "
               f"equivalent, counted as skipped")
-    print(f"{killed} passed, {len(bad)} failed" + (f", {len(waived)} skipped" if waived else ""))
+    print(f"{passed} passed, {len(bad)} failed" + (f", {len(waived)} skipped" if waived else ""))
     return 1 if bad else 0
 
 
