@@ -30,7 +30,6 @@ VERILATOR_TB_FLAGS := --binary --timing --assert -Wall $(LINT_WAIVE) -Wno-fatal 
                       --x-assign unique --x-initial unique
 
 TESTS       :=
-KNOWN_FAIL  :=
 
 include $(sort $(wildcard dv/*/unit.mk))
 include $(wildcard model/model.mk)
@@ -97,15 +96,15 @@ top-small top-large: top-%: $(TB_TOP_OUT)/%/tb
 	@TOP_FIRST="$(TOP_SLOW)" dv/tb/run_top.sh $< $(TB_TOP_OUT)/$*/cases $(TOP_PROCESSES) \
 	  "$(call top_pass_cases,$*)" "$(call top_known_cases,$*)" $(TB_TOP_PLUSARGS)
 
-# Unit and top-level tests run side by side, each target's wall time is printed, and a
-# known failure is reported and does not fail the run
+# Unit and top-level tests run side by side, and each target's wall time is printed. Known
+# failures are reported inside top-small and top-large, where they do not fail the run
 TEST_JOBS ?= 4
 test:
 	@rm -rf $(BUILD)/logs; mkdir -p $(BUILD)/logs; date +%s > $(BUILD)/logs/start
 	@printf '%s\n' $(TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
 	  'start=$$(date +%s); $(MAKE) --no-print-directory {} > $(BUILD)/logs/{}.log 2>&1; \
 	   echo $$? > $(BUILD)/logs/{}.rc; echo $$(( $$(date +%s) - start )) > $(BUILD)/logs/{}.time'
-	@pass=0; fail=0; known=0; failed=""; \
+	@pass=0; fail=0; failed=""; \
 	for t in $(TESTS); do \
 	  rc=$$(cat $(BUILD)/logs/$$t.rc 2>/dev/null || echo missing); \
 	  echo "test: $$t ($$(cat $(BUILD)/logs/$$t.time 2>/dev/null || echo '?') s)"; \
@@ -113,17 +112,14 @@ test:
 	    pass=$$((pass+1)); \
 	    grep -E "passed, [0-9]+ failed|MEASURED|^known failures|^  (PASS|FAIL) |^wall time" \
 	      $(BUILD)/logs/$$t.log | sed 's/^/  /'; \
-	  elif echo " $(KNOWN_FAIL) " | grep -q " $$t "; then \
-	    known=$$((known+1)); echo "  known failure, see doc/known_issues.rst"; \
 	  else \
 	    fail=$$((fail+1)); failed="$$failed $$t"; tail -n 30 $(BUILD)/logs/$$t.log; \
 	  fi; \
 	done; \
-	[ $$known -eq 0 ] || echo "known failures: $$known"; \
 	[ -z "$$failed" ] || echo "failed:$$failed"; \
 	echo "wall time of make test: $$(( $$(date +%s) - $$(cat $(BUILD)/logs/start) )) s"; \
 	echo "$$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ] && [ $$((pass+known)) -gt 0 ]
+	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
 
 # Mutants of landed units, drawn once into dv/mutants/table.tsv
 mutants:
