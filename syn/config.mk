@@ -19,6 +19,9 @@ export ADDER_MAP_FILE    :=
 # SYN_HIERARCHY=1 keeps large modules apart in synth_stat.txt
 export SYNTH_HIERARCHICAL = $(or $(SYN_HIERARCHY),0)
 
+# SYN_ABC_AREA=1 maps with the flow's area script instead of its speed script
+export ABC_AREA = $(or $(SYN_ABC_AREA),0)
+
 # Every macro the RAM wrappers can choose
 SYN_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 \
              fakeram7_256x32 fakeram7_256x34 fakeram7_64x256 fakeram7_256x256 \

@@ -7,6 +7,8 @@
 SYN_BUILD   := $(BUILD)/syn
 SYN_CORES   ?= 4
 SYN_HIERARCHY ?= 0
+# Every run maps with the flow's area script; SYN_ABC_AREA=0 takes its speed script
+SYN_ABC_AREA ?= 1
 SYN_SUFFIX  := $(if $(filter 1,$(SYN_HIERARCHY)),_hier)
 SYN_SECTIONS := "cells" "units" "setup WC" "paths WC" "hold BC" "worst path WC"
 SYN_TARGET_CELLS := 200000
@@ -26,7 +28,8 @@ syn_sources = $(abspath $(shell sed -e 's://.*::' -e 's:#.*::' $(1)))
 # The flow runs with a clean environment so that our command line stays out of it
 SYN_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKEOVERRIDES -u MAKELEVEL \
            make -C $(FLOW_HOME) --no-print-directory \
-           DESIGN_CONFIG=$(abspath syn/config.mk) SYN_DIR=$(abspath syn) NUM_CORES=$(SYN_CORES)
+           DESIGN_CONFIG=$(abspath syn/config.mk) SYN_DIR=$(abspath syn) NUM_CORES=$(SYN_CORES) \
+           SYN_ABC_AREA=$(SYN_ABC_AREA)
 
 # $(1) name, $(2) top module, $(3) sources, $(4) top parameters, $(5) 1 to keep the hierarchy
 define syn_run
