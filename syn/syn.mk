@@ -25,8 +25,9 @@ SYN_LIST_ime_line_dp := rtl/ime_line_dp.f
 # Absolute paths of the sources in some .f lists
 syn_sources = $(abspath $(shell sed -e 's://.*::' -e 's:#.*::' $(1)))
 
-# The flow runs with a clean environment so that our command line stays out of it
-SYN_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKEOVERRIDES -u MAKELEVEL \
+# The flow runs with a clean environment so that our command line stays out of it. ABC can
+# hang when TERM is unset or dumb or TMPDIR is long, so both are set here.
+SYN_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKEOVERRIDES -u MAKELEVEL TERM=xterm TMPDIR=/tmp \
            make -C $(FLOW_HOME) --no-print-directory \
            DESIGN_CONFIG=$(abspath syn/config.mk) SYN_DIR=$(abspath syn) NUM_CORES=$(SYN_CORES) \
            SYN_ABC_AREA=$(SYN_ABC_AREA)
