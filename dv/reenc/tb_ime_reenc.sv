@@ -21,6 +21,15 @@ module tb_ime_reenc;
   localparam int unsigned SchedWindow = 256;
   // Low bits of the major that count re-encryptions
   localparam int unsigned CountBits = MajorWidth - GenerationWidth;
+  // A page's share of the drain bound, which holds while the AES grants re-encryption at
+  // least one cycle in four and memory answers within 128 cycles
+`ifdef IME_TB_SMALL
+  localparam int unsigned AllowanceCycles = 1536;
+`else
+  localparam int unsigned AllowanceCycles = 1024;
+`endif
+  localparam int unsigned AllowanceAesPercent = 25;
+  localparam int unsigned AllowanceLatency = 128;
 
   int passed = 0;
   int failed = 0;
@@ -473,6 +482,19 @@ module tb_ime_reenc;
     mem_latency_max = lat_max;
   endfunction
 
+  // Every page is timed from its hand-off to its completion. Rounds inside the allowance's
+  // conditions must meet it, the others are only reported.
+  function automatic void check_allowance(string name, int cycles);
+    if (aes_percent >= AllowanceAesPercent && mem_latency_max <= AllowanceLatency) begin
+      check(cycles <= AllowanceCycles, $sformatf(
+            "%s: %0d cycles, over the drain allowance of %0d", name, cycles, AllowanceCycles));
+    end else begin
+      $display("NOTE %s %s: %0d cycles with AES %0d %% and memory up to %0d cycles, outside %s",
+               BuildName, name, cycles, aes_percent, mem_latency_max,
+               "the allowance's conditions and not checked");
+    end
+  endfunction
+
   // A page with every neighbour at full rate and a 100-cycle memory, timed
   task automatic test_full_rate();
     int t0, t1;
@@ -485,6 +507,7 @@ module tb_ime_reenc;
     wait_done(t1, ok);
     check(ok, "full rate: page committed");
     check_moved_page("full rate");
+    check_allowance("full rate", t1 - t0);
     $display("MEASURED %s re-encryption at full rate, 100-cycle memory: %0d cycles", BuildName,
              t1 - t0);
   endtask
@@ -511,6 +534,7 @@ module tb_ime_reenc;
     wait_done(t1, ok);
     check(ok, "backpressure: page committed");
     check_moved_page($sformatf("backpressure %0d", seed_round));
+    check_allowance($sformatf("backpressure %0d", seed_round), t1 - t0);
     $display("MEASURED %s re-encryption with backpressure round %0d: %0d cycles", BuildName,
              seed_round, t1 - t0);
   endtask
@@ -527,9 +551,25 @@ module tb_ime_reenc;
     wait_done(t1, ok);
     check(ok, "drain share: page committed");
     check_moved_page("drain share");
+    check_allowance("drain share", t1 - t0);
     $display(
         "MEASURED %s re-encryption with a quarter of the AES grants, 128-cycle memory: %0d cycles",
         BuildName, t1 - t0);
+  endtask
+
+  // Below the drain's AES share and with memory slower than the bound assumes, reported only
+  task automatic test_outside_share();
+    int t0, t1;
+    bit ok;
+    set_knobs(12, 100, 100, 100, 100, 100, 160);
+    done_percent = 100;
+    build_page(34'h3_1313, random_major());
+    clear_counts();
+    hand_off(t0);
+    wait_done(t1, ok);
+    check(ok, "outside share: page committed");
+    check_moved_page("outside share");
+    check_allowance("outside share", t1 - t0);
   endtask
 
   // A line whose tag fails: fault, no write of it, nothing committed
@@ -639,6 +679,7 @@ module tb_ime_reenc;
     hand_off(t0);
     wait_done(t1, ok);
     check(ok, "write error: page committed");
+    check_allowance("write error", t1 - t0);
     check(
         faults.size() == 1 && faults[0].kind == FaultMemError &&
           faults[0].index == {cur_page, 6'(bad)},
@@ -671,6 +712,7 @@ module tb_ime_reenc;
       wait_done(t1, ok);
       check(ok, $sformatf("back to back %0d: committed", k));
       check_moved_page($sformatf("back to back %0d", k));
+      check_allowance($sformatf("back to back %0d", k), t1 - t0);
       check(moved_valid && moved_page == cur_page && moved_major == cur_ctr.major,
             "moved bitmap kept after completion");
     end
@@ -709,6 +751,8 @@ module tb_ime_reenc;
       check_ivs($sformatf("backpressure %0d", k));
     end
     test_drain_share();
+    test_outside_share();
+    check_ivs("outside share");
     test_tag_fault(1'b0);
     test_tag_fault(1'b1);
     test_counter_end();
