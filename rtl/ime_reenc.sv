@@ -138,6 +138,23 @@ module ime_reenc #(
   assign lock_line_o  = scan_q;
   assign lock_grant   = lock_valid_o && lock_free_i;
 
+  // The scan steps to the next line still wanted, the lowest one after the top. A line that
+  // an earlier request still needs is then asked again within a few cycles rather than a
+  // page later, which kept the last locks of a page hundreds of cycles late.
+  logic [Lines-1:0] want_above;
+  logic [Lines-1:0] want_pick;
+  offset_t scan_next;
+
+  assign want_above = want_q & ({{(Lines - 1) {1'b1}}, 1'b0} << scan_q);
+  assign want_pick  = (want_above != '0) ? want_above : want_q;
+
+  always_comb begin
+    scan_next = scan_q;
+    for (int j = Lines - 1; j >= 0; j--) begin
+      if (want_pick[j]) scan_next = offset_t'(j);
+    end
+  end
+
   // Lines waiting for their pads
   offset_t issue_line;
   logic issue_valid;
@@ -540,7 +557,7 @@ module ime_reenc #(
           end
         end
         StateActive: begin
-          scan_q     <= scan_q + 1'b1;
+          scan_q     <= scan_next;
           finished_q <= finished_q + finished_add;
           if (lock_grant) want_q[scan_q] <= 1'b0;
           if (read_push) started_q <= started_q + 1'b1;
