@@ -337,8 +337,10 @@ the page's cache line is pinned, and a page that overflows meanwhile parks too a
 handed over after the first one.
 
 ime_reenc first holds every line of the page against new host requests in the host
-slave's hazard table. It then asks for the lines in turn, and the table grants a line once
-no live read or write needs it. A write parked in the overflow list is skipped, because it
+slave's hazard table. It then asks for one line a cycle, and the table grants a line once
+no live read or write needs it. The scan steps from each line to the next one still
+wanted, so a line refused because an earlier request needs it is asked again within a few
+cycles rather than after all 64. A write parked in the overflow list is skipped, because it
 has not touched the line yet (otherwise a waiting write would hold the lock that
 re-encryption needs). The hazard table knows which writes wait in the counter cache
 because each write slot is marked from its line request until the counter cache answers
