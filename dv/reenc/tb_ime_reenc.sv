@@ -512,11 +512,12 @@ module tb_ime_reenc;
              t1 - t0);
   endtask
 
-  // Backpressure everywhere, memory latency up to 128 cycles, busy lines released late
+  // Backpressure everywhere, memory latency up to 128 cycles, busy lines released late. The
+  // last round holds the AES at the drain's share of one grant in four.
   task automatic test_backpressure(int seed_round);
     int t0, t1;
     bit ok;
-    set_knobs(30 + seed_round * 10, 60, 50, 70, 40, 20, 128);
+    set_knobs(seed_round < 3 ? 30 + seed_round * 10 : AllowanceAesPercent, 60, 50, 70, 40, 20, 128);
     done_percent = 30;
     build_page(34'(seed_round * 977 + 5), random_major());
     clear_counts();
@@ -746,7 +747,7 @@ module tb_ime_reenc;
 
     test_full_rate();
     check_ivs("full rate");
-    for (int k = 0; k < 3; k++) begin
+    for (int k = 0; k < 4; k++) begin
       test_backpressure(k);
       check_ivs($sformatf("backpressure %0d", k));
     end
