@@ -15,7 +15,6 @@ module ime_ram_1p #(
 
   // Macros only under IME_ASAP7_SRAM, which the synthesis configuration sets
 `ifdef IME_ASAP7_SRAM
-  localparam bit UseMacro = (Depth * Width) > 4096;
 
   // ASAP7 fakeram7 macros. Cost is the footprint with the 2 um placement halo (0.001 um^2 units),
   // so a tiling of many small macros pays for their halos.
@@ -56,8 +55,18 @@ module ime_ram_1p #(
     return best;
   endfunction
 
+  // Arrays over 4,096 bits are always macros. A smaller one is a macro as well when its tiling
+  // takes less area than flops, which cost about 0.8 um^2 a bit in this library once the write
+  // enables and the read mux are counted.
+  localparam int unsigned FlopBitArea = 800;
+  localparam int unsigned BestKind = pick_macro();
+  localparam longint unsigned MacroFootprint =
+      longint'(tiles(MacroDepth[BestKind], MacroWidth[BestKind])) * MacroArea[BestKind];
+  localparam bit UseMacro = ((Depth * Width) > 4096) ||
+                            (MacroFootprint < longint'(Depth) * Width * FlopBitArea);
+
   if (UseMacro) begin : g_macro
-    localparam int unsigned Kind = pick_macro();
+    localparam int unsigned Kind = BestKind;
     localparam int unsigned TileDepth = MacroDepth[Kind];
     localparam int unsigned TileWidth = MacroWidth[Kind];
     localparam int unsigned TileAddrWidth = $clog2(TileDepth);

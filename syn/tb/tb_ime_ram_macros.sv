@@ -2,7 +2,7 @@
 
 module tb_ime_ram_macros;
 
-  localparam int unsigned Checks = 10;
+  localparam int unsigned Checks = 12;
   localparam int unsigned WatchdogCycles = 40000;
 
   logic clk;
@@ -17,7 +17,7 @@ module tb_ime_ram_macros;
     forever #5 clk = ~clk;
   end
 
-  // Single port: flops at the threshold, then row, column and partial tilings
+  // Single port: one array at the threshold, then row, column and partial tilings
   ime_ram_macro_check #(
       .Depth(64),
       .Width(64)
@@ -124,6 +124,39 @@ module tb_ime_ram_macros;
       .failed_o(failed[9])
   );
 
+  // Below the threshold: a shallow array whose macros would be larger than flops, and one a
+  // macro saves area on
+  ime_ram_macro_check #(
+      .Depth  (4),
+      .Width  (64),
+      .TwoPort(1'b1)
+  ) u_t4x64 (
+      .clk_i   (clk),
+      .done_o  (done[10]),
+      .passed_o(passed[10]),
+      .failed_o(failed[10])
+  );
+
+  ime_ram_macro_check #(
+      .Depth  (16),
+      .Width  (64),
+      .TwoPort(1'b1)
+  ) u_t16x64 (
+      .clk_i   (clk),
+      .done_o  (done[11]),
+      .passed_o(passed[11]),
+      .failed_o(failed[11])
+  );
+
+  task automatic check_flops(string name, bit use_macro, bit want_macro);
+    if (use_macro == want_macro) begin
+      structure_passed++;
+    end else begin
+      structure_failed++;
+      $display("FAIL %s macro choice %0d, expected %0d", name, use_macro, want_macro);
+    end
+  endtask
+
   // Tiling chosen for each array, worked out by hand from the macro footprints
   task automatic check_tiling(string name, int unsigned kind, int unsigned rows, int unsigned cols,
                               int unsigned want_kind, int unsigned want_rows,
@@ -141,6 +174,12 @@ module tb_ime_ram_macros;
     int unsigned total_passed;
     int unsigned total_failed;
 
+    check_flops("1r1w 4x64", u_t4x64.g_two.u_dut.UseMacro, 1'b0);
+    check_flops("1r1w 16x64", u_t16x64.g_two.u_dut.UseMacro, 1'b1);
+    check_tiling("1p 64x64", u_p64x64.g_one.u_dut.g_macro.Kind,
+                 u_p64x64.g_one.u_dut.g_macro.Rows, u_p64x64.g_one.u_dut.g_macro.Cols, 1, 1, 3);
+    check_tiling("1r1w 16x64", u_t16x64.g_two.u_dut.g_macro.Kind,
+                 u_t16x64.g_two.u_dut.g_macro.Rows, u_t16x64.g_two.u_dut.g_macro.Cols, 1, 1, 1);
     check_tiling("1p 192x128", u_p192x128.g_one.u_dut.g_macro.Kind,
                  u_p192x128.g_one.u_dut.g_macro.Rows, u_p192x128.g_one.u_dut.g_macro.Cols, 3, 2, 2);
     check_tiling("1p 40x200", u_p40x200.g_one.u_dut.g_macro.Kind,
