@@ -118,8 +118,17 @@ models drop everything in flight, and the reference model rolls every line back 
 newest version that had its memory B.
 
 The interface carries concurrent assertions on what the engine drives: nothing offered or
-taken while ``rst_ni`` is low, host B and R and memory AW, W and AR held stable until
-taken, record requests held until taken, and no X on any handshake or status output.
+taken while ``rst_ni`` is low and on the two edges after it rises, no host ready on the
+third, host B and R and memory AW, W and AR held stable until taken, record requests held
+until taken, and no X on any handshake or status output.
+
+The reset check starts at the first rising clock edge with ``rst_ni`` low. Verilator
+simulates two states and gives every flop a random value at time 0, so the reset
+synchronizer at the top can start low. Its output then has no falling edge, and the
+engine's flops keep their random values until that first clock edge, where silicon would
+hold them in reset from the start because an asynchronous reset acts on its level. The
+bench drives ``rst_ni`` low just after time 0, so only the values before the first edge are
+left out. Every later reset is checked from its first edge.
 
 Preformatted images
 -------------------

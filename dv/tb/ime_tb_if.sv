@@ -20,12 +20,40 @@ interface ime_tb_if (
   logic drain_done;
   logic irq;
 
-  // Nothing is offered or taken while the engine is in reset
+  // Power-on is checked from the first rising edge in reset. The reset synchronizer can
+  // start low from a random initial value, and a two-state simulator then gives the engine's
+  // flops no reset event before that edge, where silicon or a four-state simulator would
+  // reset them at once. Every later reset is checked from its first edge. Edges since rst_n
+  // rose are counted, because the synchronized reset ends only on the second of them.
+  bit reset_reached;
+  int unsigned edges_out_of_reset;
+  initial begin
+    reset_reached = 1'b0;
+    edges_out_of_reset = 0;
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        reset_reached <= 1'b1;
+        edges_out_of_reset <= 0;
+      end else if (edges_out_of_reset < 8) begin
+        edges_out_of_reset <= edges_out_of_reset + 1;
+      end
+    end
+  end
+
+  // Nothing is offered or taken while the engine is in reset, up to and including the edge
+  // on which the synchronized reset ends
   property quiet_in_reset;
-    @(posedge clk) !rst_n |-> !host_rsp.aw_ready && !host_rsp.w_ready && !host_rsp.ar_ready &&
-        !host_rsp.b_valid && !host_rsp.r_valid && !mem_req.aw_valid && !mem_req.w_valid &&
+    @(posedge clk) reset_reached && (!rst_n || edges_out_of_reset < 2) |-> !host_rsp.aw_ready &&
+        !host_rsp.w_ready && !host_rsp.ar_ready && !host_rsp.b_valid && !host_rsp.r_valid && !mem_req.aw_valid && !mem_req.w_valid &&
         !mem_req.ar_valid && !key_ready && !nv_req.valid && !apb_rsp.pready && !drain_done &&
         !irq;
+  endproperty
+
+  // The host port takes nothing on the first edge after the synchronized reset ends
+  property host_ready_after_reset;
+    @(posedge clk) reset_reached && rst_n && edges_out_of_reset == 2 |-> !host_rsp.aw_ready &&
+        !host_rsp.w_ready && !host_rsp.ar_ready;
   endproperty
 
   // Host responses hold until taken
@@ -115,6 +143,8 @@ interface ime_tb_if (
              drain_done,
              irq
              ));
+  assert property (host_ready_after_reset)
+  else tb_error("host port ready on the edge the synchronized reset ends");
   assert property (host_b_stable)
   else tb_error("host B changed or dropped before BREADY");
   assert property (host_r_stable)
