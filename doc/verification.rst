@@ -240,6 +240,11 @@ case ends with the invariants below.
        change every 20,000 cycles, the rest to their pages. Host, memory and record port
        stall on every channel, with memory jitter of 50 cycles. No line is written more
        than 124 times, so no page overflows
+   * - ``top_same_line_overflow``
+     - The traffic of ``top_same_line_long`` for 60,000 cycles
+       (``+same_line_overflow_cycles``), with every minor of the four pages starting 1 to 40
+       below the top and no limit on writes, so hot lines overflow and their pages are
+       re-encrypted under the traffic. At least one page must be re-encrypted
    * - ``top_counter_miss``
      - One line in each of twice as many pages as the counter cache holds, written once and
        then read
@@ -274,6 +279,23 @@ case ends with the invariants below.
      - Reset once writes reach memory. A read and a write offered from the first cycle
        after reset get SLVERR without memory access, then the boot locks with
        ``FaultOpenRecord``. No invariants
+   * - ``top_reset_ports_first_cycle``
+     - Reset once writes reach memory, with a host read, an APB access in its access phase
+       and a key offered through the reset. A write, an APB read of STATUS and a data key
+       start in the first cycle after the synchronized reset ends. The host readies are
+       high in the next cycle, the held read and the new write are taken there and get
+       SLVERR, the APB read has no wait state and reads STOPPED, the key is taken, and the
+       boot locks with ``FaultOpenRecord``. No invariants
+   * - ``top_reset_during_reenc``
+     - Reset without warning after 1 to 48 lines of an overflowing page have moved, with
+       reads and writes of three pages in flight. The boot locks with
+       ``FaultOpenRecord``, and FORMAT, reset, boot and traffic follow
+   * - ``top_reset_during_format``
+     - Reset without warning 300 to 900 cycles into a format sweep. The FORMATTING record
+       stays, the next boot sets NEED_FORMAT, and the format that follows passes
+   * - ``top_reset_during_recovery``
+     - Reset without warning once recovery has read one to seven pages' worth of lines.
+       No record is committed, and the next boot recovers
    * - ``top_read_latency``
      - 64 single reads on cached counters, one at a time. Measures latency
    * - ``top_read_latency_saturated``
@@ -415,6 +437,16 @@ case ends with the invariants below.
        from the reset to the CLOSED commit with the key load and register set-up included,
        both in lines a cycle
 
+The engine has one reset input, ``rst_ni``, and one clock domain, so a reset of the
+engine alone is the only reset there is. Every case starts with one. It lands in
+mid-traffic in ``top_reset_first_cycle``, ``top_reset_ports_first_cycle`` and
+``top_reset_midtraffic_then_format`` (host traffic in RUNNING), ``top_reset_during_reenc``, ``top_reset_during_format`` and
+``top_reset_during_recovery`` (the engine's own memory traffic), and in every power cut of
+the crash sweeps (a drain, or a commit, in progress). An access in the first cycle after
+the reset ends is made by ``top_reset_first_cycle`` on the host port and by
+``top_reset_ports_first_cycle`` on the host, APB and key ports. The memory and record
+ports are masters, and the engine issues nothing on them before START.
+
 The ``top_upd_*``, ``top_merge_aba_release`` and ``top_persist_reorder_n1`` cases push a
 level-1 node or a counter block out of its cache by touching other nodes or blocks in
 the same set. They assume a set index of the node or block index modulo the number of
@@ -553,6 +585,10 @@ invariants.
    * - ``top_reenc_tamper_line``
      - Another line of the page flipped in memory before the overflow. ``FaultDataTag``
        with its index, lock, and no data write under the lock
+   * - ``top_reenc_read_error``
+     - Memory answers the re-encryption's read of another line of the page with SLVERR.
+       ``FaultDataTag`` with its index, lock, SLVERR for the write that overflowed, the
+       counter block in memory keeps the old major, and no data write under the lock
    * - ``top_reenc_major_limit``
      - The major's low 33 bits all set and one minor at 127. The overflowing write gets
        SLVERR, ``FaultCounter`` with the block index, lock, and neither a data line nor

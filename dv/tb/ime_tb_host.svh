@@ -29,6 +29,8 @@ class ime_tb_host;
   longint unsigned first_r_cycle[line_idx_t];
   ime_tb_txn last_r_txn;
   bit record_first_r;
+  // Keep offering AW, W and AR while the engine is in reset, to check that none is taken
+  bit offer_in_reset;
 
   function new(virtual ime_tb_if vif_in, ime_tb_rand rng_in);
     vif = vif_in;
@@ -137,7 +139,7 @@ class ime_tb_host;
   endtask
 
   function void drive(ref host_req_t req);
-    if (!vif.rst_n) begin
+    if (!vif.rst_n && !offer_in_reset) begin
       req = '0;
       return;
     end

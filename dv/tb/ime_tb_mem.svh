@@ -53,6 +53,7 @@ class ime_tb_mem;
   int unsigned data_reads_out[mem_line_t];
   logic [ime_pkg::MemIdWidth-1:0] meta_write_id[mem_line_t][$];
   ime_pkg::axi_resp_e error_lines[mem_line_t];
+  ime_pkg::axi_resp_e read_error_lines[mem_line_t];
 
   longint unsigned data_reads;
   longint unsigned data_writes;
@@ -419,6 +420,7 @@ class ime_tb_mem;
     entry.due = cycle + latency + rng.below(jitter + 1) +
         (extra_latency.exists(addr) ? extra_latency[addr] : 0);
     entry.resp = error_lines.exists(addr) ? error_lines[addr] : ime_pkg::AxiOkay;
+    if (read_error_lines.exists(addr)) entry.resp = read_error_lines[addr];
     void'(store.read(addr, entry.data, entry.user));
     // A tag corrupted on the bus only, memory keeps the good one
     if (flip_tag_once.exists(addr)) begin

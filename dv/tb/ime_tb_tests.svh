@@ -92,7 +92,13 @@ class ime_tb_tests;
         "top_shutdown_pf",
         "top_locked_start_stopped",
         "top_locked_shutdown",
-        "top_locked_format_halted"
+        "top_locked_format_halted",
+        "top_reset_ports_first_cycle",
+        "top_reset_during_reenc",
+        "top_reset_during_format",
+        "top_reset_during_recovery",
+        "top_reenc_read_error",
+        "top_same_line_overflow"
     };
     // The worst-case drain is specified for the large build
     foreach (all[i])
@@ -106,6 +112,7 @@ class ime_tb_tests;
   function longint unsigned budget(string name);
     longint unsigned same_line_cycles = 200_000;
     if (persist_budget(name) != 0) return persist_budget(name);
+    if (reset_budget(name) != 0) return reset_budget(name);
     case (name)
       "top_sweep_speed": return 600_000;
       "top_registers", "top_decerr", "top_reset_first_cycle", "top_upd_then_veri_same_node",
@@ -136,6 +143,11 @@ class ime_tb_tests;
       return 250_000;
       "top_same_line_long": begin
         void'($value$plusargs("same_line_cycles=%d", same_line_cycles));
+        return 2 * same_line_cycles + 100_000;
+      end
+      "top_same_line_overflow": begin
+        same_line_cycles = 60_000;
+        void'($value$plusargs("same_line_overflow_cycles=%d", same_line_cycles));
         return 2 * same_line_cycles + 100_000;
       end
       "top_perf_random_write", "top_perf_random_write_16mib", "top_perf_random_write_uniform":
@@ -232,6 +244,12 @@ class ime_tb_tests;
       "top_locked_start_stopped": top_locked_start_stopped();
       "top_locked_shutdown": top_locked_shutdown();
       "top_locked_format_halted": top_locked_format_halted();
+      "top_reset_ports_first_cycle": top_reset_ports_first_cycle();
+      "top_reset_during_reenc": top_reset_during_reenc();
+      "top_reset_during_format": top_reset_during_format();
+      "top_reset_during_recovery": top_reset_during_recovery();
+      "top_reenc_read_error": top_reenc_read_error();
+      "top_same_line_overflow": top_same_line_overflow();
       default: known = 1'b0;
     endcase
   endtask
@@ -2067,4 +2085,5 @@ class ime_tb_tests;
 
   `include "ime_tb_tests_persist.svh"
   `include "ime_tb_tests_drain.svh"
+  `include "ime_tb_tests_reset.svh"
 endclass

@@ -126,6 +126,81 @@
     env.check_invariants();
   endtask
 
+  // Random same-line and same-block traffic as above over pages whose minors start near the
+  // top, with no limit on writes, so hot lines overflow and their pages are re-encrypted
+  // while the traffic goes on
+  task top_same_line_overflow();
+    bit ok;
+    block_idx_t blocks[$];
+    line_idx_t hot[4];
+    longint unsigned span = 60_000;
+    longint unsigned start;
+    longint unsigned bursts = 0;
+    longint unsigned last_rotate;
+    int unsigned pages = 4;
+    int unsigned in_flight = BuildName == "large" ? 96 : 40;
+    void'($value$plusargs("same_line_overflow_cycles=%d", span));
+
+    for (int unsigned b = 0; b < pages; b++) blocks.push_back(block_idx_t'(b));
+    void'(env.build_image(blocks));
+    foreach (blocks[b]) begin
+      for (int off = 0; off < 64; off++) begin
+        env.image.first_ctr[blocks[b]].minor[off] = 7'(MinorMax - 40 + int'(env.rng.below(40)));
+      end
+    end
+    env.finish_image();
+    env.boot_clean(ok);
+    if (!ok) return;
+    watch_one_page();
+
+    env.id_range = 256;
+    env.host.set_stalls(25, 35);
+    env.mem.set_stalls(30, 30);
+    env.mem.jitter = 50;
+    env.nv.stall = 40;
+    foreach (hot[i]) hot[i] = line_idx_t'(env.rng.below(64 * pages));
+    hot[1] = hot[0] ^ 1;
+    start = cycle;
+    last_rotate = cycle;
+
+    while (cycle - start < span) begin
+      ime_tb_txn txn;
+      int unsigned pick = int'(env.rng.below(100));
+      line_idx_t line = hot[2'(env.rng.below(4))];
+      bit write = env.rng.chance(60);
+      bit partial = env.rng.chance(50);
+      while (env.host.outstanding() >= in_flight) @(posedge env.vif.clk);
+
+      if (cycle - last_rotate > 10_000) begin
+        foreach (hot[i]) hot[i] = line_idx_t'(env.rng.below(64 * pages));
+        hot[1] = hot[0] ^ 1;
+        last_rotate = cycle;
+      end
+
+      if (pick < 60) begin
+        txn = env.random_burst(write, line, 1, partial);
+      end else if (pick < 85) begin
+        txn = env.random_burst(write, line_idx_t'({line[ime_pkg::LineIdxWidth-1:6], 6'd0}), 64,
+                               partial);
+      end else begin
+        txn = env.line_txn(write, line_idx_t'(env.rng.below(64 * pages)));
+      end
+      if (write) env.host.write(txn);
+      else env.host.read(txn);
+      bursts++;
+      if (line == hot[0] || line == hot[1]) ime_tb_cover::hit("same_line_round");
+    end
+    tb_info($sformatf("%0d bursts in %0d cycles, %0d pages re-encrypted so far", bursts,
+                      cycle - start, env.model.reenc_pages));
+    env.wait_idle(200_000, ok);
+    if (!ok) return;
+    if (env.model.reenc_pages == 0) tb_error("no page overflowed under the traffic");
+    env.host.set_stalls(10, 10);
+    env.mem.set_stalls(10, 10);
+    env.mem.jitter = 0;
+    env.check_invariants();
+  endtask
+
   // Drain
 
   // Distinct random pages over the largest region

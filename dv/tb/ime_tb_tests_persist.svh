@@ -47,7 +47,7 @@
       "top_reenc_traffic_full", "top_reenc_traffic_partial", "top_reenc_two_pages_back_to_back",
       "top_reenc_two_pages_at_once", "top_reenc_other_page_miss":
       return 120_000;
-      "top_reenc_tamper_line", "top_reenc_major_limit": return 60_000;
+      "top_reenc_tamper_line", "top_reenc_major_limit", "top_reenc_read_error": return 60_000;
       "top_reenc_pf_points": return 5 * 90_000;
       "top_reenc_throughput": return 200_000;
       default: return 0;
@@ -659,6 +659,49 @@
     end
     env.expect_fault(ime_pkg::FaultDataTag, 0, 40'(bad));
     env.wait_idle(20000, ok);
+    env.expect_locked_traffic(64 * 3, 128, 10);
+  endtask
+
+  // Memory answers the re-encryption's read of one line with an error: a data-tag fault on
+  // that line, a lock, the overflowing write refused and the block not committed
+  task top_reenc_read_error();
+    bit ok;
+    block_idx_t blocks[$] = '{3, 4};
+    block_idx_t hot[$] = '{3};
+    line_idx_t bad = line_idx_t'(64 * 3 + 10 + env.rng.below(54));
+    ime_tb_txn txn;
+    line_t value;
+    tag_t user;
+    ime_pkg::ctr_block_t stored;
+    near_limit_pages(blocks, hot, 9);
+    env.boot_clean(ok);
+    if (!ok) return;
+    env.mem.read_error_lines[mem_line_t'(bad)] = ime_pkg::AxiSlverr;
+    env.model.mode = ExpectEither;
+    env.model.skip_limit = 8;
+    txn = env.line_txn(1'b1, 64 * 3 + 9);
+    env.host.write(txn);
+    begin
+      longint unsigned start = cycle;
+      while (!env.vif.irq && cycle - start < 20000) @(posedge env.vif.clk);
+    end
+    env.expect_fault(ime_pkg::FaultDataTag, 0, 40'(bad));
+    wait_txn(txn, 20000, ok);
+    if (!ok) return;
+    if (txn.bresp != ime_pkg::AxiSlverr) begin
+      tb_error($sformatf("the write that overflowed got %s after the lock", resp_name(txn.bresp)));
+    end
+    env.wait_idle(20000, ok);
+    void'(env.store.read(node_addr(0, 3), value, user));
+    stored = ime_pkg::ctr_block_t'(value);
+    if (stored.major != env.model.ctr[3].major) begin
+      tb_error($sformatf(
+               "counter block of the page stored with major %h after the lock, expected %h",
+               stored.major,
+               env.model.ctr[3].major
+               ));
+    end
+    env.mem.read_error_lines.delete();
     env.expect_locked_traffic(64 * 3, 128, 10);
   endtask
 
