@@ -293,9 +293,10 @@ The host port holds AWREADY, WREADY and ARREADY low and BVALID and RVALID low. T
 port holds AWVALID, WVALID and ARVALID low and BREADY and RREADY low. PREADY,
 ``key_ready_o`` and ``nv_req_o.valid`` are low, and so are ``drain_done_o`` and
 ``irq_o``. This holds from the cycle ``rst_ni`` falls until the synchronized reset is
-released. On the host port AWREADY, ARREADY and WREADY rise on the first clock edge
-after the synchronized reset ends, so a request presented in the first cycle after reset
-is taken one cycle later. It is then answered like any request in STOPPED.
+released. On the host port AWREADY and ARREADY rise on the first clock edge after the
+synchronized reset ends, so a request presented in the first cycle after reset is taken
+one cycle later. It is then answered like any request in STOPPED. W beats follow their AW
+as described under Host port, so WREADY rises for a burst once its AW has been accepted.
 
 A reset in mid-traffic abandons every AXI transaction in flight on both ports. The host and
 memory interconnects must be reset together with the engine, because AXI4 has no way to
