@@ -296,6 +296,10 @@ case ends with the invariants below.
    * - ``top_reset_during_recovery``
      - Reset without warning once recovery has read one to seven pages' worth of lines.
        No record is committed, and the next boot recovers
+   * - ``top_reset_during_shutdown``
+     - N = 8, writes over a 64 KiB region, an idle commit, SHUTDOWN, and a reset without
+       warning once one to four write-backs have been issued. No record is committed, the
+       CLOSED one stays with the model's root, and the next boot recovers
    * - ``top_read_latency``
      - 64 single reads on cached counters, one at a time. Measures latency
    * - ``top_read_latency_saturated``
@@ -440,10 +444,12 @@ case ends with the invariants below.
 The engine has one reset input, ``rst_ni``, and one clock domain, so a reset of the
 engine alone is the only reset there is. Every case starts with one. It lands in
 mid-traffic in ``top_reset_first_cycle``, ``top_reset_ports_first_cycle`` and
-``top_reset_midtraffic_then_format`` (host traffic in RUNNING), ``top_reset_during_reenc``, ``top_reset_during_format`` and
-``top_reset_during_recovery`` (the engine's own memory traffic), and in every power cut of
-the crash sweeps (a drain, or a commit, in progress). An access in the first cycle after
-the reset ends is made by ``top_reset_first_cycle`` on the host port and by
+``top_reset_midtraffic_then_format`` (host traffic in RUNNING), in
+``top_reset_during_reenc`` (a re-encryption under host traffic), in
+``top_reset_during_format``, ``top_reset_during_recovery`` and
+``top_reset_during_shutdown`` (the engine's own sweeps and write-backs), and in every power
+cut of the crash sweeps (a drain or a commit in progress). An access in the first cycle
+after the reset ends is made by ``top_reset_first_cycle`` on the host port and by
 ``top_reset_ports_first_cycle`` on the host, APB and key ports. The memory and record
 ports are masters, and the engine issues nothing on them before START.
 

@@ -97,6 +97,7 @@ class ime_tb_tests;
         "top_reset_during_reenc",
         "top_reset_during_format",
         "top_reset_during_recovery",
+        "top_reset_during_shutdown",
         "top_reenc_read_error",
         "top_same_line_overflow"
     };
@@ -248,6 +249,7 @@ class ime_tb_tests;
       "top_reset_during_reenc": top_reset_during_reenc();
       "top_reset_during_format": top_reset_during_format();
       "top_reset_during_recovery": top_reset_during_recovery();
+      "top_reset_during_shutdown": top_reset_during_shutdown();
       "top_reenc_read_error": top_reenc_read_error();
       "top_same_line_overflow": top_same_line_overflow();
       default: known = 1'b0;

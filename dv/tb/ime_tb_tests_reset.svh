@@ -3,7 +3,8 @@
   function longint unsigned reset_budget(string name);
     case (name)
       "top_reset_ports_first_cycle": return 40_000;
-      "top_reset_during_reenc", "top_reset_during_format", "top_reset_during_recovery":
+      "top_reset_during_reenc", "top_reset_during_format", "top_reset_during_recovery",
+      "top_reset_during_shutdown":
       return 160_000;
       default: return 0;
     endcase
@@ -232,6 +233,56 @@
     void'(env.nv_store.newest(record_after));
     if (record_after != record_before) tb_error("a reset in recovery left a new record");
     start_expect_running("boot after a reset in recovery", ok);
+    if (!ok) return;
+    env.check_invariants();
+  endtask
+
+  // Reset without warning while a shutdown writes back. The newest record is still the
+  // CLOSED one of the idle commit before the shutdown, so the boot recovers
+  task top_reset_during_shutdown();
+    bit ok;
+    longint unsigned start;
+    longint unsigned meta_before;
+    int unsigned commits;
+    logic [31:0] status;
+    ime_pkg::root_record_t newest;
+    env.region_log2 = 16;
+    env.stop_loss = 8;
+    boot_pages(0, 16, ok);
+    if (!ok) return;
+    env.id_range = 32;
+    random_traffic(0, 1024, 120, 90, 10, 16, ok);
+    if (!ok) return;
+    env.wait_idle_commit(ok);
+    if (!ok) return;
+
+    commits = env.nv_store.history.size();
+    meta_before = env.mem.meta_writes;
+    env.write_reg(RegCtrl, CtrlShutdown);
+    start = cycle;
+    while (env.mem.meta_writes < meta_before + 1 + env.rng.below(
+        4
+    ) && !env.vif.drain_done && cycle - start < 50_000) begin
+      @(posedge env.vif.clk);
+    end
+    env.read_reg(RegStatus, status);
+    if (status[3:0] != StateShuttingDown) begin
+      tb_abort($sformatf("shutdown not in progress before the reset, STATUS %h, %0d write-backs",
+                         status, env.mem.meta_writes - meta_before));
+      return;
+    end
+    ime_tb_cover::hit("reset_with_traffic", !env.mem.idle());
+    env.reset_engine();
+    for (int i = commits; i < env.nv_store.history.size(); i++) begin
+      tb_error($sformatf("record committed during the shutdown before the reset: %s",
+                         ime_tb_nv::describe(env.nv_store.history[i])));
+    end
+    void'(env.nv_store.newest(newest));
+    if (newest.state != ime_pkg::RecClosed || newest.root != env.model.fold()) begin
+      tb_error($sformatf("record after a reset in shutdown: %s, model root %h",
+                         ime_tb_nv::describe(newest), env.model.fold()));
+    end
+    start_expect_running("boot after a reset in shutdown", ok);
     if (!ok) return;
     env.check_invariants();
   endtask
