@@ -711,13 +711,26 @@ module tb_ime_line_dp;
       if (u_dut.u_rd.check_valid_q && !u_dut.u_rd.check_advance) cov[CovCheckStall]++;
       if (u_dut.u_rd.check_push) cov[CovAnswerWaits]++;
       if (u_dut.out_load && u_dut.pick_other && u_dut.rd_result_valid) cov[CovStarveOverride]++;
-      for (int e = 0; e < $size(u_dut.u_wr.entry_pads_q); e++) begin
-        if (u_dut.u_wr.wbuf_hit[e]) begin
-          if (u_dut.u_wr.entry_pads_q[e] == '1) cov[CovWriteDataLast]++;
+`ifdef IME_TB_SMALL
+      // The pad rows of a line are read out while its write data is on the way
+      if (wbuf_rsp_valid) begin
+        if (u_dut.g_wr_rows.u_wr.rows_in_q == '1) cov[CovWriteDataLast]++;
+        else cov[CovWritePadsLast]++;
+      end
+      if (u_dut.g_wr_rows.u_wr.build_done && !u_dut.g_wr_rows.u_wr.write_space) begin
+        cov[CovStagingFull]++;
+      end
+`else
+      for (int e = 0; e < $size(u_dut.g_wr_entries.u_wr.entry_pads_q); e++) begin
+        if (u_dut.g_wr_entries.u_wr.wbuf_hit[e]) begin
+          if (u_dut.g_wr_entries.u_wr.entry_pads_q[e] == '1) cov[CovWriteDataLast]++;
           else cov[CovWritePadsLast]++;
         end
       end
-      if (u_dut.u_wr.used_q == $size(u_dut.u_wr.entry_pads_q)) cov[CovStagingFull]++;
+      if (u_dut.g_wr_entries.u_wr.used_q == $size(u_dut.g_wr_entries.u_wr.entry_pads_q)) begin
+        cov[CovStagingFull]++;
+      end
+`endif
       if (data_wr_req_valid && !data_wr_req_ready) cov[CovMemWriteStall]++;
       if (line_done_valid && !line_done_ready) cov[CovDoneStall]++;
     end
@@ -884,6 +897,33 @@ module tb_ime_line_dp;
     wait_idle("read rate");
   endtask
 
+  // Back-to-back full-line writes with a short memory, so the staging sets the rate. Then a
+  // slow memory write port, which backs the staging up.
+  task automatic test_write_rate(int count);
+    int start_cycle;
+    int start_done;
+    set_quiet();
+    mem_latency_min = 4;
+    mem_latency_max = 4;
+    for (int i = 0; i < count; i++) begin
+      while (ctr_queue.size() > 4 || !issue(LineWrite, 1'b0, TamperNone)) @(posedge clk);
+      if (i == count / 4) begin
+        start_done  = done_count;
+        start_cycle = cycle;
+      end
+    end
+    $display("MEASURED %s: steady full-line writes, %0d lines in %0d cycles, %0.3f lines a cycle",
+             BuildName, done_count - start_done, cycle - start_cycle,
+             real'(done_count - start_done) / real'(cycle - start_cycle));
+    wait_idle("write rate");
+    mem_ready_percent = 5;
+    for (int i = 0; i < count / 4; i++) begin
+      while (ctr_queue.size() > 4 || !issue(LineWrite, 1'b0, TamperNone)) @(posedge clk);
+    end
+    wait_idle("slow memory writes");
+    set_quiet();
+  endtask
+
   // Everything at once with backpressure everywhere
   task automatic test_random(int count, bit with_faults);
     set_noisy();
@@ -981,6 +1021,7 @@ module tb_ime_line_dp;
     test_latency(IsSmall ? 200 : 400);
     test_mixed_latency(IsSmall ? 300 : 800);
     test_read_rate(IsSmall ? 300 : 1500);
+    test_write_rate(IsSmall ? 200 : 400);
     test_random(IsSmall ? 800 : 2000, 1'b0);
     test_random(IsSmall ? 800 : 2000, 1'b1);
     test_reset();
