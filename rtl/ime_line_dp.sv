@@ -91,6 +91,9 @@ module ime_line_dp #(
   localparam int unsigned SlotIdxWidth = $clog2(Slots);
   localparam int unsigned WrSlotIdxWidth = $clog2(WrSlots);
 
+  // Lines at or above the largest region never get here, so the top bits are not kept
+  localparam int unsigned KeptWidth = Cfg.region_log2_max - $clog2(LineBytes);
+
   // Reads in a row before a waiting write or refusal takes the output
   localparam int unsigned StarveLimit = 8;
   localparam int unsigned StarveWidth = $clog2(StarveLimit + 1);
@@ -421,20 +424,20 @@ module ime_line_dp #(
   assign line_done_o       = done_q;
 
   // A fault is reported once, in the first cycle its line is offered, with the index from RAM
-  fault_kind_e                    fault_kind_q;
-  logic        [LineIdxWidth-1:0] fault_line;
-  logic                           fault_load;
+  fault_kind_e                 fault_kind_q;
+  logic        [KeptWidth-1:0] fault_line;
+  logic                        fault_load;
 
   assign fault_load = out_load && (pick_read || pick_write) && done_fault;
 
   ime_ram_1r1w #(
       .Depth(Slots),
-      .Width(LineIdxWidth)
+      .Width(KeptWidth)
   ) u_line_ram (
       .clk_i  (clk_i),
       .we_i   (ctr_accept && !ctr.refused),
       .waddr_i(ctr_slot),
-      .wdata_i(ctr.line),
+      .wdata_i(ctr.line[KeptWidth-1:0]),
       .re_i   (fault_load),
       .raddr_i(done_joint_slot),
       .rdata_o(fault_line)
@@ -452,7 +455,7 @@ module ime_line_dp #(
     fault_o       = '0;
     fault_o.kind  = fault_kind_q;
     fault_o.level = '0;
-    fault_o.index = fault_line;
+    fault_o.index = LineIdxWidth'(fault_line);
   end
 
 `ifndef SYNTHESIS
@@ -496,6 +499,11 @@ module ime_line_dp #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    line_ctr_valid_i |-> 32'(ctr.slot) < ((ctr.op == LineRead) ? RdSlots : WrSlots))
   else $error("ime_line_dp slot out of range");
+
+  line_in_region :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   line_ctr_valid_i && !ctr.refused |-> (ctr.line >> KeptWidth) == '0)
+  else $error("ime_line_dp line beyond the largest region");
 
   slot_not_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctr_accept |-> !live_q[ctr_slot])

@@ -65,6 +65,7 @@ module ime_line_dp_wr_rows #(
   localparam int unsigned DataBlocks = 4;
   localparam int unsigned RowWidth = $clog2(PadBlocks);
   localparam int unsigned PadRows = Slots << RowWidth;
+  localparam int unsigned KeptWidth = Cfg.region_log2_max - $clog2(LineBytes);
 
   // Lines between their GHASH request and their memory write. Two keep the array busy
   // while the first waits for its tag.
@@ -81,7 +82,7 @@ module ime_line_dp_wr_rows #(
 
   typedef struct packed {
     slot_t                                 slot;
-    logic [LineIdxWidth-1:0]               line;
+    logic [KeptWidth-1:0]                  line;
     logic [DataBlocks-1:0][BlockWidth-1:0] cipher;
   } write_t;
 
@@ -152,11 +153,12 @@ module ime_line_dp_wr_rows #(
       .count_o    (unused_order_count)
   );
 
-  // Line index of every slot, for the memory write
-  logic [LineIdxWidth-1:0] slot_line_q[Slots];
+  // Line index of every slot, for the memory write. Lines at or above the largest region
+  // never get here, so the top bits are not kept.
+  logic [KeptWidth-1:0] slot_line_q[Slots];
 
   always_ff @(posedge clk_i) begin
-    if (accept) slot_line_q[accept_slot_i] <= accept_iv_i.line;
+    if (accept) slot_line_q[accept_slot_i] <= accept_iv_i.line[KeptWidth-1:0];
   end
 
   // Pad rows, one block a cycle from the single pipeline
@@ -348,7 +350,7 @@ module ime_line_dp_wr_rows #(
   always_comb begin
     data_req_o      = '0;
     data_req_o.tag  = MemTagWidth'(write_head.slot);
-    data_req_o.line = write_head.line;
+    data_req_o.line = LineIdxWidth'(write_head.line);
     data_req_o.data = blocks_line(write_head.cipher);
     data_req_o.user = tag_head;
   end

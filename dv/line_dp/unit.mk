@@ -18,11 +18,14 @@ LINE_DP_BINS  := $(LINE_DP_BUILD)/large/tb $(LINE_DP_BUILD)/small/tb
 
 TESTS += test-line-dp
 
-# 256 lines under one data key from the crypto reference
-$(LINE_DP_VEC)/pow_h.hex: dv/common/crypto_ref.py
+# 256 lines under one data key from the crypto reference. Their indices stay below the
+# small build's largest region (2^27 lines), because the host slave never passes others on.
+$(LINE_DP_VEC)/pow_h.hex: dv/common/crypto_ref.py dv/line_dp/gcm_cases.py
 	@mkdir -p $(LINE_DP_VEC)
-	$(PYTHON) dv/common/crypto_ref.py gcm --count 256 --seed 201 --out $(LINE_DP_VEC)/gcm
-	$(PYTHON) dv/common/crypto_ref.py powers --seed 201 --out $(LINE_DP_VEC)/pow
+	$(PYTHON) dv/line_dp/gcm_cases.py --count 256 --seed 201 --line-bits 27 > $(LINE_DP_VEC)/cases.txt
+	$(PYTHON) dv/common/crypto_ref.py gcm --in $(LINE_DP_VEC)/cases.txt --out $(LINE_DP_VEC)/gcm
+	$(PYTHON) dv/common/crypto_ref.py powers --key $$(head -n 1 $(LINE_DP_VEC)/cases.txt | cut -d ' ' -f 1) \
+	  --out $(LINE_DP_VEC)/pow
 
 $(LINE_DP_BUILD)/%/tb: $(LINE_DP_SRC)
 	@mkdir -p $(LINE_DP_BUILD)
