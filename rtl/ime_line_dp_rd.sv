@@ -61,7 +61,14 @@ module ime_line_dp_rd #(
   // GHASH answers 3 + Beats cycles after the request. The plaintext queue holds every
   // line between its request and its result, so it also bounds the lines in the array.
   // One spare entry lets the output give a cycle to a write without stalling reads.
-  localparam int unsigned PlainDepth = (Beats + 5) / Beats + 2;
+  localparam int unsigned PlainNeeded = (Beats + 5) / Beats + 2;
+
+  // We make the queue at least nine lines deep, so that its plaintext array is over the
+  // 4,096-bit macro threshold. Twelve small register-file macros take less area than
+  // 2,048 to 4,096 flops with their write enables and read muxes.
+  localparam int unsigned PlainMacroDepth = 4096 / LineWidth + 1;
+  localparam int unsigned PlainDepth = (PlainNeeded > PlainMacroDepth) ? PlainNeeded :
+      PlainMacroDepth;
 
   typedef logic [SlotIdxWidth-1:0] slot_t;
   typedef logic [BlockWidth-1:0] block_t;
