@@ -104,6 +104,18 @@ On a miss the block is fetched and verified by a VERI chain, filled clean, and t
 incremented. The line is encrypted under the new counter, its tag goes into WUSER, and the
 write is issued. The counter block's new hash starts an UPD chain toward the root.
 
+The large build's line data path gives each write one of eight staging entries, asks for
+its five AES blocks and its write data together, and xors both into the entry as they
+land, because four pipelines can return several blocks in one cycle. The small build has
+one pipeline and so gets at most one block a cycle. It asks for the blocks as soon as the
+counter arrives and writes them as rows of one RAM, eight rows for each write slot, which
+is large enough to become SRAM macros. Lines are then built one at a time in arrival
+order. The five rows are read out over five cycles and xored with the write data in a
+single line register, which goes to GHASH, and two lines wait for their tags before they
+are written to memory. The unit bench measures 0.100 lines a cycle of back-to-back writes
+against a 4-cycle memory for this, where the flop entries reached 0.118. Both are well
+above the 0.017 lines a cycle of random writes that the whole small build reaches.
+
 A partial write first reads and checks the line, merges the new bytes into the
 plaintext, and then follows the same path. The line stays locked in the hazard table from
 the read to the write's completion, and nothing can slip in between.

@@ -139,6 +139,8 @@ target, and every failing case is in the known issues list.
      - - ``make synth`` has no whole-build result yet. ime_aes and ime_ghash alone come
          to about 145,000 cells in the small build after the compact S-box and the
          Karatsuba multiplier (see Synthesis and Known issues)
+       - ``make synth-block BLOCK=ime_line_dp CFG=small`` gives 32,668 cells, down from
+         61,755, after the write pads and the read plaintext moved into RAMs
    * - 13
      - A 16 MiB benchmark window is the most favourable size for the write target
      - low

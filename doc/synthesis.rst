@@ -187,6 +187,12 @@ Some examples, each checked by ``make ram-macros`` or in a synthesized unit:
    * - 300 x 40
      - ``ime_ram_1p``
      - 10 ``fakeram7_64x21``, 5 rows of 2
+   * - 64 x 128
+     - ``ime_ram_1r1w``
+     - 2 ``fakeregfile_64x64``, 1 row of 2
+   * - 9 x 512
+     - ``ime_ram_1r1w``
+     - 12 ``fakeregfile_32x46``, 1 row of 12
 
 We simulate the macros with our own models in ``syn/models/`` rather than the Verilog that
 comes with the platform. A read returns the word one cycle after the read enable, the output holds when there is no read,
@@ -235,6 +241,15 @@ passed. Slack is before placement, as explained above.
      - +26.1
      - ``make synth-block BLOCK=ime_ghash CFG=small``
    * - ime_line_dp
+     - small
+     - 32,668
+     - 5,528
+     - 34
+     - +288.6
+     - +624.3
+     - -30.0
+     - ``make synth-block BLOCK=ime_line_dp CFG=small``
+   * - ime_line_dp
      - large
      - 114,399
      - 15,872
@@ -276,6 +291,43 @@ ciphertext macros, 20 levels in the three quarters of a cycle that the input bud
 leaves. Its worst hold slack, -30 ps, matches an input that drives a macro pin directly
 (20 ps against 50 ps of hold), but its violations were not traced either.
 
+Before the changes below, ``make synth-block BLOCK=ime_line_dp CFG=small`` gave 61,755
+cells, 10,341 flip-flops and 20 macros (+277.7 ps of setup slack), with 13,180 um2 of
+cell and macro area in the Yosys statistics. It now gives 10,521 um2. The changes, each
+measured by the same target after it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 58 14 14 14
+
+   * - Change
+     - Cells
+     - Flip-flops
+     - Macros
+   * - Small-build write pads as rows of one 64 x 128 RAM, lines built one at a time in a
+       line register, in place of four flop staging entries
+     - 48,561
+     - 8,697
+     - 22
+   * - Line index stored in ``region_log2_max`` - 6 bits (27 in the small build) in the
+       fault line RAM and the write side
+     - 43,575
+     - 8,034
+     - 22
+   * - Read plaintext queue nine lines deep, so its 4,608-bit array becomes 12
+       ``fakeregfile_32x46`` macros
+     - 32,668
+     - 5,528
+     - 34
+
+The 40 x 40 fault line RAM alone had mapped to about 9,400 cells in a run with the
+hierarchy kept, most of them its 40-way read mux, and the four-line plaintext array to
+about 13,300. The twelve ``fakeregfile_32x46`` macros of the plaintext queue have 989 um2
+of library area against about 1,920 um2 for the flops they replace, and a 2,516 um2
+footprint with their placement halos. The worst setup path of the small build still runs
+from the tag of a returning memory read (``data_rd_rsp_i``) to the read address of the
+ciphertext macros.
+
 What was not run
 ----------------
 
@@ -285,8 +337,9 @@ machine, and had reached the first tree level, when these figures were written. 
 build has several times as many modules, and its run was stopped in its generic synthesis
 because it could not finish in the time left. The 200,000-cell target of the small build is therefore not measured, and
 neither is 480 MHz in the whole builds. The figures above cover single units. ime_aes and
-ime_ghash in the large build and ime_line_dp in the small build were not run again after
-the changes.
+ime_ghash in the large build were not run again after the changes, and the ime_line_dp
+figure of the large build is from before the deeper plaintext queue and the narrower line
+RAM.
 
 ``make pnr`` is outside this work for now. Nothing has been placed or routed, the reset
 tree has not been built or timed, and no gate-level simulation of a synthesized netlist

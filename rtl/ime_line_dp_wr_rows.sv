@@ -102,10 +102,10 @@ module ime_line_dp_wr_rows #(
   logic     build_start;
   logic     accept;
 
-  assign accept_ready_o   = pad_queue_ready && order_ready;
-  assign accept           = accept_valid_i && accept_ready_o;
-  assign pad_job_in.slot  = accept_slot_i;
-  assign pad_job_in.iv    = accept_iv_i;
+  assign accept_ready_o  = pad_queue_ready && order_ready;
+  assign accept          = accept_valid_i && accept_ready_o;
+  assign pad_job_in.slot = accept_slot_i;
+  assign pad_job_in.iv   = accept_iv_i;
 
   logic [1:0] unused_pad_count;
 
@@ -162,10 +162,10 @@ module ime_line_dp_wr_rows #(
   end
 
   // Pad rows, one block a cycle from the single pipeline
-  logic                 pad_write;
-  slot_t                pad_slot;
-  row_t                 pad_row;
-  logic [PadBlocks-1:0] pad_seen_q [Slots];
+  logic                  pad_write;
+  slot_t                 pad_slot;
+  row_t                  pad_row;
+  logic  [PadBlocks-1:0] pad_seen_q[Slots];
 
   assign pad_write = pad_rsp_valid_i[0] && (32'(pad_rsp_i[0].index) < PadBlocks);
   assign pad_slot  = slot_t'(pad_rsp_i[0].tag);
@@ -187,21 +187,21 @@ module ime_line_dp_wr_rows #(
 
   // Lines are built in arrival order once all five rows of the oldest are in. The rows are
   // read out over five cycles, the first one in the cycle the build starts.
-  logic   build_q;
-  slot_t  build_slot_q;
-  logic   reading_q;
-  row_t   read_row_q;
-  logic   row_read;
-  logic   row_loaded_q;
-  row_t   loaded_row_q;
-  block_t row_data;
+  logic                   build_q;
+  slot_t                  build_slot_q;
+  logic                   reading_q;
+  row_t                   read_row_q;
+  logic                   row_read;
+  logic                   row_loaded_q;
+  row_t                   loaded_row_q;
+  block_t                 row_data;
 
-  logic [PadBlocks-1:0] rows_in_q;
-  logic                 wbuf_pending_q;
-  logic                 data_in_q;
-  logic                 build_done;
-  logic                 write_space;
-  logic                 hash_go;
+  logic   [PadBlocks-1:0] rows_in_q;
+  logic                   wbuf_pending_q;
+  logic                   data_in_q;
+  logic                   build_done;
+  logic                   write_space;
+  logic                   hash_go;
 
   assign build_start = order_valid && !build_q && (pad_seen_q[order_slot] == '1);
   assign row_read    = build_start || reading_q;
@@ -296,10 +296,10 @@ module ime_line_dp_wr_rows #(
   // Ciphertext and tags wait in request order, GHASH answers in that order
   write_t write_in;
   write_t write_head;
-  logic   write_valid;
-  logic   tag_valid;
-  logic   tag_space;
-  logic   write_go;
+  logic write_valid;
+  logic tag_valid;
+  logic tag_space;
+  logic write_go;
 
   logic [TagWidth-1:0] tag_head;
 
@@ -393,7 +393,7 @@ module ime_line_dp_wr_rows #(
 
 `ifndef SYNTHESIS
   logic  [Slots-1:0] writing_q;
-  slot_t             answer_slot_q[WriteDepth];
+  slot_t             answer_slot_q [WriteDepth];
   logic  [      1:0] hashing_q;
   logic              answer_ptr_q;
   logic              request_ptr_q;
