@@ -251,11 +251,11 @@ passed. Slack is before placement, as explained above.
      - ``make synth-block BLOCK=ime_line_dp CFG=small``
    * - ime_line_dp
      - large
-     - 114,399
-     - 15,872
-     - 44
-     - +85.2
-     - +235.9
+     - 88,615
+     - 11,280
+     - 56
+     - -544.5
+     - -287.8
      - -30.0
      - ``make synth-block BLOCK=ime_line_dp CFG=large``
 
@@ -284,11 +284,11 @@ after clock tree synthesis.
 
 The read plaintext queue of ime_line_dp keeps only slot and error in flops and the
 plaintext in an ``ime_ram_1r1w``, so the large build no longer has a flop array over
-4,096 bits, and it synthesizes. Its 44 macros are 42 ``fakeregfile_128x64`` and two
-``fakeregfile_64x64``. Its worst setup path runs from the tag of a returning memory read
-(``data_rd_rsp_i``) through the pad check of that slot to the read address of the
-ciphertext macros, 20 levels in the three quarters of a cycle that the input budget
-leaves. Its worst hold slack, -30 ps, matches an input that drives a macro pin directly
+4,096 bits, and it synthesizes. In the earlier run its 44 macros were 42
+``fakeregfile_128x64`` and two ``fakeregfile_64x64``, and its worst setup path ran from
+the tag of a returning memory read (``data_rd_rsp_i``) through the pad check of that slot
+to the read address of the ciphertext macros, 20 levels in the three quarters of a cycle
+that the input budget leaves. Its worst hold slack, -30 ps, matches an input that drives a macro pin directly
 (20 ps against 50 ps of hold), but its violations were not traced either.
 
 Before the changes below, ``make synth-block BLOCK=ime_line_dp CFG=small`` gave 61,755
@@ -320,6 +320,17 @@ measured by the same target after it:
      - 5,528
      - 34
 
+In the large build the deeper plaintext queue turns 4,096 flops into 12 macros. There the
+same target gave 108,571 cells, 15,872 flip-flops and 44 macros (26,833 um2) on the sources
+before these changes and gives 88,615 cells, 11,280 flip-flops and 56 macros (24,763 um2)
+after them. Both runs miss timing before placement. The worst path, from
+``data_rd_rsp_i`` to the read address of the ciphertext macros, ends in one unbuffered
+gate driving 40 macro pins, at -509.0 ps before and -544.5 ps after, and the worst
+register to register slack went from -243.5 ps to -287.8 ps (40 and 160 violating
+endpoints). The +85.2 ps of the earlier large run, with 114,399 cells, was measured before
+the synthesis runs mapped with the flow's area script. We have not traced the register
+to register paths.
+
 The 40 x 40 fault line RAM alone had mapped to about 9,400 cells in a run with the
 hierarchy kept, most of them its 40-way read mux, and the four-line plaintext array to
 about 13,300. The twelve ``fakeregfile_32x46`` macros of the plaintext queue have 989 um2
@@ -337,9 +348,7 @@ machine, and had reached the first tree level, when these figures were written. 
 build has several times as many modules, and its run was stopped in its generic synthesis
 because it could not finish in the time left. The 200,000-cell target of the small build is therefore not measured, and
 neither is 480 MHz in the whole builds. The figures above cover single units. ime_aes and
-ime_ghash in the large build were not run again after the changes, and the ime_line_dp
-figure of the large build is from before the deeper plaintext queue and the narrower line
-RAM.
+ime_ghash in the large build were not run again after the changes.
 
 ``make pnr`` is outside this work for now. Nothing has been placed or routed, the reset
 tree has not been built or timed, and no gate-level simulation of a synthesized netlist
