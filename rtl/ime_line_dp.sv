@@ -91,6 +91,9 @@ module ime_line_dp #(
   localparam int unsigned SlotIdxWidth = $clog2(Slots);
   localparam int unsigned WrSlotIdxWidth = $clog2(WrSlots);
 
+  // Lines at or above the largest region never get here, so the top bits are not kept
+  localparam int unsigned KeptWidth = Cfg.region_log2_max - $clog2(LineBytes);
+
   // Reads in a row before a waiting write or refusal takes the output
   localparam int unsigned StarveLimit = 8;
   localparam int unsigned StarveWidth = $clog2(StarveLimit + 1);
@@ -196,48 +199,95 @@ module ime_line_dp #(
   wr_slot_t wr_done_slot;
   logic     wr_done_error;
 
-  ime_line_dp_wr #(
-      .Cfg        (Cfg),
-      .aes_req_t  (aes_req_t),
-      .aes_rsp_t  (aes_rsp_t),
-      .wbuf_req_t (wbuf_req_t),
-      .wbuf_rsp_t (wbuf_rsp_t),
-      .ghash_req_t(ghash_req_t),
-      .ghash_rsp_t(ghash_rsp_t),
-      .wr_req_t   (wr_req_t),
-      .wr_rsp_t   (wr_rsp_t)
-  ) u_wr (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .accept_valid_i   (ctr_valid && !ctr.refused && ctr_write),
-      .accept_ready_o   (wr_accept_ready),
-      .accept_slot_i    (wr_slot_t'(ctr.slot)),
-      .accept_iv_i      (ctr_iv),
-      .pad_req_valid_o  (wr_pad_req_valid_o),
-      .pad_req_ready_i  (wr_pad_req_ready_i),
-      .pad_req_o        (wr_pad_req_o),
-      .pad_rsp_valid_i  (wr_pad_rsp_valid_i),
-      .pad_rsp_i        (wr_pad_rsp_i),
-      .wbuf_req_valid_o (wbuf_req_valid_o),
-      .wbuf_req_ready_i (wbuf_req_ready_i),
-      .wbuf_req_o       (wbuf_req_o),
-      .wbuf_rsp_valid_i (wbuf_rsp_valid_i),
-      .wbuf_rsp_i       (wbuf_rsp_i),
-      .ghash_req_valid_o(ghash_wr_req_valid_o),
-      .ghash_req_ready_i(ghash_wr_req_ready_i),
-      .ghash_req_o      (ghash_wr_req_o),
-      .ghash_rsp_valid_i(ghash_wr_rsp_valid_i),
-      .ghash_rsp_i      (ghash_wr_rsp_i),
-      .data_req_valid_o (data_wr_req_valid_o),
-      .data_req_ready_i (data_wr_req_ready_i),
-      .data_req_o       (data_wr_req_o),
-      .data_rsp_valid_i (data_wr_rsp_valid_i),
-      .data_rsp_i       (data_wr_rsp_i),
-      .done_valid_o     (wr_done_valid),
-      .done_ready_i     (wr_done_ready),
-      .done_slot_o      (wr_done_slot),
-      .done_error_o     (wr_done_error)
-  );
+  // A single pipeline returns one pad block a cycle, so its write staging can be rows of
+  // one RAM. Several pipelines return several blocks a cycle into per-entry staging.
+  if (Pipes == 1) begin : g_wr_rows
+    ime_line_dp_wr_rows #(
+        .Cfg        (Cfg),
+        .aes_req_t  (aes_req_t),
+        .aes_rsp_t  (aes_rsp_t),
+        .wbuf_req_t (wbuf_req_t),
+        .wbuf_rsp_t (wbuf_rsp_t),
+        .ghash_req_t(ghash_req_t),
+        .ghash_rsp_t(ghash_rsp_t),
+        .wr_req_t   (wr_req_t),
+        .wr_rsp_t   (wr_rsp_t)
+    ) u_wr (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .accept_valid_i   (ctr_valid && !ctr.refused && ctr_write),
+        .accept_ready_o   (wr_accept_ready),
+        .accept_slot_i    (wr_slot_t'(ctr.slot)),
+        .accept_iv_i      (ctr_iv),
+        .pad_req_valid_o  (wr_pad_req_valid_o),
+        .pad_req_ready_i  (wr_pad_req_ready_i),
+        .pad_req_o        (wr_pad_req_o),
+        .pad_rsp_valid_i  (wr_pad_rsp_valid_i),
+        .pad_rsp_i        (wr_pad_rsp_i),
+        .wbuf_req_valid_o (wbuf_req_valid_o),
+        .wbuf_req_ready_i (wbuf_req_ready_i),
+        .wbuf_req_o       (wbuf_req_o),
+        .wbuf_rsp_valid_i (wbuf_rsp_valid_i),
+        .wbuf_rsp_i       (wbuf_rsp_i),
+        .ghash_req_valid_o(ghash_wr_req_valid_o),
+        .ghash_req_ready_i(ghash_wr_req_ready_i),
+        .ghash_req_o      (ghash_wr_req_o),
+        .ghash_rsp_valid_i(ghash_wr_rsp_valid_i),
+        .ghash_rsp_i      (ghash_wr_rsp_i),
+        .data_req_valid_o (data_wr_req_valid_o),
+        .data_req_ready_i (data_wr_req_ready_i),
+        .data_req_o       (data_wr_req_o),
+        .data_rsp_valid_i (data_wr_rsp_valid_i),
+        .data_rsp_i       (data_wr_rsp_i),
+        .done_valid_o     (wr_done_valid),
+        .done_ready_i     (wr_done_ready),
+        .done_slot_o      (wr_done_slot),
+        .done_error_o     (wr_done_error)
+    );
+  end else begin : g_wr_entries
+    ime_line_dp_wr #(
+        .Cfg        (Cfg),
+        .aes_req_t  (aes_req_t),
+        .aes_rsp_t  (aes_rsp_t),
+        .wbuf_req_t (wbuf_req_t),
+        .wbuf_rsp_t (wbuf_rsp_t),
+        .ghash_req_t(ghash_req_t),
+        .ghash_rsp_t(ghash_rsp_t),
+        .wr_req_t   (wr_req_t),
+        .wr_rsp_t   (wr_rsp_t)
+    ) u_wr (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .accept_valid_i   (ctr_valid && !ctr.refused && ctr_write),
+        .accept_ready_o   (wr_accept_ready),
+        .accept_slot_i    (wr_slot_t'(ctr.slot)),
+        .accept_iv_i      (ctr_iv),
+        .pad_req_valid_o  (wr_pad_req_valid_o),
+        .pad_req_ready_i  (wr_pad_req_ready_i),
+        .pad_req_o        (wr_pad_req_o),
+        .pad_rsp_valid_i  (wr_pad_rsp_valid_i),
+        .pad_rsp_i        (wr_pad_rsp_i),
+        .wbuf_req_valid_o (wbuf_req_valid_o),
+        .wbuf_req_ready_i (wbuf_req_ready_i),
+        .wbuf_req_o       (wbuf_req_o),
+        .wbuf_rsp_valid_i (wbuf_rsp_valid_i),
+        .wbuf_rsp_i       (wbuf_rsp_i),
+        .ghash_req_valid_o(ghash_wr_req_valid_o),
+        .ghash_req_ready_i(ghash_wr_req_ready_i),
+        .ghash_req_o      (ghash_wr_req_o),
+        .ghash_rsp_valid_i(ghash_wr_rsp_valid_i),
+        .ghash_rsp_i      (ghash_wr_rsp_i),
+        .data_req_valid_o (data_wr_req_valid_o),
+        .data_req_ready_i (data_wr_req_ready_i),
+        .data_req_o       (data_wr_req_o),
+        .data_rsp_valid_i (data_wr_rsp_valid_i),
+        .data_rsp_i       (data_wr_rsp_i),
+        .done_valid_o     (wr_done_valid),
+        .done_ready_i     (wr_done_ready),
+        .done_slot_o      (wr_done_slot),
+        .done_error_o     (wr_done_error)
+    );
+  end
 
   // Refused lines skip both sides
   refused_t refused_in;
@@ -374,20 +424,20 @@ module ime_line_dp #(
   assign line_done_o       = done_q;
 
   // A fault is reported once, in the first cycle its line is offered, with the index from RAM
-  fault_kind_e                    fault_kind_q;
-  logic        [LineIdxWidth-1:0] fault_line;
-  logic                           fault_load;
+  fault_kind_e                 fault_kind_q;
+  logic        [KeptWidth-1:0] fault_line;
+  logic                        fault_load;
 
   assign fault_load = out_load && (pick_read || pick_write) && done_fault;
 
   ime_ram_1r1w #(
       .Depth(Slots),
-      .Width(LineIdxWidth)
+      .Width(KeptWidth)
   ) u_line_ram (
       .clk_i  (clk_i),
       .we_i   (ctr_accept && !ctr.refused),
       .waddr_i(ctr_slot),
-      .wdata_i(ctr.line),
+      .wdata_i(ctr.line[KeptWidth-1:0]),
       .re_i   (fault_load),
       .raddr_i(done_joint_slot),
       .rdata_o(fault_line)
@@ -405,7 +455,7 @@ module ime_line_dp #(
     fault_o       = '0;
     fault_o.kind  = fault_kind_q;
     fault_o.level = '0;
-    fault_o.index = fault_line;
+    fault_o.index = LineIdxWidth'(fault_line);
   end
 
 `ifndef SYNTHESIS
@@ -449,6 +499,11 @@ module ime_line_dp #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    line_ctr_valid_i |-> 32'(ctr.slot) < ((ctr.op == LineRead) ? RdSlots : WrSlots))
   else $error("ime_line_dp slot out of range");
+
+  line_in_region :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   line_ctr_valid_i && !ctr.refused |-> (ctr.line >> KeptWidth) == '0)
+  else $error("ime_line_dp line beyond the largest region");
 
   slot_not_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctr_accept |-> !live_q[ctr_slot])
