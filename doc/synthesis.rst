@@ -151,7 +151,10 @@ SRAM macros
 
 ``ime_ram_1p`` and ``ime_ram_1r1w`` keep their behavioral model in every simulation. When
 ``IME_ASAP7_SRAM`` is defined, which only the synthesis configuration does, an array of
-more than 4,096 bits is built from macros, and a smaller one stays in flops. The
+more than 4,096 bits is built from macros. A smaller array is built from macros as well
+when its best tiling has a smaller footprint than flops, which we count at 0.8 um^2 a bit
+(the flop with its write enable and its share of the read mux, as measured on a flop array
+of 32 x 128 in the small build). A shallow array, 4 x 64 for example, stays in flops. The
 single-port wrapper uses the ``fakeram7`` macros and the one-read one-write wrapper uses
 the ``fakeregfile`` macros. We use our own define rather than ``SYNTHESIS`` because
 ``make elab`` reads the design through Yosys, which sets ``SYNTHESIS`` and has no macro
