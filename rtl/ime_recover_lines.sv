@@ -358,13 +358,22 @@ module ime_recover_lines
   logic [Pipes-1:0]                   lane_pad;
   logic [Pipes-1:0]                   lane_trial;
   logic [Pipes-1:0]                   lane_match;
+  logic [Pipes-1:0][   SlotIdxWidth-1:0] lane_slot;
+  logic [Pipes-1:0]                   lane_found;
+  logic [Pipes-1:0][ BlockSlotWidth-1:0] lane_block;
+  logic [Pipes-1:0][PageOffsetWidth-1:0] lane_offset;
+  logic [Pipes-1:0][  MaxMinorWidth-1:0] lane_minor;
 
   always_comb begin
     for (int p = 0; p < Pipes; p++) begin
+      lane_slot[p] = SlotIdxWidth'(aes_rsp_i[p].tag);
       lane_pad[p] = aes_rsp_valid_i[p] && format_q;
       lane_trial[p] = aes_rsp_valid_i[p] && !format_q;
-      lane_match[p] = (mac_entry(aes_rsp_i[p].block) ==
-                       slot_value_q[SlotIdxWidth'(aes_rsp_i[p].tag)]);
+      lane_match[p] = (mac_entry(aes_rsp_i[p].block) == slot_value_q[lane_slot[p]]);
+      lane_found[p] = lane_trial[p] && lane_match[p] && slot_state_q[lane_slot[p]] == SlotTrial;
+      lane_block[p] = slot_block_q[lane_slot[p]];
+      lane_offset[p] = slot_offset_q[lane_slot[p]];
+      lane_minor[p] = slot_minor_q[lane_slot[p]];
     end
   end
 
@@ -433,11 +442,11 @@ module ime_recover_lines
   // Line slots
   // ---------------------------------------------------------------------------------------
 
-  logic [    LineSlots-1:0]                 found;
   logic [    LineSlots-1:0]                 missed;
   logic [    LineSlots-1:0]                 line_fail;
   logic [    LineSlots-1:0]                 write_error;
-  logic [    LineSlots-1:0]                 finished;
+  logic [ SlotIdxWidth-1:0]                 write_slot;
+  logic                                     write_finished;
   logic [   BlockSlots-1:0][CountWidth-1:0] finished_count;
   logic [MaxMinorWidth-1:0]                 issue_stored;
   logic [MaxMinorWidth-1:0]                 issue_last;
@@ -450,11 +459,9 @@ module ime_recover_lines
 
   always_comb begin
     slot_state_d = slot_state_q;
-    found        = '0;
     missed       = '0;
     line_fail    = '0;
     write_error  = '0;
-    finished     = '0;
     for (int s = 0; s < LineSlots; s++) begin
       logic [PadCountWidth-1:0] pads;
       logic                     trial_back;
@@ -495,8 +502,6 @@ module ime_recover_lines
         SlotTrial: begin
           if (trial_back) begin
             if (trial_hit) begin
-              found[s]        = 1'b1;
-              finished[s]     = 1'b1;
               slot_state_d[s] = SlotFree;
             end else if (slot_minor_q[s] != slot_last_q[s]) begin
               missed[s]       = 1'b1;
@@ -510,7 +515,6 @@ module ime_recover_lines
         SlotWrite: begin
           if (data_wr_rsp_valid_i && SlotIdxWidth'(data_wr_rsp_i.tag) == SlotIdxWidth'(s)) begin
             write_error[s]  = data_wr_rsp_i.error;
-            finished[s]     = 1'b1;
             slot_state_d[s] = SlotFree;
           end
         end
@@ -526,10 +530,19 @@ module ime_recover_lines
       end
     end
 
-    finished_count = '0;
-    for (int s = 0; s < LineSlots; s++) begin
-      if (finished[s]) begin
-        finished_count[slot_block_q[s]] = finished_count[slot_block_q[s]] + 1'b1;
+  end
+
+  // Lines finish by a found trial on a lane or by one write response a cycle
+  assign write_slot = SlotIdxWidth'(data_wr_rsp_i.tag);
+  assign write_finished = data_wr_rsp_valid_i && slot_state_q[write_slot] == SlotWrite;
+
+  always_comb begin
+    for (int b = 0; b < BlockSlots; b++) begin
+      finished_count[b] = CountWidth'(write_finished &&
+                                      slot_block_q[write_slot] == BlockSlotWidth'(b));
+      for (int p = 0; p < Pipes; p++) begin
+        finished_count[b] = finished_count[b] +
+                            CountWidth'(lane_found[p] && lane_block[p] == BlockSlotWidth'(b));
       end
     end
   end
@@ -629,9 +642,16 @@ module ime_recover_lines
         end
       end
 
-      // Found minors go into the block in place, the major stays as stored
-      for (int s = 0; s < LineSlots; s++) begin
-        if (found[s]) bs_ctr_q[slot_block_q[s]].minor[slot_offset_q[s]] <= slot_minor_q[s];
+      // Found minors go into the block in place from their lanes, the major stays as stored
+      for (int b = 0; b < BlockSlots; b++) begin
+        for (int i = 0; i < LinesPerPage; i++) begin
+          for (int p = 0; p < Pipes; p++) begin
+            if (lane_found[p] && lane_block[p] == BlockSlotWidth'(b) &&
+                lane_offset[p] == PageOffsetWidth'(i)) begin
+              bs_ctr_q[b].minor[i] <= lane_minor[p];
+            end
+          end
+        end
       end
 
       if (retire) begin
