@@ -186,11 +186,15 @@ module ime_recover_tree
   logic                     rsp_level_top;
   logic [LevelIdxWidth-1:0] rsp_level;
   logic [              2:0] rsp_offset;
+  logic [BlockIdxWidth-1:0] open_index;
+  logic [    FillWidth-1:0] open_want;
 
   assign rsp_level     = aes_rsp_i.tag[3+:LevelIdxWidth];
   assign rsp_offset    = aes_rsp_i.tag[2:0];
   assign rsp_level_top = (32'(rsp_level) == Levels);
   assign block_ready_o = active_q && !halt && !node_valid_q[0];
+  assign open_index    = node_index_q[hash_level] >> 3;
+  assign open_want     = children(level_count[hash_level], open_index);
 
   always_comb begin
     for (int k = 0; k <= Levels; k++) begin
@@ -216,31 +220,35 @@ module ime_recover_tree
       root_done_q  <= 1'b0;
     end else begin
       if (load_write) node_written_q[write_level] <= 1'b1;
+      if (load_hash) node_hashed_q[hash_level] <= 1'b1;
 
-      // A hash issued for a child opens its parent node when that is still empty
-      if (load_hash) begin
-        node_hashed_q[hash_level] <= 1'b1;
-        if (32'(hash_level) < Levels && !node_valid_q[hash_level+1]) begin
-          node_valid_q[hash_level+1] <= 1'b1;
-          node_index_q[hash_level+1] <= node_index_q[hash_level] >> 3;
-          node_want_q[hash_level+1] <= children(
-              level_count[hash_level], node_index_q[hash_level] >> 3
-          );
-          node_got_q[hash_level+1] <= '0;
-          node_written_q[hash_level+1] <= 1'b0;
-          node_hashed_q[hash_level+1] <= 1'b0;
-          node_data_q[hash_level+1] <= '0;
+      // Nodes are written level by level with fixed indices, because a write through the
+      // response's level and offset becomes a shifter across every node in synthesis
+      for (int k = 1; k <= Levels; k++) begin
+        // A hash issued for a child opens its parent node when that is still empty
+        if (load_hash && 32'(hash_level) + 1 == k && !node_valid_q[k]) begin
+          node_valid_q[k]   <= 1'b1;
+          node_index_q[k]   <= open_index;
+          node_want_q[k]    <= open_want;
+          node_got_q[k]     <= '0;
+          node_written_q[k] <= 1'b0;
+          node_hashed_q[k]  <= 1'b0;
+          node_data_q[k]    <= '0;
+        end
+
+        if (aes_rsp_valid_i && !rsp_level_top && 32'(rsp_level) + 1 == k) begin
+          node_got_q[k] <= node_got_q[k] + 1'b1;
+          for (int e = 0; e < 8; e++) begin
+            if (rsp_offset == 3'(e)) begin
+              node_data_q[k][EntryWidth*e+:EntryWidth] <= mac_entry(aes_rsp_i.block);
+            end
+          end
         end
       end
 
-      if (aes_rsp_valid_i) begin
-        if (rsp_level_top) begin
-          root_q      <= mac_entry(aes_rsp_i.block);
-          root_done_q <= 1'b1;
-        end else begin
-          node_data_q[rsp_level+1][EntryWidth*rsp_offset+:EntryWidth] <= mac_entry(aes_rsp_i.block);
-          node_got_q[rsp_level+1] <= node_got_q[rsp_level+1] + 1'b1;
-        end
+      if (aes_rsp_valid_i && rsp_level_top) begin
+        root_q      <= mac_entry(aes_rsp_i.block);
+        root_done_q <= 1'b1;
       end
 
       for (int k = 0; k <= Levels; k++) begin
