@@ -390,8 +390,11 @@ reads, GHASH jobs and trials are in flight at once and no step waits for one lin
 starting the next. The line's four cipher blocks and its stored tag wait in five RAM banks
 indexed by the slot. GHASH runs once a line with the stored tag as the mask, so its
 truncated result is the stored tag xor the line's GHASH, and each trial only compares the
-first 64 bits of one AES block (the tag mask) with that value. A block slot retires in
-block order once every line has its minor. In format a line slot takes one Ctr5 job,
+first 64 bits of one AES block (the tag mask) with that value. A found minor is written
+into its counter block from the AES lane that returned the trial, through the line slot
+named in the response's tag, so a block slot takes at most one write per lane a cycle and
+needs no path from every line slot. A block slot retires in block order once every line
+has its minor. In format a line slot takes one Ctr5 job,
 whose J1 block is the tag mask and whose four pads are the cipher blocks of a zero line,
 then a GHASH job and the line write.
 
