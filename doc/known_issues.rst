@@ -29,15 +29,9 @@ Failing cases and missed targets
 - ``top_same_line_long`` (200,000 cycles of random same-line and same-block traffic) passes
   on both builds at seed 1, but it did not reproduce the hang that ``top_same_line`` showed
   on the large build before re-encryption was built (a line whose minor overflowed waited
-  for a re-encryption that never came, and its write queue blocked a FIXED burst). No case
-  drives minors to overflow under random same-line traffic.
-- The top-level bench fails for some seeds other than the default. With random initial
-  values the reset synchronizer at the top can start low, so the internal reset never has
-  an edge, and every flop keeps its power-up value until the first clock edge. The bench now
-  drives a reset edge just after time 0, and the RAM wrappers' checks, which have no reset,
-  start after the first edge. ``top_smoke`` then passes with ``TB_TOP_SEED`` 1, 3, 4 and 5,
-  and with 2 and 6 the bench's own check still sees a port offer a transfer before the first
-  edge. Only seed 1 runs in ``make test``.
+  for a re-encryption that never came, and its write queue blocked a FIXED burst).
+  ``top_same_line_overflow`` runs the same traffic over pages whose minors start near the
+  top, and three or four pages are re-encrypted under it.
 
 Specification gaps
 ------------------
@@ -55,20 +49,26 @@ Specification gaps
   all of its W beats. The drain rule answers SLVERR for a line still waiting for W data,
   and the specification should say which of the two wins when both hold.
 
+- The drain allowance of a re-encryption holds while it wins at least one AES grant in
+  four. The specification does not say whether that means a quarter of all grants or a
+  quarter of the cycles in which a pipeline has room, and ``test-reenc`` uses the second.
+  Under the first, a page's 128 jobs on the small build's single pipeline take about 2,560
+  cycles, above the 1,536 allowed.
+
 Other limits
 ------------
 
-- The drain bound counts 1,024 cycles (large) and 1,536 (small) for one re-encryption.
-  ``test-reenc`` measures 883 and 1,356 cycles when re-encryption wins one AES grant in four
-  against a 128-cycle memory, but some of its backpressure rounds take longer (1,028 cycles
-  on the large build, 1,529 and 1,737 on the small one) and the bench does not check them
-  against the allowance. With every other AES class busy re-encryption's share of the grants
-  can fall to one in thirteen. The top-level drain cases that include a re-encryption stay
-  within 4,096 cycles (2,103 large, 1,872 small in ``top_drain_worst_reenc``).
+- The drain bound counts 1,024 cycles (large) and 1,536 (small) for one re-encryption while
+  re-encryption wins one AES grant in four. ``test-reenc`` checks every page under that
+  share with memory answering within 128 cycles, backpressure included, and the longest
+  takes 759 cycles (large) and 1,281 (small). The class arbiter does not guarantee the
+  share, which falls to one grant in thirteen with read pads, write pads and hashes all
+  requesting. In ``top_drain_worst_reenc`` re-encryption won about half the grants, and the
+  drains took 2,100 cycles (large) and 1,865 (small).
+- ``make test`` runs the top-level cases at seed 1 only. ``top_smoke`` and seven more cases
+  pass with ``TB_TOP_SEED`` 1 to 8 on both builds.
 - A host read of a page under re-encryption waits until its line has moved, and a waiting
   stream head holds the requests behind it.
-- A read error during re-encryption locks the region and is tested in ``test-reenc`` only.
-  No top-level case covers it.
 - A FORMAT issued after reset before the record slots have been read is not refused at
   generation 0xFFFF, because the check uses the generation read at boot. Such a format
   would wrap the generation to 0.
@@ -85,8 +85,9 @@ Other limits
   arrived. Such a line could still be issued after the flush and before the CLEAN commit.
 - A write waiting on its line stops W beats for every line once the host slave's write
   queue is full. The specification allows it, but it costs throughput.
-- ``ime_line_dp`` in the small build keeps about 9,800 flip-flops of write staging in
-  flops. Its arrays are below the macro threshold, and the flop RAMs have no write mask.
+- ``ime_line_dp`` in the small build builds write lines one at a time from a row RAM. Its
+  unit bench reaches 0.100 lines a cycle of back-to-back writes against a 4-cycle memory,
+  where the former flop staging reached 0.118. The top-level write figures did not change.
 - On the small build, two lines that finish one cycle apart can wait up to four more
   cycles for the single multiplier. No test checks the read budget in that case.
 - ``ime_rr_arb`` computes its grant with a carry chain across all requesters. It has not
