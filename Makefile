@@ -14,7 +14,7 @@ export TMPDIR := /tmp
 # Landed units and the file lists that carry them
 UNIT_LISTS := rtl/common.f rtl/ime_aes.f rtl/ime_ghash.f rtl/ime_line_dp.f rtl/ime_tree.f \
               rtl/ime_meta.f rtl/ime_host.f rtl/ime_recover.f rtl/ime_reenc.f
-UNIT_LINTS := lint-aes elab-aes lint-ghash lint-line-dp lint-tree lint-mem-mst elab-mem-mst \
+UNIT_LINTS := lint-tree lint-aes elab-aes lint-ghash lint-line-dp lint-mem-mst elab-mem-mst \
               lint-ctr-cache elab-ctr-cache lint-root elab-root lint-axi-slv elab-axi-slv \
               lint-csr elab-csr lint-recover elab-recover lint-reenc
 # Surviving rows pass only through the proofs named in dv/mutants/proofs.tsv
@@ -56,15 +56,26 @@ $(TOP_LIST): $(UNIT_LISTS) rtl/top.f
 	@mkdir -p $(BUILD)
 	cat $(UNIT_LISTS) rtl/top.f > $@
 
+# Lint and elaboration runs are independent, so they run LINT_JOBS at a time, the longest
+# first. Each one's output is printed whole when it ends, and a failure fails the target
+# after the others have run.
+LINT_JOBS ?= $(JOBS)
+LINT_MAKE := $(MAKE) --no-print-directory --keep-going --output-sync=target -j$(LINT_JOBS)
+LINT_TOPS := $(foreach b,$(BUILDS),lint-verilator-$(b)) $(foreach b,$(BUILDS),lint-slang-$(b))
+ELAB_TOPS := $(foreach b,$(BUILDS),elab-$(b))
+.PHONY: $(LINT_TOPS) $(ELAB_TOPS)
+
 # Lint each shipped build with Verilator and slang, and every landed unit on its own
 lint: $(TOP_LIST) doc
-	@set -e; for b in $(BUILDS); do \
-	  echo "lint: verilator ime_top_$$b"; \
-	  $(VERILATOR) --lint-only -Wall $(LINT_WAIVE) -f $(TOP_LIST) --top-module ime_top_$$b; \
-	  echo "lint: slang ime_top_$$b"; \
-	  $(SLANG) -q -f $(TOP_LIST) --top ime_top_$$b; \
-	done
-	@$(MAKE) --no-print-directory $(UNIT_LINTS)
+	@$(LINT_MAKE) $(LINT_TOPS) $(UNIT_LINTS)
+
+$(BUILDS:%=lint-verilator-%): lint-verilator-%: $(TOP_LIST)
+	@echo "lint: verilator ime_top_$*"
+	@$(VERILATOR) --lint-only -Wall $(LINT_WAIVE) -f $(TOP_LIST) --top-module ime_top_$*
+
+$(BUILDS:%=lint-slang-%): lint-slang-%: $(TOP_LIST)
+	@echo "lint: slang ime_top_$*"
+	@$(SLANG) -q -f $(TOP_LIST) --top ime_top_$*
 
 # Every document parses without a warning
 doc:
@@ -74,13 +85,14 @@ doc:
 
 # Elaborate with Yosys, no latch, loop, undriven or multiply driven net
 elab: $(TOP_LIST)
-	@set -e; for b in $(BUILDS); do \
-	  echo "elab: yosys ime_top_$$b"; \
-	  $(YOSYS) -q -l $(BUILD)/elab_$$b.log -p "read_slang -f $(TOP_LIST) --top ime_top_$$b; \
-	    hierarchy -check -top ime_top_$$b; proc; flatten; opt_clean; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	    check -assert" ; \
-	done
+	@$(LINT_MAKE) $(ELAB_TOPS)
+
+$(ELAB_TOPS): elab-%: $(TOP_LIST)
+	@echo "elab: yosys ime_top_$*"
+	@$(YOSYS) -q -l $(BUILD)/elab_$*.log -p "read_slang -f $(TOP_LIST) --top ime_top_$*; \
+	  hierarchy -check -top ime_top_$*; proc; flatten; opt_clean; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  check -assert"
 
 # The top-level cases of a build run as parallel processes of its one bench binary, the
 # slow ones (TOP_SLOW) first. Known failures run beside them and are reported without

@@ -45,16 +45,19 @@ test-tree:
 test-tree-large:
 	$(call tree_bench,large)
 
-# Every level of each build with ime_pverify: Verilator, slang, and Yosys elaboration
-lint-tree:
+# Every level of each build with ime_pverify: Verilator, slang, and Yosys elaboration. The
+# three builds are separate targets, so a parallel lint runs them side by side.
+TREE_LINTS := lint-tree-2 lint-tree-1 lint-tree-0
+.PHONY: $(TREE_LINTS)
+lint-tree: $(TREE_LINTS)
+
+$(TREE_LINTS): lint-tree-%:
 	@mkdir -p $(TREE_BUILD)
-	@set -e; for b in 0 1 2; do \
-	  echo "lint-tree: build $$b"; \
-	  $(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET $(TREE_FILES) dv/tree/ime_tree_lint.sv \
-	    --top-module ime_tree_lint -GBuild=$$b; \
-	  $(SLANG) -q $(TREE_FILES) dv/tree/ime_tree_lint.sv --top ime_tree_lint -G Build=$$b; \
-	  TMPDIR=/tmp $(YOSYS) -q -l $(TREE_BUILD)/elab_$$b.log -p "read_slang $(TREE_FILES) \
-	    dv/tree/ime_tree_lint.sv --top ime_tree_lint -G Build=$$b; \
-	    hierarchy -check -top ime_tree_lint; proc; flatten; opt_clean; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
-	done
+	@echo "lint-tree: build $*"
+	@$(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET $(TREE_FILES) dv/tree/ime_tree_lint.sv \
+	  --top-module ime_tree_lint -GBuild=$*
+	@$(SLANG) -q $(TREE_FILES) dv/tree/ime_tree_lint.sv --top ime_tree_lint -G Build=$*
+	@TMPDIR=/tmp $(YOSYS) -q -l $(TREE_BUILD)/elab_$*.log -p "read_slang $(TREE_FILES) \
+	  dv/tree/ime_tree_lint.sv --top ime_tree_lint -G Build=$*; \
+	  hierarchy -check -top ime_tree_lint; proc; flatten; opt_clean; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"
