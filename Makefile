@@ -11,6 +11,14 @@ BUILDS     := large small
 
 export TMPDIR := /tmp
 
+# Bench builds go through ccache where it is installed, in a cache of the build folder.
+# A mutant's copy then recompiles only the C++ files that its change touches, and the
+# benches share the Verilator runtime's objects.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
+
 # Landed units and the file lists that carry them
 UNIT_LISTS := rtl/common.f rtl/ime_aes.f rtl/ime_ghash.f rtl/ime_line_dp.f rtl/ime_tree.f \
               rtl/ime_meta.f rtl/ime_host.f rtl/ime_recover.f rtl/ime_reenc.f
