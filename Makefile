@@ -111,6 +111,12 @@ TOP_SLOW := top_perf_random_write top_perf_random_write_16mib top_perf_random_wr
             top_persist_reorder_n1 top_perf_seq_read top_sweep_cut_drain top_sweep_pf_traffic_n8 \
             top_sweep_pf_traffic_n4 top_sweep_pf_traffic_n1
 TESTS := top-large top-small $(filter-out test-top-small test-top-large,$(TESTS))
+
+# The targets start slowest first (wall times of make test), so a long one does not
+# start last and hold the run
+TEST_SLOW := top-large top-small test-tree-large test-ctr-cache test-recover test-aes \
+             test-reenc test-axi-slv test-ghash test-line-dp test-tree
+TESTS := $(filter $(TESTS),$(TEST_SLOW)) $(filter-out $(TEST_SLOW),$(TESTS))
 .PHONY: top-small top-large
 top-small top-large: top-%: $(TB_TOP_OUT)/%/tb
 	@TOP_FIRST="$(TOP_SLOW)" dv/tb/run_top.sh $< $(TB_TOP_OUT)/$*/cases $(TOP_PROCESSES) \
