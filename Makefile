@@ -148,8 +148,10 @@ test:
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
 
 # Mutants of landed units, drawn once into dv/mutants/table.tsv
+MUTANT_JOBS ?=
 mutants:
-	$(PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants
+	$(PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants \
+	  $(if $(MUTANT_JOBS),--workers $(MUTANT_JOBS))
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --units "$(MUTANT_UNITS)"

@@ -45,6 +45,10 @@ UNITS = {
     "ime_recover": (1, "test-recover"),
 }
 
+# Tests by their wall time in make test, slowest first
+TEST_ORDER = ["test-ctr-cache", "test-recover", "test-aes", "test-reenc", "test-axi-slv",
+              "test-ghash", "test-line-dp", "test-tree", "test-mem-mst", "test-root", "test-csr"]
+
 # Fixed operator list, tried in a per-row order until one fits the line
 OPERATORS = [
     ("eq-ne", r" == ", " != "),
@@ -314,17 +318,41 @@ def prove(target):
     return result.returncode == 0, (result.stdout + result.stderr)[-2000:]
 
 
-def run(units, build):
+def run(units, build, workers):
     rows = [row for row in read_table() if row["unit"] in units]
     missing = [u for u in units if u not in {row["unit"] for row in rows}]
     if missing:
         sys.exit(f"mutants: no rows drawn for {' '.join(missing)}")
     os.makedirs(build, exist_ok=True)
     build = os.path.abspath(build)
-    workers = max(1, min(4, (os.cpu_count() or 2) // 2))
-    results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        for row, verdict, detail in pool.map(lambda r: run_one(r, build), rows):
+
+    # The proofs take minutes, so they start with the rows instead of after them. A proof's
+    # result is only read for a row that survives its test.
+    proofs = read_proofs()
+    targets = sorted({proofs[row["id"]] for row in rows if row["id"] in proofs})
+
+    # A test's rows are spread evenly over the run, and at each point the slowest test goes
+    # first. The first row of a test then leaves the bench's unchanged objects in ccache for
+    # the later ones.
+    count = {}
+    for row in rows:
+        count[row["test"]] = count.get(row["test"], 0) + 1
+    seen = {}
+    keys = []
+    for row in rows:
+        seen[row["test"]] = seen.get(row["test"], 0) + 1
+        order = TEST_ORDER.index(row["test"]) if row["test"] in TEST_ORDER else len(TEST_ORDER)
+        keys.append(((seen[row["test"]] - 1) / count[row["test"]], order, int(row["id"])))
+    schedule = [row for _, row in sorted(zip(keys, rows), key=lambda item: item[0])]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(targets))) as proof_pool:
+        running = {target: proof_pool.submit(prove, target) for target in targets}
+        with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+            verdicts = {row["id"]: (verdict, detail) for row, verdict, detail in
+                        pool.map(lambda r: run_one(r, build), schedule)}
+
+        results = []
+        for row in rows:
+            verdict, detail = verdicts[row["id"]]
             waived = row["waiver"] != "-"
             print(f"mutant {row['id']:>3} {row['unit']:<14} {row['file']}:{row['line']} "
                   f"{verdict}{' (waived: ' + row['waiver'] + ')' if waived else ''}")
@@ -332,22 +360,18 @@ def run(units, build):
                 print(detail)
             results.append((row, verdict, waived))
 
-    # A survivor with a proof of equivalence passes once its proof target passes
-    proofs = read_proofs()
-    targets = sorted({proofs[row["id"]] for row, verdict, _ in results
-                      if verdict == "survived" and row["id"] in proofs})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(targets))) as pool:
-        proved_targets = dict(zip(targets, pool.map(prove, targets)))
-    for index, (row, verdict, waived) in enumerate(results):
-        target = proofs.get(row["id"])
-        if verdict != "survived" or not target:
-            continue
-        passed, detail = proved_targets[target]
-        print(f"mutant {row['id']:>3} proof {target}: {'equivalent' if passed else 'not proved'}")
-        if not passed:
-            print(detail)
-        else:
-            results[index] = (row, "proved", waived)
+        # A survivor with a proof of equivalence passes once its proof target passes
+        for index, (row, verdict, waived) in enumerate(results):
+            target = proofs.get(row["id"])
+            if verdict != "survived" or not target:
+                continue
+            passed, detail = running[target].result()
+            print(f"mutant {row['id']:>3} proof {target}: "
+                  f"{'equivalent' if passed else 'not proved'}")
+            if not passed:
+                print(detail)
+            else:
+                results[index] = (row, "proved", waived)
 
     passed = sum(1 for _, verdict, _ in results if verdict in ("killed", "proved"))
     bad = [r for r, verdict, waived in results
@@ -370,6 +394,8 @@ def main():
     parser.add_argument("action", choices=["draw", "run", "relocate"])
     parser.add_argument("--units", default="")
     parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--workers", type=int,
+                        default=max(1, min(4, (os.cpu_count() or 2) // 2)))
     args = parser.parse_args()
     if args.action == "relocate":
         relocate()
@@ -381,7 +407,7 @@ def main():
     if args.action == "draw":
         draw(units)
         return 0
-    return run(units, args.build)
+    return run(units, args.build, args.workers)
 
 
 if __name__ == "__main__":

@@ -58,7 +58,8 @@ elab-ctr-cache:
 	done
 
 # Mutant rows 16 and 17 proved equivalent to the shipped RTL with eqy. The row is applied to
-# a copy of its file, and each proof runs from reset with abc pdr, so it is unbounded.
+# a copy of its file, and each proof runs from reset with abc pdr, so it is unbounded. The
+# three proofs run side by side and each prints its result when all are done.
 CTR_CACHE_EQY := $(abspath $(CTR_CACHE_OUT))/eqy
 
 .PHONY: eqy-ctr-cache
@@ -82,6 +83,14 @@ eqy-ctr-cache:
 	  if grep -q "DONE (PASS" $$work/eqy.log; then echo "  equivalent"; \
 	  else tail -n 20 $$work/eqy.log; echo "  not proved"; exit 1; fi; \
 	}; \
-	prove 16 sweep "-G Lines=2048 -G Ways=8" _large; \
-	prove 16 sweep "-G Lines=256 -G Ways=4" _small; \
-	prove 17 overflow "" ""
+	prove 16 sweep "-G Lines=2048 -G Ways=8" _large > $(CTR_CACHE_EQY)/m16_large.out 2>&1 & \
+	large=$$!; \
+	prove 16 sweep "-G Lines=256 -G Ways=4" _small > $(CTR_CACHE_EQY)/m16_small.out 2>&1 & \
+	small=$$!; \
+	prove 17 overflow "" "" > $(CTR_CACHE_EQY)/m17.out 2>&1 & \
+	overflow=$$!; \
+	fail=0; \
+	wait $$large || fail=1; cat $(CTR_CACHE_EQY)/m16_large.out; \
+	wait $$small || fail=1; cat $(CTR_CACHE_EQY)/m16_small.out; \
+	wait $$overflow || fail=1; cat $(CTR_CACHE_EQY)/m17.out; \
+	exit $$fail
