@@ -22,21 +22,41 @@ TESTS += test-tree test-tree-large
 
 .PHONY: test-tree test-tree-large lint-tree
 
-# Build and run one configuration per word of $(1)
+# Build and run one configuration per word of $(1). The builds run side by side and then
+# every seed of every build, each into its own log, which is printed when all have ended.
 define tree_bench
 	@mkdir -p $(TREE_BUILD)
 	@set -e; for c in $(1); do \
 	  case $$c in formal) d= ;; small) d=-DTB_SMALL ;; large) d=-DTB_LARGE ;; esac; \
 	  if [ $$c = large ]; then set -- -MAKEFLAGS "$(TREE_LARGE_OPT)"; else set --; fi; \
 	  echo "test-tree: build $$c"; \
-	  $(VERILATOR) $(VERILATOR_TB_FLAGS) $$d "$$@" $(TREE_FILES) $(TREE_BENCH) \
-	    --top-module tb_tree -Mdir $(TREE_BUILD)/$$c -o tb > $(TREE_BUILD)/build_$$c.log 2>&1 \
-	    || { tail -n 40 $(TREE_BUILD)/build_$$c.log; exit 1; }; \
+	  rm -f $(TREE_BUILD)/build_$$c.rc $(TREE_BUILD)/run_$${c}_*.rc; \
+	  if $(VERILATOR) $(VERILATOR_TB_FLAGS) $$d "$$@" $(TREE_FILES) $(TREE_BENCH) \
+	      --top-module tb_tree -Mdir $(TREE_BUILD)/$$c -o tb > $(TREE_BUILD)/build_$$c.log 2>&1; \
+	  then echo 0; else echo $$?; fi > $(TREE_BUILD)/build_$$c.rc & \
+	done; \
+	wait; \
+	for c in $(1); do \
+	  [ "$$(cat $(TREE_BUILD)/build_$$c.rc 2>/dev/null)" = 0 ] || \
+	    { tail -n 40 $(TREE_BUILD)/build_$$c.log; exit 1; }; \
+	done; \
+	for c in $(1); do \
+	  for s in $(TREE_SEEDS); do \
+	    if $(TREE_BUILD)/$$c/tb +seed=$$s +verilator+rand+reset+2 +verilator+seed+$$s \
+	        > $(TREE_BUILD)/run_$${c}_$$s.log 2>&1; \
+	    then echo 0; else echo $$?; fi > $(TREE_BUILD)/run_$${c}_$$s.rc & \
+	  done; \
+	done; \
+	wait; \
+	fail=0; \
+	for c in $(1); do \
 	  for s in $(TREE_SEEDS); do \
 	    echo "test-tree: run $$c seed $$s"; \
-	    $(TREE_BUILD)/$$c/tb +seed=$$s +verilator+rand+reset+2 +verilator+seed+$$s; \
+	    cat $(TREE_BUILD)/run_$${c}_$$s.log; \
+	    [ "$$(cat $(TREE_BUILD)/run_$${c}_$$s.rc 2>/dev/null)" = 0 ] || fail=1; \
 	  done; \
-	done
+	done; \
+	exit $$fail
 endef
 
 test-tree:
