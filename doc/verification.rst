@@ -189,6 +189,44 @@ gives its wall time, and the known failures are listed after the others. A case 
 hangs ends at its cycle budget and holds only its own process. ``make test`` prints the
 wall time of every target and of the whole run.
 
+Continuous integration runs ``make lint``, ``make test``, ``make elab`` and ``make
+mutants`` side by side in a fresh clone (``.ci/run``). ``make test`` holds the longest
+chain, the large build's bench and then its cases, so it runs at normal priority and the
+other three at a lower one on what is left of the machine. Each step's output is kept in
+``build/ci`` and printed whole when all have ended, with its exit status and wall time,
+and a failed step fails the run.
+
+Inside each step the independent parts run side by side, the longest first. Lint and
+elaboration runs go ``LINT_JOBS`` at a time, test targets ``TEST_JOBS`` at a time, the
+top-level cases ``TOP_PROCESSES`` at a time and the mutant rows ``MUTANT_JOBS`` at a
+time, with the eqy proofs started beside the rows. On 8 cores CI uses 2 lint jobs, 4 test
+targets with 4 compile jobs each, 5 processes a top-level build and 4 mutant rows. Bench
+builds go through ccache where it is installed, with the cache in the build folder, so a
+mutant's copy recompiles only the C++ files that its change touches.
+
+The schedule was measured once in full on an 8-core machine that other builds shared, at
+a load average of 35 to 76, so the times below are three to six times those of an idle
+machine and say nothing about the ten-minute aim. In that run ``test-tree-large`` still
+ran its three seeds one after the other. ``make test`` took 4,429 s, and its longest
+targets took the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20
+
+   * - Target
+     - Wall time (s)
+   * - ``test-tree-large``
+     - 4,339
+   * - ``top-large``
+     - 3,356
+   * - ``top-small``
+     - 2,035
+   * - ``test-recover``
+     - 1,673
+   * - ``test-tree``
+     - 1,071
+
 Test cases
 ----------
 
@@ -686,9 +724,9 @@ gone, or which does not build, moves to ``dv/mutants/removed.tsv`` with its reas
 which the unit's share is drawn again.
 
 A row that survives its test needs a new test or a proof. ``dv/mutants/proofs.tsv`` names
-the make target that proves a row equivalent with eqy, and ``make mutants`` runs that target
-for every survivor it names: rows 16 and 17 by ``make eqy-ctr-cache`` and row 21 by ``make
-eqy-root-ring``. At most two rows may be waived with a written reason instead, and rows 10
+the make target that proves a row equivalent with eqy, and ``make mutants`` starts those
+targets with the rows and reads a target's result for every survivor it names: rows 16 and
+17 by ``make eqy-ctr-cache`` and row 21 by ``make eqy-root-ring``. At most two rows may be waived with a written reason instead, and rows 10
 and 23 are. A proved row counts as passed and a waived one as skipped in the closing line.
 
 Status
