@@ -189,12 +189,12 @@ gives its wall time, and the known failures are listed after the others. A case 
 hangs ends at its cycle budget and holds only its own process. ``make test`` prints the
 wall time of every target and of the whole run.
 
-Continuous integration runs ``make lint``, ``make test``, ``make elab`` and ``make
-mutants`` side by side in a fresh clone (``.ci/run``). ``make test`` holds the longest
-chain, the large build's bench and then its cases, so it runs at normal priority and the
-other three at a lower one on what is left of the machine. Each step's output is kept in
-``build/ci`` and printed whole when all have ended, with its exit status and wall time,
-and a failed step fails the run.
+Continuous integration runs ``make lint`` and ``make elab`` beside ``make test`` in a
+fresh clone (``.ci/run``), and then ``make mutants``. The mutant rows and proofs have
+wall-clock time-outs, so they run only once ``make test`` has ended, because its builds
+would otherwise starve them into time-outs. Each step's output is kept in ``build/ci`` and
+printed whole when all have ended, with its exit status and wall time, and a failed step
+fails the run.
 
 Inside each step the independent parts run side by side, the longest first. Lint and
 elaboration runs go ``LINT_JOBS`` at a time, test targets ``TEST_JOBS`` at a time, the
@@ -204,11 +204,12 @@ targets with 4 compile jobs each, 5 processes a top-level build and 4 mutant row
 builds go through ccache where it is installed, with the cache in the build folder, so a
 mutant's copy recompiles only the C++ files that its change touches.
 
-The schedule was measured once in full on an 8-core machine that other builds shared, at
-a load average of 35 to 76, so the times below are three to six times those of an idle
-machine and say nothing about the ten-minute aim. In that run ``test-tree-large`` still
-ran its three seeds one after the other. ``make test`` took 4,429 s, and its longest
-targets took the following.
+The parallel steps were measured once in full on an 8-core machine that other builds
+shared, at a load average of 35 to 76, so the times below are three to six times those of
+an idle machine and say nothing about the ten-minute aim. In that run ``test-tree-large``
+still ran its three seeds one after the other, and ``make mutants`` ran beside ``make
+test`` at a lower priority, where most rows and both proofs ran into their time-outs.
+``make test`` took 4,429 s, and its longest targets took the following.
 
 .. list-table::
    :header-rows: 1
