@@ -205,11 +205,12 @@ builds go through ccache where it is installed, with the cache in the build fold
 mutant's copy recompiles only the C++ files that its change touches.
 
 The parallel steps were measured once in full on an 8-core machine that other builds
-shared, at a load average of 35 to 76, so the times below are three to six times those of
-an idle machine and say nothing about the ten-minute aim. In that run ``test-tree-large``
-still ran its three seeds one after the other, and ``make mutants`` ran beside ``make
-test`` at a lower priority, where most rows and both proofs ran into their time-outs.
-``make test`` took 4,429 s, and its longest targets took the following.
+shared, at a load average of about 68 for most of the run and up to 81, so the times below
+are three to six times those of an idle machine and say nothing about the ten-minute aim.
+In that run ``test-tree-large`` still ran its three seeds one after the other, and ``make
+mutants`` ran beside ``make test`` at a lower priority, where most rows and both proofs
+ran into their time-outs. ``make test`` took 4,429 s, and its longest targets took the
+following.
 
 .. list-table::
    :header-rows: 1
