@@ -77,6 +77,13 @@ macros above 4,096 bits. The counter cache, the lower tree caches, the read reor
 and the pad storage are RAMs. Speculative buffer tags, MSHRs and the hazard table are
 flops so they can be compared in parallel.
 
+The tag array of a tree level's node cache is a RAM as well once it passes 4,096 bits
+(levels 1 to 3 of the large build), with valid and dirty bits left in flops. Each lookup
+gets its own copy, read a cycle ahead from the node it will look up next, so the level
+still does one lookup of each kind a cycle. Because the probe node from the counter cache
+is not known a cycle early, level 1 registers the probe and answers it in the next cycle
+from the tags of that cycle, which is when the answer was due anyway.
+
 Read path
 ---------
 

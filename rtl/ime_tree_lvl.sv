@@ -17,6 +17,7 @@ module ime_tree_lvl
     parameter type meta_rsp_t = ime_pkg::meta_rsp_t,
     parameter type hash_req_t = aes_req_t,
     parameter type hash_rsp_t = aes_rsp_t,
+    parameter int unsigned TagRamMinBits = 4096,
     localparam int unsigned PinCountWidth = $clog2(Cfg.upd_credits + 1),
     localparam int unsigned NodeBits = Cfg.region_log2_max - 12 - 3 * Level,
     localparam int unsigned NodeWidth = (NodeBits > 0) ? NodeBits : 1
@@ -161,6 +162,8 @@ module ime_tree_lvl
   // ---------------------------------------------------------------------------------------
 
   logic                                         alive_q;
+  logic                                         probe_pending;
+  node_t                                        pending_probe_node;
 
   // Speculative buffer, a ring in allocation order
   logic         [   Entries-1:0]                buf_valid;
@@ -222,7 +225,7 @@ module ime_tree_lvl
   logic [ Queries-1:0][    NodeWidth-1:0] query_node;
   logic [ Queries-1:0]                    query_hit;
 
-  // Probe pins on level 1, the probed node itself is pinned in the cycle of the probe
+  // Probe pins on level 1, the probed node itself is pinned in the cycle of its answer
   logic [PinSlots-1:0]                    pin_valid;
   logic [PinSlots-1:0][    NodeWidth-1:0] pin_node;
 
@@ -232,7 +235,7 @@ module ime_tree_lvl
     for (int unsigned p = 0; p < PinSlots; p++) begin
       if (pin_valid[p] && pin_node[p] == node) is_pinned = 1'b1;
     end
-    if (Level == 1 && probe_valid_i && alive_q && probe_node_i == node) is_pinned = 1'b1;
+    if (probe_pending && pending_probe_node == node) is_pinned = 1'b1;
     return is_pinned;
   endfunction
 
@@ -248,6 +251,7 @@ module ime_tree_lvl
   chain_t                           in_msg;
   /* verilator lint_on UNUSEDSIGNAL */
   node_t                            in_node;
+  node_t                            in_node_next;
   offset_t                          in_offset;
   logic                             in_update;
   logic                             in_buf_hit;
@@ -298,6 +302,7 @@ module ime_tree_lvl
       .msg_o            (in_msg),
       .pins_o           (intake_pins),
       .node_o           (in_node),
+      .node_next_o      (in_node_next),
       .offset_o         (in_offset),
       .take_i           (intake_take),
       .buf_hit_i        (in_buf_hit),
@@ -337,6 +342,7 @@ module ime_tree_lvl
   buf_entry_t pop_entry;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       pop_ready;
+  node_t      pop_node_next;
   logic       pop_needs_write;
 
   assign pop_entry = buf_entries[buf_head];
@@ -350,6 +356,7 @@ module ime_tree_lvl
   entry_idx_t check_entry;
   logic       submit_found;
   node_t      submit_node;
+  node_t      submit_node_next;
   queue_idx_t submit_chain;
   logic       submit_buf_hit;
   entry_idx_t submit_buf;
@@ -430,20 +437,22 @@ module ime_tree_lvl
   logic        records_pending;
 
   ime_tree_lvl_store #(
-      .Level     (Level),
-      .Lines     (Lines),
-      .Ways      (Ways),
-      .Entries   (Entries),
-      .QueueDepth(QueueDepth),
-      .NodeWidth (NodeWidth),
-      .finish_t  (finish_t),
-      .meta_req_t(meta_req_t),
-      .meta_rsp_t(meta_rsp_t)
+      .Level        (Level),
+      .Lines        (Lines),
+      .Ways         (Ways),
+      .Entries      (Entries),
+      .QueueDepth   (QueueDepth),
+      .NodeWidth    (NodeWidth),
+      .TagRamMinBits(TagRamMinBits),
+      .finish_t     (finish_t),
+      .meta_req_t   (meta_req_t),
+      .meta_rsp_t   (meta_rsp_t)
   ) u_store (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .op_i               (op),
       .in_node_i          (in_node),
+      .in_node_next_i     (in_node_next),
       .in_offset_i        (in_offset),
       .in_entry_i         (in_msg.entry),
       .in_child_fetched_i (in_msg.child_fetched),
@@ -455,16 +464,19 @@ module ime_tree_lvl
       .in_buf_i           (new_entry_idx),
       .in_hit_o           (in_lookup_hit),
       .pop_node_i         (pop_entry.node),
+      .pop_node_next_i    (pop_node_next),
       .pop_dirty_i        (pop_entry.dirty),
       .pop_data_i         (buf_data[buf_head]),
       .view_node_o        (view_node),
       .view_pinned_i      (view_pinned),
       .pop_needs_write_o  (pop_needs_write),
       .submit_node_i      (submit_node),
+      .submit_node_next_i (submit_node_next),
       .submit_buf_hit_i   (submit_buf_hit),
       .submit_chain_i     (submit_chain),
       .submit_hit_o       (submit_cache_hit),
-      .probe_node_i       (probe_node_i),
+      .probe_node_i       (pending_probe_node),
+      .probe_node_next_i  ((Level == 1) ? probe_node_i : '0),
       .probe_hit_o        (probe_cache_hit),
       .flush_i            (flush_i),
       .flush_node_o       (flush_node),
@@ -531,39 +543,40 @@ module ime_tree_lvl
       .node_slot_t  (node_slot_t),
       .hash_req_t   (hash_req_t)
   ) u_jobs (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .chain_valid_i  (chain_valid),
-      .chain_entries_i(chain_entries),
-      .query_node_i   (query_node),
-      .query_hit_o    (query_hit),
-      .query_slot_o   (in_slot_found),
-      .free_o         (in_slot_free),
-      .free_slot_o    (in_slot_new),
-      .submit_found_o (submit_found),
-      .submit_node_o  (submit_node),
-      .submit_chain_o (submit_chain),
-      .claim_i        (op == OpIntake && in_need_slot),
-      .claim_new_i    (!in_slot_hit),
-      .claim_slot_i   (in_slot),
-      .claim_node_i   (in_node),
-      .claim_job_i    (in_miss),
-      .claim_wait_i   (in_update),
-      .claim_waiter_i (chain_tail),
-      .submit_i       (op == OpSubmit),
-      .done_i         (hash_rsp_valid_i),
-      .done_slot_i    (hash_done_slot),
-      .job_valid_i    (job_valid),
-      .job_node_i     (job_node),
-      .job_data_i     (job_data),
-      .job_check_i    (job_check),
-      .job_index_i    (job_index),
-      .pending_o      (hash_pending),
-      .hash_valid_o   (hash_valid_o),
-      .hash_req_o     (hash_req_o),
-      .hash_ready_i   (hash_ready_i),
-      .active_o       (slot_active),
-      .slots_o        (slots)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .chain_valid_i     (chain_valid),
+      .chain_entries_i   (chain_entries),
+      .query_node_i      (query_node),
+      .query_hit_o       (query_hit),
+      .query_slot_o      (in_slot_found),
+      .free_o            (in_slot_free),
+      .free_slot_o       (in_slot_new),
+      .submit_found_o    (submit_found),
+      .submit_node_o     (submit_node),
+      .submit_node_next_o(submit_node_next),
+      .submit_chain_o    (submit_chain),
+      .claim_i           (op == OpIntake && in_need_slot),
+      .claim_new_i       (!in_slot_hit),
+      .claim_slot_i      (in_slot),
+      .claim_node_i      (in_node),
+      .claim_job_i       (in_miss),
+      .claim_wait_i      (in_update),
+      .claim_waiter_i    (chain_tail),
+      .submit_i          (op == OpSubmit),
+      .done_i            (hash_rsp_valid_i),
+      .done_slot_i       (hash_done_slot),
+      .job_valid_i       (job_valid),
+      .job_node_i        (job_node),
+      .job_data_i        (job_data),
+      .job_check_i       (job_check),
+      .job_index_i       (job_index),
+      .pending_o         (hash_pending),
+      .hash_valid_o      (hash_valid_o),
+      .hash_req_o        (hash_req_o),
+      .hash_ready_i      (hash_ready_i),
+      .active_o          (slot_active),
+      .slots_o           (slots)
   );
 
   ime_tree_lvl_buf #(
@@ -617,6 +630,7 @@ module ime_tree_lvl
       .entries_o           (buf_entries),
       .data_o              (buf_data),
       .head_o              (buf_head),
+      .head_node_next_o    (pop_node_next),
       .tail_o              (buf_tail),
       .full_o              (buf_full)
   );
@@ -661,7 +675,7 @@ module ime_tree_lvl
   // Probe pins
   // ---------------------------------------------------------------------------------------
 
-  assign find_node[FindProbe] = probe_node_i;
+  assign find_node[FindProbe] = pending_probe_node;
 
   if (Level == 1) begin : g_probe
     logic probe_on_chip;
@@ -677,6 +691,8 @@ module ime_tree_lvl
         .rst_ni         (rst_ni),
         .probe_valid_i  (probe_valid_i && alive_q),
         .probe_node_i   (probe_node_i),
+        .probe_pending_o(probe_pending),
+        .probe_node_o   (pending_probe_node),
         .probe_on_chip_i(probe_on_chip),
         .probe_valid_o  (probe_valid_o),
         .probe_on_chip_o(probe_on_chip_o),
@@ -695,6 +711,8 @@ module ime_tree_lvl
     assign probe_ready_o = 1'b0;
     assign probe_valid_o = 1'b0;
     assign probe_on_chip_o = 1'b0;
+    assign probe_pending = 1'b0;
+    assign pending_probe_node = '0;
     assign pin_valid = '0;
     assign pin_node = '0;
   end

@@ -71,6 +71,7 @@ module ime_tree_lvl_buf
     output buf_entry_t  [    Entries-1:0]                entries_o,
     output tree_node_t  [    Entries-1:0]                data_o,
     output logic        [   IdxWidth-1:0]                head_o,
+    output logic        [  NodeWidth-1:0]                head_node_next_o,
     output logic        [   IdxWidth-1:0]                tail_o,
     output logic                                         full_o
 );
@@ -197,6 +198,13 @@ module ime_tree_lvl_buf
       buf_count_q <= buf_count_q + (IdxWidth + 1)'(alloc_i && !merge_i) - (IdxWidth + 1)'(pop_i);
     end
   end
+
+  // Head node of the next cycle, for the tag read a cycle ahead
+  idx_t head_next;
+
+  assign head_next = pop_i ? buf_head_q + 1'b1 : buf_head_q;
+  assign head_node_next_o = (alloc_i && !merge_i && buf_tail_q == head_next) ?
+                            alloc_entry_i.node : buf_q[head_next].node;
 
   // Entry data has no reset, every entry is written before it is read
   always_comb begin

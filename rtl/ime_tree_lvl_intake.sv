@@ -33,6 +33,7 @@ module ime_tree_lvl_intake
     output chain_t                           msg_o,
     output logic         [PinCountWidth-1:0] pins_o,
     output logic         [    NodeWidth-1:0] node_o,
+    output logic         [    NodeWidth-1:0] node_next_o,
     output logic         [  OffsetWidth-1:0] offset_o,
     input  logic                             take_i,
     // Lookups of the head node
@@ -72,29 +73,53 @@ module ime_tree_lvl_intake
     logic [PinCountWidth-1:0] pins;
   } intake_t;
 
-  // Intake FIFO
+  // Intake FIFO of two entries. It is kept here rather than in ime_fifo because the tag
+  // lookup needs the head node of the next cycle.
+  intake_t       fifo_q      [2];
   logic          in_ready;
+  intake_t       in_data;
   intake_t       intake;
-  logic    [1:0] unused_count;
+  // Only the node of the next head is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  intake_t       intake_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          read_ptr_q;
+  logic          read_ptr_d;
+  logic          write_ptr_q;
+  logic    [1:0] count_q;
+  logic          push;
+  logic          pop;
 
   // No transfer is taken before the first cycle after reset
   assign chain_ready_o = in_ready && alive_i;
 
-  ime_fifo #(
-      .T    (intake_t),
-      .Depth(2)
-  ) u_intake_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (chain_valid_i && alive_i),
-      .in_ready_o (in_ready),
-      .in_data_i  ('{msg: chain_i, pins: chain_pins_i}),
-      .out_valid_o(valid_o),
-      .out_ready_i(take_i),
-      .out_data_o (intake),
-      .count_o    (unused_count)
-  );
+  assign in_data       = '{msg: chain_i, pins: chain_pins_i};
+  assign in_ready      = (count_q != 2'd2);
+  assign valid_o       = (count_q != 2'd0);
+  assign intake        = fifo_q[read_ptr_q];
+  assign push          = chain_valid_i && alive_i && in_ready;
+  assign pop           = valid_o && take_i;
+  assign read_ptr_d    = read_ptr_q ^ pop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_ptr_q  <= 1'b0;
+      write_ptr_q <= 1'b0;
+      count_q     <= '0;
+    end else begin
+      read_ptr_q  <= read_ptr_d;
+      write_ptr_q <= write_ptr_q ^ push;
+      count_q     <= count_q + 2'(push) - 2'(pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) fifo_q[write_ptr_q] <= in_data;
+  end
+
+  // Head of the next cycle
+  assign intake_next = (push && write_ptr_q == read_ptr_d) ? in_data : fifo_q[read_ptr_d];
+  assign node_next_o = NodeWidth'(intake_next.msg.index >> OffsetWidth);
 
   // Decision
   chain_t msg;
@@ -175,6 +200,10 @@ module ime_tree_lvl_intake
       intake
   ))
   else $error("ime_tree_lvl_intake head chain changed before it was taken");
+
+  fifo_count_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= 2'd2)
+  else $error("ime_tree_lvl_intake FIFO count out of range");
 
   no_ready_in_reset :
   assert property (@(posedge clk_i) !alive_i |-> !chain_ready_o)

@@ -32,6 +32,7 @@ module ime_tree_lvl_jobs
     // Oldest slot with a waiter and no job
     output logic                                           submit_found_o,
     output logic         [   NodeWidth-1:0]                submit_node_o,
+    output logic         [   NodeWidth-1:0]                submit_node_next_o,
     output logic         [  QueueWidth-1:0]                submit_chain_o,
     // Intake claims a slot
     input  logic                                           claim_i,
@@ -76,6 +77,7 @@ module ime_tree_lvl_jobs
   endfunction
 
   node_slot_t [Slots-1:0] slot_q;
+  node_slot_t [Slots-1:0] slot_d;
   logic       [Slots-1:0] slot_active;
   slot_idx_t              submit_slot;
   logic                   hash_pending_q;
@@ -135,29 +137,44 @@ module ime_tree_lvl_jobs
   end
 
   // Slot update
+  always_comb begin
+    slot_d = slot_q;
+    if (done_i) slot_d[done_slot_i].job = 1'b0;
+
+    // A fetched node holds its slot's job from intake until its check returns
+    if (claim_i) begin
+      if (claim_new_i) begin
+        slot_d[claim_slot_i].node = claim_node_i;
+        slot_d[claim_slot_i].job  = claim_job_i;
+      end
+      if (claim_wait_i) begin
+        slot_d[claim_slot_i].waiting = 1'b1;
+        slot_d[claim_slot_i].waiter  = claim_waiter_i;
+      end
+    end
+
+    if (submit_i) begin
+      slot_d[submit_slot].job     = 1'b1;
+      slot_d[submit_slot].waiting = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned s = 0; s < Slots; s++) slot_q[s] <= '0;
     end else begin
-      if (done_i) slot_q[done_slot_i].job <= 1'b0;
-
-      // A fetched node holds its slot's job from intake until its check returns
-      if (claim_i) begin
-        if (claim_new_i) begin
-          slot_q[claim_slot_i].node <= claim_node_i;
-          slot_q[claim_slot_i].job  <= claim_job_i;
-        end
-        if (claim_wait_i) begin
-          slot_q[claim_slot_i].waiting <= 1'b1;
-          slot_q[claim_slot_i].waiter  <= claim_waiter_i;
-        end
-      end
-
-      if (submit_i) begin
-        slot_q[submit_slot].job     <= 1'b1;
-        slot_q[submit_slot].waiting <= 1'b0;
-      end
+      slot_q <= slot_d;
     end
+  end
+
+  // Submit node of the next cycle, for the tag read a cycle ahead
+  always_comb begin
+    slot_idx_t next_slot;
+    next_slot = '0;
+    for (int s = Slots - 1; s >= 0; s--) begin
+      if (slot_d[s].waiting && !slot_d[s].job) next_slot = slot_idx_t'(s);
+    end
+    submit_node_next_o = slot_d[next_slot].node;
   end
 
   // Hash request register

@@ -1,6 +1,9 @@
 // Level-1 probe pins: a node found on chip by a counter-cache probe stays on chip until
 // the chain of that increment has been taken in at level 1
 
+// A probe is registered here and answered in the next cycle, from the tag and buffer
+// lookups of its registered node, because the tag RAM is read a cycle ahead.
+
 module ime_tree_lvl_pin
   import ime_pkg::*;
 #(
@@ -12,6 +15,8 @@ module ime_tree_lvl_pin
     input  logic                                 rst_ni,
     input  logic                                 probe_valid_i,
     input  logic [ NodeWidth-1:0]                probe_node_i,
+    output logic                                 probe_pending_o,
+    output logic [ NodeWidth-1:0]                probe_node_o,
     input  logic                                 probe_on_chip_i,
     output logic                                 probe_valid_o,
     output logic                                 probe_on_chip_o,
@@ -33,6 +38,8 @@ module ime_tree_lvl_pin
   logic                                   free;
   logic [PinIdxWidth-1:0]                 free_slot;
   logic                                   accept;
+  logic                                   probe_pending_q;
+  logic [  NodeWidth-1:0]                 probe_node_q;
 
   always_comb begin
     hit       = 1'b0;
@@ -40,7 +47,7 @@ module ime_tree_lvl_pin
     free      = 1'b0;
     free_slot = '0;
     for (int p = Slots - 1; p >= 0; p--) begin
-      if (valid_q[p] && node_q[p] == probe_node_i) begin
+      if (valid_q[p] && node_q[p] == probe_node_q) begin
         hit      = 1'b1;
         hit_slot = PinIdxWidth'(p);
       end
@@ -50,7 +57,7 @@ module ime_tree_lvl_pin
       end
     end
     // A full table or a full count answers off chip, so the increment takes a miss credit
-    accept = probe_valid_i && probe_on_chip_i && (hit ? (count_q[hit_slot] != '1) : free);
+    accept = probe_pending_q && probe_on_chip_i && (hit ? (count_q[hit_slot] != '1) : free);
   end
 
   logic [Slots-1:0]                 valid_d;
@@ -66,7 +73,7 @@ module ime_tree_lvl_pin
       count_d[p] = valid_q[p] ? count_q[p] : '0;
       if (give) count_d[p] = count_d[p] + 1'b1;
       if (take) count_d[p] = (count_d[p] > unpin_count_i) ? count_d[p] - unpin_count_i : '0;
-      node_d[p]  = (give && !valid_q[p]) ? probe_node_i : node_q[p];
+      node_d[p]  = (give && !valid_q[p]) ? probe_node_q : node_q[p];
       valid_d[p] = (count_d[p] != '0);
     end
   end
@@ -76,19 +83,23 @@ module ime_tree_lvl_pin
       valid_q         <= '0;
       node_q          <= '0;
       count_q         <= '0;
-      probe_valid_o   <= 1'b0;
-      probe_on_chip_o <= 1'b0;
+      probe_pending_q <= 1'b0;
+      probe_node_q    <= '0;
     end else begin
       valid_q         <= valid_d;
       node_q          <= node_d;
       count_q         <= count_d;
-      probe_valid_o   <= probe_valid_i;
-      probe_on_chip_o <= accept;
+      probe_pending_q <= probe_valid_i;
+      probe_node_q    <= probe_node_i;
     end
   end
 
-  assign pin_valid_o = valid_q;
-  assign pin_node_o  = node_q;
+  assign probe_pending_o = probe_pending_q;
+  assign probe_node_o    = probe_node_q;
+  assign probe_valid_o   = probe_pending_q;
+  assign probe_on_chip_o = accept;
+  assign pin_valid_o     = valid_q;
+  assign pin_node_o      = node_q;
 
 `ifndef SYNTHESIS
   unpin_has_pin :

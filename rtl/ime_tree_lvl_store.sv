@@ -14,6 +14,7 @@ module ime_tree_lvl_store
     parameter int unsigned Entries = 4,
     parameter int unsigned QueueDepth = 8,
     parameter int unsigned NodeWidth = 8,
+    parameter int unsigned TagRamMinBits = 4096,
     parameter type finish_t = logic,
     parameter type meta_req_t = ime_pkg::meta_req_t,
     parameter type meta_rsp_t = ime_pkg::meta_rsp_t,
@@ -28,6 +29,7 @@ module ime_tree_lvl_store
     input  op_e                                           op_i,
     // Intake
     input  logic       [    NodeWidth-1:0]                in_node_i,
+    input  logic       [    NodeWidth-1:0]                in_node_next_i,
     input  logic       [  OffsetWidth-1:0]                in_offset_i,
     input  logic       [   EntryWidth-1:0]                in_entry_i,
     input  logic                                          in_child_fetched_i,
@@ -40,6 +42,7 @@ module ime_tree_lvl_store
     output logic                                          in_hit_o,
     // Buffer head
     input  logic       [    NodeWidth-1:0]                pop_node_i,
+    input  logic       [    NodeWidth-1:0]                pop_node_next_i,
     input  logic                                          pop_dirty_i,
     input  tree_node_t                                    pop_data_i,
     output logic       [         Ways-1:0][NodeWidth-1:0] view_node_o,
@@ -47,11 +50,13 @@ module ime_tree_lvl_store
     output logic                                          pop_needs_write_o,
     // Job submission on a cached node
     input  logic       [    NodeWidth-1:0]                submit_node_i,
+    input  logic       [    NodeWidth-1:0]                submit_node_next_i,
     input  logic                                          submit_buf_hit_i,
     input  logic       [   QueueWidth-1:0]                submit_chain_i,
     output logic                                          submit_hit_o,
     // Counter-cache probe
     input  logic       [    NodeWidth-1:0]                probe_node_i,
+    input  logic       [    NodeWidth-1:0]                probe_node_next_i,
     output logic                                          probe_hit_o,
     // Write-back of every dirty line
     input  logic                                          flush_i,
@@ -105,6 +110,7 @@ module ime_tree_lvl_store
   finish_t                   finish_q;
   logic                      flush_active_q;
   logic    [LineAddrWidth:0] flush_line_q;
+  line_t                     flush_line_next;
 
   assign finish_o = finish_q;
 
@@ -113,6 +119,7 @@ module ime_tree_lvl_store
   // ---------------------------------------------------------------------------------------
 
   logic       [       Lookups-1:0][NodeWidth-1:0] lookup_node;
+  logic       [       Lookups-1:0][NodeWidth-1:0] lookup_next;
   logic       [       Lookups-1:0]                lookup_hit;
   logic       [       Lookups-1:0][ WayWidth-1:0] lookup_way;
   set_t                                           view_set;
@@ -122,6 +129,7 @@ module ime_tree_lvl_store
   logic                                           line_dirty;
   node_t                                          line_node;
   logic                                           tag_we;
+  logic                                           tag_new;
   set_t                                           tag_set;
   way_t                                           tag_way;
   node_t                                          tag_node;
@@ -137,6 +145,10 @@ module ime_tree_lvl_store
   assign lookup_node[LookPop]    = pop_node_i;
   assign lookup_node[LookSubmit] = submit_node_i;
   assign lookup_node[LookProbe]  = probe_node_i;
+  assign lookup_next[LookIntake] = in_node_next_i;
+  assign lookup_next[LookPop]    = pop_node_next_i;
+  assign lookup_next[LookSubmit] = submit_node_next_i;
+  assign lookup_next[LookProbe]  = probe_node_next_i;
   assign in_hit_o                = lookup_hit[LookIntake];
   assign submit_hit_o            = lookup_hit[LookSubmit];
   assign probe_hit_o             = lookup_hit[LookProbe];
@@ -145,14 +157,18 @@ module ime_tree_lvl_store
   assign store_rdata_o           = store_rdata;
 
   ime_tree_lvl_tags #(
-      .Lines    (Lines),
-      .Ways     (Ways),
-      .NodeWidth(NodeWidth),
-      .Lookups  (Lookups)
+      .Lines      (Lines),
+      .Ways       (Ways),
+      .NodeWidth  (NodeWidth),
+      .Lookups    (Lookups),
+      .ViewLookup (LookPop),
+      .LookupsUsed((Level == 1) ? {Lookups{1'b1}} : ~(Lookups'(1) << LookProbe)),
+      .RamMinBits (TagRamMinBits)
   ) u_tags (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .lookup_node_i(lookup_node),
+      .lookup_next_i(lookup_next),
       .lookup_hit_o (lookup_hit),
       .lookup_way_o (lookup_way),
       .view_set_i   (view_set),
@@ -160,9 +176,11 @@ module ime_tree_lvl_store
       .view_dirty_o (view_dirty),
       .view_node_o  (view_node),
       .line_i       (flush_line_q[LineAddrWidth-1:0]),
+      .line_next_i  (flush_line_next),
       .line_dirty_o (line_dirty),
       .line_node_o  (line_node),
       .tag_we_i     (tag_we),
+      .tag_new_i    (tag_new),
       .tag_set_i    (tag_set),
       .tag_way_i    (tag_way),
       .tag_node_i   (tag_node),
@@ -225,6 +243,7 @@ module ime_tree_lvl_store
 
   always_comb begin
     tag_we      = 1'b0;
+    tag_new     = 1'b0;
     tag_set     = '0;
     tag_way     = '0;
     tag_node    = '0;
@@ -262,6 +281,7 @@ module ime_tree_lvl_store
         end else if (!pop_to_memory) begin
           // The victim is read in the cycle it is overwritten, which returns the old line
           tag_we      = 1'b1;
+          tag_new     = 1'b1;
           tag_way     = pop_victim;
           tag_dirty   = pop_dirty_i;
           store_waddr = line_of(pop_node_i, pop_victim);
@@ -385,6 +405,16 @@ module ime_tree_lvl_store
   assign flush_blocked = line_dirty && (write_busy || flush_pinned_i);
   assign flush_ready_o = flush_active_q && !flush_done && !flush_blocked;
   assign flush_busy_o  = flush_active_q;
+
+  // Line of the next cycle, for the tag read a cycle ahead
+  always_comb begin
+    flush_line_next = flush_line_q[LineAddrWidth-1:0];
+    if (flush_i && !flush_active_q) begin
+      flush_line_next = '0;
+    end else if (op_i == OpFlush) begin
+      flush_line_next = flush_line_q[LineAddrWidth-1:0] + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

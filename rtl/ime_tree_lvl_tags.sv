@@ -1,5 +1,11 @@
-// Node cache of one tree level: tags and state in flops, node data in one RAM per entry
+// Node cache of one tree level: tags, valid and dirty bits, node data in one RAM per entry
 
+// Valid and dirty bits are flops. A tag array over RamMinBits goes into ime_ram_1r1w, one
+// copy per read port, all written together, and every port reads one cycle ahead from the
+// node its lookup register will hold next, so each lookup still answers in its own cycle.
+// Only a pop into a victim way changes a tag, and it rewrites the whole set from the pop
+// port's row. A port that read the set being written takes the written row from a bypass
+// register instead of the RAM, so the RAM's read-during-write behaviour never matters.
 module ime_tree_lvl_tags
   import ime_pkg::*;
 #(
@@ -7,6 +13,9 @@ module ime_tree_lvl_tags
     parameter int unsigned Ways = 2,
     parameter int unsigned NodeWidth = 8,
     parameter int unsigned Lookups = 4,
+    parameter int unsigned ViewLookup = 1,
+    parameter logic [Lookups-1:0] LookupsUsed = '1,
+    parameter int unsigned RamMinBits = 4096,
     localparam int unsigned Sets = Lines / Ways,
     localparam int unsigned SetBits = $clog2(Sets),
     localparam int unsigned SetWidth = (SetBits > 0) ? SetBits : 1,
@@ -16,21 +25,24 @@ module ime_tree_lvl_tags
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
-    // Lookups of whole nodes
+    // Lookups of whole nodes, with the node each lookup will ask for next cycle
     input  logic       [       Lookups-1:0][NodeWidth-1:0] lookup_node_i,
+    input  logic       [       Lookups-1:0][NodeWidth-1:0] lookup_next_i,
     output logic       [       Lookups-1:0]                lookup_hit_o,
     output logic       [       Lookups-1:0][ WayWidth-1:0] lookup_way_o,
-    // Every way of one set, for victim choice
+    // Every way of the set of lookup ViewLookup, for victim choice
     input  logic       [      SetWidth-1:0]                view_set_i,
     output logic       [          Ways-1:0]                view_valid_o,
     output logic       [          Ways-1:0]                view_dirty_o,
     output logic       [          Ways-1:0][NodeWidth-1:0] view_node_o,
     // One line, for the flush sweep
     input  logic       [ LineAddrWidth-1:0]                line_i,
+    input  logic       [ LineAddrWidth-1:0]                line_next_i,
     output logic                                           line_dirty_o,
     output logic       [     NodeWidth-1:0]                line_node_o,
-    // Tag write
+    // Tag write, new_i when the way takes another node
     input  logic                                           tag_we_i,
+    input  logic                                           tag_new_i,
     input  logic       [      SetWidth-1:0]                tag_set_i,
     input  logic       [      WayWidth-1:0]                tag_way_i,
     input  logic       [     NodeWidth-1:0]                tag_node_i,
@@ -46,10 +58,15 @@ module ime_tree_lvl_tags
 
   localparam int unsigned TagBits = (NodeWidth > SetBits) ? NodeWidth - SetBits : 0;
   localparam int unsigned LineTagWidth = (TagBits > 0) ? TagBits : 1;
+  localparam bit UseRam = (Sets * Ways * LineTagWidth) > RamMinBits;
+  localparam int unsigned Ports = Lookups + 1;
+  localparam int unsigned LinePort = Lookups;
 
   typedef logic [NodeWidth-1:0] node_t;
   typedef logic [SetWidth-1:0] set_t;
+  typedef logic [WayWidth-1:0] way_t;
   typedef logic [LineTagWidth-1:0] line_tag_t;
+  typedef line_tag_t [Ways-1:0] tag_row_t;
 
   function automatic set_t set_of(node_t node);
     return set_t'(node & node_t'(Sets - 1));
@@ -65,44 +82,123 @@ module ime_tree_lvl_tags
     return node | node_t'(32'(set) & (Sets - 1));
   endfunction
 
-  logic      [Sets-1:0][Ways-1:0] valid_q;
-  logic      [Sets-1:0][Ways-1:0] dirty_q;
-  line_tag_t                      tag_q   [Sets][Ways];
+  function automatic set_t set_of_line(logic [LineAddrWidth-1:0] line);
+    return set_t'(32'(line) >> WayBits);
+  endfunction
+
+  logic     [ Sets-1:0][Ways-1:0] valid_q;
+  logic     [ Sets-1:0][Ways-1:0] dirty_q;
+
+  // Set each port looks at this cycle and next cycle
+  set_t     [Ports-1:0]           port_set;
+  set_t     [Ports-1:0]           port_next_set;
+  tag_row_t [Ports-1:0]           port_row;
+  tag_row_t                       view_row;
+
+  for (genvar p = 0; p < Lookups; p++) begin : g_port_set
+    assign port_set[p]      = set_of(lookup_node_i[p]);
+    assign port_next_set[p] = set_of(lookup_next_i[p]);
+  end
+  assign port_set[LinePort]      = set_of_line(line_i);
+  assign port_next_set[LinePort] = set_of_line(line_next_i);
+
+  // Tag array
+  if (UseRam) begin : g_ram
+    logic                 ram_we;
+    tag_row_t             write_row;
+    tag_row_t             bypass_row_q;
+    logic     [Ports-1:0] bypass_q;
+    tag_row_t [Ports-1:0] ram_row;
+
+    assign ram_we = tag_we_i && tag_new_i;
+
+    always_comb begin
+      write_row            = port_row[ViewLookup];
+      write_row[tag_way_i] = tag_of(tag_node_i);
+    end
+
+    // A lookup the level does not use gets no copy
+    for (genvar p = 0; p < Ports; p++) begin : g_copy
+      if (p == LinePort || LookupsUsed[p]) begin : g_used
+        ime_ram_1r1w #(
+            .Depth(Sets),
+            .Width(Ways * LineTagWidth)
+        ) u_tag_ram (
+            .clk_i  (clk_i),
+            .we_i   (ram_we),
+            .waddr_i(tag_set_i),
+            .wdata_i(write_row),
+            .re_i   (1'b1),
+            .raddr_i(port_next_set[p]),
+            .rdata_o(ram_row[p])
+        );
+      end else begin : g_unused
+        assign ram_row[p] = '0;
+      end
+
+      assign port_row[p] = bypass_q[p] ? bypass_row_q : ram_row[p];
+    end
+
+    // Bypass of a set written in the cycle of its read
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bypass_q <= '0;
+      end else begin
+        for (int unsigned p = 0; p < Ports; p++) begin
+          bypass_q[p] <= ram_we && (port_next_set[p] == tag_set_i);
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (ram_we) bypass_row_q <= write_row;
+    end
+
+    assign view_row = port_row[ViewLookup];
+  end else begin : g_flops
+    tag_row_t tag_q[Sets];
+
+    always_ff @(posedge clk_i) begin
+      if (tag_we_i) tag_q[tag_set_i][tag_way_i] <= tag_of(tag_node_i);
+    end
+
+    for (genvar p = 0; p < Ports; p++) begin : g_port
+      assign port_row[p] = tag_q[port_set[p]];
+    end
+
+    assign view_row = tag_q[view_set_i];
+  end
 
   // Lookups
   always_comb begin
     for (int unsigned l = 0; l < Lookups; l++) begin
-      set_t set;
-      set             = set_of(lookup_node_i[l]);
       lookup_hit_o[l] = 1'b0;
       lookup_way_o[l] = '0;
       for (int unsigned w = 0; w < Ways; w++) begin
-        if (valid_q[set][w] && tag_q[set][w] == tag_of(lookup_node_i[l])) begin
+        if (valid_q[port_set[l]][w] && port_row[l][w] == tag_of(lookup_node_i[l])) begin
           lookup_hit_o[l] = 1'b1;
-          lookup_way_o[l] = WayWidth'(w);
+          lookup_way_o[l] = way_t'(w);
         end
       end
     end
   end
 
   // Set and line views
-  set_t line_set;
-  logic [WayWidth-1:0] line_way;
+  way_t line_way;
 
-  assign line_set = set_t'(32'(line_i) >> WayBits);
-  assign line_way = WayWidth'(32'(line_i) & (Ways - 1));
+  assign line_way = way_t'(32'(line_i) & (Ways - 1));
 
   always_comb begin
     for (int unsigned w = 0; w < Ways; w++) begin
       view_valid_o[w] = valid_q[view_set_i][w];
       view_dirty_o[w] = dirty_q[view_set_i][w];
-      view_node_o[w]  = node_from(tag_q[view_set_i][w], view_set_i);
+      view_node_o[w]  = node_from(view_row[w], view_set_i);
     end
-    line_dirty_o = valid_q[line_set][line_way] && dirty_q[line_set][line_way];
-    line_node_o  = node_from(tag_q[line_set][line_way], line_set);
+    line_dirty_o = valid_q[port_set[LinePort]][line_way] && dirty_q[port_set[LinePort]][line_way];
+    line_node_o  = node_from(port_row[LinePort][line_way], port_set[LinePort]);
   end
 
-  // Tags, valid and dirty are control state, the tag value is data
+  // Valid and dirty are control state, the tag value is data
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -111,10 +207,6 @@ module ime_tree_lvl_tags
       valid_q[tag_set_i][tag_way_i] <= 1'b1;
       dirty_q[tag_set_i][tag_way_i] <= tag_dirty_i;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (tag_we_i) tag_q[tag_set_i][tag_way_i] <= tag_of(tag_node_i);
   end
 
   // Node store
@@ -134,6 +226,36 @@ module ime_tree_lvl_tags
   end
 
 `ifndef SYNTHESIS
+  // Reference copy of the tags, and a start delay that keeps the reset cycle out of $past
+  tag_row_t       shadow_q  [Sets];
+  logic     [1:0] started_q;
+
+  always_ff @(posedge clk_i) begin
+    if (tag_we_i) shadow_q[tag_set_i][tag_way_i] <= tag_of(tag_node_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) started_q <= '0;
+    else started_q <= {started_q[0], 1'b1};
+  end
+
+  function automatic logic rows_match();
+    logic match;
+    match = 1'b1;
+    for (int unsigned p = 0; p < Ports; p++) begin
+      for (int unsigned w = 0; w < Ways; w++) begin
+        if ((p == LinePort || LookupsUsed[p]) && valid_q[port_set[p]][w] &&
+            port_row[p][w] != shadow_q[port_set[p]][w]) begin
+          match = 1'b0;
+        end
+      end
+    end
+    for (int unsigned w = 0; w < Ways; w++) begin
+      if (valid_q[view_set_i][w] && view_row[w] != shadow_q[view_set_i][w]) match = 1'b0;
+    end
+    return match;
+  endfunction
+
   tag_write_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    tag_we_i |-> (32'(tag_set_i) < Sets) && (32'(tag_way_i) < Ways))
@@ -149,6 +271,31 @@ module ime_tree_lvl_tags
   assert property (@(posedge clk_i) disable iff (!rst_ni) single_hits())
   else $error("ime_tree_lvl_tags node cached in two ways");
 
+  // Only tag_new_i may change the tag of a valid way, because only then is the RAM written
+  old_tag_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tag_we_i && !tag_new_i && valid_q[tag_set_i][tag_way_i] |->
+                   shadow_q[tag_set_i][tag_way_i] == tag_of(
+      tag_node_i
+  ))
+  else $error("ime_tree_lvl_tags tag changed without a tag write");
+
+  new_tag_from_view :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tag_we_i && tag_new_i |-> tag_set_i == view_set_i &&
+                                             view_set_i == port_set[ViewLookup])
+  else $error("ime_tree_lvl_tags new tag written outside the viewed set");
+
+  next_set_predicted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !started_q[1]) port_set == $past(
+      port_next_set
+  ))
+  else $error("ime_tree_lvl_tags lookup node differs from the one read a cycle ahead");
+
+  rows_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rows_match())
+  else $error("ime_tree_lvl_tags tag row read differs from the tags");
+
   function automatic logic single_hits();
     logic single;
     single = 1'b1;
@@ -156,15 +303,7 @@ module ime_tree_lvl_tags
       int unsigned hits;
       hits = 0;
       for (int unsigned w = 0; w < Ways; w++) begin
-        if (valid_q[set_of(
-                lookup_node_i[l]
-            )][w] && tag_q[set_of(
-                lookup_node_i[l]
-            )][w] == tag_of(
-                lookup_node_i[l]
-            )) begin
-          hits++;
-        end
+        if (valid_q[port_set[l]][w] && port_row[l][w] == tag_of(lookup_node_i[l])) hits++;
       end
       if (hits > 1) single = 1'b0;
     end

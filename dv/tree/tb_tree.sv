@@ -18,6 +18,13 @@ module tb_tree;
   localparam int unsigned RegionBlocks = 64;
 `endif
 
+  // Tag arrays of every size in RAMs, to run the RAM path on the small configurations
+`ifdef TB_TAG_RAM
+  localparam int unsigned TagRamMinBits = 0;
+`else
+  localparam int unsigned TagRamMinBits = 4096;
+`endif
+
   localparam int unsigned H = Cfg.tree_levels;
   localparam int unsigned Window = 1 << $clog2(Cfg.upd_credits + Cfg.ctr_mshrs);
   localparam int unsigned PinCountWidth = $clog2(Cfg.upd_credits + 1);
@@ -95,8 +102,9 @@ module tb_tree;
     localparam int unsigned ProbeWidth = NodeWidthOf(k);
 
     ime_tree_lvl #(
-        .Cfg  (Cfg),
-        .Level(k)
+        .Cfg          (Cfg),
+        .Level        (k),
+        .TagRamMinBits(TagRamMinBits)
     ) u_lvl (
         .clk_i           (clk),
         .rst_ni          (rst_n),

@@ -1,5 +1,5 @@
-# ime_tree_lvl and ime_pverify together, formal-size and small builds in test-tree, the
-# large build in test-tree-large
+# ime_tree_lvl and ime_pverify together, formal-size and small builds in test-tree, each also
+# with every tag array in RAMs, and the large build in test-tree-large
 
 BUILD     ?= build
 VERILATOR ?= verilator
@@ -10,7 +10,7 @@ VERILATOR_TB_FLAGS ?= --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-fa
 TREE_BUILD   := $(BUILD)/tree
 TREE_FILES   := -f rtl/common.f -f rtl/ime_tree.f
 TREE_BENCH   := dv/tree/tb_tree_pkg.sv dv/tree/tb_tree.sv
-TREE_CONFIGS ?= formal small
+TREE_CONFIGS ?= formal small formal_ram small_ram
 TREE_SEEDS   ?= 1 2 3
 
 # The large build has nine level variants and the longest C++ build. Without optimization
@@ -26,7 +26,8 @@ TESTS += test-tree test-tree-large
 define tree_bench
 	@mkdir -p $(TREE_BUILD)
 	@set -e; for c in $(1); do \
-	  case $$c in formal) d= ;; small) d=-DTB_SMALL ;; large) d=-DTB_LARGE ;; esac; \
+	  case $$c in formal) d= ;; small) d=-DTB_SMALL ;; large) d=-DTB_LARGE ;; \
+	    formal_ram) d=-DTB_TAG_RAM ;; small_ram) d="-DTB_SMALL -DTB_TAG_RAM" ;; esac; \
 	  if [ $$c = large ]; then set -- -MAKEFLAGS "$(TREE_LARGE_OPT)"; else set --; fi; \
 	  echo "test-tree: build $$c"; \
 	  $(VERILATOR) $(VERILATOR_TB_FLAGS) $$d "$$@" $(TREE_FILES) $(TREE_BENCH) \
