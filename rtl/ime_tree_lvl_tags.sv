@@ -82,8 +82,9 @@ module ime_tree_lvl_tags
     return node | node_t'(32'(set) & (Sets - 1));
   endfunction
 
+  // A sweep ends on the line past the last one, which wraps into set 0
   function automatic set_t set_of_line(logic [LineAddrWidth-1:0] line);
-    return set_t'(32'(line) >> WayBits);
+    return set_t'((32'(line) >> WayBits) & (Sets - 1));
   endfunction
 
   logic     [ Sets-1:0][Ways-1:0] valid_q;
@@ -175,7 +176,9 @@ module ime_tree_lvl_tags
       lookup_hit_o[l] = 1'b0;
       lookup_way_o[l] = '0;
       for (int unsigned w = 0; w < Ways; w++) begin
-        if (valid_q[port_set[l]][w] && port_row[l][w] == tag_of(lookup_node_i[l])) begin
+        if (LookupsUsed[l] && valid_q[port_set[l]][w] && port_row[l][w] == tag_of(
+                lookup_node_i[l]
+            )) begin
           lookup_hit_o[l] = 1'b1;
           lookup_way_o[l] = way_t'(w);
         end
@@ -303,7 +306,11 @@ module ime_tree_lvl_tags
       int unsigned hits;
       hits = 0;
       for (int unsigned w = 0; w < Ways; w++) begin
-        if (valid_q[port_set[l]][w] && port_row[l][w] == tag_of(lookup_node_i[l])) hits++;
+        if (LookupsUsed[l] && valid_q[port_set[l]][w] && port_row[l][w] == tag_of(
+                lookup_node_i[l]
+            )) begin
+          hits++;
+        end
       end
       if (hits > 1) single = 1'b0;
     end
