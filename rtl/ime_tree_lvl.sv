@@ -225,7 +225,8 @@ module ime_tree_lvl
   logic [ Queries-1:0][    NodeWidth-1:0] query_node;
   logic [ Queries-1:0]                    query_hit;
 
-  // Probe pins on level 1, the probed node itself is pinned in the cycle of its answer
+  // Probe pins on level 1. The probed node itself is pinned in the cycle of the probe and
+  // in the cycle of its answer.
   logic [PinSlots-1:0]                    pin_valid;
   logic [PinSlots-1:0][    NodeWidth-1:0] pin_node;
 
@@ -235,6 +236,7 @@ module ime_tree_lvl
     for (int unsigned p = 0; p < PinSlots; p++) begin
       if (pin_valid[p] && pin_node[p] == node) is_pinned = 1'b1;
     end
+    if (Level == 1 && probe_valid_i && alive_q && probe_node_i == node) is_pinned = 1'b1;
     if (probe_pending && pending_probe_node == node) is_pinned = 1'b1;
     return is_pinned;
   endfunction
