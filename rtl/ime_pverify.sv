@@ -96,36 +96,53 @@ module ime_pverify
   end
 
   // Per-chain state
-  logic [       Window-1:0][Levels-1:0] due_q;
-  logic [       Window-1:0][Levels-1:0] done_q;
-  logic [       Window-1:0]             ended_q;
-  logic [       Window-1:0]             trusted_q;
-  logic [       Window-1:0]             early_q;
-  seq_t                                 head_q;
-  logic                                 failed_q;
+  logic [Window-1:0][Levels-1:0] due_q;
+  logic [Window-1:0][Levels-1:0] done_q;
+  logic [Window-1:0]             ended_q;
+  logic [Window-1:0]             trusted_q;
+  logic [Window-1:0]             early_q;
+  seq_t                          head_q;
+  logic                          failed_q;
 
-  // Mismatch of this cycle, oldest seq first and then the lowest level
-  logic                                 mismatch_valid;
-  seq_t                                 mismatch_seq;
-  logic [   LevelWidth-1:0]             mismatch_level;
-  logic [BlockIdxWidth-1:0]             mismatch_index;
+  // Mismatch of this cycle, oldest seq first, then the lowest level, then port 0. Result r is
+  // port r % 2 of level r / 2.
+  localparam int unsigned Results = 2 * Levels;
 
+  logic [      Results-1:0]              bad;
+  logic [      Results-1:0][Results-1:0] ahead;
+  logic [      Results-1:0]              oldest;
+  logic                                  mismatch_valid;
+  logic [   LevelWidth-1:0]              mismatch_level;
+  logic [BlockIdxWidth-1:0]              mismatch_index;
+
+  // Every pair of results is ordered at once and the winner is the one ahead of every other
+  // mismatch, to avoid a chain of seq compares through all levels.
   always_comb begin
-    mismatch_valid = 1'b0;
-    mismatch_seq   = '0;
+    for (int unsigned r = 0; r < Results; r++) begin
+      bad[r] = result_valid[r/2][r%2] && !result_match[r/2][r%2];
+    end
+
+    ahead = '0;
+    for (int unsigned r = 0; r < Results; r++) begin
+      for (int unsigned q = r + 1; q < Results; q++) begin
+        ahead[r][q] = seq_le(result_seq[r/2][r%2], result_seq[q/2][q%2]);
+        ahead[q][r] = !ahead[r][q];
+      end
+    end
+
+    for (int unsigned r = 0; r < Results; r++) begin
+      oldest[r] = bad[r];
+      for (int unsigned q = 0; q < Results; q++) begin
+        if (q != r && bad[q] && !ahead[r][q]) oldest[r] = 1'b0;
+      end
+    end
+
+    mismatch_valid = |bad;
     mismatch_level = '0;
     mismatch_index = '0;
-    for (int j = Levels - 1; j >= 0; j--) begin
-      for (int p = 1; p >= 0; p--) begin
-        if (result_valid[j][p] && !result_match[j][p] && (!mismatch_valid || seq_le(
-                result_seq[j][p], mismatch_seq
-            ))) begin
-          mismatch_valid = 1'b1;
-          mismatch_seq   = result_seq[j][p];
-          mismatch_level = LevelWidth'(j);
-          mismatch_index = result_index[j][p];
-        end
-      end
+    for (int unsigned r = 0; r < Results; r++) begin
+      mismatch_level |= oldest[r] ? LevelWidth'(r / 2) : '0;
+      mismatch_index |= oldest[r] ? result_index[r/2][r%2] : '0;
     end
   end
 
@@ -293,6 +310,32 @@ module ime_pverify
   no_release_after_failure :
   assert property (@(posedge clk_i) disable iff (!rst_ni) failed_q |=> !release_valid_o)
   else $error("ime_pverify release after a failure");
+
+  function automatic logic oldest_is_first();
+    seq_t chosen;
+    logic first;
+    chosen = '0;
+    for (int unsigned r = 0; r < Results; r++) begin
+      if (oldest[r]) chosen = result_seq[r/2][r%2];
+    end
+    first = 1'b1;
+    for (int unsigned r = 0; r < Results; r++) begin
+      if (bad[r] && !seq_le(chosen, result_seq[r/2][r%2])) first = 1'b0;
+    end
+    return first;
+  endfunction
+
+  one_oldest_mismatch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mismatch_valid |-> $onehot(oldest))
+  else $error("ime_pverify no single oldest mismatch");
+
+  oldest_mismatch_reported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mismatch_valid |-> oldest_is_first())
+  else $error("ime_pverify a younger mismatch was selected");
+
+  no_release_from_mismatch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mismatch_valid |=> !release_valid_o)
+  else $error("ime_pverify release in the cycle of a mismatch");
 
   lock_stays :
   assert property (@(posedge clk_i) disable iff (!rst_ni) failed_q |=> failed_q)

@@ -33,12 +33,10 @@ module ime_pverify_pair
     logic [BlockIdxWidth-1:0] index;
   } pool_entry_t;
 
-  // Two sides of one comparison
+  // Outcome of one comparison
   typedef struct packed {
     logic [SeqWidth-1:0]      seq;
-    logic [EntryWidth-1:0]    hash;
-    logic [EntryWidth-1:0]    entry;
-    logic                     bad;
+    logic                     match;
     logic [BlockIdxWidth-1:0] index;
   } compare_t;
 
@@ -150,34 +148,32 @@ module ime_pverify_pair
     end
   end
 
-  // Comparisons, one stage after the lookup
+  // Comparisons, registered with the lookup
   logic     [1:0] compare_valid_q;
-  logic     [1:0] compare_force_q;
   compare_t       compare_q       [2];
+  logic           check_equal;
+  logic           expect_equal;
+
+  // Compare ahead of the register, so the verifier's mismatch selection starts at a flop
+  assign check_equal  = check_q.hash == (same_cycle ? expect_q.entry : pool_q[check_partner].value);
+  assign expect_equal = pool_q[expect_partner].value == expect_q.entry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       compare_valid_q <= '0;
-      compare_force_q <= '0;
       compare_q[0]    <= '0;
       compare_q[1]    <= '0;
     end else begin
       compare_valid_q[0] <= check_valid_q && (same_cycle || check_found || check_overflow);
-      compare_force_q[0] <= check_overflow;
       compare_q[0] <= '{
           seq: check_q.seq,
-          hash: check_q.hash,
-          entry: same_cycle ? expect_q.entry : pool_q[check_partner].value,
-          bad: check_bad_q,
+          match: !check_overflow && !check_bad_q && check_equal,
           index: check_q.index
       };
       compare_valid_q[1] <= expect_valid_q && (expect_found || expect_overflow);
-      compare_force_q[1] <= expect_overflow;
       compare_q[1] <= '{
           seq: expect_q.seq,
-          hash: pool_q[expect_partner].value,
-          entry: expect_q.entry,
-          bad: pool_q[expect_partner].bad,
+          match: !expect_overflow && !pool_q[expect_partner].bad && expect_equal,
           index: pool_q[expect_partner].index
       };
     end
@@ -186,9 +182,8 @@ module ime_pverify_pair
   always_comb begin
     for (int unsigned p = 0; p < 2; p++) begin
       result_valid_o[p] = compare_valid_q[p];
-      result_seq_o[p] = compare_q[p].seq;
-      result_match_o[p] = !compare_force_q[p] && !compare_q[p].bad &&
-                          (compare_q[p].hash == compare_q[p].entry);
+      result_seq_o[p]   = compare_q[p].seq;
+      result_match_o[p] = compare_q[p].match;
       result_index_o[p] = compare_q[p].index;
     end
   end
