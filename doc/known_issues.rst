@@ -33,6 +33,12 @@ Failing cases and missed targets
   ``top_same_line_overflow`` runs the same traffic over pages whose minors start near the
   top, and three or four pages are re-encrypted under it.
 
+- ``top_perf_random_write_16mib`` fell slightly after the tag arrays of tree levels 1 to 3
+  of the large build moved into RAMs (large 0.0674 to 0.0669 lines a cycle, small 0.0092 to
+  0.0088, measured on the same seed before and after). The level-1 probe is now answered
+  from the tags of the cycle after it arrives, which is the suspected cause but has not been
+  confirmed.
+
 Specification gaps
 ------------------
 
@@ -92,5 +98,17 @@ Other limits
   cycles for the single multiplier. No test checks the read budget in that case.
 - ``ime_rr_arb`` computes its grant with a carry chain across all requesters. It has not
   been timed at wide N, and ``ime_axi_slv`` uses its own picker instead.
+- The bench's performance monitor counts ``l1_probes_refused_on_chip`` from the raw level-1
+  probe rather than the registered one that is answered, so that diagnostic figure
+  overcounts. No check uses it.
+- The tag RAM read address of a tree level depends on the cycle's operation through the
+  next-state logic (the submit slot search among them), a path that has not been timed at
+  480 MHz because no whole large build has been synthesized.
+- The early-release search in ime_pverify (the oldest trusted chain behind the head) is the
+  deepest logic left in the verifier, 55 two-input levels in a generic Yosys mapping. It has
+  not been timed in the ASAP7 flow since the mismatch path was pipelined. A cycle-by-cycle
+  comparison of the old and new verifier on random records, run once outside the
+  repository, is the only check of several mismatches in one cycle, because no top-level
+  case drives that.
 - ``make test`` takes longer than the ten minutes aimed at. The bench builds take most of
   it, and the top-level cases run in three processes a build.
