@@ -9,19 +9,30 @@ Features not built
 ------------------
 
 - SymbiYosys proofs, the coverage target and ``make pnr`` are not built.
-- ``make synth`` has no result for either whole build. It synthesizes each build with the
-  hierarchy kept, and a run of the small build was still mapping the tree levels after more
-  than two hours on a loaded machine. The small build's target of under 200,000 cells and
-  480 MHz in the whole builds are therefore not measured. Units synthesized alone are in
-  Synthesis.
+- The whole large build has no synthesis result. Its last run stopped on the flow's memory
+  check, because tree-level tags were flops; they are now RAMs and a Yosys memory pass finds
+  no memory over 4,096 bits, but the flow has not been run again.
 
 Failing cases and missed targets
 --------------------------------
 
-- Random writes on the large build reach 0.0566 lines a cycle against the target of 0.07
+- The whole small build has 1,179,620 standard cells against the target of under 200,000
+  (``make synth-small``). The seven tree levels take about 645,000 of them, with their
+  speculative buffers, chain queues, hash jobs and tags in flops, and ``ime_aes`` 108,000.
+  Synthesis gives the breakdown by unit.
+- The whole small build misses 480 MHz at the slow corner before placement by 2,869.7 ps,
+  with 37,352 failing endpoints (``make synth-small``). The worst path, in the mismatch
+  selection of ``ime_pverify``, has since been pipelined but not run through the flow
+  again. The next paths run in tree levels 1 and 3 (from the buffer head through the victim
+  choice to the node store, -695.1 ps) and from ``ime_mem_mst`` and ``ime_ctr_cache`` into
+  ``ime_recover`` (-577.9 ps). No path has been fixed by registering a handshake between
+  units yet.
+
+- Random writes on the large build reach 0.0554 lines a cycle against the target of 0.07
   (``top_perf_random_write`` in ``make top-large``). Connecting the level-1 probe raised the
   figure from 0.0224 to 0.0557, and doubling the CMAC slots to 64 raised it to 0.0566 with no
-  job waiting for a slot any more. The bench counters show the 16 miss credits exhausted in
+  job waiting for a slot any more. It fell to 0.0554 when the tag arrays of levels 1 to 3
+  moved into RAMs and the level-1 probe came to be answered a cycle later. The bench counters show the 16 miss credits exhausted in
   55 percent of cycles, because the eight level-1 pin slots are full and refuse probes for
   nodes that are cached (3,413 of 5,300 probes). More pin slots, or one pin shared by every
   probe of a node, have not been tried. The architecture's performance section gives the
@@ -38,6 +49,10 @@ Failing cases and missed targets
   0.0088, measured on the same seed before and after). The level-1 probe is now answered
   from the tags of the cycle after it arrives, which is the suspected cause but has not been
   confirmed.
+- The longest drain measured in any case is a power failure during an orderly shutdown,
+  3,795 cycles on the large build (``top_shutdown_pf``), within the 4,096-cycle bound but
+  closer to it than the worst-case drain cases (2,100). That case is not built to be the
+  worst, so a shutdown drain may come closer still.
 
 Specification gaps
 ------------------

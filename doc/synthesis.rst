@@ -91,7 +91,10 @@ Flow settings
 ``SYNTH_ARGS = -noabc`` removes the generic ABC pass inside Yosys. The flow still maps to
 the cell library with its own ABC step against the slow-corner libraries (``CORNER = WC``).
 The adder map file is empty, so adders are mapped by ABC like other logic rather than onto
-the library's full-adder cells. Timing uses the corners ``WC`` (SS, 0.63 V, 100 C) and ``BC`` (FF,
+the library's full-adder cells. ABC maps with the flow's area script by default
+(``SYN_ABC_AREA=1``), because a whole small build mapped with its speed script had not
+finished after more than two hours. ``SYN_ABC_AREA=0`` selects the speed script. The
+flow is given ``TERM`` and a short ``TMPDIR``, since ABC can hang without them. Timing uses the corners ``WC`` (SS, 0.63 V, 100 C) and ``BC`` (FF,
 0.77 V, 25 C). The fakeram and fakeregfile libraries have one corner only, so the same
 library is read at both corners.
 
@@ -210,7 +213,9 @@ Results
 -------
 
 Each figure below was measured by the make target in its row, on sources whose unit tests
-passed. Slack is before placement, as explained above.
+passed. Slack is before placement, as explained above. The ime_aes and ime_ghash rows were
+mapped with the flow's speed script, before the area script became the default, and the
+ime_line_dp rows with the area script.
 
 .. list-table::
    :header-rows: 1
@@ -342,16 +347,178 @@ footprint with their placement halos. The worst setup path of the small build st
 from the tag of a returning memory read (``data_rd_rsp_i``) to the read address of the
 ciphertext macros.
 
+Whole builds
+------------
+
+The small build was synthesized whole twice with ``make synth-small``, the small half of
+``make synth``, each time on a clean copy of the sources. The first run shows where the cells were, and
+the second includes the changes that followed from it. Timing is at the slow corner before
+placement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 12 8 14 8 14
+
+   * - Sources
+     - Standard cells
+     - Flip-flops
+     - Macros
+     - Setup slack, WC (ps)
+     - Levels
+     - Hold slack, BC (ps)
+   * - Before the changes below
+     - 1,751,111
+     - 205,665
+     - 148
+     - -2,869.7
+     - 146
+     - -1.6
+   * - After them
+     - 1,179,620
+     - 109,804
+     - 213
+     - -2,869.7
+     - 146
+     - -1.6
+
+The target of under 200,000 cells is missed by about a factor of six. The first run spent
+491,000 cells on flop arrays inside the RAM wrappers of 4,096 bits or less (the eight
+64 x 64 node stores of each small tree level, the five 32 x 128 line banks of
+``ime_recover``), 255,000 on the seven speculative buffers and about 92,000 on the found-minor
+write of the recovery line sweep. The changes between the runs were:
+
+- The RAM wrappers also map an array of 4,096 bits or less to macros when the macros take
+  less area, as described under SRAM macros.
+- ``ime_recover`` writes found minors and counts finished lines per AES lane rather than per
+  line slot, and the recovery tree decodes its node writes per level.
+- ``ime_line_dp`` keeps the small build's write pads in a row RAM and builds lines one at a
+  time (see the unit results).
+
+The second run's units, largest first (``units.txt``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Unit
+     - Cells
+     - Flip-flops
+     - Macros
+   * - ``g_level[1].u_level``
+     - 141,417
+     - 9,997
+     - 16
+   * - ``u_aes``
+     - 108,421
+     - 7,517
+     - 12
+   * - ``g_level[2].u_level``
+     - 105,819
+     - 7,743
+     - 8
+   * - ``g_level[3].u_level``
+     - 89,656
+     - 6,747
+     - 8
+   * - ``u_recover``
+     - 81,120
+     - 8,881
+     - 15
+   * - ``g_level[4].u_level``
+     - 80,354
+     - 6,209
+     - 8
+   * - ``g_level[7].u_level``
+     - 77,233
+     - 6,694
+     - 0
+   * - ``g_level[5].u_level``
+     - 76,368
+     - 5,943
+     - 8
+   * - ``g_level[6].u_level``
+     - 74,814
+     - 5,782
+     - 8
+   * - ``u_ctr_cache``
+     - 72,737
+     - 11,195
+     - 21
+   * - ``u_mem_mst``
+     - 68,935
+     - 6,872
+     - 19
+   * - ``u_pverify``
+     - 58,900
+     - 8,614
+     - 0
+   * - ``u_axi_slv``
+     - 40,169
+     - 5,506
+     - 25
+   * - ``u_ghash``
+     - 35,271
+     - 2,196
+     - 0
+   * - ``u_line_dp``
+     - 28,219
+     - 4,423
+     - 35
+   * - ``u_reenc``
+     - 23,734
+     - 3,849
+     - 30
+   * - ``u_root``
+     - 11,177
+     - 1,448
+     - 0
+   * - ``u_csr``
+     - 2,735
+     - 160
+     - 0
+   * - ``top``
+     - 2,514
+     - 1
+     - 0
+   * - ``u_mode``
+     - 25
+     - 25
+     - 0
+   * - ``u_rst_sync``
+     - 2
+     - 2
+     - 0
+
+The seven tree levels take about 645,000 cells between them, where the architecture's
+budget left about 60,000 for everything outside the AES pipeline and the multiplier. Each
+level keeps its speculative buffer, chain queue, hash jobs and tags in flops, with
+lookups by node over every entry, and the buffer alone maps to about 36,000 cells a level.
+Moving the buffered node data into RAMs, with only tags and state in flops, and sharing one
+set of chain and job logic between the upper levels, are the next steps. ``ime_aes`` is
+more than twice its budget of 47,000 cells.
+
+The worst path of the first run, -2,869.7 ps over 146 levels, ran inside ``ime_pverify``
+from a pair's registered hash through the 64-bit compare and a serial oldest-mismatch
+chain to the fault register. 95,017 endpoints failed. Of the 30,000 worst, 25,875 ended in
+tree level 3, 3,446 in level 1 (from the buffer head through the victim choice to the node
+store's write address, -695.1 ps), 671 in ``ime_pverify``, and a few in ``ime_recover``
+from ``ime_mem_mst`` and ``ime_ctr_cache`` (-577.9 ps).
+The second run kept the same verifier, so its worst path is the same, and 37,352 endpoints
+fail, most of the others having gone with the flop arrays.
+
+After the second run, ``ime_pverify`` registers a pair's match bit and picks the oldest
+mismatch with parallel compares. In a generic Yosys mapping its deepest path fell from 233
+to 55 two-input levels, and test-tree, the tamper and merge cases and a cycle-by-cycle
+comparison with the old verifier agree. It has not been through the ASAP7 flow yet.
+
+The large build stopped in synthesis on the flow's memory check, because the tag arrays of
+tree levels 1 to 3 (32,768, 14,336 and 6,144 bits) were flops. They are now RAMs read a
+cycle ahead, and a Yosys memory pass over the large top with ``IME_ASAP7_SRAM`` (the flow's
+``mem_dump.py`` with 4,096 bits) finds no memory over 4,096 bits. The whole large flow has
+not been run since, so the large build has no cell count or timing.
+
 What was not run
 ----------------
-
-``make synth`` has no result for either whole build yet. A run of the small build with
-the changes above had been mapping module by module for two hours on a shared eight-core
-machine, and had reached the first tree level, when these figures were written. The large
-build has several times as many modules, and its run was stopped in its generic synthesis
-because it could not finish in the time left. The 200,000-cell target of the small build is therefore not measured, and
-neither is 480 MHz in the whole builds. The figures above cover single units. ime_aes and
-ime_ghash in the large build were not run again after the changes.
 
 ``make pnr`` is outside this work for now. Nothing has been placed or routed, the reset
 tree has not been built or timed, and no gate-level simulation of a synthesized netlist

@@ -57,9 +57,10 @@ All twelve units are built and wired into `ime_top` on both builds: `ime_axi_slv
 `ime_root`, `ime_mem_mst`, `ime_recover` and `ime_reenc`, with the mode block `ime_mode`.
 The engine formats a region, recovers from a CLOSED record by trial decryption, starts from
 a CLEAN record, re-encrypts a page on minor overflow while other pages keep flowing, and
-drains on `pf_warn_n`. SymbiYosys proofs, the coverage target and `make pnr` are not built,
-and `make synth` has no whole-build result yet. Everything that is not finished or fails is
-listed in `doc/known_issues.rst`.
+drains on `pf_warn_n`. The whole small build has been synthesized and timed, and it misses
+both the cell target and 480 MHz by a wide margin (see below). The whole large build has
+not finished synthesis. SymbiYosys proofs, the coverage target and `make pnr` are not built.
+Everything that is not finished or fails is listed in `doc/known_issues.rst`.
 
 ## Measured results
 
@@ -71,34 +72,40 @@ Measured by the top-level testbench with a 100-cycle memory model, `make top-lar
 | Sequential 64-byte reads, warm counter cache (lines a cycle) | at least 0.75, large | 0.800 | 0.200 | top_perf_seq_read |
 | Last memory beat to first host beat, counter hit (cycles) | at most 16 | 12 | 15 | top_read_latency |
 | The same with the AES pipelines saturated (cycles) | at most 16 | 12 | 15 | top_read_latency_saturated |
-| Random full-line writes, 512 GiB region, window whose nodes fit every level's cache (lines a cycle) | at least 0.07, large | 0.0566, missed | 0.0170 | top_perf_random_write |
-| Random writes over a 16 MiB window (lines a cycle) | none | 0.0701 | 0.0087 | top_perf_random_write_16mib |
-| Uniform random writes over the whole region (lines a cycle) | none | 0.0101 | 0.0051 | top_perf_random_write_uniform |
-| Longest drain in the worst-case drain cases (cycles) | at most 4,096 | 2,103 | 1,872 | top_drain_worst, top_drain_worst_reenc, top_drain_worst_large |
+| Random full-line writes, 512 GiB region, window whose nodes fit every level's cache (lines a cycle) | at least 0.07, large | 0.0554, missed | 0.0167 | top_perf_random_write |
+| Random writes over a 16 MiB window (lines a cycle) | none | 0.0669 | 0.0087 | top_perf_random_write_16mib |
+| Uniform random writes over the whole region (lines a cycle) | none | 0.0101 | 0.0050 | top_perf_random_write_uniform |
+| Longest drain in the worst-case drain cases (cycles) | at most 4,096 | 2,100 | 1,843 | top_drain_worst, top_drain_worst_reenc, top_drain_worst_large |
+| Longest drain in any case, a power failure during an orderly shutdown (cycles) | at most 4,096 | 3,795 | 1,782 | top_shutdown_pf |
 | Format of a 256 KiB region (lines a cycle) | none | 0.456 | 0.070 | top_sweep_speed |
-| Recovery of a 256 KiB region, N = 4, key load included (lines a cycle) | none | 0.432 | 0.209 | top_sweep_speed |
+| Recovery of a 256 KiB region, N = 4, key load included (lines a cycle) | none | 0.432 | 0.208 | top_sweep_speed |
 
-Re-encryption of one page takes 407 cycles on the large build and 858 on the small one with
-the AES pipelines to itself, and 883 and 1,356 cycles when it wins one AES grant in four
-against a 128-cycle memory (`make test-reenc`). The drain bound counts 1,024 and 1,536.
+Re-encryption of one page takes 374 cycles on the large build and 850 on the small one with
+the AES pipelines to itself, and 744 and 1,281 cycles when it wins one AES grant in four
+against a 128-cycle memory (`make test-reenc`). Every page of that bench run under those
+conditions, backpressure included, stays within the drain bound's allowance of 1,024 and
+1,536 cycles.
 
-Single units through the ASAP7 flow's synthesis, timed at the slow corner at 480 MHz
-(2,083 ps) before placement, measured by `make synth-block BLOCK=<unit> CFG=<build>`:
+Whole small build through the ASAP7 flow's synthesis, timed at the slow corner at 480 MHz
+(2,083 ps) before placement, measured by `make synth-small` (the small half of `make synth`):
 
-| Unit | Build | Cells (no SRAM macros) | Macros | Worst setup slack |
-|---|---|---|---|---|
-| ime_aes | small | 112,347 | 12 | +212.9 ps |
-| ime_ghash | small | 33,001 | 0 | +508.5 ps |
-| ime_line_dp | large | 114,399 | 44 | +85.2 ps |
+| Figure | Target | Small |
+|---|---|---|
+| Standard cells, SRAM macros excluded | under 200,000 | 1,179,620, missed |
+| Flip-flops | none | 109,804 |
+| SRAM macros | none | 213 |
+| Worst setup slack, slow corner | at least 0 | -2,869.7 ps, missed |
+| Worst hold slack, fast corner, before clock tree synthesis | none before layout | -1.6 ps |
 
-The small build's target is under 200,000 cells for the whole build after `make synth`.
-That run has not finished yet, so the target is not measured. Details are in
-`doc/synthesis.rst`.
+The seven tree levels take about 645,000 of those cells. The worst path was in
+`ime_pverify`'s mismatch selection, which has since been pipelined but not run through the
+flow again. The whole large build has not finished synthesis. Unit figures and the
+breakdown are in `doc/synthesis.rst`.
 
 ## Running
 
 ```
-make lint test elab mutants   # the CI command
+.ci/run                       # the CI command: make lint and make elab beside make test, then make mutants
 make test-top-small TB_TOP_TEST=top_smoke   # one top-level case
 make top-large TOP_PROCESSES=3              # every top-level case of one build, in parallel
 make eqy-ctr-cache eqy-root-ring            # equivalence proofs of surviving mutants
