@@ -23,9 +23,9 @@ Failing cases and missed targets
 - The whole small build misses 480 MHz at the slow corner before placement by 2,869.7 ps,
   with 37,352 failing endpoints (``make synth-small``). The worst path, in the mismatch
   selection of ``ime_pverify``, has since been pipelined but not run through the flow
-  again. The next paths run in tree levels 1 and 3 (from the buffer head through the victim
-  choice to the node store, -695.1 ps) and from ``ime_mem_mst`` and ``ime_ctr_cache`` into
-  ``ime_recover`` (-577.9 ps). No path has been fixed by registering a handshake between
+  again. In the first whole run the next paths ran in tree levels 1 and 3 (from the buffer
+  head through the victim choice to the node store, -695.1 ps) and from ``ime_mem_mst`` and
+  ``ime_ctr_cache`` into ``ime_recover`` (-577.9 ps). No path has been fixed by registering a handshake between
   units yet.
 
 - Random writes on the large build reach 0.0554 lines a cycle against the target of 0.07
