@@ -125,5 +125,6 @@ Other limits
   comparison of the old and new verifier on random records, run once outside the
   repository, is the only check of several mismatches in one cycle, because no top-level
   case drives that.
-- ``make test`` takes longer than the ten minutes aimed at. The bench builds take most of
-  it, and the top-level cases run in three processes a build.
+- ``.ci/run`` takes about 40 minutes here (2,417 s, with synthesis runs beside it), against
+  the ten minutes aimed at. ``make test`` takes 1,202 s of it, mostly bench builds and the
+  two top-level builds, and ``make mutants``, which runs after it, 1,214 s.

@@ -213,30 +213,27 @@ targets with 4 compile jobs each, 5 processes a top-level build and 4 mutant row
 builds go through ccache where it is installed, with the cache in the build folder, so a
 mutant's copy recompiles only the C++ files that its change touches.
 
-The parallel steps were measured once in full on an 8-core machine that other builds
-shared, at a load average of about 68 for most of the run and up to 81, so the times below
-are three to six times those of an idle machine and say nothing about the ten-minute aim.
-In that run ``test-tree-large`` still ran its three seeds one after the other, and ``make
-mutants`` ran beside ``make test`` at a lower priority, where most rows and both proofs
-ran into their time-outs. ``make test`` took 4,429 s, and its longest targets took the
-following.
+The last full run of ``.ci/run`` on an 8-core machine took 2,417 s, with three
+synthesis runs of the flow beside it for most of that time (a load average of 15 to 20).
 
 .. list-table::
    :header-rows: 1
    :widths: 40 20
 
-   * - Target
+   * - Step
      - Wall time (s)
-   * - ``test-tree-large``
-     - 4,339
-   * - ``top-large``
-     - 3,356
-   * - ``top-small``
-     - 2,035
-   * - ``test-recover``
-     - 1,673
-   * - ``test-tree``
-     - 1,071
+   * - ``make lint``, beside ``make test``
+     - 507
+   * - ``make elab``, beside ``make test``
+     - 628
+   * - ``make test``
+     - 1,202
+   * - ``make mutants``, after ``make test``
+     - 1,214
+
+Inside ``make test`` the two top-level builds took longest (``top-large`` 1,201 s, of
+which its cases took 591 s in five processes, and ``top-small`` 797 s). The ten-minute aim
+is not met.
 
 Test cases
 ----------
