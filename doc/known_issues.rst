@@ -16,18 +16,18 @@ Features not built
 Failing cases and missed targets
 --------------------------------
 
-- The whole small build has 1,179,620 standard cells against the target of under 200,000
+- The whole small build has 1,174,348 standard cells against the target of under 200,000
   (``make synth-small``). The seven tree levels take about 645,000 of them, with their
   speculative buffers, chain queues, hash jobs and tags in flops, and ``ime_aes`` 108,000.
   Synthesis gives the breakdown by unit.
-- The whole small build misses 480 MHz at the slow corner before placement by 2,869.7 ps,
-  with 37,352 failing endpoints (``make synth-small``). The worst path, in the mismatch
-  selection of ``ime_pverify``, has since been pipelined but not run through the flow
-  again. In the first whole run the next paths ran in tree levels 1 and 3 (from the buffer
-  head through the victim choice to the node store, -695.1 ps) and from ``ime_mem_mst`` and
-  ``ime_ctr_cache`` into ``ime_recover`` (-577.9 ps). No path has been fixed by registering a handshake between
+- The whole small build misses 480 MHz at the slow corner before placement by 825.5 ps,
+  with 39,781 failing endpoints (``make synth-small``). The worst path runs in tree level 1
+  from the speculative buffer's head through the victim choice to the node store's write
+  address, 62 levels. The mismatch selection of ``ime_pverify``, which was 2,869.7 ps short
+  before, has been pipelined. In the first whole run the next paths after the verifier ran
+  in tree levels 1 and 3 and from ``ime_mem_mst`` and ``ime_ctr_cache`` into
+  ``ime_recover`` (-577.9 ps). No path has been fixed by registering a handshake between
   units yet.
-
 - Random writes on the large build reach 0.0554 lines a cycle against the target of 0.07
   (``top_perf_random_write`` in ``make top-large``). Connecting the level-1 probe raised the
   figure from 0.0224 to 0.0557, and doubling the CMAC slots to 64 raised it to 0.0566 with no

@@ -350,10 +350,11 @@ ciphertext macros.
 Whole builds
 ------------
 
-The small build was synthesized whole twice with ``make synth-small``, the small half of
-``make synth``, each time on a clean copy of the sources. The first run shows where the cells were, and
-the second includes the changes that followed from it. Timing is at the slow corner before
-placement.
+The small build was synthesized whole three times with ``make synth-small``, the small
+half of ``make synth``, each time on a clean copy of the sources. The first run shows where
+the cells were, the second includes the area changes that followed from it, and the third
+the pipelined verifier and the tag RAMs of the large build as well, which are the sources
+as they stand. Timing is at the slow corner before placement.
 
 .. list-table::
    :header-rows: 1
@@ -373,15 +374,23 @@ placement.
      - -2,869.7
      - 146
      - -1.6
-   * - After them
+   * - After the area changes
      - 1,179,620
      - 109,804
      - 213
      - -2,869.7
      - 146
      - -1.6
+   * - With the verifier pipelined
+     - 1,174,348
+     - 107,871
+     - 213
+     - -825.5
+     - 62
+     - -1.6
 
-The target of under 200,000 cells is missed by about a factor of six. The first run spent
+The target of under 200,000 cells is missed by about a factor of six, and 480 MHz by
+825.5 ps. The first run spent
 491,000 cells on flop arrays inside the RAM wrappers of 4,096 bits or less (the eight
 64 x 64 node stores of each small tree level, the five 32 x 128 line banks of
 ``ime_recover``), 255,000 on the seven speculative buffers and about 92,000 on the found-minor
@@ -509,7 +518,10 @@ fail, most of the others having gone with the flop arrays.
 After the second run, ``ime_pverify`` registers a pair's match bit and picks the oldest
 mismatch with parallel compares. In a generic Yosys mapping its deepest path fell from 233
 to 55 two-input levels, and test-tree, the tamper and merge cases and a cycle-by-cycle
-comparison with the old verifier agree. It has not been through the ASAP7 flow yet.
+comparison with the old verifier agree. In the third run the worst path, -825.5 ps over 62
+levels, runs in tree level 1 from the speculative buffer's head pointer through the victim
+choice to the write address of the node store macros, and 39,781 endpoints fail. The second
+run's unit table above is within a few thousand cells of the third's.
 
 The large build stopped in synthesis on the flow's memory check, because the tag arrays of
 tree levels 1 to 3 (32,768, 14,336 and 6,144 bits) were flops. They are now RAMs read a

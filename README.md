@@ -91,15 +91,15 @@ Whole small build through the ASAP7 flow's synthesis, timed at the slow corner a
 
 | Figure | Target | Small |
 |---|---|---|
-| Standard cells, SRAM macros excluded | under 200,000 | 1,179,620, missed |
-| Flip-flops | none | 109,804 |
+| Standard cells, SRAM macros excluded | under 200,000 | 1,174,348, missed |
+| Flip-flops | none | 107,871 |
 | SRAM macros | none | 213 |
-| Worst setup slack, slow corner | at least 0 | -2,869.7 ps, missed |
+| Worst setup slack, slow corner | at least 0 | -825.5 ps, missed |
 | Worst hold slack, fast corner, before clock tree synthesis | none before layout | -1.6 ps |
 
-The seven tree levels take about 645,000 of those cells. The worst path was in
-`ime_pverify`'s mismatch selection, which has since been pipelined but not run through the
-flow again. The whole large build has not finished synthesis. Unit figures and the
+The seven tree levels take about 645,000 of those cells. The worst path runs in tree level
+1 from the speculative buffer's head through the victim choice to the node store's write
+address. The whole large build has not finished synthesis. Unit figures and the
 breakdown are in `doc/synthesis.rst`.
 
 ## Running
