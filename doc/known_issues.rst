@@ -120,8 +120,9 @@ Other limits
   next-state logic (the submit slot search among them), a path that has not been timed at
   480 MHz because no whole large build has been synthesized.
 - The early-release search in ime_pverify (the oldest trusted chain behind the head) is the
-  deepest logic left in the verifier, 55 two-input levels in a generic Yosys mapping. It has
-  not been timed in the ASAP7 flow since the mismatch path was pipelined. A cycle-by-cycle
+  deepest logic left in the verifier, 55 two-input levels in a generic Yosys mapping. The
+  third whole run put the worst path elsewhere, but the verifier's own worst slack was not
+  extracted from it. A cycle-by-cycle
   comparison of the old and new verifier on random records, run once outside the
   repository, is the only check of several mismatches in one cycle, because no top-level
   case drives that.
