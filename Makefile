@@ -113,7 +113,7 @@ TOP_SLOW := top_perf_random_write top_perf_random_write_16mib top_perf_random_wr
 TESTS := top-large top-small $(filter-out test-top-small test-top-large,$(TESTS))
 
 # The targets start slowest first (wall times of make test), so a long one does not
-# start last and hold the run
+# start last and hold the run. make mutants spreads its rows in the same order.
 TEST_SLOW := top-large top-small test-tree-large test-ctr-cache test-recover test-aes \
              test-reenc test-axi-slv test-ghash test-line-dp test-tree
 TESTS := $(filter $(TESTS),$(TEST_SLOW)) $(filter-out $(TEST_SLOW),$(TESTS))
@@ -151,6 +151,7 @@ test:
 MUTANT_JOBS ?=
 mutants:
 	$(PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants \
+	  --test-order "$(TEST_SLOW)" \
 	  $(if $(MUTANT_JOBS),--workers $(MUTANT_JOBS))
 
 mutants-draw:

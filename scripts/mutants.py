@@ -45,10 +45,6 @@ UNITS = {
     "ime_recover": (1, "test-recover"),
 }
 
-# Tests by their wall time in make test, slowest first
-TEST_ORDER = ["test-ctr-cache", "test-recover", "test-aes", "test-reenc", "test-axi-slv",
-              "test-ghash", "test-line-dp", "test-tree", "test-mem-mst", "test-root", "test-csr"]
-
 # Fixed operator list, tried in a per-row order until one fits the line
 OPERATORS = [
     ("eq-ne", r" == ", " != "),
@@ -318,7 +314,7 @@ def prove(target):
     return result.returncode == 0, (result.stdout + result.stderr)[-2000:]
 
 
-def run(units, build, workers):
+def run(units, build, workers, test_order):
     rows = [row for row in read_table() if row["unit"] in units]
     missing = [u for u in units if u not in {row["unit"] for row in rows}]
     if missing:
@@ -341,7 +337,7 @@ def run(units, build, workers):
     keys = []
     for row in rows:
         seen[row["test"]] = seen.get(row["test"], 0) + 1
-        order = TEST_ORDER.index(row["test"]) if row["test"] in TEST_ORDER else len(TEST_ORDER)
+        order = test_order.index(row["test"]) if row["test"] in test_order else len(test_order)
         keys.append(((seen[row["test"]] - 1) / count[row["test"]], order, int(row["id"])))
     schedule = [row for _, row in sorted(zip(keys, rows), key=lambda item: item[0])]
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(targets))) as proof_pool:
@@ -396,6 +392,8 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--workers", type=int,
                         default=max(1, min(4, (os.cpu_count() or 2) // 2)))
+    parser.add_argument("--test-order", default="",
+                        help="tests by their wall time in make test, slowest first")
     args = parser.parse_args()
     if args.action == "relocate":
         relocate()
@@ -407,7 +405,7 @@ def main():
     if args.action == "draw":
         draw(units)
         return 0
-    return run(units, args.build, args.workers)
+    return run(units, args.build, args.workers, args.test_order.split())
 
 
 if __name__ == "__main__":
