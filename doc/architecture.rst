@@ -498,6 +498,17 @@ content. The write waits at the master's intake, so a write held there also hold
 other ports' writes for at most one read latency. WUSER carries the tag, on the first beat
 of a line on the 128-bit bus.
 
+Every metadata port enters the master through a two-entry buffer whose ready is a
+register. Arbitration and the same-address checks look only at the buffer heads, the write
+intake register and the write table, so the ready a requester sees never depends on another
+requester's request in the same cycle. Without the buffers such a ready ran from one unit's
+request queue through the arbitration and the table compares to the hold logic of every
+other unit, and those paths failed 480 MHz in synthesis. The buffer adds one cycle to every
+metadata read and write. A read is ordered against writes to its address when it is
+granted, and a write when it enters the intake register. Requests of one port keep their
+order, while a request still waiting in its port buffer has no order against another
+port's requests.
+
 A write answer carries the written block or node index in the low bits of its data. The
 answer's tag has only 8 bits, and a client logs a failed write with the whole index.
 

@@ -1,11 +1,12 @@
 // Memory AXI4 master shared by the data path and the metadata levels
 
 // Every request is one line. Reads take an ID from a free pool per class, so responses may
-// return in any order, and the beats of a line are gathered per ID in lane RAMs. Metadata
-// writes wait in a small table in which a later write replaces a queued one or waits for the B
-// of the one in flight, and a metadata read waits while its address is in the table. Metadata
-// reads go first, and data writes go ahead of metadata writes until one of those has waited
-// WriteBackAgeLimit cycles.
+// return in any order, and the beats of a line are gathered per ID in lane RAMs. Each metadata
+// port has a two-entry buffer whose ready is a register, so the ports never see each other's
+// requests combinationally. Metadata writes wait in a small table in which a later write
+// replaces a queued one or waits for the B of the one in flight, and a metadata read waits
+// while its address is in the table. Metadata reads go first, and data writes go ahead of
+// metadata writes until one of those has waited WriteBackAgeLimit cycles.
 module ime_mem_mst
   import ime_pkg::*;
 #(
@@ -64,14 +65,38 @@ module ime_mem_mst
     $error("ime_mem_mst ID pools exceed the AXI ID space");
   end
 
-  function automatic int unsigned first_set(logic [ReadSlots-1:0] vector, int unsigned low,
-                                            int unsigned count);
-    int unsigned found;
-    found = low;
-    for (int i = int'(low + count) - 1; i >= int'(low); i--) begin
-      if (vector[i]) found = unsigned'(i);
+  // Read slots of each class
+  localparam logic [ReadSlots-1:0] DataSlots = {{MetaReadIds{1'b0}}, {DataReadIds{1'b1}}};
+  localparam logic [ReadSlots-1:0] MetaSlots = ~DataSlots;
+
+  // Lowest set bit alone, from a prefix OR in log depth where a scan would chain every slot
+  function automatic logic [ReadSlots-1:0] lowest_slot(logic [ReadSlots-1:0] vector);
+    logic [ReadSlots-1:0] below;
+    below = vector;
+    for (int shift = 1; shift < ReadSlots; shift = shift * 2) below = below | (below << shift);
+    return vector & ~(below << 1);
+  endfunction
+
+  // Index of a one-hot slot vector, an OR tree per index bit
+  function automatic logic [ReadSlotWidth-1:0] slot_of(logic [ReadSlots-1:0] onehot);
+    logic [ReadSlotWidth-1:0] index;
+    logic [    ReadSlots-1:0] mask;
+    for (int b = 0; b < ReadSlotWidth; b++) begin
+      for (int i = 0; i < ReadSlots; i++) mask[i] = ((i >> b) & 1) != 0;
+      index[b] = |(onehot & mask);
     end
-    return found;
+    return index;
+  endfunction
+
+  // Index of a one-hot port vector, an OR tree per index bit
+  function automatic logic [MetaPortWidth-1:0] port_of(logic [NumMetaPorts-1:0] onehot);
+    logic [MetaPortWidth-1:0] index;
+    logic [ NumMetaPorts-1:0] mask;
+    for (int b = 0; b < MetaPortWidth; b++) begin
+      for (int p = 0; p < NumMetaPorts; p++) mask[p] = ((p >> b) & 1) != 0;
+      index[b] = |(onehot & mask);
+    end
+    return index;
   endfunction
 
   typedef struct packed {
@@ -110,12 +135,64 @@ module ime_mem_mst
   end
 
   // ---------------------------------------------------------------------------------------
+  // Metadata port buffers
+  // ---------------------------------------------------------------------------------------
+
+  // Requests are arbitrated from the head register only. The spare register takes a request
+  // that arrives while the head waits, and ready drops while the spare is full.
+  logic      [NumMetaPorts-1:0] head_valid_q;
+  meta_req_t [NumMetaPorts-1:0] head_q;
+  logic      [NumMetaPorts-1:0] spare_valid_q;
+  meta_req_t [NumMetaPorts-1:0] spare_q;
+  logic      [NumMetaPorts-1:0] head_pop;
+  logic      [NumMetaPorts-1:0] meta_push;
+  logic      [NumMetaPorts-1:0] buffered_write;
+
+  always_comb begin
+    for (int p = 0; p < NumMetaPorts; p++) begin
+      meta_ready_o[p] = active_q && !spare_valid_q[p];
+      meta_push[p] = meta_valid_i[p] && meta_ready_o[p];
+      buffered_write[p] = (head_valid_q[p] && head_q[p].write) ||
+                          (spare_valid_q[p] && spare_q[p].write);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q  <= '0;
+      spare_valid_q <= '0;
+    end else begin
+      for (int p = 0; p < NumMetaPorts; p++) begin
+        if (spare_valid_q[p]) begin
+          if (head_pop[p]) spare_valid_q[p] <= 1'b0;
+        end else if (meta_push[p]) begin
+          if (!head_valid_q[p] || head_pop[p]) head_valid_q[p] <= 1'b1;
+          else spare_valid_q[p] <= 1'b1;
+        end else if (head_pop[p]) begin
+          head_valid_q[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Request payloads, qualified by the flags above
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NumMetaPorts; p++) begin
+      if (spare_valid_q[p]) begin
+        if (head_pop[p]) head_q[p] <= spare_q[p];
+      end else if (meta_push[p]) begin
+        if (!head_valid_q[p] || head_pop[p]) head_q[p] <= meta_req_i[p];
+        else spare_q[p] <= meta_req_i[p];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
   // Metadata write table
   // ---------------------------------------------------------------------------------------
 
   logic [ NumMetaPorts-1:0]                    meta_rd_blocked;
-  logic                                        wr_take;
-  logic [ NumMetaPorts-1:0]                    meta_wr_gnt;
+  logic [ NumMetaPorts-1:0]                    meta_wr_pop;
   logic                                        w_stage_free;
   logic                                        data_wr_first;
   logic                                        w_take_meta;
@@ -135,27 +212,26 @@ module ime_mem_mst
   logic [ NumMetaPorts-1:0][BlockIdxWidth-1:0] ack_out_index;
   logic [ NumMetaPorts-1:0]                    ack_pop;
   logic                                        table_idle;
-  logic [    MetaReadIds:0]                    open_read_valid;
-  logic [    MetaReadIds:0][   LevelWidth-1:0] open_read_level;
-  logic [    MetaReadIds:0][BlockIdxWidth-1:0] open_read_index;
+  logic [  MetaReadIds-1:0]                    open_read_valid;
+  logic [  MetaReadIds-1:0][   LevelWidth-1:0] open_read_level;
+  logic [  MetaReadIds-1:0][BlockIdxWidth-1:0] open_read_index;
 
   ime_mem_mst_wtab #(
       .NumMetaPorts     (NumMetaPorts),
       .Entries          (MetaWriteEntries),
-      .Reads            (MetaReadIds + 1),
+      .Reads            (MetaReadIds),
       .WriteBackAgeLimit(WriteBackAgeLimit)
   ) u_wtab (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .active_i     (active_q),
-      .meta_valid_i (meta_valid_i),
-      .meta_req_i   (meta_req_i),
+      .meta_valid_i (head_valid_q),
+      .meta_req_i   (head_q),
       .rd_blocked_o (meta_rd_blocked),
-      .wr_take_o    (wr_take),
+      .wr_pop_o     (meta_wr_pop),
       .read_valid_i (open_read_valid),
       .read_level_i (open_read_level),
       .read_index_i (open_read_index),
-      .wr_gnt_o     (meta_wr_gnt),
       .stage_free_i (w_stage_free),
       .data_ready_i (data_wr_first),
       .issue_o      (w_take_meta),
@@ -180,32 +256,35 @@ module ime_mem_mst
   // Read issue
   // ---------------------------------------------------------------------------------------
 
-  logic        [    ReadSlots-1:0]                  rd_busy_q;
-  logic        [    ReadSlots-1:0][  PortWidth-1:0] rd_port_q;
-  logic        [    ReadSlots-1:0][MemTagWidth-1:0] rd_tag_q;
+  logic      [    ReadSlots-1:0]                  rd_busy_q;
+  logic      [    ReadSlots-1:0][  PortWidth-1:0] rd_port_q;
+  logic      [    ReadSlots-1:0][MemTagWidth-1:0] rd_tag_q;
 
-  logic        [ NumMetaPorts-1:0]                  meta_rd_req;
-  logic        [ NumMetaPorts-1:0]                  meta_rd_gnt;
-  logic        [MetaPortWidth-1:0]                  meta_rd_idx;
-  logic                                             meta_rd_any;
-  logic        [ NumDataPorts-1:0]                  data_rd_gnt;
-  logic        [DataPortWidth-1:0]                  data_rd_idx;
-  logic                                             data_rd_any;
-  logic                                             meta_rd_free;
-  logic                                             data_rd_free;
-  int unsigned                                      meta_rd_slot;
-  int unsigned                                      data_rd_slot;
-  logic                                             ar_take_meta;
-  logic                                             ar_take_data;
+  logic      [ NumMetaPorts-1:0]                  meta_rd_req;
+  logic      [ NumMetaPorts-1:0]                  meta_rd_gnt;
+  logic      [MetaPortWidth-1:0]                  meta_rd_idx;
+  logic      [MetaPortWidth-1:0]                  unused_meta_rd_idx;
+  logic                                           meta_rd_any;
+  logic      [ NumDataPorts-1:0]                  data_rd_gnt;
+  logic      [DataPortWidth-1:0]                  data_rd_idx;
+  logic                                           data_rd_any;
+  logic                                           meta_rd_free;
+  logic                                           data_rd_free;
+  logic      [    ReadSlots-1:0]                  meta_slot_pick;
+  logic      [    ReadSlots-1:0]                  data_slot_pick;
+  logic      [ReadSlotWidth-1:0]                  meta_rd_id;
+  logic      [ReadSlotWidth-1:0]                  data_rd_id;
+  logic                                           ar_take_meta;
+  logic                                           ar_take_data;
 
-  logic                                             ar_stage_valid_q;
-  ar_stage_t                                        ar_stage_q;
-  logic                                             ar_stage_free;
-  logic                                             ar_fifo_in_ready;
+  logic                                           ar_stage_valid_q;
+  ar_stage_t                                      ar_stage_q;
+  logic                                           ar_stage_free;
+  logic                                           ar_fifo_in_ready;
 
   always_comb begin
     for (int p = 0; p < NumMetaPorts; p++) begin
-      meta_rd_req[p] = meta_valid_i[p] && !meta_req_i[p].write && !meta_rd_blocked[p];
+      meta_rd_req[p] = head_valid_q[p] && !head_q[p].write && !meta_rd_blocked[p];
     end
   end
 
@@ -217,9 +296,11 @@ module ime_mem_mst
       .req_i    (meta_rd_req),
       .ack_i    (ar_take_meta),
       .gnt_o    (meta_rd_gnt),
-      .gnt_idx_o(meta_rd_idx),
+      .gnt_idx_o(unused_meta_rd_idx),
       .valid_o  (meta_rd_any)
   );
+
+  assign meta_rd_idx = port_of(meta_rd_gnt);
 
   // One data port needs no arbiter
   if (NumDataPorts > 1) begin : g_data_rd_arb
@@ -240,19 +321,28 @@ module ime_mem_mst
     assign data_rd_any = data_rd_valid_i[0];
   end
 
-  assign meta_rd_free  = (~rd_busy_q[DataReadIds+:MetaReadIds] != '0);
-  assign data_rd_free  = (~rd_busy_q[0+:DataReadIds] != '0);
-  assign meta_rd_slot  = first_set(~rd_busy_q, DataReadIds, MetaReadIds);
-  assign data_rd_slot  = first_set(~rd_busy_q, 0, DataReadIds);
-  assign ar_stage_free = !ar_stage_valid_q || ar_fifo_in_ready;
+  assign meta_rd_free   = ((~rd_busy_q & MetaSlots) != '0);
+  assign data_rd_free   = ((~rd_busy_q & DataSlots) != '0);
+  assign meta_slot_pick = lowest_slot(~rd_busy_q & MetaSlots);
+  assign data_slot_pick = lowest_slot(~rd_busy_q & DataSlots);
+  assign meta_rd_id     = slot_of(meta_slot_pick >> DataReadIds);
+  assign data_rd_id     = slot_of(data_slot_pick);
+  assign ar_stage_free  = !ar_stage_valid_q || ar_fifo_in_ready;
 
   // Metadata reads first, then data reads
-  assign ar_take_meta  = active_q && ar_stage_free && meta_rd_any && meta_rd_free;
-  assign ar_take_data  = active_q && ar_stage_free && !ar_take_meta && data_rd_any && data_rd_free;
+  assign ar_take_meta   = active_q && ar_stage_free && meta_rd_any && meta_rd_free;
+  assign ar_take_data   = active_q && ar_stage_free && !ar_take_meta && data_rd_any && data_rd_free;
 
   always_comb begin
     for (int p = 0; p < NumDataPorts; p++) begin
       data_rd_ready_o[p] = ar_take_data && data_rd_gnt[p];
+    end
+  end
+
+  // A port buffer's head leaves on a read grant or into the write intake
+  always_comb begin
+    for (int p = 0; p < NumMetaPorts; p++) begin
+      head_pop[p] = (ar_take_meta && meta_rd_gnt[p]) || meta_wr_pop[p];
     end
   end
 
@@ -263,14 +353,14 @@ module ime_mem_mst
     end else if (ar_take_meta) begin
       ar_stage_valid_q <= 1'b1;
       ar_stage_q.meta  <= 1'b1;
-      ar_stage_q.id    <= IdLowWidth'(meta_rd_slot - DataReadIds);
-      ar_stage_q.level <= meta_req_i[meta_rd_idx].level;
-      ar_stage_q.index <= meta_req_i[meta_rd_idx].index;
+      ar_stage_q.id    <= IdLowWidth'(meta_rd_id);
+      ar_stage_q.level <= head_q[meta_rd_idx].level;
+      ar_stage_q.index <= head_q[meta_rd_idx].index;
       ar_stage_q.line  <= '0;
     end else if (ar_take_data) begin
       ar_stage_valid_q <= 1'b1;
       ar_stage_q.meta  <= 1'b0;
-      ar_stage_q.id    <= IdLowWidth'(data_rd_slot);
+      ar_stage_q.id    <= IdLowWidth'(data_rd_id);
       ar_stage_q.level <= '0;
       ar_stage_q.index <= '0;
       ar_stage_q.line  <= data_rd_req_i[data_rd_idx].line;
@@ -452,8 +542,7 @@ module ime_mem_mst
     end
   end
 
-  // Addresses of metadata reads in flight, for the write table. The read granted in this
-  // cycle takes the top position.
+  // Addresses of metadata reads in flight, for the write table
   logic [MetaReadIds-1:0][   LevelWidth-1:0] rd_level_q;
   logic [MetaReadIds-1:0][BlockIdxWidth-1:0] rd_index_q;
 
@@ -461,15 +550,19 @@ module ime_mem_mst
     if (!rst_ni) begin
       rd_level_q <= '0;
       rd_index_q <= '0;
-    end else if (ar_take_meta) begin
-      rd_level_q[meta_rd_slot-DataReadIds] <= meta_req_i[meta_rd_idx].level;
-      rd_index_q[meta_rd_slot-DataReadIds] <= meta_req_i[meta_rd_idx].index;
+    end else begin
+      for (int m = 0; m < MetaReadIds; m++) begin
+        if (ar_take_meta && meta_slot_pick[DataReadIds+m]) begin
+          rd_level_q[m] <= head_q[meta_rd_idx].level;
+          rd_index_q[m] <= head_q[meta_rd_idx].index;
+        end
+      end
     end
   end
 
-  assign open_read_valid = {ar_take_meta, rd_busy_q[DataReadIds+:MetaReadIds]};
-  assign open_read_level = {meta_req_i[meta_rd_idx].level, rd_level_q};
-  assign open_read_index = {meta_req_i[meta_rd_idx].index, rd_index_q};
+  assign open_read_valid = rd_busy_q[DataReadIds+:MetaReadIds];
+  assign open_read_level = rd_level_q;
+  assign open_read_index = rd_index_q;
 
   // Read slot pool
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -481,15 +574,17 @@ module ime_mem_mst
       if (resp_valid) begin
         rd_busy_q[resp_slot] <= 1'b0;
       end
-      if (ar_take_meta) begin
-        rd_busy_q[meta_rd_slot] <= 1'b1;
-        rd_port_q[meta_rd_slot] <= PortWidth'(meta_rd_idx);
-        rd_tag_q[meta_rd_slot]  <= meta_req_i[meta_rd_idx].tag;
-      end
-      if (ar_take_data) begin
-        rd_busy_q[data_rd_slot] <= 1'b1;
-        rd_port_q[data_rd_slot] <= PortWidth'(data_rd_idx);
-        rd_tag_q[data_rd_slot]  <= data_rd_req_i[data_rd_idx].tag;
+      for (int i = 0; i < ReadSlots; i++) begin
+        if (ar_take_meta && meta_slot_pick[i]) begin
+          rd_busy_q[i] <= 1'b1;
+          rd_port_q[i] <= PortWidth'(meta_rd_idx);
+          rd_tag_q[i]  <= head_q[meta_rd_idx].tag;
+        end
+        if (ar_take_data && data_slot_pick[i]) begin
+          rd_busy_q[i] <= 1'b1;
+          rd_port_q[i] <= PortWidth'(data_rd_idx);
+          rd_tag_q[i]  <= data_rd_req_i[data_rd_idx].tag;
+        end
       end
     end
   end
@@ -573,7 +668,6 @@ module ime_mem_mst
       meta_rsp_o[p].tag   = meta_rd_rsp[p] ? resp_tag : ack_out_tag[p];      // A write answer names its block or node in the low data bits for the fault log
       meta_rsp_o[p].data = meta_rd_rsp[p] ? resp_data : LineWidth'(ack_out_index[p]);
       meta_rsp_o[p].error = meta_rd_rsp[p] ? resp_error : ack_out_error[p];
-      meta_ready_o[p] = (ar_take_meta && meta_rd_gnt[p]) || (wr_take && meta_wr_gnt[p]);
     end
   end
 
@@ -581,9 +675,11 @@ module ime_mem_mst
   // Status
   // ---------------------------------------------------------------------------------------
 
-  assign writes_idle_o = table_idle && (wr_busy_q == '0) && !w_stage_valid_q && !w_bus_busy;
-  assign idle_o        = writes_idle_o && (rd_busy_q == '0) && !ar_stage_valid_q &&
-                         !ar_bus_busy && !b_fifo_out_valid && (ack_out_valid == '0);
+  assign writes_idle_o = (buffered_write == '0) && table_idle && (wr_busy_q == '0) &&
+                         !w_stage_valid_q && !w_bus_busy;
+  assign idle_o        = writes_idle_o && (head_valid_q == '0) && (rd_busy_q == '0) &&
+                         !ar_stage_valid_q && !ar_bus_busy && !b_fifo_out_valid &&
+                         (ack_out_valid == '0);
 
 `ifndef SYNTHESIS
   b_slot_in_use :
@@ -605,6 +701,15 @@ module ime_mem_mst
         meta_req_i[p]
     ))
     else $error("metadata request changed before it was taken");
+
+    spare_behind_head :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) spare_valid_q[p] |-> head_valid_q[p])
+    else $error("ime_mem_mst port buffer spare full with an empty head");
+
+    read_grant_unblocked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     ar_take_meta && meta_rd_gnt[p] |-> !meta_rd_blocked[p] && !head_q[p].write)
+    else $error("ime_mem_mst metadata read granted over a write to its address");
   end
 
   for (genvar p = 0; p < NumDataPorts; p++) begin : g_data_stable

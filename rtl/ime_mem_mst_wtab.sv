@@ -1,11 +1,12 @@
 // Metadata write table of the memory master
 
-// Every metadata write takes an entry and its data goes into a small RAM. A write to an
-// address that is still queued replaces the queued one and answers it at once. A write
-// behind one already on the bus waits for that one's B, so two writes to one address keep
-// their order. Reads of an address in the table are held off, and a write is not taken
-// while a read of its address is in flight. The oldest ready entries go to the bus after
-// data writes, or ahead of them once one has waited WriteBackAgeLimit.
+// Writes from the port buffers pass one at a time through an intake register, and from there
+// every write takes an entry and its data goes into a small RAM. A write to an address that
+// is still queued replaces the queued one and answers it at once. A write behind one already
+// on the bus waits for that one's B, so two writes to one address keep their order. Reads of
+// an address in the intake register or the table are held off, and the intake register holds
+// its write while a read of that address is in flight. The oldest ready entries go to the
+// bus after data writes, or ahead of them once one has waited WriteBackAgeLimit.
 module ime_mem_mst_wtab
   import ime_pkg::*;
 #(
@@ -19,16 +20,16 @@ module ime_mem_mst_wtab
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
     input  logic                                             active_i,
-    // Metadata requests of every port
+    // Heads of the port buffers
     input  logic      [ NumMetaPorts-1:0]                    meta_valid_i,
     input  meta_req_t [ NumMetaPorts-1:0]                    meta_req_i,
     output logic      [ NumMetaPorts-1:0]                    rd_blocked_o,
-    output logic                                             wr_take_o,
+    // Write moved from a port buffer into the intake register
+    output logic      [ NumMetaPorts-1:0]                    wr_pop_o,
     // Metadata reads in flight, from their grant until their line has returned
     input  logic      [        Reads-1:0]                    read_valid_i,
     input  logic      [        Reads-1:0][   LevelWidth-1:0] read_level_i,
     input  logic      [        Reads-1:0][BlockIdxWidth-1:0] read_index_i,
-    output logic      [ NumMetaPorts-1:0]                    wr_gnt_o,
     // Issue to the write stage
     input  logic                                             stage_free_i,
     input  logic                                             data_ready_i,
@@ -54,24 +55,49 @@ module ime_mem_mst_wtab
 
   localparam int unsigned AgeWidth = $clog2(WriteBackAgeLimit + 1);
   localparam int unsigned AckDepth = 2;
+
   typedef struct packed {
     logic [MemTagWidth-1:0]   tag;
     logic [BlockIdxWidth-1:0] index;
     logic                     error;
   } ack_t;
 
-  logic [     Entries-1:0]                    entry_valid_q;
-  logic [     Entries-1:0]                    entry_issued_q;
-  logic [     Entries-1:0]                    entry_wait_q;
-  logic [     Entries-1:0][EntryIdxWidth-1:0] entry_pred_q;
-  logic [     Entries-1:0][   LevelWidth-1:0] entry_level_q;
-  logic [     Entries-1:0][BlockIdxWidth-1:0] entry_index_q;
-  logic [     Entries-1:0][MetaPortWidth-1:0] entry_port_q;
-  logic [     Entries-1:0][  MemTagWidth-1:0] entry_tag_q;
-  logic [     Entries-1:0][     AgeWidth-1:0] entry_age_q;
+  // Index of a one-hot entry vector, an OR tree per index bit
+  function automatic logic [EntryIdxWidth-1:0] entry_of(logic [Entries-1:0] onehot);
+    logic [EntryIdxWidth-1:0] index;
+    logic [      Entries-1:0] mask;
+    for (int b = 0; b < EntryIdxWidth; b++) begin
+      for (int e = 0; e < Entries; e++) mask[e] = ((e >> b) & 1) != 0;
+      index[b] = |(onehot & mask);
+    end
+    return index;
+  endfunction
 
-  // Head of each metadata port against the table
-  logic [NumMetaPorts-1:0][      Entries-1:0] meta_match;
+  // Lowest set bit alone, from a prefix OR in log depth
+  function automatic logic [Entries-1:0] lowest(logic [Entries-1:0] vector);
+    logic [Entries-1:0] below;
+    below = vector;
+    for (int shift = 1; shift < Entries; shift = shift * 2) below = below | (below << shift);
+    return vector & ~(below << 1);
+  endfunction
+
+  logic      [      Entries-1:0]                    entry_valid_q;
+  logic      [      Entries-1:0]                    entry_issued_q;
+  logic      [      Entries-1:0]                    entry_wait_q;
+  logic      [      Entries-1:0][EntryIdxWidth-1:0] entry_pred_q;
+  logic      [      Entries-1:0][   LevelWidth-1:0] entry_level_q;
+  logic      [      Entries-1:0][BlockIdxWidth-1:0] entry_index_q;
+  logic      [      Entries-1:0][MetaPortWidth-1:0] entry_port_q;
+  logic      [      Entries-1:0][  MemTagWidth-1:0] entry_tag_q;
+  logic      [      Entries-1:0][     AgeWidth-1:0] entry_age_q;
+
+  logic                                             intake_valid_q;
+  meta_req_t                                        intake_q;
+  logic      [MetaPortWidth-1:0]                    intake_port_q;
+
+  // Head of each port buffer against the intake register and the table
+  logic      [ NumMetaPorts-1:0][      Entries-1:0] meta_match;
+  logic      [ NumMetaPorts-1:0]                    intake_match;
 
   always_comb begin
     for (int p = 0; p < NumMetaPorts; p++) begin
@@ -79,7 +105,9 @@ module ime_mem_mst_wtab
         meta_match[p][e] = entry_valid_q[e] && (entry_level_q[e] == meta_req_i[p].level) &&
                            (entry_index_q[e] == meta_req_i[p].index);
       end
-      rd_blocked_o[p] = (meta_match[p] != '0);
+      intake_match[p] = intake_valid_q && (intake_q.level == meta_req_i[p].level) &&
+                        (intake_q.index == meta_req_i[p].index);
+      rd_blocked_o[p] = (meta_match[p] != '0) || intake_match[p];
     end
   end
 
@@ -88,9 +116,12 @@ module ime_mem_mst_wtab
   // ---------------------------------------------------------------------------------------
 
   logic      [ NumMetaPorts-1:0] meta_wr_req;
+  logic      [ NumMetaPorts-1:0] meta_wr_gnt;
   logic      [MetaPortWidth-1:0] meta_wr_idx;
   logic                          meta_wr_any;
+  logic                          intake_load;
   meta_req_t                     wr_in;
+  logic      [MetaPortWidth-1:0] wr_in_port;
   logic                          unused_wr_in_write;
   logic      [      Entries-1:0] wr_in_match;
   logic      [      Entries-1:0] wr_in_queued;
@@ -121,55 +152,72 @@ module ime_mem_mst_wtab
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (meta_wr_req),
-      .ack_i    (wr_take),
-      .gnt_o    (wr_gnt_o),
+      .ack_i    (intake_load),
+      .gnt_o    (meta_wr_gnt),
       .gnt_idx_o(meta_wr_idx),
       .valid_o  (meta_wr_any)
   );
 
-  assign wr_in              = meta_req_i[meta_wr_idx];
-  assign unused_wr_in_write = wr_in.write;
-  assign wr_in_match        = meta_match[meta_wr_idx];
+  // Intake register, refilled in the cycle its write goes into the table
+  assign intake_load = active_i && meta_wr_any && (!intake_valid_q || wr_take);
+  assign wr_pop_o    = intake_load ? meta_wr_gnt : '0;
 
-  // An entry being issued in this cycle can no longer be replaced
-  always_comb begin
-    for (int e = 0; e < Entries; e++) begin
-      wr_in_queued[e] = wr_in_match[e] && !entry_issued_q[e] &&
-                        !(w_take_meta && (w_issue_entry == EntryIdxWidth'(e)));
-      wr_in_flight[e] = wr_in_match[e] && !wr_in_queued[e];
-    end
-    wr_replace_idx = '0;
-    wr_flight_idx  = '0;
-    wr_free_idx    = '0;
-    wr_free_any    = 1'b0;
-    for (int e = Entries - 1; e >= 0; e--) begin
-      if (wr_in_queued[e]) wr_replace_idx = EntryIdxWidth'(e);
-      if (wr_in_flight[e]) wr_flight_idx = EntryIdxWidth'(e);
-      if (!entry_valid_q[e]) begin
-        wr_free_idx = EntryIdxWidth'(e);
-        wr_free_any = 1'b1;
-      end
-    end
-  end  // A write waits while a read of its address is in flight, a read granted in this cycle
-  // included. Memory may order a read and a write on different IDs either way, so only
-  // this keeps the read from returning the new content.
-  always_comb begin
-    wr_read_open = 1'b0;
-    for (int r = 0; r < Reads; r++) begin
-      if (read_valid_i[r] && read_level_i[r] == wr_in.level && read_index_i[r] == wr_in.index) begin
-        wr_read_open = 1'b1;
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      intake_valid_q <= 1'b0;
+      intake_port_q  <= '0;
+    end else if (intake_load) begin
+      intake_valid_q <= 1'b1;
+      intake_port_q  <= meta_wr_idx;
+    end else if (wr_take) begin
+      intake_valid_q <= 1'b0;
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (intake_load) intake_q <= meta_req_i[meta_wr_idx];
+  end
+
+  assign wr_in              = intake_q;
+  assign wr_in_port         = intake_port_q;
+  assign unused_wr_in_write = wr_in.write;
+
+  // An address has at most one queued and one issued entry, so both matches are one-hot
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      wr_in_match[e] = entry_valid_q[e] && (entry_level_q[e] == wr_in.level) &&
+                       (entry_index_q[e] == wr_in.index);
+      wr_in_queued[e] = wr_in_match[e] && !entry_issued_q[e];
+      wr_in_flight[e] = wr_in_match[e] && entry_issued_q[e];
+    end
+    wr_replace_idx = entry_of(wr_in_queued);
+    wr_flight_idx  = entry_of(wr_in_flight);
+    wr_free_idx    = entry_of(lowest(~entry_valid_q));
+    wr_free_any    = (entry_valid_q != '1);
+  end
+
+  // The intake write waits while a read of its address is in flight. Memory may order a read
+  // and a write on different IDs either way, so only this keeps the read from returning the
+  // new content. A read granted in the cycle the write is loaded shows up here one cycle later,
+  // before the write can leave, and from then on reads of that address are held off.
+  logic [Reads-1:0] read_hit;
+
+  always_comb begin
+    for (int r = 0; r < Reads; r++) begin
+      read_hit[r] = read_valid_i[r] && (read_level_i[r] == wr_in.level) &&
+                    (read_index_i[r] == wr_in.index);
+    end
+  end
+
+  assign wr_read_open = (read_hit != '0);
 
   // A replaced write is answered at once, its data can no longer reach memory
   assign wr_replace = (wr_in_queued != '0);
   assign replace_ack_ok = ack_in_ready[entry_port_q[wr_replace_idx]] &&
                           !ack_push_b[entry_port_q[wr_replace_idx]];
-  assign wr_take = active_i && meta_wr_any && !wr_read_open &&
+  assign wr_take = active_i && intake_valid_q && !wr_read_open &&
                    (wr_replace ? replace_ack_ok : wr_free_any);
   assign wr_alloc = wr_take && !wr_replace;
-  assign wr_take_o = wr_take;
 
   // ---------------------------------------------------------------------------------------
   // Issue
@@ -179,22 +227,23 @@ module ime_mem_mst_wtab
   logic [      Entries-1:0] entry_aged;
   logic                     aged_any;
   logic [EntryIdxWidth-1:0] aged_idx;
-  logic [      Entries-1:0] unused_entry_gnt;
+  logic [      Entries-1:0] entry_gnt;
   logic [EntryIdxWidth-1:0] entry_gnt_idx;
+  logic [EntryIdxWidth-1:0] unused_entry_gnt_idx;
   logic                     entry_any;
 
+  // A queued entry of the intake write's address is not issued, so the replace decision
+  // never waits for the issue choice of the same cycle
   always_comb begin
-    aged_any = 1'b0;
-    aged_idx = '0;
-    for (int e = Entries - 1; e >= 0; e--) begin
-      entry_ready[e] = entry_valid_q[e] && !entry_issued_q[e] && !entry_wait_q[e];
-      entry_aged[e]  = entry_ready[e] && (entry_age_q[e] == AgeWidth'(WriteBackAgeLimit));
-      if (entry_aged[e]) begin
-        aged_any = 1'b1;
-        aged_idx = EntryIdxWidth'(e);
-      end
+    for (int e = 0; e < Entries; e++) begin
+      entry_ready[e] = entry_valid_q[e] && !entry_issued_q[e] && !entry_wait_q[e] &&
+                       !(intake_valid_q && wr_in_match[e]);
+      entry_aged[e] = entry_ready[e] && (entry_age_q[e] == AgeWidth'(WriteBackAgeLimit));
     end
   end
+
+  assign aged_any = (entry_aged != '0);
+  assign aged_idx = entry_of(lowest(entry_aged));
 
   ime_rr_arb #(
       .N(Entries)
@@ -203,10 +252,12 @@ module ime_mem_mst_wtab
       .rst_ni   (rst_ni),
       .req_i    (entry_ready),
       .ack_i    (w_take_meta && !aged_any),
-      .gnt_o    (unused_entry_gnt),
-      .gnt_idx_o(entry_gnt_idx),
+      .gnt_o    (entry_gnt),
+      .gnt_idx_o(unused_entry_gnt_idx),
       .valid_o  (entry_any)
   );
+
+  assign entry_gnt_idx = entry_of(entry_gnt);
 
   // An aged metadata write first, then data writes, then metadata writes
   assign w_take_meta   = active_i && stage_free_i && (aged_any || (entry_any && !data_ready_i));
@@ -271,7 +322,7 @@ module ime_mem_mst_wtab
       end
 
       if (wr_take && wr_replace) begin
-        entry_port_q[wr_replace_idx] <= meta_wr_idx;
+        entry_port_q[wr_replace_idx] <= wr_in_port;
         entry_tag_q[wr_replace_idx]  <= wr_in.tag;
       end
 
@@ -280,7 +331,7 @@ module ime_mem_mst_wtab
         entry_issued_q[wr_free_idx] <= 1'b0;
         entry_level_q[wr_free_idx] <= wr_in.level;
         entry_index_q[wr_free_idx] <= wr_in.index;
-        entry_port_q[wr_free_idx] <= meta_wr_idx;
+        entry_port_q[wr_free_idx] <= wr_in_port;
         entry_tag_q[wr_free_idx] <= wr_in.tag;
         entry_age_q[wr_free_idx] <= '0;
         // Behind a write already on the bus, unless its B arrives now
@@ -336,7 +387,7 @@ module ime_mem_mst_wtab
     assign ack_index_o[p] = ack_out.index;
   end
 
-  assign idle_o = (entry_valid_q == '0);
+  assign idle_o = !intake_valid_q && (entry_valid_q == '0);
 
 `ifndef SYNTHESIS
   b_entry_in_use :
@@ -350,6 +401,13 @@ module ime_mem_mst_wtab
   no_write_over_open_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_take |-> !wr_read_open)
   else $error("ime_mem_mst_wtab write taken while a read of its address is in flight");
+
+  intake_held_until_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   intake_valid_q && !wr_take |=> intake_valid_q && $stable(
+      intake_q
+  ))
+  else $error("ime_mem_mst_wtab intake write changed before it went into the table");
 
   alloc_into_free_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_alloc |-> !entry_valid_q[wr_free_idx])

@@ -231,8 +231,23 @@ module tb_ime_mem_mst;
       if (u_dut.u_wtab.wr_take && u_dut.u_wtab.wr_replace) cov_replace++;
       if (u_dut.u_wtab.wr_alloc && u_dut.u_wtab.wr_in_flight != '0) cov_wait++;
       for (int p = 0; p < NumMeta; p++) begin
-        if (meta_valid[p] && !meta_req[p].write && u_dut.meta_rd_blocked[p]) cov_read_blocked++;
+        if (u_dut.head_valid_q[p] && !u_dut.head_q[p].write && u_dut.meta_rd_blocked[p]) begin
+          cov_read_blocked++;
+        end
       end
+    end
+  end
+
+  // A metadata ready comes from a register of the port's own buffer, so it may move only at
+  // a rising edge or in reset. The drivers change requests at the falling edge, where a ready
+  // that followed any port's request through logic would move as well.
+  realtime last_edge;
+
+  always @(posedge clk) last_edge = $realtime;
+
+  always @(meta_ready) begin
+    if (rst_n && $realtime != last_edge) begin
+      fail($sformatf("metadata ready changed between clock edges (%b)", meta_ready));
     end
   end
 
