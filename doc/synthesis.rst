@@ -271,8 +271,8 @@ Before the changes below, the same targets gave 141,421 cells and 12,098 flip-fl
 ime_aes and 42,539 cells and 2,705 flip-flops for ime_ghash in the small build. The
 reductions come from these changes:
 
-- The S-box is the Boyar and Peralta network of 32 ANDs and 83 XORs. The composite-field
-  S-box it replaces mapped to about 370 cells a byte.
+- The S-box is the depth-16 Boyar and Peralta network of 34 ANDs and 94 XORs. The
+  composite-field S-box it replaces mapped to about 370 cells a byte.
 - The CMAC message store has 16 slots a pipeline (8,192 bits), so it is built from 12
   ``fakeregfile_32x46`` macros instead of 4,096 flops.
 - The multiplier uses two levels of Karatsuba and passes one reduced 128-bit sum between

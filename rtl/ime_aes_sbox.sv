@@ -1,8 +1,8 @@
-// AES S-boxes for several bytes, as a shared gate network of 32 ANDs and 83 XORs
+// AES S-boxes for several bytes, as a shared gate network of 34 ANDs and 94 XORs
 
-// We use the published depth-16 circuit of Boyar and Peralta: a linear layer of 23 XORs
-// takes the byte into GF((2^4)^2) coordinates, a nonlinear middle of 32 ANDs and 30 XORs
-// inverts, and a linear layer of 30 XORs with four XNORs maps back and adds the affine
+// We use the published depth-16 circuit of Boyar and Peralta: a linear layer of 27 XORs
+// takes the byte into GF((2^4)^2) coordinates, a nonlinear middle of 34 ANDs and 29 XORs
+// inverts, and a linear layer of 38 XORs, four of them XNORs, maps back and adds the affine
 // constant. Bytes are bit-sliced (plane j holds bit j of every byte) so each gate below
 // works on all bytes at once. Keep the gates as written, because regrouping them by the
 // bit order of the byte loses the sharing that makes the network small.
