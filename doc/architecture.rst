@@ -462,9 +462,7 @@ pipelines it needs.
 
 Each pipeline stage holds one round. The S-boxes use the published depth-16 gate network
 of Boyar and Peralta (34 ANDs and 94 XORs and XNORs), which inverts in GF((2^4)^2) with
-its linear maps merged into shared XORs. Each byte of a round has its own S-box instance,
-so that synthesis merges the network with the rest of the round instead of keeping a
-16-byte S-box as a module of its own. Round keys of both keys are stored in flops and
+its linear maps merged into shared XORs. Round keys of both keys are stored in flops and
 expanded one round key a cycle when a key is loaded. The store of each key is a shift
 chain: every step shifts the new round key in at the top, and the two newest round keys
 feed the next step, so the store needs one enable and no write decode.

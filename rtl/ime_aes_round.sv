@@ -37,18 +37,17 @@ module ime_aes_round #(
     return result;
   endfunction
 
-  // SubBytes, one S-box instance a byte so that synthesis flattens it into the round. A
-  // single 16-byte instance is kept as its own module and maps to about 15 % more cells.
+  // SubBytes
   for (genvar n = 0; n < StateBytes; n++) begin : g_byte
     assign in_bytes[n] = state_i[BlockWidth-1-8*n-:8];
-
-    ime_aes_sbox #(
-        .Bytes(1)
-    ) u_sbox (
-        .data_i(in_bytes[n]),
-        .data_o(sub_bytes[n])
-    );
   end
+
+  ime_aes_sbox #(
+      .Bytes(StateBytes)
+  ) u_sbox (
+      .data_i(in_bytes),
+      .data_o(sub_bytes)
+  );
 
   // ShiftRows, row r rotates left by r columns
   always_comb begin
