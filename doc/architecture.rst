@@ -463,9 +463,7 @@ pipelines it needs.
 Each pipeline stage holds one round. The S-boxes use the published depth-16 gate network
 of Boyar and Peralta (34 ANDs and 94 XORs and XNORs), which inverts in GF((2^4)^2) with
 its linear maps merged into shared XORs. Round keys of both keys are stored in flops and
-expanded one round key a cycle when a key is loaded. The store of each key is a shift
-chain: every step shifts the new round key in at the top, and the two newest round keys
-feed the next step, so the store needs one enable and no write decode.
+expanded one round key a cycle when a key is loaded.
 
 GHASH over four ciphertext blocks and the length block is written as
 C1 H^5 + C2 H^4 + C3 H^3 + C4 H^2 + L H. H^2 to H^5 and L H are computed once when the

@@ -1,11 +1,9 @@
 // AES-256 key expansion and stored round keys for one key
 
 // A loaded key waits until no block under the old key is queued or in a pipeline, then
-// expands one round key a cycle. The round keys form a shift chain: each new one enters at
-// the top and the others move down, so after 15 steps round key r sits in place r and the
-// two newest always feed the next step. It then asks for one pipeline pass of the zero
-// block, and E_k(0) (H for the data key, L for CMAC) is kept next to the round keys. The key
-// counts as loaded only after that pass returns.
+// expands one round key a cycle into the store. It then asks for one pipeline pass of the
+// zero block, and E_k(0) (H for the data key, L for CMAC) is kept next to the round keys.
+// The key counts as loaded only after that pass returns.
 module ime_aes_keyexp #(
     localparam int unsigned Rounds = 14,
     localparam int unsigned BlockWidth = ime_pkg::BlockWidth,
@@ -40,25 +38,26 @@ module ime_aes_keyexp #(
   key_state_e state_d;
   logic [StepWidth-1:0] step_q;
   logic [StepWidth-1:0] step_d;
-  logic [KeyWidth-1:0] key_q;
+  logic [KeyWidth-1:0] roll_q;
+  logic [KeyWidth-1:0] roll_d;
   logic [Rounds:0][BlockWidth-1:0] round_keys_q;
   logic [BlockWidth-1:0] zero_enc_q;
   logic zero_enc_valid_q;
 
   logic [BlockWidth-1:0] older;
+  logic [BlockWidth-1:0] newer;
   logic [31:0] last_word;
   logic [31:0] sub_in;
   logic [31:0] sub_out;
   logic [7:0] rcon;
   logic [31:0] temp;
   logic [3:0][31:0] next_words;
-  logic [BlockWidth-1:0] entering;
-  logic shift;
   logic capture_zero;
 
-  // Next round key from the two before it, step_q is the number of the one being made
-  assign older = round_keys_q[Rounds-1];
-  assign last_word = round_keys_q[Rounds][31:0];
+  // Next round key from the two before it
+  assign older = roll_q[KeyWidth-1-:BlockWidth];
+  assign newer = roll_q[BlockWidth-1:0];
+  assign last_word = newer[31:0];
   assign sub_in = step_q[0] ? last_word : {last_word[23:0], last_word[31:24]};
 
   ime_aes_sbox #(
@@ -79,28 +78,23 @@ module ime_aes_keyexp #(
     next_words[0] = older[31:0] ^ next_words[1];
   end
 
-  // Round keys 0 and 1 are the two halves of the key
-  always_comb begin
-    unique case (step_q)
-      StepWidth'(0): entering = key_q[KeyWidth-1-:BlockWidth];
-      StepWidth'(1): entering = key_q[BlockWidth-1:0];
-      default:       entering = next_words;
-    endcase
-  end
-
   // Lifecycle
   always_comb begin
     state_d = state_q;
     step_d  = step_q;
+    roll_d  = roll_q;
     unique case (state_q)
       KeyWait: begin
         if (quiet_i) begin
           state_d = KeyExpand;
-          step_d  = '0;
+          step_d  = StepWidth'(1);
         end
       end
       KeyExpand: begin
         step_d = step_q + 1'b1;
+        if (step_q != StepWidth'(1)) begin
+          roll_d = {newer, next_words};
+        end
         if (step_q == StepWidth'(Rounds)) begin
           state_d = KeyZero;
         end
@@ -115,6 +109,7 @@ module ime_aes_keyexp #(
     endcase
     if (load_i) begin
       state_d = KeyWait;
+      roll_d  = key_i;
     end
   end
 
@@ -130,16 +125,18 @@ module ime_aes_keyexp #(
     end
   end
 
-  assign shift = (state_q == KeyExpand);
   assign capture_zero = (state_q == KeyZeroWait) && zero_done_i && !load_i;
 
   // Key material and round keys are data, loaded_o qualifies them
   always_ff @(posedge clk_i) begin
-    if (load_i) begin
-      key_q <= key_i;
-    end
-    if (shift) begin
-      round_keys_q <= {entering, round_keys_q[Rounds:1]};
+    roll_q <= roll_d;
+    if (state_q == KeyExpand) begin
+      if (step_q == StepWidth'(1)) begin
+        round_keys_q[0] <= older;
+        round_keys_q[1] <= newer;
+      end else begin
+        round_keys_q[step_q] <= next_words;
+      end
     end
     if (capture_zero) begin
       zero_enc_q <= zero_block_i;
@@ -163,7 +160,7 @@ module ime_aes_keyexp #(
 
   step_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q == KeyExpand) |-> (step_q <= StepWidth'(Rounds)))
+      (state_q == KeyExpand) |-> (step_q >= StepWidth'(1) && step_q <= StepWidth'(Rounds)))
   else $error("ime_aes_keyexp expansion step out of range");
 `endif
 
