@@ -460,8 +460,8 @@ a pipeline (64 jobs in the large build, 16 in the small one). A weighted arbiter
 re-encryption and recovery, so that no class starves and a sequential read stream gets the
 pipelines it needs.
 
-Each pipeline stage holds one round. The S-boxes use the published gate network of
-Boyar and Peralta (32 ANDs and 83 XORs, 16 gates deep), which inverts in GF((2^4)^2) with
+Each pipeline stage holds one round. The S-boxes use the published depth-16 gate network
+of Boyar and Peralta (34 ANDs and 94 XORs and XNORs), which inverts in GF((2^4)^2) with
 its linear maps merged into shared XORs. Round keys of both keys are stored in flops and
 expanded one round key a cycle when a key is loaded.
 
