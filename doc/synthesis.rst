@@ -38,6 +38,18 @@ an empty work folder, so its reports always match the sources it read. On a shar
 eight-core machine the units took from 4 minutes (``ime_ghash``, small) to 49 minutes
 (``ime_aes``, large), with at most 2.4 GB of memory.
 
+A whole build is synthesized in parallel jobs. The flow's front end elaborates the top
+once from the integrated file list, and every unit below ``ime_top``
+(``u_aes``, ``g_level[3].u_level`` and so on) becomes a job with the unit's module as its
+top. One more job takes the top's own logic, with the units as boxes. Each job runs the
+flow's synthesis step unchanged on its part of the elaborated design, in its own folder
+under ``build/syn/<build>/jobs/``, and ``SYN_JOBS`` jobs (4 by default) run at a time, the
+largest first. The flow then joins the job netlists into one netlist of the whole build
+and loads it, so the timing report covers the paths between units as well. The run stops
+if a job fails, or if a module of the joined netlist is missing, defined twice or left
+unused. ``synth_stat.txt`` holds the statistics of every job followed by the area of the
+whole build. ``make synth-block`` runs a unit in one process.
+
 A unit needs its own synthesis top because the configuration struct cannot be set from the
 command line. Each top instantiates the unit with ``CfgLarge`` or ``CfgSmall`` picked by a
 one-bit ``Small`` parameter, which the flow sets, and brings every port of the unit out

@@ -1,11 +1,12 @@
 # ASAP7 synthesis and timing in the stock OpenROAD flow
 
 # Each run goes to $(BUILD)/syn/<name>. A whole build, ime_top_small or ime_top_large, always
-# keeps its module hierarchy. A unit runs as <BLOCK>_<CFG>, with _hier when SYN_HIERARCHY=1
-# keeps its hierarchy too.
+# keeps its module hierarchy and is synthesized unit by unit, SYN_JOBS units at a time. A
+# unit runs as <BLOCK>_<CFG>, with _hier when SYN_HIERARCHY=1 keeps its hierarchy too.
 
 SYN_BUILD   := $(BUILD)/syn
 SYN_CORES   ?= 4
+SYN_JOBS    ?= 4
 SYN_HIERARCHY ?= 0
 # Every run maps with the flow's area script; SYN_ABC_AREA=0 takes its speed script
 SYN_ABC_AREA ?= 1
@@ -42,6 +43,11 @@ define syn_run
 	@$(SYN_FLOW) WORK_HOME=$(abspath $(SYN_BUILD)/$(1)/orfs) SYN_NAME=$(1) SYN_TOP=$(2) \
 	  SYN_FILES="$(3)" SYN_PARAMS="$(4)" SYN_HIERARCHY=$(5) synth > $(SYN_BUILD)/$(1)/flow.log 2>&1 || \
 	  { tail -n 30 $(SYN_BUILD)/$(1)/flow.log; echo "synth: $(1) failed in synthesis"; exit 1; }
+	$(call syn_report,$(1),$(2),$(3),$(4),$(5))
+endef
+
+# Timing and checks of a synthesized run, arguments as syn_run
+define syn_report
 	@$(SYN_FLOW) WORK_HOME=$(abspath $(SYN_BUILD)/$(1)/orfs) SYN_NAME=$(1) SYN_TOP=$(2) \
 	  SYN_FILES="$(3)" SYN_PARAMS="$(4)" SYN_HIERARCHY=$(5) SYN_REPORT_DIR=$(abspath $(SYN_BUILD)/$(1)) \
 	  RUN_SCRIPT=$(abspath syn/report.tcl) RUN_LOG_NAME_STEM=syn_report run \
@@ -82,9 +88,57 @@ synth: $(addprefix synth-,$(SYN_BUILDS))
 	  echo "synth: small build $$cells cells, target of under $(SYN_TARGET_CELLS) missed"; \
 	fi
 
+# A whole build is elaborated once by the flow, and split into one job for each unit below
+# ime_top and one for the top's own logic with the units as boxes. Each job runs the flow's
+# synthesis step on its own part of the elaborated design. The flow then joins the job
+# netlists, links them and loads the result, so timing covers the paths between units.
+# $(1) name, $(2) sources
+define syn_whole
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "synth: FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
+	@rm -rf $(SYN_BUILD)/$(1)
+	@mkdir -p $(SYN_BUILD)/$(1)/jobs
+	@echo "synth: $(1), log in $(SYN_BUILD)/$(1)/flow.log"
+	@$(SYN_FLOW) WORK_HOME=$(abspath $(SYN_BUILD)/$(1)/elab) SYN_NAME=$(1) SYN_TOP=$(1) \
+	  SYN_FILES="$(2)" SYN_HIERARCHY=1 do-yosys-canonicalize > $(SYN_BUILD)/$(1)/flow.log 2>&1 || \
+	  { tail -n 30 $(SYN_BUILD)/$(1)/flow.log; echo "synth: $(1) failed in elaboration"; exit 1; }
+	@$(PYTHON) syn/split.py $(SYN_BUILD)/$(1)/elab/results/asap7/$(1)/base/1_1_yosys_canonicalize.rtlil \
+	  $(1) $(abspath $(SYN_BUILD)/$(1)/jobs)
+	@$(YOSYS) -q -l $(SYN_BUILD)/$(1)/jobs/split.log -s $(SYN_BUILD)/$(1)/jobs/split.ys > /dev/null || \
+	  { tail -n 30 $(SYN_BUILD)/$(1)/jobs/split.log; echo "synth: $(1) failed to split"; exit 1; }
+
+	@# Jobs, largest first
+	@echo "synth: $(1), $$(wc -l < $(SYN_BUILD)/$(1)/jobs/jobs.txt) jobs, $(SYN_JOBS) at a time"
+	@cut -d " " -f 1,2 $(SYN_BUILD)/$(1)/jobs/jobs.txt | xargs -P $(SYN_JOBS) -n 2 sh -c ' \
+	  start=$$(date +%s); \
+	  $(SYN_FLOW) WORK_HOME=$(abspath $(SYN_BUILD)/$(1)/jobs)/$$0 SYN_NAME=$$0 SYN_TOP=$$1 \
+	    SYN_FILES="$(2)" SYN_HIERARCHY=1 do-yosys > $(SYN_BUILD)/$(1)/jobs/$$0/job.log 2>&1 && \
+	  echo "synth: $(1) job $$0 done in $$(( $$(date +%s) - start )) s" || \
+	  echo "synth: $(1) job $$0 failed, log in $(SYN_BUILD)/$(1)/jobs/$$0/job.log"' \
+	  | tee $(SYN_BUILD)/$(1)/jobs/status.txt
+	@! grep -q " failed" $(SYN_BUILD)/$(1)/jobs/status.txt || { echo "synth: $(1) failed in synthesis"; exit 1; }
+	@for job in $$(cut -d " " -f 1 $(SYN_BUILD)/$(1)/jobs/jobs.txt); do \
+	  test -s $(SYN_BUILD)/$(1)/jobs/$$job/results/asap7/$$job/base/1_2_yosys.v || \
+	    { echo "synth: $(1) job $$job wrote no netlist"; exit 1; }; \
+	done
+
+	@# Join, link and load
+	@mkdir -p $(SYN_BUILD)/$(1)/orfs/reports/asap7/$(1)/base
+	@$(PYTHON) syn/join.py $(1) $(SYN_BUILD)/$(1)/jobs $(SYN_BUILD)/$(1)/orfs/reports/asap7/$(1)/base/synth_stat.txt \
+	  | tee -a $(SYN_BUILD)/$(1)/flow.log; test $${PIPESTATUS[0]} -eq 0
+	@netlists=$$(awk '{ print "$(abspath $(SYN_BUILD)/$(1)/jobs)/" $$1 "/results/asap7/" $$1 "/base/1_2_yosys.v" }' \
+	  $(SYN_BUILD)/$(1)/jobs/jobs.txt); \
+	$(SYN_FLOW) WORK_HOME=$(abspath $(SYN_BUILD)/$(1)/orfs) SYN_NAME=$(1) SYN_TOP=$(1) SYN_FILES="$(2)" \
+	  SYN_HIERARCHY=1 SYNTH_NETLIST_FILES="$$netlists" synth >> $(SYN_BUILD)/$(1)/flow.log 2>&1 || \
+	  { tail -n 30 $(SYN_BUILD)/$(1)/flow.log; echo "synth: $(1) failed to load the joined netlist"; exit 1; }
+	@! grep "module .* not found" $(SYN_BUILD)/$(1)/orfs/logs/asap7/$(1)/base/1_synth.log || \
+	  { echo "synth: $(1) left modules unresolved in the link"; exit 1; }
+	$(call syn_report,$(1),$(1),$(2),,1)
+endef
+
 # The lists are read directly, as $(TOP_LIST) is not rebuilt when a unit list is added
 synth-small synth-large: synth-%:
-	$(call syn_run,ime_top_$*,ime_top_$*,$(call syn_sources,$(UNIT_LISTS) rtl/top.f),,1)
+	$(call syn_whole,ime_top_$*,$(call syn_sources,$(UNIT_LISTS) rtl/top.f))
 
 synth-block:
 	@test -n "$(BLOCK)" && test -n "$(SYN_LIST_$(BLOCK))" || \
