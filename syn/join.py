@@ -1,5 +1,4 @@
-"""Check the job netlists of a whole build before the flow joins them, and add up their
-Yosys statistics into one synth_stat.txt."""
+"""Check the job netlists of a whole build before the flow joins them, and sum their areas."""
 
 import re
 import sys

@@ -126,7 +126,7 @@ define syn_whole
 	@mkdir -p $(SYN_BUILD)/$(1)/orfs/reports/asap7/$(1)/base
 	@$(PYTHON) syn/join.py $(1) $(SYN_BUILD)/$(1)/jobs $(SYN_BUILD)/$(1)/orfs/reports/asap7/$(1)/base/synth_stat.txt \
 	  | tee -a $(SYN_BUILD)/$(1)/flow.log; test $${PIPESTATUS[0]} -eq 0
-	@netlists=$$(awk '{ print "$(abspath $(SYN_BUILD)/$(1)/jobs)/" $$1 "/results/asap7/" $$1 "/base/1_2_yosys.v" }' \
+	@netlists=$$(awk -v ORS=" " '{ print "$(abspath $(SYN_BUILD)/$(1)/jobs)/" $$1 "/results/asap7/" $$1 "/base/1_2_yosys.v" }' \
 	  $(SYN_BUILD)/$(1)/jobs/jobs.txt); \
 	$(SYN_FLOW) WORK_HOME=$(abspath $(SYN_BUILD)/$(1)/orfs) SYN_NAME=$(1) SYN_TOP=$(1) SYN_FILES="$(2)" \
 	  SYN_HIERARCHY=1 SYNTH_NETLIST_FILES="$$netlists" synth >> $(SYN_BUILD)/$(1)/flow.log 2>&1 || \
