@@ -1,11 +1,12 @@
 // Read side of the line data path
 //
 // A read asks ime_aes for its five blocks as soon as its counter is known and issues the
-// memory read at the AES grant, so its pads normally wait in RAM for the data. A line that
-// arrives with its pads ready while the check stage is free goes straight into that
-// stage, and any other line waits in RAM with its slot in a queue. The check stage
-// decrypts, hands the ciphertext to the GHASH read port and keeps the plaintext until the
-// answer is back, in request order.
+// memory read at the AES grant, so its pads normally wait in RAM for the data. Every line
+// is written to RAM as it arrives. A line with its pads ready takes the read register
+// when it is free, and any other line waits with its slot in a queue. The line in the
+// read register is read from RAM into the check stage, which decrypts, hands the
+// ciphertext to the GHASH read port and keeps the plaintext until the answer is back, in
+// request order.
 
 module ime_line_dp_rd #(
     parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge,
@@ -274,52 +275,51 @@ module ime_line_dp_rd #(
       .count_o    (unused_wait_count)
   );
 
-  // Check stage loading, the queue goes first and a new line may bypass it
-  logic                  check_valid_q;
-  logic                  check_fast_q;
-  slot_t                 check_slot_q;
-  block_t                check_cipher_q[DataBlocks];
-  logic   [TagWidth-1:0] check_user_q;
-  logic                  check_error_q;
-  logic                  check_advance;
-  logic                  check_free;
-  logic                  wait_ready;
-  logic                  arrival_ready;
-  logic                  load_wait;
-  logic                  load_arrival;
+  // Read register. We take the line into a flop before reading the RAMs, because its tag
+  // comes through a decode in ime_mem_mst and its pad check too late for the macro setup
+  // time. The queue goes first, and an arriving line with its pads in may bypass it.
+  logic  next_valid_q;
+  slot_t next_slot_q;
+  logic  next_free;
+  logic  check_valid_q;
+  slot_t check_slot_q;
+  logic  check_advance;
+  logic  check_free;
+  logic  wait_ready;
+  logic  arrival_ready;
+  logic  load_wait;
+  logic  load_arrival;
 
   assign check_free = !check_valid_q || check_advance;
+  assign ram_read = next_valid_q && check_free;
+  assign ram_read_slot = next_slot_q;
+  assign next_free = !next_valid_q || check_free;
+
   assign wait_ready = wait_valid && (pad_seen_q[wait_slot] == '1);
   assign arrival_ready = data_rsp_valid_i && (pad_seen_q[slot_t'(data_rsp_i.tag)] == '1);
-  assign load_wait = check_free && wait_ready;
-  assign load_arrival = check_free && !wait_ready && arrival_ready;
+  assign load_wait = next_free && wait_ready;
+  assign load_arrival = next_free && !wait_ready && arrival_ready;
   assign wait_push = data_rsp_valid_i && !load_arrival;
   assign wait_pop = load_wait;
 
-  // A stalled check stage reads its own slot again, so the RAM outputs stay put
-  assign ram_read = load_wait || load_arrival || check_valid_q;
-  assign ram_read_slot = load_wait ? wait_slot : load_arrival ? slot_t'(data_rsp_i.tag) :
-      check_slot_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      check_valid_q <= 1'b0;
-      check_fast_q  <= 1'b0;
-      check_slot_q  <= '0;
-    end else if (check_free) begin
-      check_valid_q <= load_wait || load_arrival;
-      check_fast_q  <= load_arrival;
-      check_slot_q  <= ram_read_slot;
+      next_valid_q <= 1'b0;
+      next_slot_q  <= '0;
+    end else if (next_free) begin
+      next_valid_q <= load_wait || load_arrival;
+      next_slot_q  <= load_wait ? wait_slot : slot_t'(data_rsp_i.tag);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (load_arrival) begin
-      for (int unsigned b = 0; b < DataBlocks; b++) begin
-        check_cipher_q[b] <= line_block(data_rsp_i.data, b);
-      end
-      check_user_q  <= data_rsp_i.user;
-      check_error_q <= data_rsp_i.error;
+  // Check stage, which holds the RAM outputs of its line by reading nothing else
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_q <= 1'b0;
+      check_slot_q  <= '0;
+    end else if (check_free) begin
+      check_valid_q <= next_valid_q;
+      check_slot_q  <= next_slot_q;
     end
   end
 
@@ -336,11 +336,11 @@ module ime_line_dp_rd #(
 
   always_comb begin
     for (int unsigned b = 0; b < DataBlocks; b++) begin
-      cipher[b]       = check_fast_q ? check_cipher_q[b] : cipher_stored[b];
+      cipher[b]       = cipher_stored[b];
       plain_blocks[b] = cipher[b] ^ pad_stored[b+1];
     end
-    line_user            = check_fast_q ? check_user_q : user_stored;
-    line_error           = check_fast_q ? check_error_q : error_stored;
+    line_user            = user_stored;
+    line_error           = error_stored;
 
     ghash_req_o          = '0;
     ghash_req_o.tag      = GhashTagWidth'(check_slot_q);
