@@ -396,22 +396,26 @@ module ime_reenc #(
       .count_o    (unused_wait_count)
   );
 
+  // Read register. The RAMs are read from a flop address and only into an empty check
+  // stage, because the GHASH ready comes through the port shared with recovery too late for
+  // the macro setup time. This costs a cycle a line, which the AES share hides.
+  logic    next_valid_q;
+  offset_t next_line_q;
+  logic    next_free;
+
   // Check stage, which sends the old ciphertext and then the new one to GHASH
   logic    check_valid_q;
   logic    check_phase_q;
   offset_t check_line_q;
-  logic    check_free;
   logic    check_advance;
   logic    result_space;
   logic    ghash_grant;
 
-  assign check_free = !check_valid_q || check_advance;
-  assign wait_pop = check_free && wait_valid &&
-                    (pad_count_q[wait_line] == PadCountWidth'(PadsPerLine));
-
-  // A stalled check stage reads its own line again, so the RAM outputs stay put
-  assign ram_read = wait_pop || check_valid_q;
-  assign ram_line = wait_pop ? wait_line : check_line_q;
+  assign ram_read  = next_valid_q && !check_valid_q;
+  assign ram_line  = next_line_q;
+  assign next_free = !next_valid_q || !check_valid_q;
+  assign wait_pop  = next_free && wait_valid &&
+                     (pad_count_q[wait_line] == PadCountWidth'(PadsPerLine));
 
   assign ghash_req_valid_o = check_valid_q && (check_phase_q || result_space);
   assign ghash_grant = ghash_req_valid_o && ghash_req_ready_i;
@@ -419,13 +423,21 @@ module ime_reenc #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      next_valid_q  <= 1'b0;
+      next_line_q   <= '0;
       check_valid_q <= 1'b0;
       check_phase_q <= 1'b0;
       check_line_q  <= '0;
     end else begin
-      if (check_free) begin
-        check_valid_q <= wait_pop;
-        check_line_q  <= wait_line;
+      if (next_free) begin
+        next_valid_q <= wait_pop;
+        next_line_q  <= wait_line;
+      end
+      if (ram_read) begin
+        check_valid_q <= 1'b1;
+        check_line_q  <= next_line_q;
+      end else if (check_advance) begin
+        check_valid_q <= 1'b0;
       end
       if (ghash_grant) check_phase_q <= !check_phase_q;
     end
