@@ -960,7 +960,7 @@ the normal rule.
      - A page in progress completes and is committed. No page starts after it, and a
        write that waits for an overflowing page gets SLVERR
 
-With the AES pipelines to itself and a memory latency of 100 cycles, a page takes about 380
+With the AES pipelines to itself and a memory latency of 100 cycles, a page takes about 410
 cycles in the large build and 850 in the small build from the hand-off to the end of its
 last write. The drain bound counts at most 1,024 cycles in the large build and 1,536 in
 the small build for one page. This holds while re-encryption wins at least one AES grant in
