@@ -95,10 +95,14 @@ arbiter, not before. Pads therefore finish long before a 100-cycle memory answer
 when the pipelines are the bottleneck, and a line never waits for its pads after its data
 lands.
 
-When the last beat arrives, the ciphertext is xored with the pads and the four GHASH
-products start on ime_ghash. The sum, the mask and the compare follow, and only a line
-whose tag matches is written to the reorder buffer. The budget from the last memory beat
-to the first host beat is 16 cycles in both builds, and about 8 are used.
+When the last beat arrives, the line is written to RAM beside its pads, and both are read
+back in the next cycle from a registered slot. The macros' setup time leaves no room to
+decode the response tag and read in the same cycle. The ciphertext is then xored with the
+pads and the four GHASH products start on ime_ghash. The sum, the mask and the compare
+follow, and only a line whose tag matches is written to the reorder buffer. The budget
+from the last memory beat to the first host beat is 16 cycles in both builds. The large
+build takes 13 and the small build 16, because its single multiplier needs four cycles for
+the products of a line.
 
 A counter miss waits for its verification chain (below). Its pads may be computed from
 the unverified counter, because pads never leave the engine.
@@ -368,7 +372,11 @@ follows that grant, and the new pads are asked for right after. When the data an
 blocks are in, one stage forms the new ciphertext as C xor P_old xor P_new and sends the
 old and the new ciphertext to the GHASH recovery port. A line whose old tag matches is
 written with the new tag, and its B marks the line moved and releases its lock. Lines
-therefore overlap freely, and only the AES share and the memory latency set the page time.
+therefore overlap freely, and the AES share and the memory latency set the page time.
+The stage reads its line from RAM only when it is empty, so that the macro address comes
+from a flop, and it takes a line every three cycles at best. That is slower than the 2.5
+cycles of ten blocks on four pipelines, but only while re-encryption has the pipelines to
+itself.
 
 The moved bitmap goes to the line data path. A read answered from the old block (its
 major is the old one) of a moved line is decrypted under (major+1, 0). Once all 64 lines
@@ -523,8 +531,8 @@ Budgets
      - About 380 cycles on a counter miss, so 64 writes sustain about 0.16 lines a cycle
      -
    * - Read check latency
-     - GHASH 3, sum 1, compare 1, buffer 2, output 1, about 8 cycles, with pads ready
-       because the read is issued at the pad grant
+     - Read register 1, GHASH 3, sum 1, compare 1, buffer 2, output 1, about 9 cycles,
+       with pads ready because the read is issued at the pad grant
      - At most 16 cycles
    * - Drain, large build
      - 64 live chains of at most 10 hashes each, of which at most 16 miss level 1, one
