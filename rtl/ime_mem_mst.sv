@@ -88,17 +88,6 @@ module ime_mem_mst
     return index;
   endfunction
 
-  // Index of a one-hot port vector, an OR tree per index bit
-  function automatic logic [MetaPortWidth-1:0] port_of(logic [NumMetaPorts-1:0] onehot);
-    logic [MetaPortWidth-1:0] index;
-    logic [ NumMetaPorts-1:0] mask;
-    for (int b = 0; b < MetaPortWidth; b++) begin
-      for (int p = 0; p < NumMetaPorts; p++) mask[p] = ((p >> b) & 1) != 0;
-      index[b] = |(onehot & mask);
-    end
-    return index;
-  endfunction
-
   typedef struct packed {
     logic [MemIdWidth-1:0] id;
     axi_resp_e             resp;
@@ -263,7 +252,6 @@ module ime_mem_mst
   logic      [ NumMetaPorts-1:0]                  meta_rd_req;
   logic      [ NumMetaPorts-1:0]                  meta_rd_gnt;
   logic      [MetaPortWidth-1:0]                  meta_rd_idx;
-  logic      [MetaPortWidth-1:0]                  unused_meta_rd_idx;
   logic                                           meta_rd_any;
   logic      [ NumDataPorts-1:0]                  data_rd_gnt;
   logic      [DataPortWidth-1:0]                  data_rd_idx;
@@ -296,11 +284,9 @@ module ime_mem_mst
       .req_i    (meta_rd_req),
       .ack_i    (ar_take_meta),
       .gnt_o    (meta_rd_gnt),
-      .gnt_idx_o(unused_meta_rd_idx),
+      .gnt_idx_o(meta_rd_idx),
       .valid_o  (meta_rd_any)
   );
-
-  assign meta_rd_idx = port_of(meta_rd_gnt);
 
   // One data port needs no arbiter
   if (NumDataPorts > 1) begin : g_data_rd_arb

@@ -26,10 +26,13 @@ module ime_rr_arb #(
   assign gnt_o      = (masked_req != '0) ? masked_gnt : plain_gnt;
   assign valid_o    = (req_i != '0);
 
+  // The grant is one-hot, so each index bit is an OR of the grants that have it set
   always_comb begin
     gnt_idx_o = '0;
-    for (int unsigned i = 0; i < N; i++) begin
-      if (gnt_o[i]) gnt_idx_o = IdxWidth'(i);
+    for (int unsigned b = 0; b < IdxWidth; b++) begin
+      for (int unsigned i = 0; i < N; i++) begin
+        if (((i >> b) & 1) != 0) gnt_idx_o[b] = gnt_idx_o[b] | gnt_o[i];
+      end
     end
   end
 
