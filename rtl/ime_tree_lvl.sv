@@ -345,7 +345,6 @@ module ime_tree_lvl
   /* verilator lint_on UNUSEDSIGNAL */
   logic       pop_ready;
   node_t      pop_node_next;
-  logic       pop_needs_write;
 
   assign pop_entry = buf_entries[buf_head];
 
@@ -381,7 +380,9 @@ module ime_tree_lvl
   always_comb begin
     op = OpNone;
     if (!finish_busy) begin
-      if (pop_ready && !(pop_needs_write && write_busy)) begin
+      // A pop waits for a free write-back register whether or not it will need it, because
+      // its victim is only known at the end of this cycle
+      if (pop_ready && !write_busy) begin
         op = OpPop;
       end else if (check_found && !hash_pending) begin
         op = OpCheck;
@@ -471,7 +472,6 @@ module ime_tree_lvl
       .pop_data_i         (buf_data[buf_head]),
       .view_node_o        (view_node),
       .view_pinned_i      (view_pinned),
-      .pop_needs_write_o  (pop_needs_write),
       .submit_node_i      (submit_node),
       .submit_node_next_i (submit_node_next),
       .submit_buf_hit_i   (submit_buf_hit),
@@ -619,7 +619,7 @@ module ime_tree_lvl
       .release_valid_i     (release_valid_i && !release_i.early),
       .release_seq_i       (release_i.seq),
       .pop_ready_o         (pop_ready),
-      .pop_i               (op == OpPop),
+      .pop_i               (finish_q.kind == FinPop),
       .check_expect_valid_o(check_expect_push),
       .check_expect_o      (check_expect),
       .result_valid_i      (hash_rsp_valid_i && hash_rsp_check),

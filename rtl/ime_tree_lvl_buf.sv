@@ -2,9 +2,11 @@
 
 // A ring of node versions in allocation order. An entry is allocated at intake, loaded by
 // its fetch, made ready once its check job is out, and popped from the head when the
-// verifier releases its seq. Lookups by node return the newest entry, scanning from the head
-// so that the last match wins. The buffer also forms the check and expect records of the
-// fetched nodes it holds.
+// verifier releases its seq. Each entry carries a newest flag, cleared when a later entry
+// of its node is allocated, so a lookup by node is a one-hot OR of matches. An age matrix
+// picks the oldest loaded entry, and the head's release is decided a cycle ahead for every
+// entry, so no lookup depends on the head pointer. The buffer also forms the check and
+// expect records of the fetched nodes it holds.
 module ime_tree_lvl_buf
   import ime_pkg::*;
   import ime_tree_lvl_pkg::*;
@@ -103,38 +105,45 @@ module ime_tree_lvl_buf
   assign full_o    = (buf_count_q == (IdxWidth + 1)'(Entries));
 
   // Lookups
+  logic [Entries-1:0] buf_newest_q;
+
   always_comb begin
     for (int unsigned f = 0; f < Finds; f++) begin
-      find_hit_o[f] = 1'b0;
-      find_idx_o[f] = '0;
+      logic [Entries-1:0] match;
       for (int unsigned i = 0; i < Entries; i++) begin
-        idx_t position;
-        position = buf_head_q + idx_t'(i);
-        if (buf_valid_q[position] && buf_q[position].node == find_node_i[f]) begin
-          find_hit_o[f] = 1'b1;
-          find_idx_o[f] = position;
-        end
+        match[i] = buf_valid_q[i] && buf_newest_q[i] && (buf_q[i].node == find_node_i[f]);
       end
+      find_hit_o[f] = |match;
+      find_idx_o[f] = idx_t'(onehot_index(pick_t'(match)));
     end
   end
 
+  // older_q[i][j] is set while entry i was allocated before entry j
+  logic [Entries-1:0][Entries-1:0] older_q;
+  logic [Entries-1:0]              loaded;
+  logic [Entries-1:0]              check_pick;
+
   always_comb begin
-    check_found_o = 1'b0;
-    check_idx_o   = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      idx_t position;
-      position = buf_head_q + idx_t'(i);
-      if (buf_valid_q[position] && buf_q[position].state == BufLoaded) begin
-        check_found_o = 1'b1;
-        check_idx_o   = position;
-      end
+    for (int unsigned i = 0; i < Entries; i++) begin
+      loaded[i] = buf_valid_q[i] && (buf_q[i].state == BufLoaded);
     end
+    for (int unsigned i = 0; i < Entries; i++) begin
+      logic [Entries-1:0] older_loaded;
+      for (int unsigned j = 0; j < Entries; j++) older_loaded[j] = loaded[j] && older_q[j][i];
+      check_pick[i] = loaded[i] && (older_loaded == '0);
+    end
+    check_found_o = |loaded;
+    check_idx_o   = idx_t'(onehot_index(pick_t'(check_pick)));
   end
 
   // Release
-  assign pop_ready_o = buf_valid_q[buf_head_q] && released_q && seq_le(
-      buf_q[buf_head_q].seq, released_seq_q
-  );
+  logic                released_next;
+  logic [SeqWidth-1:0] released_seq_next;
+  logic [ Entries-1:0] releasable_q;
+
+  assign released_next     = released_q || release_valid_i;
+  assign released_seq_next = release_valid_i ? release_seq_i : released_seq_q;
+  assign pop_ready_o       = releasable_q[buf_head_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,6 +152,21 @@ module ime_tree_lvl_buf
     end else if (release_valid_i) begin
       released_q     <= 1'b1;
       released_seq_q <= release_seq_i;
+    end
+  end
+
+  // An entry allocated or merged into takes the seq of a chain that has only just been taken
+  // in, which cannot have been released yet, so its flag is simply cleared.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      releasable_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < Entries; i++) begin
+        releasable_q[i] <= buf_valid_q[i] && released_next &&
+                           seq_le(buf_q[i].seq, released_seq_next);
+      end
+      if (merge_i) releasable_q[source_idx_i] <= 1'b0;
+      else if (alloc_i) releasable_q[buf_tail_q] <= 1'b0;
     end
   end
 
@@ -166,10 +190,12 @@ module ime_tree_lvl_buf
   // Entry state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      buf_valid_q <= '0;
-      buf_head_q  <= '0;
-      buf_tail_q  <= '0;
-      buf_count_q <= '0;
+      buf_valid_q  <= '0;
+      buf_newest_q <= '0;
+      older_q      <= '0;
+      buf_head_q   <= '0;
+      buf_tail_q   <= '0;
+      buf_count_q  <= '0;
       for (int unsigned i = 0; i < Entries; i++) buf_q[i] <= '0;
     end else begin
       if (fetch_valid_i) begin
@@ -181,9 +207,15 @@ module ime_tree_lvl_buf
         buf_q[source_idx_i].seq   <= update_seq_i;
         buf_q[source_idx_i].dirty <= 1'b1;
       end else if (alloc_i) begin
-        buf_valid_q[buf_tail_q] <= 1'b1;
-        buf_q[buf_tail_q]       <= alloc_entry_i;
-        buf_tail_q              <= buf_tail_q + 1'b1;
+        buf_valid_q[buf_tail_q]  <= 1'b1;
+        buf_q[buf_tail_q]        <= alloc_entry_i;
+        buf_tail_q               <= buf_tail_q + 1'b1;
+        buf_newest_q[buf_tail_q] <= 1'b1;
+        if (source_hit_i) buf_newest_q[source_idx_i] <= 1'b0;
+        for (int unsigned j = 0; j < Entries; j++) begin
+          older_q[j][buf_tail_q] <= (idx_t'(j) != buf_tail_q);
+          older_q[buf_tail_q][j] <= 1'b0;
+        end
       end
 
       if (check_i) buf_q[check_idx_o].state <= BufReady;
@@ -270,6 +302,54 @@ module ime_tree_lvl_buf
   seal_live_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) seal_i |-> buf_valid_q[seal_idx_i])
   else $error("ime_tree_lvl_buf job submitted on an empty entry");
+
+  // Reference lookups by a scan from the head, the last match winning
+  function automatic logic [IdxWidth:0] scan_newest(logic [NodeWidth-1:0] node);
+    logic [IdxWidth:0] found;
+    found = '0;
+    for (int unsigned i = 0; i < Entries; i++) begin
+      idx_t position;
+      position = buf_head_q + idx_t'(i);
+      if (buf_valid_q[position] && buf_q[position].node == node) found = {1'b1, position};
+    end
+    return found;
+  endfunction
+
+  function automatic logic [IdxWidth:0] scan_oldest_loaded();
+    logic [IdxWidth:0] found;
+    found = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      idx_t position;
+      position = buf_head_q + idx_t'(i);
+      if (buf_valid_q[position] && buf_q[position].state == BufLoaded) found = {1'b1, position};
+    end
+    return found;
+  endfunction
+
+  function automatic logic finds_match_scan();
+    logic match;
+    match = 1'b1;
+    for (int unsigned f = 0; f < Finds; f++) begin
+      if ({find_hit_o[f], find_hit_o[f] ? find_idx_o[f] : idx_t'(0)} != scan_newest(find_node_i[f])) begin
+        match = 1'b0;
+      end
+    end
+    return match;
+  endfunction
+
+  newest_lookup_matches_scan :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) finds_match_scan())
+  else $error("ime_tree_lvl_buf newest flags disagree with a scan from the head");
+
+  oldest_loaded_matches_scan :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   {check_found_o, check_found_o ? check_idx_o : idx_t'(0)} == scan_oldest_loaded())
+  else $error("ime_tree_lvl_buf age matrix disagrees with a scan from the head");
+
+  release_matches_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_ready_o == (buf_valid_q[buf_head_q] &&
+                   released_q && seq_le(buf_q[buf_head_q].seq, released_seq_q)))
+  else $error("ime_tree_lvl_buf release decided a cycle ahead differs from the head's");
 
   count_matches_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(buf_count_q) == 32'($countones(

@@ -6,6 +6,7 @@
 // a register until ime_aes takes it.
 module ime_tree_lvl_jobs
   import ime_pkg::*;
+  import ime_tree_lvl_pkg::*;
 #(
     parameter int unsigned Level = 1,
     parameter int unsigned Slots = 8,
@@ -86,52 +87,50 @@ module ime_tree_lvl_jobs
   assign active_o = slot_active;
   assign slots_o  = slot_q;
 
+  // Every search below is a parallel reduction over its vector, not a loop of muxes
   always_comb begin
-    slot_active = '0;
-    for (int unsigned q = 0; q < QueueDepth; q++) begin
-      if (chain_valid_i[q] && chain_entries_i[q].update) begin
-        slot_active[chain_entries_i[q].slot] = 1'b1;
-      end
-    end
     for (int unsigned s = 0; s < Slots; s++) begin
-      if (slot_q[s].job || slot_q[s].waiting) slot_active[s] = 1'b1;
+      logic [QueueDepth-1:0] named;
+      for (int unsigned q = 0; q < QueueDepth; q++) begin
+        named[q] = chain_valid_i[q] && chain_entries_i[q].update &&
+                   (chain_entries_i[q].slot == slot_idx_t'(s));
+      end
+      slot_active[s] = (|named) || slot_q[s].job || slot_q[s].waiting;
     end
   end
 
   // Lookups
+  logic [Slots-1:0] query_match;
+
   always_comb begin
-    query_hit_o  = '0;
-    query_slot_o = '0;
     for (int unsigned n = 0; n < Queries; n++) begin
+      logic [Slots-1:0] match;
       for (int unsigned s = 0; s < Slots; s++) begin
-        if (slot_active[s] && slot_q[s].node == query_node_i[n]) begin
-          query_hit_o[n] = 1'b1;
-          if (n == 0) query_slot_o = slot_idx_t'(s);
-        end
+        match[s] = slot_active[s] && (slot_q[s].node == query_node_i[n]);
       end
+      query_hit_o[n] = |match;
+      if (n == 0) query_match = match;
     end
+    query_slot_o = slot_idx_t'(onehot_index(pick_t'(query_match)));
+  end
+
+  logic [Slots-1:0] slot_idle;
+  logic [Slots-1:0] free_pick;
+  logic [Slots-1:0] submit_ready;
+  logic [Slots-1:0] submit_pick;
+
+  always_comb begin
+    slot_idle   = ~slot_active;
+    free_pick   = Slots'(first_one(pick_t'(slot_idle)));
+    free_o      = |slot_idle;
+    free_slot_o = slot_idx_t'(onehot_index(pick_t'(free_pick)));
   end
 
   always_comb begin
-    free_o      = 1'b0;
-    free_slot_o = '0;
-    for (int s = Slots - 1; s >= 0; s--) begin
-      if (!slot_active[s]) begin
-        free_o      = 1'b1;
-        free_slot_o = slot_idx_t'(s);
-      end
-    end
-  end
-
-  always_comb begin
-    submit_found_o = 1'b0;
-    submit_slot = '0;
-    for (int s = Slots - 1; s >= 0; s--) begin
-      if (slot_q[s].waiting && !slot_q[s].job) begin
-        submit_found_o = 1'b1;
-        submit_slot = slot_idx_t'(s);
-      end
-    end
+    for (int unsigned s = 0; s < Slots; s++) submit_ready[s] = slot_q[s].waiting && !slot_q[s].job;
+    submit_pick    = Slots'(first_one(pick_t'(submit_ready)));
+    submit_found_o = |submit_ready;
+    submit_slot    = slot_idx_t'(onehot_index(pick_t'(submit_pick)));
     submit_node_o  = slot_q[submit_slot].node;
     submit_chain_o = slot_q[submit_slot].waiter;
   end
@@ -169,11 +168,10 @@ module ime_tree_lvl_jobs
 
   // Submit node of the next cycle, for the tag read a cycle ahead
   always_comb begin
-    slot_idx_t next_slot;
-    next_slot = '0;
-    for (int s = Slots - 1; s >= 0; s--) begin
-      if (slot_d[s].waiting && !slot_d[s].job) next_slot = slot_idx_t'(s);
-    end
+    logic [Slots-1:0] next_ready;
+    slot_idx_t        next_slot;
+    for (int unsigned s = 0; s < Slots; s++) next_ready[s] = slot_d[s].waiting && !slot_d[s].job;
+    next_slot          = slot_idx_t'(onehot_index(first_one(pick_t'(next_ready))));
     submit_node_next_o = slot_d[next_slot].node;
   end
 

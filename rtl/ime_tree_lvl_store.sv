@@ -2,8 +2,10 @@
 
 // The level's central operation drives the tags and the one-read one-write node store.
 // An operation that reads the store leaves its work in the finish register for the next
-// cycle, when the read data is there. Dirty victims and flushed lines go to memory through
-// ime_tree_lvl_mem, which also issues the node fetches.
+// cycle, when the read data is there. A pop chooses its way in its own cycle and registers
+// it, and writes the tags and the store in the next, so the victim choice never reaches the
+// store's addresses. Dirty victims and flushed lines go to memory through ime_tree_lvl_mem,
+// which also issues the node fetches.
 module ime_tree_lvl_store
   import ime_pkg::*;
   import ime_tree_lvl_pkg::*;
@@ -47,7 +49,6 @@ module ime_tree_lvl_store
     input  tree_node_t                                    pop_data_i,
     output logic       [         Ways-1:0][NodeWidth-1:0] view_node_o,
     input  logic       [         Ways-1:0]                view_pinned_i,
-    output logic                                          pop_needs_write_o,
     // Job submission on a cached node
     input  logic       [    NodeWidth-1:0]                submit_node_i,
     input  logic       [    NodeWidth-1:0]                submit_node_next_i,
@@ -197,14 +198,29 @@ module ime_tree_lvl_store
   // Victim of a pop
   // ---------------------------------------------------------------------------------------
 
-  logic pop_hit;
-  logic pop_has_victim;
-  way_t pop_victim;
-  logic pop_victim_dirty;
-  logic pop_to_memory;
+  // Way chosen in the pop's first cycle. Nothing else runs before its second cycle, so the
+  // tags and pins it saw still hold then. A probe in between is answered from the tags after
+  // the write, so evicting its node is still seen correctly.
+  typedef struct packed {
+    logic  hit;
+    logic  to_memory;
+    way_t  way;
+    logic  victim_dirty;
+    node_t victim_node;
+    logic  dirty;
+  } pop_plan_t;
 
-  assign pop_hit  = lookup_hit[LookPop];
-  assign view_set = set_of(pop_node_i);
+  logic      pop_hit;
+  logic      pop_has_victim;
+  way_t      pop_victim;
+  logic      pop_victim_dirty;
+  logic      pop_to_memory;
+  logic      pop_commit;
+  pop_plan_t pop_plan_q;
+
+  assign pop_hit    = lookup_hit[LookPop];
+  assign view_set   = set_of(pop_node_i);
+  assign pop_commit = (finish_q.kind == FinPop);
 
   always_comb begin
     // An invalid way first, then the first unpinned way from the rotating pointer
@@ -226,13 +242,26 @@ module ime_tree_lvl_store
     end
     pop_victim_dirty  = view_valid[pop_victim] && view_dirty[pop_victim];
     pop_to_memory     = !pop_hit && !pop_has_victim;
-    pop_needs_write_o = !pop_hit && (pop_to_memory ? pop_dirty_i : pop_victim_dirty);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_plan_q <= '0;
+    end else if (op_i == OpPop) begin
+      pop_plan_q.hit          <= pop_hit;
+      pop_plan_q.to_memory    <= pop_to_memory;
+      pop_plan_q.way          <= pop_hit ? lookup_way[LookPop] : pop_victim;
+      pop_plan_q.victim_dirty <= !pop_hit && !pop_to_memory && pop_victim_dirty;
+      pop_plan_q.victim_node  <= view_node[pop_victim];
+      pop_plan_q.dirty        <= pop_hit ? (view_dirty[lookup_way[LookPop]] || pop_dirty_i) :
+                                           pop_dirty_i;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       victim_ptr_q <= '0;
-    end else if (op_i == OpPop && !pop_hit && !pop_to_memory) begin
+    end else if (pop_commit && !pop_plan_q.hit && !pop_plan_q.to_memory) begin
       victim_ptr_q <= way_after(victim_ptr_q, 1);
     end
   end
@@ -268,28 +297,6 @@ module ime_tree_lvl_store
           tag_dirty                = 1'b1;
         end
       end
-      OpPop: begin
-        tag_node    = pop_node_i;
-        tag_set     = set_of(pop_node_i);
-        store_wdata = pop_data_i;
-        if (pop_hit) begin
-          tag_we      = 1'b1;
-          tag_way     = lookup_way[LookPop];
-          tag_dirty   = view_dirty[lookup_way[LookPop]] || pop_dirty_i;
-          store_waddr = line_of(pop_node_i, lookup_way[LookPop]);
-          store_we    = '1;
-        end else if (!pop_to_memory) begin
-          // The victim is read in the cycle it is overwritten, which returns the old line
-          tag_we      = 1'b1;
-          tag_new     = 1'b1;
-          tag_way     = pop_victim;
-          tag_dirty   = pop_dirty_i;
-          store_waddr = line_of(pop_node_i, pop_victim);
-          store_raddr = line_of(pop_node_i, pop_victim);
-          store_we    = '1;
-          store_re    = pop_victim_dirty;
-        end
-      end
       OpSubmit: begin
         store_raddr = line_of(submit_node_i, lookup_way[LookSubmit]);
         store_re    = !submit_buf_hit_i;
@@ -305,6 +312,22 @@ module ime_tree_lvl_store
       end
       default: ;
     endcase
+
+    // Second cycle of a pop, while no operation runs
+    if (pop_commit && !pop_plan_q.to_memory) begin
+      tag_we      = 1'b1;
+      tag_new     = !pop_plan_q.hit;
+      tag_set     = set_of(pop_node_i);
+      tag_way     = pop_plan_q.way;
+      tag_node    = pop_node_i;
+      tag_dirty   = pop_plan_q.dirty;
+      store_we    = '1;
+      store_waddr = line_of(pop_node_i, pop_plan_q.way);
+      store_wdata = pop_data_i;
+      // The victim is read in the cycle it is overwritten, which returns the old line
+      store_raddr = line_of(pop_node_i, pop_plan_q.way);
+      store_re    = pop_plan_q.victim_dirty;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -324,10 +347,7 @@ module ime_tree_lvl_store
           end
         end
         OpPop: begin
-          if (!pop_hit && !pop_to_memory && pop_victim_dirty) begin
-            finish_q.kind <= FinWriteBack;
-            finish_q.node <= view_node[pop_victim];
-          end
+          finish_q.kind <= FinPop;
         end
         OpSubmit: begin
           if (!submit_buf_hit_i) begin
@@ -344,6 +364,10 @@ module ime_tree_lvl_store
         end
         default: ;
       endcase
+      if (pop_commit && pop_plan_q.victim_dirty) begin
+        finish_q.kind <= FinWriteBack;
+        finish_q.node <= pop_plan_q.victim_node;
+      end
     end
   end
 
@@ -366,7 +390,7 @@ module ime_tree_lvl_store
     write_valid = 1'b0;
     write_node  = finish_q.node;
     write_data  = store_rdata;
-    if (op_i == OpPop && pop_to_memory && pop_dirty_i) begin
+    if (pop_commit && pop_plan_q.to_memory && pop_plan_q.dirty) begin
       write_valid = 1'b1;
       write_node  = pop_node_i;
       write_data  = pop_data_i;
@@ -435,8 +459,14 @@ module ime_tree_lvl_store
 `ifndef SYNTHESIS
   pop_write_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (op_i == OpPop) && pop_needs_write_o |-> !write_busy)
+                   pop_commit && (pop_plan_q.to_memory ? pop_plan_q.dirty : pop_plan_q.victim_dirty)
+                   |-> !write_busy)
   else $error("ime_tree_lvl_store pop wrote back while the write-back register was full");
+
+  pop_plan_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pop_commit |-> pop_hit == pop_plan_q.hit && (!pop_hit || lookup_way[LookPop] == pop_plan_q.way))
+  else $error("ime_tree_lvl_store pop lookup changed between its two cycles");
 
   flush_step_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
