@@ -1,8 +1,9 @@
 // Node cache of one tree level: tags, valid and dirty bits, node data in one RAM per entry
 
 // Valid and dirty bits are flops. A tag array over RamMinBits goes into ime_ram_1r1w, one
-// copy per read port, all written together, and every port reads one cycle ahead from the
-// node its lookup register will hold next, so each lookup still answers in its own cycle.
+// copy per read port, all written together, and a smaller one stays in flops. Either way
+// every port reads one cycle ahead from the node its lookup register will hold next, so each
+// lookup still answers in its own cycle.
 // Only a pop into a victim way changes a tag, and it rewrites the whole set from the pop
 // port's row. A port that read the set being written takes the written row from a bypass
 // register instead of the RAM, so the RAM's read-during-write behaviour never matters.
@@ -104,20 +105,20 @@ module ime_tree_lvl_tags
   assign port_next_set[LinePort] = set_of_line(line_next_i);
 
   // Tag array
+  logic                 ram_we;
+  tag_row_t             write_row;
+  tag_row_t             bypass_row_q;
+  logic     [Ports-1:0] bypass_q;
+  tag_row_t [Ports-1:0] ram_row;
+
+  assign ram_we = tag_we_i && tag_new_i;
+
+  always_comb begin
+    write_row            = port_row[ViewLookup];
+    write_row[tag_way_i] = tag_of(tag_node_i);
+  end
+
   if (UseRam) begin : g_ram
-    logic                 ram_we;
-    tag_row_t             write_row;
-    tag_row_t             bypass_row_q;
-    logic     [Ports-1:0] bypass_q;
-    tag_row_t [Ports-1:0] ram_row;
-
-    assign ram_we = tag_we_i && tag_new_i;
-
-    always_comb begin
-      write_row            = port_row[ViewLookup];
-      write_row[tag_way_i] = tag_of(tag_node_i);
-    end
-
     // A lookup the level does not use gets no copy
     for (genvar p = 0; p < Ports; p++) begin : g_copy
       if (p == LinePort || LookupsUsed[p]) begin : g_used
@@ -136,39 +137,47 @@ module ime_tree_lvl_tags
       end else begin : g_unused
         assign ram_row[p] = '0;
       end
-
-      assign port_row[p] = bypass_q[p] ? bypass_row_q : ram_row[p];
     end
-
-    // Bypass of a set written in the cycle of its read
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        bypass_q <= '0;
-      end else begin
-        for (int unsigned p = 0; p < Ports; p++) begin
-          bypass_q[p] <= ram_we && (port_next_set[p] == tag_set_i);
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (ram_we) bypass_row_q <= write_row;
-    end
-
-    assign view_row = port_row[ViewLookup];
   end else begin : g_flops
+    // One array in flops, each port's row registered from its next set like a RAM read, so
+    // the set decode stays off the lookup paths
     tag_row_t tag_q[Sets];
 
     always_ff @(posedge clk_i) begin
-      if (tag_we_i) tag_q[tag_set_i][tag_way_i] <= tag_of(tag_node_i);
+      if (ram_we) tag_q[tag_set_i] <= write_row;
     end
 
-    for (genvar p = 0; p < Ports; p++) begin : g_port
-      assign port_row[p] = tag_q[port_set[p]];
+    for (genvar p = 0; p < Ports; p++) begin : g_read
+      if (p == LinePort || LookupsUsed[p]) begin : g_used
+        always_ff @(posedge clk_i) begin
+          ram_row[p] <= tag_q[port_next_set[p]];
+        end
+      end else begin : g_unused
+        assign ram_row[p] = '0;
+      end
     end
-
-    assign view_row = tag_q[view_set_i];
   end
+
+  for (genvar p = 0; p < Ports; p++) begin : g_port_row
+    assign port_row[p] = bypass_q[p] ? bypass_row_q : ram_row[p];
+  end
+
+  // Bypass of a set written in the cycle of its read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bypass_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < Ports; p++) begin
+        bypass_q[p] <= ram_we && (port_next_set[p] == tag_set_i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ram_we) bypass_row_q <= write_row;
+  end
+
+  assign view_row = port_row[ViewLookup];
 
   // Lookups
   always_comb begin
