@@ -80,9 +80,22 @@ flops so they can be compared in parallel.
 The tag array of a tree level's node cache is a RAM as well once it passes 4,096 bits
 (levels 1 to 3 of the large build), with valid and dirty bits left in flops. Each lookup
 gets its own copy, read a cycle ahead from the node it will look up next, so the level
-still does one lookup of each kind a cycle. Because the probe node from the counter cache
-is not known a cycle early, level 1 registers the probe and answers it in the next cycle
-from the tags of that cycle, which is when the answer was due anyway.
+still does one lookup of each kind a cycle. A smaller tag array stays in flops but is read
+the same way, into a row register a lookup, to keep the set decode off the lookup paths.
+Because the probe node from the counter cache is not known a cycle early, level 1
+registers the probe and answers it in the next cycle from the tags of that cycle, which is
+when the answer was due anyway.
+
+A level's central operation has to fit one cycle at 480 MHz, so nothing in it depends on
+the speculative buffer's head pointer. Each buffer entry keeps a newest flag, cleared when
+a later entry of the same node is allocated, and a lookup by node is a one-hot OR of the
+matching newest entries. An age matrix picks the oldest fetched entry for its check, and
+whether each entry's seq has been released is registered a cycle ahead. A pop takes two
+cycles. The first chooses the way (the node's own way on a hit, otherwise an invalid or
+unpinned victim) and registers it, and the second writes the tags and the node store and
+pops the buffer. Nothing else runs in between, so the tags and pins that the choice saw
+still hold. A pop waits for the write-back register to be free even when it turns out not
+to need it.
 
 Read path
 ---------

@@ -377,23 +377,29 @@ module ime_tree_lvl
 
   assign finish_busy = (finish_q.kind != FinNone);
 
+  // The intake decision settles last, so it only picks between the other operations'
+  // outcome and OpIntake at the very end
+  op_e  early_op;
+  logic intake_go;
+
   always_comb begin
-    op = OpNone;
+    early_op = OpNone;
     if (!finish_busy) begin
       // A pop waits for a free write-back register whether or not it will need it, because
       // its victim is only known at the end of this cycle
       if (pop_ready && !write_busy) begin
-        op = OpPop;
+        early_op = OpPop;
       end else if (check_found && !hash_pending) begin
-        op = OpCheck;
+        early_op = OpCheck;
       end else if (submit_found && !hash_pending) begin
-        op = OpSubmit;
+        early_op = OpSubmit;
       end else if (flush_ready) begin
-        op = OpFlush;
-      end else if (intake_valid && !in_stall) begin
-        op = OpIntake;
+        early_op = OpFlush;
       end
     end
+    intake_go = !finish_busy && !(pop_ready && !write_busy) && !(check_found && !hash_pending) &&
+                !(submit_found && !hash_pending) && !flush_ready && intake_valid && !in_stall;
+    op        = intake_go ? OpIntake : early_op;
   end
 
   assign intake_take = (op == OpIntake);
@@ -483,6 +489,7 @@ module ime_tree_lvl
       .flush_i            (flush_i),
       .flush_node_o       (flush_node),
       .flush_pinned_i     (query_hit[QueryFlush] || probe_pinned(flush_node)),
+      .flush_probe_i      (Level == 1 && probe_valid_i && alive_q && probe_node_i == flush_node),
       .flush_ready_o      (flush_ready),
       .flush_busy_o       (flush_busy_o),
       .finish_o           (finish_q),

@@ -63,6 +63,7 @@ module ime_tree_lvl_store
     input  logic                                          flush_i,
     output logic       [    NodeWidth-1:0]                flush_node_o,
     input  logic                                          flush_pinned_i,
+    input  logic                                          flush_probe_i,
     output logic                                          flush_ready_o,
     output logic                                          flush_busy_o,
     // Work of the cycle after a store read
@@ -222,26 +223,25 @@ module ime_tree_lvl_store
   assign view_set   = set_of(pop_node_i);
   assign pop_commit = (finish_q.kind == FinPop);
 
+  // An invalid way first, then the first unpinned way from the rotating pointer. The ways
+  // are rotated so that the pointer's way comes first, and searched as one vector.
+  logic [Ways-1:0] way_free;
+  logic [Ways-1:0] way_invalid;
+  logic [Ways-1:0] way_rotated;
+  way_t            rotated_pick;
+
   always_comb begin
-    // An invalid way first, then the first unpinned way from the rotating pointer
-    pop_has_victim = 1'b0;
-    pop_victim     = '0;
-    for (int unsigned i = 0; i < Ways; i++) begin
-      way_t w;
-      w = way_after(victim_ptr_q, i);
-      if (!pop_has_victim && !(view_valid[w] && view_pinned_i[w])) begin
-        pop_has_victim = 1'b1;
-        pop_victim     = w;
-      end
+    for (int unsigned w = 0; w < Ways; w++) begin
+      way_free[w]    = !(view_valid[w] && view_pinned_i[w]);
+      way_invalid[w] = !view_valid[w];
     end
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (!view_valid[w]) begin
-        pop_has_victim = 1'b1;
-        pop_victim     = way_t'(w);
-      end
-    end
-    pop_victim_dirty  = view_valid[pop_victim] && view_dirty[pop_victim];
-    pop_to_memory     = !pop_hit && !pop_has_victim;
+    for (int unsigned i = 0; i < Ways; i++) way_rotated[i] = way_free[way_after(victim_ptr_q, i)];
+    rotated_pick   = way_t'(onehot_index(first_one(pick_t'(way_rotated))));
+    pop_has_victim = |way_free;
+    pop_victim     = way_after(victim_ptr_q, 32'(rotated_pick));
+    if (way_invalid != '0) pop_victim = way_t'(onehot_index(first_one(pick_t'(way_invalid))));
+    pop_victim_dirty = view_valid[pop_victim] && view_dirty[pop_victim];
+    pop_to_memory    = !pop_hit && !pop_has_victim;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -425,9 +425,26 @@ module ime_tree_lvl_store
       .fault_o         (fault_o)
   );
 
+  // The pin check of a flush step is registered from the cycle before. A cycle that changed
+  // the line, the tags or the pins (intake, a flush step, a pop's write) voids it, and only a
+  // probe arriving now is checked late.
+  logic flush_unpinned_q;
+  logic flush_quiet_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_unpinned_q <= 1'b0;
+      flush_quiet_q    <= 1'b0;
+    end else begin
+      flush_unpinned_q <= !flush_pinned_i;
+      flush_quiet_q    <= (op_i != OpIntake) && (op_i != OpFlush) && !pop_commit &&
+                          !(flush_i && !flush_active_q);
+    end
+  end
+
   assign flush_done    = (32'(flush_line_q) >= Lines);
-  assign flush_blocked = line_dirty && (write_busy || flush_pinned_i);
-  assign flush_ready_o = flush_active_q && !flush_done && !flush_blocked;
+  assign flush_blocked = line_dirty && (write_busy || !flush_unpinned_q || flush_probe_i);
+  assign flush_ready_o = flush_active_q && flush_quiet_q && !flush_done && !flush_blocked;
   assign flush_busy_o  = flush_active_q;
 
   // Line of the next cycle, for the tag read a cycle ahead
