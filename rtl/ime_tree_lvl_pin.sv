@@ -6,6 +6,7 @@
 
 module ime_tree_lvl_pin
   import ime_pkg::*;
+  import ime_tree_lvl_pkg::*;
 #(
     parameter int unsigned Slots = 4,
     parameter int unsigned NodeWidth = 8,
@@ -28,51 +29,56 @@ module ime_tree_lvl_pin
     output logic [     Slots-1:0][NodeWidth-1:0] pin_node_o
 );
 
-  localparam int unsigned PinIdxWidth = (Slots > 1) ? $clog2(Slots) : 1;
-
   logic [      Slots-1:0]                 valid_q;
   logic [      Slots-1:0][ NodeWidth-1:0] node_q;
   logic [      Slots-1:0][CountWidth-1:0] count_q;
   logic                                   hit;
-  logic [PinIdxWidth-1:0]                 hit_slot;
   logic                                   free;
-  logic [PinIdxWidth-1:0]                 free_slot;
   logic                                   accept;
   logic                                   probe_pending_q;
   logic [  NodeWidth-1:0]                 probe_node_q;
 
+  // A node has at most one slot, so the hit is one-hot. Both searches are parallel.
+  logic [Slots-1:0] hit_match;
+  logic [Slots-1:0] slot_idle;
+  logic [Slots-1:0] hit_full;
+
   always_comb begin
-    hit       = 1'b0;
-    hit_slot  = '0;
-    free      = 1'b0;
-    free_slot = '0;
-    for (int p = Slots - 1; p >= 0; p--) begin
-      if (valid_q[p] && node_q[p] == probe_node_q) begin
-        hit      = 1'b1;
-        hit_slot = PinIdxWidth'(p);
-      end
-      if (!valid_q[p]) begin
-        free      = 1'b1;
-        free_slot = PinIdxWidth'(p);
-      end
+    for (int unsigned p = 0; p < Slots; p++) begin
+      hit_match[p] = valid_q[p] && (node_q[p] == probe_node_q);
+      hit_full[p]  = hit_match[p] && (count_q[p] == '1);
     end
+    slot_idle = ~valid_q;
+    hit       = |hit_match;
+    free      = |slot_idle;
     // A full table or a full count answers off chip, so the increment takes a miss credit
-    accept = probe_pending_q && probe_on_chip_i && (hit ? (count_q[hit_slot] != '1) : free);
+    accept = probe_pending_q && probe_on_chip_i && (hit ? !(|hit_full) : free);
   end
 
   logic [Slots-1:0]                 valid_d;
   logic [Slots-1:0][ NodeWidth-1:0] node_d;
   logic [Slots-1:0][CountWidth-1:0] count_d;
 
+  logic [Slots-1:0] free_pick;
+
+  assign free_pick = Slots'(first_one(pick_t'(slot_idle)));
+
+  // The count after a release is formed with and without this cycle's pin, and the probe's
+  // answer, which settles last, picks one
+  function automatic logic [CountWidth-1:0] after_take(logic [CountWidth-1:0] count, logic take);
+    if (!take) return count;
+    return (count > unpin_count_i) ? count - unpin_count_i : '0;
+  endfunction
+
   always_comb begin
     for (int unsigned p = 0; p < Slots; p++) begin
-      logic give;
-      logic take;
-      give       = accept && ((hit ? hit_slot : free_slot) == PinIdxWidth'(p));
+      logic                  give;
+      logic                  take;
+      logic [CountWidth-1:0] held;
+      give       = accept && (hit ? hit_match[p] : free_pick[p]);
       take       = unpin_valid_i && valid_q[p] && (node_q[p] == unpin_node_i);
-      count_d[p] = valid_q[p] ? count_q[p] : '0;
-      if (give) count_d[p] = count_d[p] + 1'b1;
-      if (take) count_d[p] = (count_d[p] > unpin_count_i) ? count_d[p] - unpin_count_i : '0;
+      held       = valid_q[p] ? count_q[p] : '0;
+      count_d[p] = give ? after_take(held + 1'b1, take) : after_take(held, take);
       node_d[p]  = (give && !valid_q[p]) ? probe_node_q : node_q[p];
       valid_d[p] = (count_d[p] != '0);
     end
@@ -102,6 +108,10 @@ module ime_tree_lvl_pin
   assign pin_node_o      = node_q;
 
 `ifndef SYNTHESIS
+  one_slot_per_node :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hit_match))
+  else $error("ime_tree_lvl_pin node pinned in two slots");
+
   unpin_has_pin :
   assert property (@(posedge clk_i) disable iff (!rst_ni) unpin_valid_i |-> pinned_count(
       unpin_node_i
