@@ -402,7 +402,7 @@ module ime_tree_lvl
     op        = intake_go ? OpIntake : early_op;
   end
 
-  assign intake_take = (op == OpIntake);
+  assign intake_take = intake_go;
 
   entry_idx_t new_entry_idx;
 
@@ -514,7 +514,7 @@ module ime_tree_lvl
   ) u_chain (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .push_i              (op == OpIntake),
+      .push_i              (intake_take),
       .push_entry_i        (new_chain),
       .merge_i             (merge_previous),
       .merge_chain_i       (previous_waiter),
@@ -565,7 +565,7 @@ module ime_tree_lvl
       .submit_node_o     (submit_node),
       .submit_node_next_o(submit_node_next),
       .submit_chain_o    (submit_chain),
-      .claim_i           (op == OpIntake && in_need_slot),
+      .claim_i           (intake_take && in_need_slot),
       .claim_new_i       (!in_slot_hit),
       .claim_slot_i      (in_slot),
       .claim_node_i      (in_node),
@@ -606,8 +606,8 @@ module ime_tree_lvl
       .fetch_idx_i         (fetch_rsp_entry),
       .fetch_error_i       (meta_rsp_i.error),
       .fetch_data_i        (meta_rsp_i.data),
-      .merge_i             (op == OpIntake && in_merge),
-      .alloc_i             (op == OpIntake && in_need_entry),
+      .merge_i             (intake_take && in_merge),
+      .alloc_i             (intake_take && in_need_entry),
       .alloc_entry_i       (new_entry),
       .source_hit_i        (in_buf_hit),
       .source_idx_i        (in_buf),
@@ -673,7 +673,7 @@ module ime_tree_lvl
   // Records
   // ---------------------------------------------------------------------------------------
 
-  assign due_valid_o = (op == OpIntake) && in_msg.child_fetched;
+  assign due_valid_o = intake_take && in_msg.child_fetched;
   assign due_seq_o = in_msg.seq;
 
   assign idle_o = !intake_valid && (chain_valid == '0) && (slot_active == '0) &&
@@ -705,7 +705,7 @@ module ime_tree_lvl
         .probe_on_chip_i(probe_on_chip),
         .probe_valid_o  (probe_valid_o),
         .probe_on_chip_o(probe_on_chip_o),
-        .unpin_valid_i  (op == OpIntake && intake_pins != '0),
+        .unpin_valid_i  (intake_take && intake_pins != '0),
         .unpin_node_i   (in_node),
         .unpin_count_i  (intake_pins),
         .pin_valid_o    (pin_valid),

@@ -79,10 +79,6 @@ module ime_tree_lvl_intake
   logic          in_ready;
   intake_t       in_data;
   intake_t       intake;
-  // Only the node of the next head is used
-  /* verilator lint_off UNUSEDSIGNAL */
-  intake_t       intake_next;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic          read_ptr_q;
   logic          read_ptr_d;
   logic          write_ptr_q;
@@ -117,9 +113,15 @@ module ime_tree_lvl_intake
     if (push) fifo_q[write_ptr_q] <= in_data;
   end
 
-  // Head of the next cycle
-  assign intake_next = (push && write_ptr_q == read_ptr_d) ? in_data : fifo_q[read_ptr_d];
-  assign node_next_o = NodeWidth'(intake_next.msg.index >> OffsetWidth);
+  // Head node of the next cycle, formed for both outcomes of the take, which settles last
+  logic [NodeWidth-1:0] next_kept;
+  logic [NodeWidth-1:0] next_taken;
+
+  assign next_kept = NodeWidth'(((push && write_ptr_q == read_ptr_q) ? chain_i.index :
+                                 fifo_q[read_ptr_q].msg.index) >> OffsetWidth);
+  assign next_taken = NodeWidth'(((push && write_ptr_q != read_ptr_q) ? chain_i.index :
+                                  fifo_q[!read_ptr_q].msg.index) >> OffsetWidth);
+  assign node_next_o = pop ? next_taken : next_kept;
 
   // Decision
   chain_t msg;
