@@ -345,7 +345,6 @@ module ime_tree_lvl
   /* verilator lint_on UNUSEDSIGNAL */
   logic       pop_ready;
   node_t      pop_node_next;
-  logic       pop_needs_write;
 
   assign pop_entry = buf_entries[buf_head];
 
@@ -378,24 +377,32 @@ module ime_tree_lvl
 
   assign finish_busy = (finish_q.kind != FinNone);
 
+  // The intake decision settles last, so it only picks between the other operations'
+  // outcome and OpIntake at the very end
+  op_e  early_op;
+  logic intake_go;
+
   always_comb begin
-    op = OpNone;
+    early_op = OpNone;
     if (!finish_busy) begin
-      if (pop_ready && !(pop_needs_write && write_busy)) begin
-        op = OpPop;
+      // A pop waits for a free write-back register whether or not it will need it, because
+      // its victim is only known at the end of this cycle
+      if (pop_ready && !write_busy) begin
+        early_op = OpPop;
       end else if (check_found && !hash_pending) begin
-        op = OpCheck;
+        early_op = OpCheck;
       end else if (submit_found && !hash_pending) begin
-        op = OpSubmit;
+        early_op = OpSubmit;
       end else if (flush_ready) begin
-        op = OpFlush;
-      end else if (intake_valid && !in_stall) begin
-        op = OpIntake;
+        early_op = OpFlush;
       end
     end
+    intake_go = !finish_busy && !(pop_ready && !write_busy) && !(check_found && !hash_pending) &&
+                !(submit_found && !hash_pending) && !flush_ready && intake_valid && !in_stall;
+    op        = intake_go ? OpIntake : early_op;
   end
 
-  assign intake_take = (op == OpIntake);
+  assign intake_take = intake_go;
 
   entry_idx_t new_entry_idx;
 
@@ -471,7 +478,6 @@ module ime_tree_lvl
       .pop_data_i         (buf_data[buf_head]),
       .view_node_o        (view_node),
       .view_pinned_i      (view_pinned),
-      .pop_needs_write_o  (pop_needs_write),
       .submit_node_i      (submit_node),
       .submit_node_next_i (submit_node_next),
       .submit_buf_hit_i   (submit_buf_hit),
@@ -483,6 +489,7 @@ module ime_tree_lvl
       .flush_i            (flush_i),
       .flush_node_o       (flush_node),
       .flush_pinned_i     (query_hit[QueryFlush] || probe_pinned(flush_node)),
+      .flush_probe_i      (Level == 1 && probe_valid_i && alive_q && probe_node_i == flush_node),
       .flush_ready_o      (flush_ready),
       .flush_busy_o       (flush_busy_o),
       .finish_o           (finish_q),
@@ -507,7 +514,7 @@ module ime_tree_lvl
   ) u_chain (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .push_i              (op == OpIntake),
+      .push_i              (intake_take),
       .push_entry_i        (new_chain),
       .merge_i             (merge_previous),
       .merge_chain_i       (previous_waiter),
@@ -558,7 +565,7 @@ module ime_tree_lvl
       .submit_node_o     (submit_node),
       .submit_node_next_o(submit_node_next),
       .submit_chain_o    (submit_chain),
-      .claim_i           (op == OpIntake && in_need_slot),
+      .claim_i           (intake_take && in_need_slot),
       .claim_new_i       (!in_slot_hit),
       .claim_slot_i      (in_slot),
       .claim_node_i      (in_node),
@@ -599,8 +606,8 @@ module ime_tree_lvl
       .fetch_idx_i         (fetch_rsp_entry),
       .fetch_error_i       (meta_rsp_i.error),
       .fetch_data_i        (meta_rsp_i.data),
-      .merge_i             (op == OpIntake && in_merge),
-      .alloc_i             (op == OpIntake && in_need_entry),
+      .merge_i             (intake_take && in_merge),
+      .alloc_i             (intake_take && in_need_entry),
       .alloc_entry_i       (new_entry),
       .source_hit_i        (in_buf_hit),
       .source_idx_i        (in_buf),
@@ -619,7 +626,7 @@ module ime_tree_lvl
       .release_valid_i     (release_valid_i && !release_i.early),
       .release_seq_i       (release_i.seq),
       .pop_ready_o         (pop_ready),
-      .pop_i               (op == OpPop),
+      .pop_i               (finish_q.kind == FinPop),
       .check_expect_valid_o(check_expect_push),
       .check_expect_o      (check_expect),
       .result_valid_i      (hash_rsp_valid_i && hash_rsp_check),
@@ -666,7 +673,7 @@ module ime_tree_lvl
   // Records
   // ---------------------------------------------------------------------------------------
 
-  assign due_valid_o = (op == OpIntake) && in_msg.child_fetched;
+  assign due_valid_o = intake_take && in_msg.child_fetched;
   assign due_seq_o = in_msg.seq;
 
   assign idle_o = !intake_valid && (chain_valid == '0) && (slot_active == '0) &&
@@ -698,7 +705,7 @@ module ime_tree_lvl
         .probe_on_chip_i(probe_on_chip),
         .probe_valid_o  (probe_valid_o),
         .probe_on_chip_o(probe_on_chip_o),
-        .unpin_valid_i  (op == OpIntake && intake_pins != '0),
+        .unpin_valid_i  (intake_take && intake_pins != '0),
         .unpin_node_i   (in_node),
         .unpin_count_i  (intake_pins),
         .pin_valid_o    (pin_valid),

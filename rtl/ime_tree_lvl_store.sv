@@ -2,8 +2,10 @@
 
 // The level's central operation drives the tags and the one-read one-write node store.
 // An operation that reads the store leaves its work in the finish register for the next
-// cycle, when the read data is there. Dirty victims and flushed lines go to memory through
-// ime_tree_lvl_mem, which also issues the node fetches.
+// cycle, when the read data is there. A pop chooses its way in its own cycle and registers
+// it, and writes the tags and the store in the next, so the victim choice never reaches the
+// store's addresses. Dirty victims and flushed lines go to memory through ime_tree_lvl_mem,
+// which also issues the node fetches.
 module ime_tree_lvl_store
   import ime_pkg::*;
   import ime_tree_lvl_pkg::*;
@@ -47,7 +49,6 @@ module ime_tree_lvl_store
     input  tree_node_t                                    pop_data_i,
     output logic       [         Ways-1:0][NodeWidth-1:0] view_node_o,
     input  logic       [         Ways-1:0]                view_pinned_i,
-    output logic                                          pop_needs_write_o,
     // Job submission on a cached node
     input  logic       [    NodeWidth-1:0]                submit_node_i,
     input  logic       [    NodeWidth-1:0]                submit_node_next_i,
@@ -62,6 +63,7 @@ module ime_tree_lvl_store
     input  logic                                          flush_i,
     output logic       [    NodeWidth-1:0]                flush_node_o,
     input  logic                                          flush_pinned_i,
+    input  logic                                          flush_probe_i,
     output logic                                          flush_ready_o,
     output logic                                          flush_busy_o,
     // Work of the cycle after a store read
@@ -197,42 +199,69 @@ module ime_tree_lvl_store
   // Victim of a pop
   // ---------------------------------------------------------------------------------------
 
-  logic pop_hit;
-  logic pop_has_victim;
-  way_t pop_victim;
-  logic pop_victim_dirty;
-  logic pop_to_memory;
+  // Way chosen in the pop's first cycle. Nothing else runs before its second cycle, so the
+  // tags and pins it saw still hold then. A probe in between is answered from the tags after
+  // the write, so evicting its node is still seen correctly.
+  typedef struct packed {
+    logic  hit;
+    logic  to_memory;
+    way_t  way;
+    logic  victim_dirty;
+    node_t victim_node;
+    logic  dirty;
+  } pop_plan_t;
 
-  assign pop_hit  = lookup_hit[LookPop];
-  assign view_set = set_of(pop_node_i);
+  logic      pop_hit;
+  logic      pop_has_victim;
+  way_t      pop_victim;
+  logic      pop_victim_dirty;
+  logic      pop_to_memory;
+  logic      pop_commit;
+  pop_plan_t pop_plan_q;
+
+  assign pop_hit    = lookup_hit[LookPop];
+  assign view_set   = set_of(pop_node_i);
+  assign pop_commit = (finish_q.kind == FinPop);
+
+  // An invalid way first, then the first unpinned way from the rotating pointer. The ways
+  // are rotated so that the pointer's way comes first, and searched as one vector.
+  logic [Ways-1:0] way_free;
+  logic [Ways-1:0] way_invalid;
+  logic [Ways-1:0] way_rotated;
+  way_t            rotated_pick;
 
   always_comb begin
-    // An invalid way first, then the first unpinned way from the rotating pointer
-    pop_has_victim = 1'b0;
-    pop_victim     = '0;
-    for (int unsigned i = 0; i < Ways; i++) begin
-      way_t w;
-      w = way_after(victim_ptr_q, i);
-      if (!pop_has_victim && !(view_valid[w] && view_pinned_i[w])) begin
-        pop_has_victim = 1'b1;
-        pop_victim     = w;
-      end
+    for (int unsigned w = 0; w < Ways; w++) begin
+      way_free[w]    = !(view_valid[w] && view_pinned_i[w]);
+      way_invalid[w] = !view_valid[w];
     end
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (!view_valid[w]) begin
-        pop_has_victim = 1'b1;
-        pop_victim     = way_t'(w);
-      end
+    for (int unsigned i = 0; i < Ways; i++) way_rotated[i] = way_free[way_after(victim_ptr_q, i)];
+    rotated_pick   = way_t'(onehot_index(first_one(pick_t'(way_rotated))));
+    pop_has_victim = |way_free;
+    pop_victim     = way_after(victim_ptr_q, 32'(rotated_pick));
+    if (way_invalid != '0) pop_victim = way_t'(onehot_index(first_one(pick_t'(way_invalid))));
+    pop_victim_dirty = view_valid[pop_victim] && view_dirty[pop_victim];
+    pop_to_memory    = !pop_hit && !pop_has_victim;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_plan_q <= '0;
+    end else if (op_i == OpPop) begin
+      pop_plan_q.hit          <= pop_hit;
+      pop_plan_q.to_memory    <= pop_to_memory;
+      pop_plan_q.way          <= pop_hit ? lookup_way[LookPop] : pop_victim;
+      pop_plan_q.victim_dirty <= !pop_hit && !pop_to_memory && pop_victim_dirty;
+      pop_plan_q.victim_node  <= view_node[pop_victim];
+      pop_plan_q.dirty        <= pop_hit ? (view_dirty[lookup_way[LookPop]] || pop_dirty_i) :
+                                           pop_dirty_i;
     end
-    pop_victim_dirty  = view_valid[pop_victim] && view_dirty[pop_victim];
-    pop_to_memory     = !pop_hit && !pop_has_victim;
-    pop_needs_write_o = !pop_hit && (pop_to_memory ? pop_dirty_i : pop_victim_dirty);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       victim_ptr_q <= '0;
-    end else if (op_i == OpPop && !pop_hit && !pop_to_memory) begin
+    end else if (pop_commit && !pop_plan_q.hit && !pop_plan_q.to_memory) begin
       victim_ptr_q <= way_after(victim_ptr_q, 1);
     end
   end
@@ -268,28 +297,6 @@ module ime_tree_lvl_store
           tag_dirty                = 1'b1;
         end
       end
-      OpPop: begin
-        tag_node    = pop_node_i;
-        tag_set     = set_of(pop_node_i);
-        store_wdata = pop_data_i;
-        if (pop_hit) begin
-          tag_we      = 1'b1;
-          tag_way     = lookup_way[LookPop];
-          tag_dirty   = view_dirty[lookup_way[LookPop]] || pop_dirty_i;
-          store_waddr = line_of(pop_node_i, lookup_way[LookPop]);
-          store_we    = '1;
-        end else if (!pop_to_memory) begin
-          // The victim is read in the cycle it is overwritten, which returns the old line
-          tag_we      = 1'b1;
-          tag_new     = 1'b1;
-          tag_way     = pop_victim;
-          tag_dirty   = pop_dirty_i;
-          store_waddr = line_of(pop_node_i, pop_victim);
-          store_raddr = line_of(pop_node_i, pop_victim);
-          store_we    = '1;
-          store_re    = pop_victim_dirty;
-        end
-      end
       OpSubmit: begin
         store_raddr = line_of(submit_node_i, lookup_way[LookSubmit]);
         store_re    = !submit_buf_hit_i;
@@ -305,6 +312,22 @@ module ime_tree_lvl_store
       end
       default: ;
     endcase
+
+    // Second cycle of a pop, while no operation runs
+    if (pop_commit && !pop_plan_q.to_memory) begin
+      tag_we      = 1'b1;
+      tag_new     = !pop_plan_q.hit;
+      tag_set     = set_of(pop_node_i);
+      tag_way     = pop_plan_q.way;
+      tag_node    = pop_node_i;
+      tag_dirty   = pop_plan_q.dirty;
+      store_we    = '1;
+      store_waddr = line_of(pop_node_i, pop_plan_q.way);
+      store_wdata = pop_data_i;
+      // The victim is read in the cycle it is overwritten, which returns the old line
+      store_raddr = line_of(pop_node_i, pop_plan_q.way);
+      store_re    = pop_plan_q.victim_dirty;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -324,10 +347,7 @@ module ime_tree_lvl_store
           end
         end
         OpPop: begin
-          if (!pop_hit && !pop_to_memory && pop_victim_dirty) begin
-            finish_q.kind <= FinWriteBack;
-            finish_q.node <= view_node[pop_victim];
-          end
+          finish_q.kind <= FinPop;
         end
         OpSubmit: begin
           if (!submit_buf_hit_i) begin
@@ -344,6 +364,10 @@ module ime_tree_lvl_store
         end
         default: ;
       endcase
+      if (pop_commit && pop_plan_q.victim_dirty) begin
+        finish_q.kind <= FinWriteBack;
+        finish_q.node <= pop_plan_q.victim_node;
+      end
     end
   end
 
@@ -366,7 +390,7 @@ module ime_tree_lvl_store
     write_valid = 1'b0;
     write_node  = finish_q.node;
     write_data  = store_rdata;
-    if (op_i == OpPop && pop_to_memory && pop_dirty_i) begin
+    if (pop_commit && pop_plan_q.to_memory && pop_plan_q.dirty) begin
       write_valid = 1'b1;
       write_node  = pop_node_i;
       write_data  = pop_data_i;
@@ -401,9 +425,26 @@ module ime_tree_lvl_store
       .fault_o         (fault_o)
   );
 
+  // The pin check of a flush step is registered from the cycle before. A cycle that changed
+  // the line, the tags or the pins (intake, a flush step, a pop's write) voids it, and only a
+  // probe arriving now is checked late.
+  logic flush_unpinned_q;
+  logic flush_quiet_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_unpinned_q <= 1'b0;
+      flush_quiet_q    <= 1'b0;
+    end else begin
+      flush_unpinned_q <= !flush_pinned_i;
+      flush_quiet_q    <= (op_i != OpIntake) && (op_i != OpFlush) && !pop_commit &&
+                          !(flush_i && !flush_active_q);
+    end
+  end
+
   assign flush_done    = (32'(flush_line_q) >= Lines);
-  assign flush_blocked = line_dirty && (write_busy || flush_pinned_i);
-  assign flush_ready_o = flush_active_q && !flush_done && !flush_blocked;
+  assign flush_blocked = line_dirty && (write_busy || !flush_unpinned_q || flush_probe_i);
+  assign flush_ready_o = flush_active_q && flush_quiet_q && !flush_done && !flush_blocked;
   assign flush_busy_o  = flush_active_q;
 
   // Line of the next cycle, for the tag read a cycle ahead
@@ -435,8 +476,14 @@ module ime_tree_lvl_store
 `ifndef SYNTHESIS
   pop_write_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (op_i == OpPop) && pop_needs_write_o |-> !write_busy)
+                   pop_commit && (pop_plan_q.to_memory ? pop_plan_q.dirty : pop_plan_q.victim_dirty)
+                   |-> !write_busy)
   else $error("ime_tree_lvl_store pop wrote back while the write-back register was full");
+
+  pop_plan_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pop_commit |-> pop_hit == pop_plan_q.hit && (!pop_hit || lookup_way[LookPop] == pop_plan_q.way))
+  else $error("ime_tree_lvl_store pop lookup changed between its two cycles");
 
   flush_step_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
