@@ -646,6 +646,64 @@ invariants.
        of its rate without re-encryption. The specification gives no figure, so the quarter
        is our reading of "other pages keep flowing". Printed as a MEASURED line
 
+Handshake stress
+----------------
+
+These cases look for a transfer that is lost, duplicated or reordered when ready and valid
+change together on many channels, or when both ends stall at once. They boot over four
+adjacent hot pages under one level-1 node and twelve pages spread over a 1 GiB region, with
+every minor below 16, and write no line more than 107 times, so no page overflows. The
+memory keeps RVALID high until RREADY takes the beat, as AXI4 requires (the other cases let
+a valid gap withdraw a beat that the engine has not taken). The traffic mixes reads,
+full-line writes, partial and narrow writes and bursts over several lines on 48 IDs. A
+quarter of the bursts go to one of three hot lines (two of them adjacent), a fifth to the
+rest of a hot line's page, and the others to any line of any page.
+
+In a stall phase each of the host's AW, W and AR valid gaps and B and R ready stalls, the
+memory's AW, W and AR ready stalls and B and R valid gaps, and the record port's stall takes
+0, 20, 45, 70 or 90 percent. In one phase in five every channel takes 70 or 90 percent
+together. A phase lasts 200 to 1,500 cycles.
+
+A monitor counts the B and R handshakes at the host port. Each case ends by checking that
+every burst was accepted and answered once, with all of its W beats taken before its B,
+all of its R beats returned, and no handshake beyond those. Data and responses are checked
+against the reference model as in every case. A case that does not lock then ends with the
+invariants, whose idle commit shows that no write or chain is still live.
+
+A fill round stops memory on every channel and queues one and a half times as many bursts
+as the engine has read and write lines, back to back, with no line written twice or both
+read and written. Once the host port has taken nothing for 400 cycles, the case prints the
+read and write lines it had accepted and releases memory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``top_stress_mixed``
+     - 700 bursts (400 small, ``+stress_bursts``), half of them writes, under the stall
+       phases, with the host keeping up to twice the engine's read and write lines in bursts
+       open or queued
+   * - ``top_stress_fill_release``
+     - Three fill rounds, the first on cold counters, released with every memory stall at
+       0, 40 and 80 percent and the host's at half that. The second round lets requests
+       meet at their lines
+   * - ``top_stress_tamper_line``
+     - 200 bursts (100 small) under the stall phases, then a data bit flipped in a line of
+       a hot page that no other request touches, and a fill round with one read of that
+       line in the middle, released at 40 percent. The read gets SLVERR with poison, and
+       the fault log holds exactly one report, ``FaultDataTag`` with the line index. A line
+       answered more than 16 cycles before ``irq_o`` rose got OKAY, and every request taken
+       from that cycle on gets SLVERR. Then 100 bursts (50 small) under the stall phases
+       get SLVERR and write nothing, and the lock's CLOSED record holds the model's root
+   * - ``top_stress_tamper_node``
+     - As above over the largest region, with an entry off the path flipped in the last
+       node of a random level below the top, under which only the target reads.
+       ``FaultNode`` with the level and node index, exactly one report. No record is
+       committed after the fault, through a quiet period and a power-fail drain, which ends
+       HALTED within the bound
+
 Invariants
 ----------
 

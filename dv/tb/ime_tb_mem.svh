@@ -29,6 +29,10 @@ class ime_tb_mem;
   int unsigned ar_stall;
   int unsigned b_gap;
   int unsigned r_gap;
+  // RVALID, once raised, stays up until RREADY takes the beat, as AXI4 requires. Without
+  // it the R gap may also withdraw a beat that the engine has not taken yet.
+  bit r_hold;
+  bit r_offered;
   bit reorder = 1'b1;
   bit require_open;
   bit require_quiet;
@@ -110,6 +114,7 @@ class ime_tb_mem;
     r_list.delete();
     b_current = null;
     r_current = null;
+    r_offered = 1'b0;
     data_writes_out.delete();
     data_reads_out.delete();
     meta_write_id.delete();
@@ -217,6 +222,7 @@ class ime_tb_mem;
   function void drive(ref mem_rsp_t rsp);
     if (!vif.rst_n) begin
       rsp = '0;
+      r_offered = 1'b0;
       return;
     end
     rsp.aw_ready = !rng.chance(aw_stall);
@@ -231,7 +237,8 @@ class ime_tb_mem;
     end
 
     if (r_current == null) r_current = pick(r_list);
-    rsp.r_valid = r_current != null && !rng.chance(r_gap);
+    rsp.r_valid = r_current != null && ((r_hold && r_offered) || !rng.chance(r_gap));
+    r_offered = rsp.r_valid;
     if (r_current != null) begin
       rsp.r.id   = r_current.id;
       rsp.r.resp = r_current.resp;
@@ -270,6 +277,7 @@ class ime_tb_mem;
       b_current = null;
     end
     if (rsp.r_valid && req.r_ready) begin
+      r_offered = 1'b0;
       if (r_current.beat == BeatsPerLine - 1) begin
         mem_line_t addr = mem_line_t'(r_current.addr >> 6);
         note_response(r_current);

@@ -99,7 +99,11 @@ class ime_tb_tests;
         "top_reset_during_recovery",
         "top_reset_during_shutdown",
         "top_reenc_read_error",
-        "top_same_line_overflow"
+        "top_same_line_overflow",
+        "top_stress_mixed",
+        "top_stress_fill_release",
+        "top_stress_tamper_line",
+        "top_stress_tamper_node"
     };
     // The worst-case drain is specified for the large build
     foreach (all[i])
@@ -114,6 +118,7 @@ class ime_tb_tests;
     longint unsigned same_line_cycles = 200_000;
     if (persist_budget(name) != 0) return persist_budget(name);
     if (reset_budget(name) != 0) return reset_budget(name);
+    if (stress_budget(name) != 0) return stress_budget(name);
     case (name)
       "top_sweep_speed": return 600_000;
       "top_registers", "top_decerr", "top_reset_first_cycle", "top_upd_then_veri_same_node",
@@ -252,6 +257,10 @@ class ime_tb_tests;
       "top_reset_during_shutdown": top_reset_during_shutdown();
       "top_reenc_read_error": top_reenc_read_error();
       "top_same_line_overflow": top_same_line_overflow();
+      "top_stress_mixed": top_stress_mixed();
+      "top_stress_fill_release": top_stress_fill_release();
+      "top_stress_tamper_line": top_stress_tamper_line();
+      "top_stress_tamper_node": top_stress_tamper_node();
       default: known = 1'b0;
     endcase
   endtask
@@ -2088,4 +2097,5 @@ class ime_tb_tests;
   `include "ime_tb_tests_persist.svh"
   `include "ime_tb_tests_drain.svh"
   `include "ime_tb_tests_reset.svh"
+  `include "ime_tb_tests_stress.svh"
 endclass
