@@ -673,7 +673,8 @@ invariants, whose idle commit shows that no write or chain is still live.
 A fill round stops memory on every channel and queues one and a half times as many bursts
 as the engine has read and write lines, back to back, with no line written twice or both
 read and written. Once the host port has taken nothing for 400 cycles, the case prints the
-read and write lines it had accepted and releases memory.
+read and write lines it had accepted and releases memory. Those counts are not checked,
+because the specification gives the read and write lines as a maximum.
 
 .. list-table::
    :header-rows: 1

@@ -22,10 +22,12 @@
   line_idx_t stress_avoid[$];
 
   function longint unsigned stress_budget(string name);
+    longint unsigned bursts = BuildName == "large" ? 700 : 400;
+    void'($value$plusargs("stress_bursts=%d", bursts));
     case (name)
-      "top_stress_mixed": return 1_500_000;
-      "top_stress_fill_release": return 800_000;
-      "top_stress_tamper_line", "top_stress_tamper_node": return 800_000;
+      "top_stress_mixed": return 150 * bursts + 40_000;
+      "top_stress_fill_release", "top_stress_tamper_line", "top_stress_tamper_node":
+      return 60_000;
       default: return 0;
     endcase
   endfunction
