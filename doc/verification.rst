@@ -652,9 +652,8 @@ Handshake stress
 These cases look for a transfer that is lost, duplicated or reordered when ready and valid
 change together on many channels, or when both ends stall at once. They boot over four
 adjacent hot pages under one level-1 node and twelve pages spread over a 1 GiB region, with
-every minor below 16, and write no line more than 107 times, so no page overflows. The
-memory keeps RVALID high until RREADY takes the beat, as AXI4 requires (the other cases let
-a valid gap withdraw a beat that the engine has not taken). The traffic mixes reads,
+every minor below 16, and write no line more than 107 times, so no page overflows. As in
+every case, the memory keeps RVALID high until RREADY takes the beat. The traffic mixes reads,
 full-line writes, partial and narrow writes and bursts over several lines on 48 IDs. A
 quarter of the bursts go to one of three hot lines (two of them adjacent), a fifth to the
 rest of a hot line's page, and the others to any line of any page.

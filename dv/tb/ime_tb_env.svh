@@ -125,7 +125,7 @@ class ime_tb_env;
     mem.set_stalls(10, 10);
     mem.latency = 100;
     mem.reorder = 1'b1;
-    mem.r_hold = 1'b0;
+    mem.r_hold = 1'b1;
     mem.require_open = 1'b0;
     mem.require_quiet = 1'b1;
     mem.record_last_r = 1'b0;

@@ -29,8 +29,8 @@ class ime_tb_mem;
   int unsigned ar_stall;
   int unsigned b_gap;
   int unsigned r_gap;
-  // RVALID, once raised, stays up until RREADY takes the beat, as AXI4 requires. Without
-  // it the R gap may also withdraw a beat that the engine has not taken yet.
+  // RVALID, once raised, stays up until RREADY takes the beat, as AXI4 requires. Every case
+  // runs with it set. Clearing it lets the R gap withdraw a beat that was not taken.
   bit r_hold;
   bit r_offered;
   bit reorder = 1'b1;
