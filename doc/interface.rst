@@ -976,7 +976,8 @@ When ``pf_warn_ni`` is sampled low in RUNNING, the engine enters DRAINING:
 2. Every write line that already has its increment completes and gets its normal
    response. A write line still waiting for W data, a credit, a counter fill, a line
    hazard or a page overflow gets SLVERR and never reaches memory. Its burst's B is
-   SLVERR, even if other lines of the burst landed.
+   SLVERR, even if other lines of the burst landed. The drain waits until the host has
+   taken the B of every accepted write burst.
 3. Reads are not waited for. A read in flight is answered OKAY or SLVERR, before or after
    ``drain_done_o`` rises.
 4. A re-encryption in progress completes. There is at most one.
@@ -997,7 +998,9 @@ before that write.
 From the first rising clock edge at which ``pf_warn_ni`` is sampled low to
 ``drain_done_o`` high, the drain takes at most 4,096 cycles in both builds. The bound
 holds when memory answers every request within 128 cycles of its address handshake and
-the record port takes a write within 16 cycles of ``nv_req_o.valid``.
+the record port takes a write within 16 cycles of ``nv_req_o.valid``. A host that holds
+back the W beats of an accepted burst, or holds BREADY low, delays ``drain_done_o`` by as
+long, because a burst cannot be answered before its last W beat.
 
 The worst case follows from the steps above. Every update credit is live, every chain
 misses the tree below its top levels, one re-encryption is in progress, memory answers in
@@ -1043,24 +1046,28 @@ overflow, as in step 2. Such a line takes no increment and starts no chain. A re
 counter block is not cached, or is still being fetched, is refused too, which step 3
 allows. A re-encryption in progress completes and is committed as in step 4, and no page
 starts one once ``pf_warn_ni`` has fallen. The engine then waits until every write that
-has its increment has received its memory B and every chain has ended. It commits CLOSED,
+has its increment has received its memory B, every chain has ended and the host has taken
+the B of every accepted write burst. It commits CLOSED,
 unless a counter-block, node or root check has failed, in which case it commits nothing.
 Either way it raises ``drain_done_o`` and stays HALTED until reset. The bound is not yet
 shown in every case (see the known issues list).
-In STOPPED a falling ``pf_warn_ni`` goes to HALTED at once with ``drain_done_o`` set and
-commits nothing. A boot in progress runs to its end and is followed by a drain only if it
+In STOPPED a falling ``pf_warn_ni`` goes to HALTED with ``drain_done_o`` set and commits
+nothing, as soon as the host has taken the B of every accepted write burst. A boot in progress runs to its end and is followed by a drain only if it
 enters RUNNING or RECOVERING. In FORMATTING and RECOVERING the sweep issues no new
-request, and the engine waits until the sweep's outstanding requests are answered and no
-memory write is outstanding, then enters HALTED without a commit. A FORMATTING or CLOSED
+request, and the engine waits until the sweep's outstanding requests are answered, no
+memory write is outstanding and the host has taken the B of every accepted write burst,
+then enters HALTED without a commit. A FORMATTING or CLOSED
 commit that has already been offered to the record port is completed first, which leaves
 the newest record FORMATTING after an interrupted format and CLOSED after a finished one.
 
 Orderly shutdown
 ~~~~~~~~~~~~~~~~
 
-SHUTDOWN stops the host port like a drain, lets every live write and chain finish, then
-writes back every dirty counter block and tree node, commits a CLEAN record, enters HALTED
-and raises ``drain_done_o``. The shutdown has no cycle bound. A lock during a shutdown
+SHUTDOWN stops the host port like a drain and lets every live write and chain finish. The
+lines of an accepted burst whose W beats arrive in the shutdown are still written, and the
+engine waits until the host has taken the B of every accepted write burst. It then writes
+back every dirty counter block and tree node, commits a CLEAN record, enters HALTED and
+raises ``drain_done_o``. The shutdown has no cycle bound. A lock during a shutdown
 ends it as a lock does. The engine then enters HALTED and raises ``drain_done_o``.
 
 Lock

@@ -24,6 +24,7 @@ module ime_axi_slv
     input  logic                                               lock_i,
     input  logic                                               accept_i,
     input  logic                                               drain_i,
+    output logic                                               writes_open_o,
     // Line requests to ime_ctr_cache
     output logic                                               line_req_valid_o,
     input  logic                                               line_req_ready_i,
@@ -264,6 +265,7 @@ module ime_axi_slv
   logic               [       WrSlotWidth-1:0] merged_slot;
   logic               [Cfg.wr_outstanding-1:0] merged_grant;
   logic                                        merged_take;
+  logic                                        wbuf_open;
 
   // In a drain the line at the head of the write queue, then a merged read-modify-write,
   // is finished with SLVERR in a cycle without a write line_done
@@ -324,8 +326,12 @@ module ime_axi_slv
       .b_valid_o       (host_rsp_o.b_valid),
       .b_ready_i       (host_req_i.b_ready),
       .b_id_o          (host_rsp_o.b.id),
-      .b_resp_o        (host_rsp_o.b.resp)
+      .b_resp_o        (host_rsp_o.b.resp),
+      .open_o          (wbuf_open)
   );
+
+  // A drain ends only once every accepted write burst has had its B taken
+  assign writes_open_o = aw_valid || wbuf_open;
 
   // Same-line hazards
   logic                             rd_conflict;
@@ -525,6 +531,11 @@ module ime_axi_slv
       {wr_done, drop_queued, drop_merged}
   ))
   else $error("two write slots finished in one cycle");
+
+  write_port_idle_when_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !writes_open_o |-> !host_rsp_o.w_ready && !host_rsp_o.b_valid)
+  else $error("W or B offered with no write burst open");
 
   read_slot_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -52,7 +52,9 @@ module ime_axi_slv_wbuf
     output logic                                          b_valid_o,
     input  logic                                          b_ready_i,
     output logic               [ime_pkg::HostIdWidth-1:0] b_id_o,
-    output ime_pkg::axi_resp_e                            b_resp_o
+    output ime_pkg::axi_resp_e                            b_resp_o,
+    // A burst taken from AW has not had its B taken
+    output logic                                          open_o
 );
 
   localparam int unsigned LineBytes = ime_pkg::LineBytes;
@@ -69,6 +71,7 @@ module ime_axi_slv_wbuf
   } entry_t;
 
   // Burst table
+  logic                                table_open;
   logic                                alloc_ready;
   logic               [BurstWidth-1:0] alloc_entry;
   logic                                alloc;
@@ -359,8 +362,12 @@ module ime_axi_slv_wbuf
       .b_valid_o    (b_valid_o),
       .b_ready_i    (b_ready_i),
       .b_id_o       (b_id_o),
-      .b_resp_o     (b_resp_o)
+      .b_resp_o     (b_resp_o),
+      .open_o       (table_open)
   );
+
+  // The table entry is taken at the first W beat, while the segment is still offered
+  assign open_o = segment_valid || table_open;
 
 `ifndef SYNTHESIS
   done_on_busy_slot :

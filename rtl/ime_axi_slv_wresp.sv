@@ -31,7 +31,9 @@ module ime_axi_slv_wresp #(
     output logic                                          b_valid_o,
     input  logic                                          b_ready_i,
     output logic               [ime_pkg::HostIdWidth-1:0] b_id_o,
-    output ime_pkg::axi_resp_e                            b_resp_o
+    output ime_pkg::axi_resp_e                            b_resp_o,
+    // Some burst has not had its B taken
+    output logic                                          open_o
 );
 
   // Lines in flight are bounded by the write slots
@@ -128,6 +130,9 @@ module ime_axi_slv_wresp #(
 
   assign b_id_o   = b_beat.id;
   assign b_resp_o = b_beat.resp;
+
+  // An entry leaves the table as its B enters the output queue
+  assign open_o   = (busy_q != '0) || b_valid_o;
 
   // Lines in flight
   logic [PendingWidth-1:0] pending_next[Bursts];

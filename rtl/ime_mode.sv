@@ -1,8 +1,9 @@
 // Engine mode: start, boot outcome, run, drain and orderly shutdown
 
 // The mode follows the register commands and the boot outcome from ime_root. A drain stops
-// the host port, waits until every write that has its counter is in memory and every chain
-// has ended, and then asks ime_root for a CLOSED record, unless a metadata check failed.
+// the host port, waits until every write that has its counter is in memory, every chain
+// has ended and every accepted write burst has had its B taken, and then asks ime_root for a
+// CLOSED record, unless a metadata check failed.
 // Shutdown lets every chain end, flushes the caches and asks for a CLEAN one. Format commits a
 // FORMATTING record, runs the sweep and commits CLOSED, and recovery runs the sweep and commits
 // CLOSED. A power-fail warning during either halts the sweep and commits nothing.
@@ -44,6 +45,7 @@ module ime_mode
     input  logic                             write_ctr_i,
     input  logic                             write_done_i,
     input  logic                             quiet_i,
+    input  logic                             host_writes_open_i,
     // Commit and flush requests
     output logic                             flush_o,
     input  logic                             ctr_flush_done_i,
@@ -88,6 +90,7 @@ module ime_mode
   logic                  refused_q;
   logic  [LiveWidth-1:0] live_writes_q;
   logic                  writes_settled;
+  logic                  host_done;
   logic                  pf_warn;
   logic                  flush_sent_q;
   logic                  flush_seen_q;
@@ -124,6 +127,11 @@ module ime_mode
   assign flushed = flush_seen_q && ctr_flushed_q && !level_flush_busy_i;
   assign writes_settled = (live_writes_q == '0) && quiet_i;
 
+  // Every write burst the host port accepted has had its B taken. A write line still in
+  // the host slave is outside live_writes_q and quiet_i, and it would reach the counter
+  // cache after HALTED and wait there for good.
+  assign host_done = !host_writes_open_i;
+
   // Writes that hold a counter and have not reached memory
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -151,8 +159,10 @@ module ime_mode
       unique case (mode_q)
         ModeStopped: begin
           if (pf_warn) begin
-            mode_q       <= ModeHalted;
-            drain_done_q <= 1'b1;
+            if (host_done) begin
+              mode_q       <= ModeHalted;
+              drain_done_q <= 1'b1;
+            end
           end else if (start_i && keys_ready_i) begin
             mode_q        <= ModeBooting;
             need_format_q <= 1'b0;
@@ -201,7 +211,7 @@ module ime_mode
         ModeDraining: begin
           unique case (step_q)
             StepWait: begin
-              if (writes_settled) begin
+              if (writes_settled && host_done) begin
                 if (meta_fail_i) begin
                   mode_q       <= ModeHalted;
                   drain_done_q <= 1'b1;
@@ -226,7 +236,7 @@ module ime_mode
           end else begin
             unique case (step_q)
               StepWait: begin
-                if (writes_settled) step_q <= StepFlush;
+                if (writes_settled && host_done) step_q <= StepFlush;
               end
               StepFlush: begin
                 if (writes_settled && flushed) step_q <= StepCommit;
@@ -277,20 +287,20 @@ module ime_mode
             StepClose: begin
               if (commit_ready_i) begin
                 if (pf_warn || pf_seen_q) begin
-                  mode_q       <= ModeHalted;
-                  drain_done_q <= 1'b1;
+                  step_q <= StepHalt;
                 end else if (mode_q == ModeRecovering || !format_locked_q) begin
                   mode_q        <= ModeRunning;
                   need_format_q <= 1'b0;
+                  step_q        <= StepWait;
                 end else begin
                   mode_q        <= ModeStopped;
                   need_format_q <= 1'b0;
+                  step_q        <= StepWait;
                 end
-                step_q <= StepWait;
               end
             end
             StepHalt: begin
-              if (!sweep_busy_i && !sweep_start_q && mem_writes_idle_i) begin
+              if (!sweep_busy_i && !sweep_start_q && mem_writes_idle_i && host_done) begin
                 mode_q       <= ModeHalted;
                 drain_done_q <= 1'b1;
                 step_q       <= StepWait;
@@ -350,6 +360,11 @@ module ime_mode
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    sweep_start_o |-> (mode_q inside {ModeFormatting, ModeRecovering}))
   else $error("ime_mode sweep started outside format or recovery");
+
+  halt_with_host_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   $rose(drain_done_q) |-> $past(host_done))
+  else $error("ime_mode halted with a host write burst unanswered");
 
   drain_done_stays :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_done_q |=> drain_done_q)

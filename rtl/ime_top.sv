@@ -343,6 +343,7 @@ module ime_top
       .write_ctr_i       (write_ctr),
       .write_done_i      (write_done),
       .quiet_i           (quiet && !root_busy),
+      .host_writes_open_i(host_writes_open),
       .flush_o           (flush),
       .ctr_flush_done_i  (ctr_flush_done),
       .level_flush_busy_i(level_flush_busy != '0),
@@ -432,6 +433,7 @@ module ime_top
   localparam logic [3:0] StateHalted = 4'd7;
 
   logic host_drain;
+  logic host_writes_open;
 
   assign host_drain = (mode_state == StateDraining) || (mode_state == StateHalted);
 
@@ -449,6 +451,7 @@ module ime_top
       .lock_i              (lock),
       .accept_i            (accept),
       .drain_i             (host_drain),
+      .writes_open_o       (host_writes_open),
       .line_req_valid_o    (line_req_valid),
       .line_req_ready_i    (line_req_ready),
       .line_req_o          (line_req),
@@ -911,6 +914,29 @@ module ime_top
   );
 
 `ifndef SYNTHESIS
+  // Write bursts accepted at the host port and not yet answered
+  logic [15:0] host_writes_unanswered_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      host_writes_unanswered_q <= '0;
+    end else begin
+      host_writes_unanswered_q <= host_writes_unanswered_q +
+          16'(host_req_i.aw_valid && host_rsp_o.aw_ready) -
+          16'(host_rsp_o.b_valid && host_req_i.b_ready);
+    end
+  end
+
+  drain_done_with_writes_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+                   drain_done_o |-> host_writes_unanswered_q == '0)
+  else $error("drain_done high while an accepted write burst has no B");
+
+  no_write_line_when_halted :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+                   line_req_valid && (line_req.op != LineRead) |-> mode_state != StateHalted)
+  else $error("write line offered to the counter cache in HALTED");
+
   // Recovery and re-encryption share the GHASH recovery port
   recovery_and_reenc_apart :
   assert property (@(posedge clk_i) disable iff (!rst_n) !(sweep_busy && reenc_busy))

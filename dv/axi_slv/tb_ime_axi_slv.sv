@@ -63,6 +63,7 @@ module tb_axi_slv_bench #(
   logic                wbuf_rsp_valid;
   ime_pkg::wbuf_rsp_t  wbuf_rsp;
   logic                reenc_lock_free;
+  logic                writes_open;
   logic                write_answer_valid;
   ime_pkg::line_req_t  write_answer;
 
@@ -87,6 +88,7 @@ module tb_axi_slv_bench #(
       .lock_i           (locked),
       .accept_i         (accept),
       .drain_i          (drain),
+      .writes_open_o    (writes_open),
       .line_req_valid_o (line_req_valid),
       .line_req_ready_i (line_req_ready),
       .line_req_o       (line_req),
@@ -1323,9 +1325,11 @@ module tb_axi_slv_bench #(
     want_accept = 0;
     want_drain  = 1;
     repeat (10) @(negedge clk);
+    check(writes_open, "write bursts stay open in a drain while W data and B are owed");
     w_hold  = 0;
     be_hold = 0;
     wait_idle(5000);
+    check(!writes_open, "no write burst open once every B is taken");
 
     check(at_back_end.segs[0].done && at_back_end.segs[0].resp == RespOkay,
           "a write at the back end finishes in a drain");
