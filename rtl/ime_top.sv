@@ -253,6 +253,7 @@ module ime_top
   logic                                             reenc_busy;
   fault_t                                           reenc_fault;
   logic                                             pf_seen_q;
+  logic                                             host_writes_open;
 
   // Tree level side ports
   logic         [         Levels-1:0]               level_idle;
@@ -433,7 +434,6 @@ module ime_top
   localparam logic [3:0] StateHalted = 4'd7;
 
   logic host_drain;
-  logic host_writes_open;
 
   assign host_drain = (mode_state == StateDraining) || (mode_state == StateHalted);
 
