@@ -362,8 +362,7 @@ module ime_mode
   else $error("ime_mode sweep started outside format or recovery");
 
   halt_with_host_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   $rose(drain_done_q) |-> $past(host_done))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(drain_done_q) |-> $past(host_done))
   else $error("ime_mode halted with a host write burst unanswered");
 
   drain_done_stays :
