@@ -352,16 +352,18 @@ accepted, and it asks ime_root for the CLOSED and CLEAN commits.
        sweep halts it, waits for its outstanding requests and every memory write, and
        enters HALTED without a commit
 
-The drain's wait uses two signals. A counter goes up when a write line gets its counter
-and down when that line completes after its memory B, and a quiet signal says that the
-counter cache, the tree levels and the memory master are idle, no chain is live and
-ime_root has no commit in progress. In DRAINING and HALTED the host slave passes no write
-line to the counter cache. A line in its write queue and a merged read-modify-write are
-finished with SLVERR, one in each cycle without a write line_done, and a line whose W data
-completes in the drain takes no slot and only marks its burst SLVERR. Lines that already
-wait in the counter cache for a credit or a counter fill are served and waited for,
-instead of being answered SLVERR as the drain rule says. This can stretch the drain past
-its bound and is in the known issues list.
+The drain's wait uses three signals. A counter goes up when a write line gets its counter
+and down when that line completes after its memory B. A quiet signal says that the counter
+cache, the tree levels and the memory master are idle, no chain is live and ime_root has no
+commit in progress. The host slave says whether any accepted write burst has not had its B
+taken by the host, from its AW queue to its B output queue. That third signal covers lines
+still in the slave's line-request queue, which the other two do not see. Lines wait there
+after reset on the large build for about 256 cycles, while the counter cache clears its tag
+sets. In DRAINING and HALTED the host slave passes no write line to the
+counter cache. A line in its write queue and a merged read-modify-write are finished with
+SLVERR, one in each cycle without a write line_done, and a line whose W data completes in
+the drain takes no slot and only marks its burst SLVERR. Lines that wait in the counter
+cache for a credit or a counter fill are replayed in the drain and refused.
 
 Re-encryption
 -------------
