@@ -4,15 +4,18 @@ Design review
 The architecture was reviewed before design work by working concrete cases through it:
 requests that meet on the same state, full queues, errors and resets in mid-operation,
 and the budgets recomputed. Rows 1 to 13 are the faults found in the plan. Rows S1 to S6
-come from a second review of the fixed plan. Every fix below is in the architecture and
-the interface specification, and every row has tests.
+come from a second review of the fixed plan. Each row gives the fix as it is built and the
+tests and runs that check it. Where a fix is built only in part, or a check that it needs
+is missing or fails, the row says so, and the known issues list carries the item.
 
 A ``top_`` case runs in the top-level testbench under ``make test-top-small`` and
-``make test-top-large``, and its state is given for each build. Top-level verification
-describes the stimulus and checks of every case. Unit testbench cases are named by their
-make target, and ``make model`` runs the two Murphi models of Protocol models. The ``fv_``
-names are the proofs listed at the end. A state is the result of the last run of its
-target, and every failing case is in the known issues list.
+``make test-top-large``, and ``make test`` runs every case through ``make top-small`` and
+``make top-large``. Its state is given for each build. Top-level verification describes
+the stimulus and checks of every case. Unit testbench cases are named by their make
+target, and every one of those targets is part of ``make test``. ``make model`` runs the
+two Murphi models of Protocol models and is not part of ``make test``. The ``fv_`` names
+are the proofs listed at the end, none of which is built. A state is the result of the
+last run of its target at seed 1, and every failing case is in the known issues list.
 
 .. list-table::
    :header-rows: 1
@@ -30,32 +33,38 @@ target, and every failing case is in the known issues list.
      - high
      - Every level takes messages, allocates entries, issues fetches and emits in chain
        order
-     - - ``top_upd_then_veri_same_node`` passes on both builds
+     - - ``top_upd_then_veri_same_node`` passes on both builds. It pushes the level-1 node
+         out of its set under the set index that Top-level verification assumes, which the
+         specification leaves free
        - ``test-tree`` cases ``row1_upd_then_veri`` and ``emit_order_two_writes`` pass
-       - The chain model of ``make model`` passes
+       - The ``ime_chain`` model passes under ``make model``
    * - 2
      - A chain whose fetched node checks early passes before its upper entries and the
        root exist, so those entries never pop and the root misses the write
      - high
      - An end record from the level where the chain ends, needed for a pass
      - - ``top_upd_miss_only_l1`` passes on both builds
-       - ``test-tree`` cases ``row2_upd_misses_level1_only`` and ``end_record_write_hit``
-         pass
-       - ``fv_pop_in_order`` and ``fv_write_reaches_root`` are not built
+       - ``test-tree`` case ``row2_upd_misses_level1_only`` passes. Case
+         ``end_record_write_hit`` passes in the small configurations and is skipped in
+         the formal and large ones, where no level-2 set can overflow
+       - ``fv_pop_in_order`` and ``fv_write_reaches_root`` are not built, so the proof that
+         this row needs is missing
    * - 3
      - A merge decided while a hash waits in the AES arbiter uses a message copy without
        the merged entry, and the root loses a write that already has its B
      - high
      - ime_tree_lvl owns merging, one hash job per node, rehash of the newest version
-     - - ``top_merge_one_block_aes_loaded`` passes on both builds
+     - - ``top_merge_one_block_aes_loaded`` passes on both builds. It compares the root
+         after the idle commit that follows the traffic, not after a drain
        - ``test-tree`` cases ``row3_one_node_loaded`` and ``two_updates_merge`` pass
-       - The level pipeline model of ``make model`` passes
+       - The ``ime_level_pipe`` model passes under ``make model``
    * - 4
      - Two persists of one counter block on different IDs land out of order and a refetch
        fails. A line write after a read of that line overwrites it before the read returns
      - medium
      - Same-address metadata writes keep their order, and a metadata write waits for an
-       earlier read of its address. A line write waits for earlier reads of the line
+       earlier read of its address. In the host slave's hazard table a line write waits
+       for every earlier read of the line
      - - ``top_persist_reorder_n1`` and ``top_read_then_write_slow_read`` pass on both
          builds
        - ``test-ctr-cache`` case
@@ -66,10 +75,11 @@ target, and every failing case is in the known issues list.
      - Credits held until the root cap random writes near 0.058 lines a cycle
      - high
      - A credit returns when its chain ends, at the root or at a merge
-     - - ``top_perf_random_write`` passes on the small build, which has no limit. It fails
-         on the large build at 0.0566 lines a cycle against 0.07, where the level-1 pin
-         slots leave the miss credits exhausted, see the architecture's performance section
-         and Known issues
+     - - ``top_perf_random_write`` fails on the large build at 0.0554 lines a cycle
+         against 0.07 (``make top-large``), and it is a known failure there. The credits
+         are returned as the fix says, but the miss credits are exhausted behind the full
+         level-1 pin slots (Architecture, Where random-write time goes). The small build
+         has no limit and passes
    * - 6
      - A write waiting for its page's re-encryption holds the line lock that
        re-encryption needs
@@ -89,30 +99,46 @@ target, and every failing case is in the known issues list.
        at a time, speculative updates merge. The host slave answers SLVERR for lines that
        wait for W data or a line hazard, and the counter cache refuses lines that wait for
        a credit, a counter fill or an overflow
-     - - ``top_drain_worst_large`` (large build only), ``top_drain_l1_miss_worst`` and
-         ``top_drain_worst`` pass and print their longest drain
-       - ``top_drain_refused_lines`` fails on the bench's own memory-latency check, see
-         Known issues
+     - - ``top_drain_worst`` and ``top_drain_worst_reenc`` pass on both builds. They let
+         ``pf_warn_ni`` fall once a quarter, a half, three quarters and all of the update
+         credits' worth of lines are in memory. The longest drain in any case is 3,795
+         cycles, in ``top_shutdown_pf`` on the large build (``make top-large``)
+       - ``top_drain_worst_large`` (large build only) and ``top_drain_l1_miss_worst`` pass,
+         but ``pf_warn_ni`` falls before most of their writes have their increment. On the
+         large build 15 of 514 and 0 of 64 line writes reach memory
+         (``make test-top-large``), so neither drain runs with its credits in use
+       - ``top_drain_refused_lines`` passes on both builds, with a longest drain of 1,563
+         cycles (large) and 1,546 (small), measured by ``make test-top-large`` and
+         ``make test-top-small``
        - ``test-ctr-cache`` cases ``drain_refuses_credit_waiters``,
          ``drain_refuses_fill_waiters`` and ``drain_refuses_overflow_waiters`` pass
-       - ``fv_drain_bound`` is not built
+       - ``fv_drain_bound`` is not built, so the proof that this row needs is missing
+       - The bound counts one re-encryption while it wins one AES grant in four, which
+         the class arbiter does not guarantee (Known issues)
    * - 8
      - A drain during format commits a valid record over an unformatted region. A drain
        while locked waits for chains that cannot pass. A drain after lowering N commits
        the small N too early
      - high
-     - Commit only from RUNNING. During format or recovery commit nothing. While locked
-       wait only for writes. A lower N is committed after every dirty block is persisted
-     - - ``top_pf_while_locked`` passes on both builds
-       - ``top_pf_during_format``, ``top_pf_during_recovery`` and ``top_pf_after_lower_n``
-         pass on both builds
+     - A drain during format or recovery stops the sweep, waits for outstanding writes
+       and commits nothing. While locked it waits for outstanding writes, and it lets the
+       live chains end and commits CLOSED only when no counter-block or node check has
+       failed. A lower N is committed after every block dirty under the old N is written
+       back
+     - - ``top_pf_during_format``, ``top_pf_during_recovery`` and ``top_pf_after_lower_n``
+         pass on both builds, each followed by a boot
+       - ``top_pf_while_locked`` (a data-tag lock, CLOSED record) and
+         ``top_stress_tamper_node`` (a node fault, no record) pass on both builds. Neither
+         boots after the drain
        - ``test-recover`` cases ``halt_format`` and ``halt_recover`` pass
        - ``test-ctr-cache`` case ``stop_loss_lowered_sweep_and_flush`` passes
    * - 9
      - After the first write the record is stale, so any reset, even one that clears a
        lock, gives a root mismatch and a permanent lock
      - high
-     - Idle commit when nothing is live, and FORMAT as a command when stopped or locked
+     - Idle commit of a CLOSED record when nothing is live, and FORMAT as a command in
+       STOPPED or while locked. With the OPEN record of row S1 a reset in mid-traffic
+       locks on that record at the next boot, and FORMAT is the way back
      - - ``top_root_idle_commit`` passes on both builds
        - ``top_reset_quiet_then_boot`` and ``top_reset_midtraffic_then_format`` pass on
          both builds
@@ -129,16 +155,23 @@ target, and every failing case is in the known issues list.
        16-cycle read budget fails
      - high
      - Issue the data read at the pad grant, read products first on the small multiplier
-     - - ``top_read_latency_saturated`` passes on both builds, with a worst case of 12
-         cycles (large) and 15 (small) against 16
+     - - ``top_read_latency_saturated`` passes on both builds, with a worst case of
+         13 cycles on the large build (``make test-top-large``) and 16 on the small
+         build (``make test-top-small``) against 16. ``top_read_latency`` gives the same
+         figures without saturation, so the small build meets the budget with no margin
+       - No case makes two lines finish one cycle apart on the small build's multiplier,
+         which can delay the second by up to four more cycles (Known issues)
    * - 12
      - Buffers, MSHR data, small caches and write data in flops leave the small build at
        190k to 200k cells
      - medium
-     - Data in RAMs with tags in flops, one Karatsuba level in the multiplier
-     - - ``make synth`` has no whole-build result yet. ime_aes and ime_ghash alone come
-         to about 145,000 cells in the small build after the compact S-box and the
-         Karatsuba multiplier (see Synthesis and Known issues)
+     - Two Karatsuba levels in the multiplier, and the node stores, counter cache, host
+       write data, write pads and read plaintext in RAMs. The node data of the speculative
+       buffers, the chain queues and the hash jobs of each tree level are still flops, so
+       the fix is built in part
+     - - ``make synth-small`` gives 1,174,348 standard cells against the target of under
+         200,000, which is missed. The seven tree levels take about 645,000 of them and
+         ``ime_aes`` about 108,000 (Synthesis, Whole builds)
        - ``make synth-block BLOCK=ime_line_dp CFG=small`` gives 32,668 cells, down from
          61,755, after the write pads and the read plaintext moved into RAMs
    * - 13
@@ -146,8 +179,10 @@ target, and every failing case is in the known issues list.
      - low
      - Largest window whose nodes fit every level's cache, with 16 MiB and uniform
        512 GiB reported beside it
-     - - ``top_perf_random_write``, as in row 5. It reports the 16 MiB and uniform
-         figures beside the 64 MiB one
+     - - ``top_perf_random_write`` measures the target over that window, 64 MiB on the
+         large build and 8 MiB on the small one, with its state as in row 5
+       - ``top_perf_random_write_16mib`` and ``top_perf_random_write_uniform`` report the
+         other two figures with no limit and pass on both builds
    * - S1
      - After an unwarned reset, a restored old memory image is accepted and IVs repeat
      - high
@@ -181,8 +216,13 @@ target, and every failing case is in the known issues list.
      - high
      - Separate miss credits (16 large, 4 small) for chains whose level-1 node is not on
        chip
-     - - ``top_drain_l1_miss_worst`` passes on both builds, with a drain of 339 cycles on
-         the large build
+     - - ``top_drain_l1_miss_worst`` passes on both builds, but its writes are refused
+         before their increment (0 line writes reach memory on the large build and 2 on
+         the small one, ``make test-top-large`` and ``make test-top-small``). Its drain of
+         310 cycles on the large build therefore holds almost no chain and does not show
+         this case
+       - ``top_drain_worst`` passes on both builds with as many writes that miss the tree
+         below the top as there are counter MSHRs, which equals the miss credits
        - ``test-ctr-cache`` case ``credits_exhausted`` passes
    * - S5
      - One failed read locks the region with an OPEN record, so it is unrecoverable after

@@ -406,12 +406,16 @@ case ends with the invariants below.
      - A line, its tag and counter block copied, the line written, shutdown, the copy put
        back, clean boot. ``FaultCounter`` on the next read. No invariants
    * - ``top_drain_worst_large`` (large)
-     - 513 writes to random pages of 512 GiB that miss the tree, one of them overflowing
-       a page, then ``pf_warn_ni`` low. Drain within 4,096 cycles, CLOSED record with the
-       model's root, every written line in memory
+     - 514 writes, the first of them overflowing a page and most of the others to random
+       pages of 512 GiB that miss the tree, and ``pf_warn_ni`` low 800 cycles later.
+       Drain within 4,096 cycles, CLOSED record with the model's root, every written line
+       in memory. Most writes have no increment yet when ``pf_warn_ni`` falls and are
+       refused (at seed 1, 15 line writes and the re-encrypted page reach memory)
    * - ``top_drain_l1_miss_worst``
      - As many writes as update credits, each under another node two levels below the
-       top, then ``pf_warn_ni``. Same checks
+       top, then ``pf_warn_ni`` 300 cycles later. Same checks. At seed 1 no line write
+       reaches memory on the large build and two do on the small one, so the drain holds
+       almost no chain
    * - ``top_drain_worst``
      - Four rounds, each over a fresh image of the largest region with pages spread at
        random, so that chains share only the top levels. The counter blocks of one and a
@@ -534,7 +538,8 @@ writes (20 %) and reads (40 %) over pages 2 to 15 on 32 IDs, all queued at once.
 
    * - Test
      - Stimulus and check
-   * - ``top_sweep_pf_traffic_n1``, ``_n4``, ``_n8``
+   * - ``top_sweep_pf_traffic_n1``, ``top_sweep_pf_traffic_n4``,
+       ``top_sweep_pf_traffic_n8``
      - N = 1, 4 or 8. 40 bursts are queued, and after 300 cycles a window of 64 cycles
        opens. Trial k drops ``pf_warn_ni`` at cycle k of the window. The drain must end
        within its bound, power is cut at ``drain_done_o``, and the next boot must recover
