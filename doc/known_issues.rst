@@ -54,6 +54,15 @@ Failing cases and missed targets
   closer to it than the worst-case drain cases (2,100). That case is not built to be the
   worst, so a shutdown drain may come closer still.
 
+- ``top_limit_host_backpressure`` fails on both builds. While the host holds RREADY and
+  BREADY low, more lines are issued to memory and left unanswered than the limits allow:
+  33 reads and 10 writes on the small build (limits 32 and 8) and 132 reads and 66 writes
+  on the large one (limits 128 and 64), in ``make top-small`` and ``make top-large``. The
+  interface specification says that a stalled RREADY or BREADY holds slots, so a line whose
+  response waits for the host seems to give up its slot early. With the host always ready the counts
+  stop at exactly the limits (``top_limit_reads``, ``top_limit_writes``). No data or
+  response was lost, doubled or reordered, and the other checks of the case pass.
+
 Specification gaps
 ------------------
 
@@ -75,6 +84,16 @@ Specification gaps
   quarter of the cycles in which a pipeline has room, and ``test-reenc`` uses the second.
   Under the first, a page's 128 jobs on the small build's single pipeline take about 2,560
   cycles, above the 1,536 allowed.
+
+- The specification bounds the lines in flight but not the addresses the host port may
+  accept ahead of them before their lines are split off. With one-line bursts it accepts
+  five reads and three writes beyond the limits on both builds (37 and 11 small, 133 and 67
+  large, ``top_limit_reads`` and ``top_limit_writes``). An interconnect that counts
+  outstanding transactions needs that bound. The limit cases check the lines issued to
+  memory instead.
+- The specification does not say when a line stops counting toward the limits. The limit
+  cases take the handshake of its last R beat or of its B, from the rule that a stalled
+  RREADY or BREADY holds slots.
 
 Other limits
 ------------

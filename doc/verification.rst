@@ -672,8 +672,9 @@ invariants, whose idle commit shows that no write or chain is still live.
 A fill round stops memory on every channel and queues one and a half times as many bursts
 as the engine has read and write lines, back to back, with no line written twice or both
 read and written. Once the host port has taken nothing for 400 cycles, the case prints the
-read and write lines it had accepted and releases memory. Those counts are not checked,
-because the specification gives the read and write lines as a maximum.
+read and write lines it had accepted and releases memory. Those counts are not checked
+there, because the bursts span several lines and memory takes nothing. The line limit
+cases below check the limits with one-line bursts.
 
 .. list-table::
    :header-rows: 1
@@ -703,6 +704,54 @@ because the specification gives the read and write lines as a maximum.
        ``FaultNode`` with the level and node index, exactly one report. No record is
        committed after the fault, through a quiet period and a power-fail drain, which ends
        HALTED within the bound
+
+Line limits
+-----------
+
+These cases bring the host port to the read and write lines of the build (32 and 8 small,
+128 and 64 large) and check the count from outside. They boot over 16 pages (4 small), or
+32 (8 small) for the backpressure case, and read line 63 of each page so that every
+counter is cached. After that every other line is touched at most once, as a one-line INCR
+burst of the bus size.
+
+A monitor samples two counts every cycle, after the host and memory models have taken that
+cycle's handshakes. The first is the one-line bursts accepted and not yet answered (the
+last R beat or the B taken). The second is those of them whose line has been issued at the
+memory port. A line issued to memory and not yet answered to the host is in flight under
+any reading of the specification, and the specification says that a line waiting for RREADY
+or BREADY holds its slot. The second count must therefore never pass the limit, and each
+filling phase must bring it to exactly the limit, with AR or AW offered and refused there.
+The first count may pass the limit, because the specification lets an address be accepted
+before its line is split off and gives no bound for that, so it is printed and not checked.
+Each phase prints both maxima and the cycles refused at the limit as a ``MEASURED`` line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``top_limit_reads``
+     - Three times the read lines in one-line reads on rotating IDs, queued at once, with the
+       host always ready and no gaps. Memory takes every request at once and answers after
+       1,200 to 1,600 cycles, out of order. Reads issued to memory reach exactly the limit
+       and never pass it, AR is refused at the limit for at least 200 cycles, and every
+       burst is answered once with the model's data
+   * - ``top_limit_writes``
+     - The same with full-line writes and the write lines. Every write gets one OKAY B after
+       its memory B, and none is lost or doubled
+   * - ``top_limit_host_backpressure``
+     - The read and write rates of a stream with nothing stalling are measured first. Then
+       twice the read and write lines are queued on eight IDs a channel while the host holds
+       RREADY and BREADY low for 3,000 cycles, with memory answering in 100 to 200 cycles
+       out of order. Both limits must be held at once, exactly. Then RREADY and BREADY go
+       low for 400 to 2,000 cycles and high for 20 to 200, each on its own, while four times
+       the limits in more bursts are kept queued, so that many lines of one ID wait behind
+       each other. Every burst is answered once, and the model's data check finds any
+       reorder within an ID. Afterwards both limits must be reached again against the slow
+       memory, and the two rates must come back to at least 90 % of the first figures. The
+       specification gives no figure for the recovery, so the 90 % is the bench's own
+       choice
 
 Invariants
 ----------

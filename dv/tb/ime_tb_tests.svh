@@ -103,7 +103,10 @@ class ime_tb_tests;
         "top_stress_mixed",
         "top_stress_fill_release",
         "top_stress_tamper_line",
-        "top_stress_tamper_node"
+        "top_stress_tamper_node",
+        "top_limit_reads",
+        "top_limit_writes",
+        "top_limit_host_backpressure"
     };
     // The worst-case drain is specified for the large build
     foreach (all[i])
@@ -119,6 +122,7 @@ class ime_tb_tests;
     if (persist_budget(name) != 0) return persist_budget(name);
     if (reset_budget(name) != 0) return reset_budget(name);
     if (stress_budget(name) != 0) return stress_budget(name);
+    if (limit_budget(name) != 0) return limit_budget(name);
     case (name)
       "top_sweep_speed": return 600_000;
       "top_registers", "top_decerr", "top_reset_first_cycle", "top_upd_then_veri_same_node",
@@ -261,6 +265,9 @@ class ime_tb_tests;
       "top_stress_fill_release": top_stress_fill_release();
       "top_stress_tamper_line": top_stress_tamper_line();
       "top_stress_tamper_node": top_stress_tamper_node();
+      "top_limit_reads": top_limit_reads();
+      "top_limit_writes": top_limit_writes();
+      "top_limit_host_backpressure": top_limit_host_backpressure();
       default: known = 1'b0;
     endcase
   endtask
@@ -2098,4 +2105,5 @@ class ime_tb_tests;
   `include "ime_tb_tests_drain.svh"
   `include "ime_tb_tests_reset.svh"
   `include "ime_tb_tests_stress.svh"
+  `include "ime_tb_tests_limits.svh"
 endclass
