@@ -85,6 +85,35 @@ $(BUILDS:%=lint-slang-%): lint-slang-%: $(TOP_LIST)
 	@echo "lint: slang ime_top_$*"
 	@$(SLANG) -q -f $(TOP_LIST) --top ime_top_$*
 
+# Options that pick each shipped build in a unit's lint top
+SMALL_PARAM  := -GSmall=0 -GSmall=1
+SMALL_DEFINE := -DIME_LINT_LARGE -DIME_LINT_SMALL
+
+# Lint of a unit's top with Verilator -Wall and slang, and its elaboration with Yosys. Both
+# run once for every option in the last argument (-GSmall=1 or -DIME_LINT_SMALL, say), which
+# picks a build and which all three tools take. The first two arguments are the files with
+# the top and the top's name, and unit_lint takes the Verilator waivers third.
+define unit_lint
+	$(if $(strip $(4)),,$(error unit_lint: no build given for $(2)))
+	@set -e; for build in $(4); do \
+	  echo "lint: verilator $(2) $$build"; \
+	  $(VERILATOR) --lint-only -Wall $(3) $$build $(1) --top-module $(2); \
+	  echo "lint: slang $(2) $$build"; \
+	  $(SLANG) -q $$build $(1) --top $(2); \
+	done
+endef
+
+define unit_elab
+	$(if $(strip $(3)),,$(error unit_elab: no build given for $(2)))
+	@mkdir -p $(BUILD)/elab
+	@set -e; for build in $(3); do \
+	  echo "elab: yosys $(2) $$build"; \
+	  $(YOSYS) -q -l $(BUILD)/elab/$(2)$$build.log -p "read_slang $$build $(1) --top $(2); \
+	    hierarchy -check -top $(2); proc; flatten; opt_clean; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
+	done
+endef
+
 # Every document parses without a warning
 doc:
 	@set -e; for f in doc/*.rst; do \

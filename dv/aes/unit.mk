@@ -11,6 +11,7 @@ AES_OUT := $(BUILD)/aes
 AES_VECTORS := $(AES_OUT)/vectors
 AES_RTL := rtl/common.f rtl/ime_aes.f
 AES_SOURCES := $(shell cat $(AES_RTL)) $(AES_RTL) dv/aes/tb_ime_aes.sv
+AES_LINT_FILES := -f rtl/common.f -f rtl/ime_aes.f syn/wrappers/ime_aes_syn.sv
 
 # SYNCASYNCNET: assertions use the asynchronous reset in disable iff
 AES_WAIVE := -Wno-SYNCASYNCNET
@@ -53,21 +54,7 @@ test-aes: $(AES_VECTORS)/done $(AES_OUT)/large/Vtb $(AES_OUT)/small/Vtb
 	$(AES_OUT)/small/Vtb +vectors=$(AES_VECTORS) +verilator+seed+7 +verilator+rand+reset+2
 
 lint-aes:
-	@set -e; for small in 0 1; do \
-	  echo "lint: verilator ime_aes Small=$$small"; \
-	  $(VERILATOR) --lint-only -Wall $(AES_WAIVE) -f rtl/common.f -f rtl/ime_aes.f \
-	    syn/wrappers/ime_aes_syn.sv --top-module ime_aes_syn -GSmall=$$small; \
-	  echo "lint: slang ime_aes Small=$$small"; \
-	  $(SLANG) -q -f rtl/common.f -f rtl/ime_aes.f syn/wrappers/ime_aes_syn.sv --top ime_aes_syn \
-	    -G Small=$$small; \
-	done
+	$(call unit_lint,$(AES_LINT_FILES),ime_aes_syn,$(AES_WAIVE),$(SMALL_PARAM))
 
 elab-aes:
-	@mkdir -p $(AES_OUT)
-	@set -e; for small in 0 1; do \
-	  echo "elab: yosys ime_aes Small=$$small"; \
-	  TMPDIR=/tmp $(YOSYS) -q -l $(AES_OUT)/elab_$$small.log -p "read_slang -f rtl/common.f \
-	    -f rtl/ime_aes.f syn/wrappers/ime_aes_syn.sv --top ime_aes_syn -G Small=$$small; \
-	    hierarchy -check -top ime_aes_syn; proc; flatten; opt_clean; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
-	done
+	$(call unit_elab,$(AES_LINT_FILES),ime_aes_syn,$(SMALL_PARAM))

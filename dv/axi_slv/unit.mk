@@ -7,6 +7,7 @@ YOSYS ?= yosys
 
 AXI_SLV_OUT := $(BUILD)/axi_slv
 AXI_SLV_FILES := -f rtl/common.f -f rtl/ime_host.f
+AXI_SLV_LINT_FILES := $(AXI_SLV_FILES) dv/axi_slv/ime_axi_slv_lint.sv
 AXI_SLV_SOURCES := rtl/common.f rtl/ime_host.f $(shell cat rtl/common.f rtl/ime_host.f) \
                    dv/axi_slv/tb_ime_axi_slv.sv
 
@@ -30,20 +31,7 @@ test-axi-slv: $(AXI_SLV_OUT)/Vtb
 	$(AXI_SLV_OUT)/Vtb +verilator+seed+7 +verilator+rand+reset+2
 
 lint-axi-slv:
-	@set -e; for define in IME_LINT_LARGE IME_LINT_SMALL; do \
-	  echo "lint: verilator ime_axi_slv $$define"; \
-	  $(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET -D$$define $(AXI_SLV_FILES) \
-	    dv/axi_slv/ime_axi_slv_lint.sv --top-module ime_axi_slv_lint; \
-	  echo "lint: slang ime_axi_slv $$define"; \
-	  $(SLANG) -q -D$$define $(AXI_SLV_FILES) dv/axi_slv/ime_axi_slv_lint.sv --top ime_axi_slv_lint; \
-	done
+	$(call unit_lint,$(AXI_SLV_LINT_FILES),ime_axi_slv_lint,-Wno-SYNCASYNCNET,$(SMALL_DEFINE))
 
 elab-axi-slv:
-	@mkdir -p $(AXI_SLV_OUT)
-	@set -e; for define in IME_LINT_LARGE IME_LINT_SMALL; do \
-	  echo "elab: yosys ime_axi_slv $$define"; \
-	  TMPDIR=/tmp $(YOSYS) -q -l $(AXI_SLV_OUT)/elab_$$define.log -p "read_slang -D$$define \
-	    $(AXI_SLV_FILES) dv/axi_slv/ime_axi_slv_lint.sv --top ime_axi_slv_lint; \
-	    hierarchy -check -top ime_axi_slv_lint; proc; flatten; opt_clean; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
-	done
+	$(call unit_elab,$(AXI_SLV_LINT_FILES),ime_axi_slv_lint,$(SMALL_DEFINE))

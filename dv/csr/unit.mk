@@ -7,6 +7,7 @@ YOSYS ?= yosys
 
 CSR_OUT := $(BUILD)/csr
 CSR_FILES := -f rtl/common.f -f rtl/ime_host.f
+CSR_LINT_FILES := $(CSR_FILES) dv/csr/ime_csr_lint.sv
 CSR_SOURCES := rtl/common.f rtl/ime_host.f $(shell cat rtl/common.f rtl/ime_host.f) \
                dv/csr/tb_ime_csr.sv
 
@@ -28,20 +29,7 @@ test-csr: $(CSR_OUT)/Vtb
 	$(CSR_OUT)/Vtb +verilator+seed+7 +verilator+rand+reset+2
 
 lint-csr:
-	@set -e; for small in 0 1; do \
-	  echo "lint: verilator ime_csr Small=$$small"; \
-	  $(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET $(CSR_FILES) dv/csr/ime_csr_lint.sv \
-	    --top-module ime_csr_lint -GSmall=$$small; \
-	  echo "lint: slang ime_csr Small=$$small"; \
-	  $(SLANG) -q $(CSR_FILES) dv/csr/ime_csr_lint.sv --top ime_csr_lint -G Small=$$small; \
-	done
+	$(call unit_lint,$(CSR_LINT_FILES),ime_csr_lint,-Wno-SYNCASYNCNET,$(SMALL_PARAM))
 
 elab-csr:
-	@mkdir -p $(CSR_OUT)
-	@set -e; for small in 0 1; do \
-	  echo "elab: yosys ime_csr Small=$$small"; \
-	  TMPDIR=/tmp $(YOSYS) -q -l $(CSR_OUT)/elab_$$small.log -p "read_slang $(CSR_FILES) \
-	    dv/csr/ime_csr_lint.sv --top ime_csr_lint -G Small=$$small; \
-	    hierarchy -check -top ime_csr_lint; proc; flatten; opt_clean; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
-	done
+	$(call unit_elab,$(CSR_LINT_FILES),ime_csr_lint,$(SMALL_PARAM))

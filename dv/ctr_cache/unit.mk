@@ -9,6 +9,7 @@ CTR_CACHE_OUT := $(BUILD)/ctr_cache
 CTR_CACHE_RTL := rtl/common.f rtl/ime_meta.f
 CTR_CACHE_BENCH := dv/mem_mst/ime_mem_model.sv dv/ctr_cache/tb_ime_ctr_cache.sv
 CTR_CACHE_SOURCES := $(shell cat $(CTR_CACHE_RTL)) $(CTR_CACHE_RTL) $(CTR_CACHE_BENCH)
+CTR_CACHE_LINT_FILES := -f rtl/common.f -f rtl/ime_meta.f dv/ctr_cache/ime_ctr_cache_lint.sv
 
 # SYNCASYNCNET: assertions use the asynchronous reset in disable iff
 CTR_CACHE_WAIVE := -Wno-SYNCASYNCNET
@@ -37,25 +38,10 @@ test-ctr-cache: $(CTR_CACHE_OUT)/large/Vtb $(CTR_CACHE_OUT)/small/Vtb
 	$(CTR_CACHE_OUT)/small/Vtb +verilator+seed+7 +verilator+rand+reset+2
 
 lint-ctr-cache:
-	@set -e; for small in 0 1; do \
-	  echo "lint: verilator ime_ctr_cache Small=$$small"; \
-	  $(VERILATOR) --lint-only -Wall $(CTR_CACHE_WAIVE) -f rtl/common.f -f rtl/ime_meta.f \
-	    dv/ctr_cache/ime_ctr_cache_lint.sv --top-module ime_ctr_cache_lint -GSmall=$$small; \
-	  echo "lint: slang ime_ctr_cache Small=$$small"; \
-	  $(SLANG) -q -f rtl/common.f -f rtl/ime_meta.f dv/ctr_cache/ime_ctr_cache_lint.sv \
-	    --top ime_ctr_cache_lint -G Small=$$small; \
-	done
+	$(call unit_lint,$(CTR_CACHE_LINT_FILES),ime_ctr_cache_lint,$(CTR_CACHE_WAIVE),$(SMALL_PARAM))
 
 elab-ctr-cache:
-	@mkdir -p $(CTR_CACHE_OUT)
-	@set -e; for small in 0 1; do \
-	  echo "elab: yosys ime_ctr_cache Small=$$small"; \
-	  TMPDIR=/tmp $(YOSYS) -q -l $(CTR_CACHE_OUT)/elab_$$small.log -p "read_slang \
-	    -f rtl/common.f -f rtl/ime_meta.f dv/ctr_cache/ime_ctr_cache_lint.sv \
-	    --top ime_ctr_cache_lint -G Small=$$small; hierarchy -check -top ime_ctr_cache_lint; \
-	    proc; flatten; opt_clean; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
-	done
+	$(call unit_elab,$(CTR_CACHE_LINT_FILES),ime_ctr_cache_lint,$(SMALL_PARAM))
 
 # Mutant rows 16 and 17 proved equivalent to the shipped RTL with eqy. The row is applied to
 # a copy of its file, and each proof runs from reset with abc pdr, so it is unbounded. The

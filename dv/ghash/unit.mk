@@ -10,6 +10,7 @@ VERILATOR_TB_FLAGS ?= --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-fa
 GHASH_BUILD := $(BUILD)/ghash
 GHASH_VEC   := $(GHASH_BUILD)/vectors
 GHASH_FILES := -f rtl/common.f -f rtl/ime_ghash.f
+GHASH_LINT_FILES := $(GHASH_FILES) syn/wrappers/ime_ghash_syn.sv
 GHASH_SRC   := rtl/common.f rtl/ime_ghash.f $(shell cat rtl/common.f rtl/ime_ghash.f) \
                dv/ghash/tb_ime_ghash.sv
 GHASH_BINS  := $(GHASH_BUILD)/large/tb $(GHASH_BUILD)/small/tb
@@ -41,12 +42,5 @@ test-ghash: $(GHASH_VEC)/k1_pow_lh.hex
 
 # Verilator and slang lint and Yosys elaboration of both builds
 lint-ghash:
-	@set -e; for s in 0 1; do \
-	  echo "lint-ghash: Small=$$s"; \
-	  $(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET $(GHASH_FILES) syn/wrappers/ime_ghash_syn.sv \
-	    --top-module ime_ghash_syn -GSmall=$$s; \
-	  $(SLANG) -q $(GHASH_FILES) syn/wrappers/ime_ghash_syn.sv --top ime_ghash_syn -G Small=$$s; \
-	  $(YOSYS) -q -p "read_slang $(GHASH_FILES) syn/wrappers/ime_ghash_syn.sv --top ime_ghash_syn -G Small=$$s; \
-	    hierarchy -check -top ime_ghash_syn; proc; flatten; opt_clean; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
-	done
+	$(call unit_lint,$(GHASH_LINT_FILES),ime_ghash_syn,-Wno-SYNCASYNCNET,$(SMALL_PARAM))
+	$(call unit_elab,$(GHASH_LINT_FILES),ime_ghash_syn,$(SMALL_PARAM))

@@ -10,7 +10,7 @@ VERILATOR_TB_FLAGS ?= --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-fa
 LINE_DP_BUILD := $(BUILD)/line_dp
 LINE_DP_VEC   := $(LINE_DP_BUILD)/vectors
 LINE_DP_FILES := -f rtl/common.f -f rtl/ime_ghash.f -f rtl/ime_line_dp.f
-LINE_DP_LINT_FILES := -f rtl/common.f -f rtl/ime_line_dp.f
+LINE_DP_LINT_FILES := -f rtl/common.f -f rtl/ime_line_dp.f syn/wrappers/ime_line_dp_syn.sv
 LINE_DP_SRC   := rtl/common.f rtl/ime_ghash.f rtl/ime_line_dp.f \
                  $(shell cat rtl/common.f rtl/ime_ghash.f rtl/ime_line_dp.f) \
                  dv/line_dp/tb_ime_line_dp.sv
@@ -44,12 +44,5 @@ test-line-dp: $(LINE_DP_VEC)/pow_h.hex
 
 # Verilator and slang lint and Yosys elaboration of both builds
 lint-line-dp:
-	@set -e; for s in 0 1; do \
-	  echo "lint-line-dp: Small=$$s"; \
-	  $(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET $(LINE_DP_LINT_FILES) syn/wrappers/ime_line_dp_syn.sv \
-	    --top-module ime_line_dp_syn -GSmall=$$s; \
-	  $(SLANG) -q $(LINE_DP_LINT_FILES) syn/wrappers/ime_line_dp_syn.sv --top ime_line_dp_syn -G Small=$$s; \
-	  $(YOSYS) -q -p "read_slang $(LINE_DP_LINT_FILES) syn/wrappers/ime_line_dp_syn.sv --top ime_line_dp_syn -G Small=$$s; \
-	    hierarchy -check -top ime_line_dp_syn; proc; flatten; opt_clean; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
-	done
+	$(call unit_lint,$(LINE_DP_LINT_FILES),ime_line_dp_syn,-Wno-SYNCASYNCNET,$(SMALL_PARAM))
+	$(call unit_elab,$(LINE_DP_LINT_FILES),ime_line_dp_syn,$(SMALL_PARAM))

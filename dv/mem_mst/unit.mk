@@ -9,7 +9,7 @@ MEM_MST_OUT := $(BUILD)/mem_mst
 MEM_MST_RTL := rtl/common.f rtl/ime_meta.f
 MEM_MST_SOURCES := $(shell cat $(MEM_MST_RTL)) $(MEM_MST_RTL) dv/mem_mst/ime_mem_model.sv \
                    dv/mem_mst/tb_ime_mem_mst.sv
-MEM_MST_LINT_TOPS := dv/mem_mst/ime_mem_mst_lint_large.sv dv/mem_mst/ime_mem_mst_lint_small.sv
+MEM_MST_LINT_FILES := -f rtl/common.f -f rtl/ime_meta.f dv/mem_mst/ime_mem_mst_lint.sv
 
 # SYNCASYNCNET: assertions use the asynchronous reset in disable iff
 MEM_MST_WAIVE := -Wno-SYNCASYNCNET
@@ -40,21 +40,7 @@ test-mem-mst: $(MEM_MST_OUT)/large/Vtb $(MEM_MST_OUT)/small/Vtb
 	$(MEM_MST_OUT)/small/Vtb +verilator+seed+7 +verilator+rand+reset+2
 
 lint-mem-mst:
-	@set -e; for b in large small; do \
-	  echo "lint: verilator ime_mem_mst $$b"; \
-	  $(VERILATOR) --lint-only -Wall $(MEM_MST_WAIVE) -f rtl/common.f -f rtl/ime_meta.f \
-	    $(MEM_MST_LINT_TOPS) --top-module ime_mem_mst_lint_$$b; \
-	  echo "lint: slang ime_mem_mst $$b"; \
-	  $(SLANG) -q -f rtl/common.f -f rtl/ime_meta.f $(MEM_MST_LINT_TOPS) \
-	    --top ime_mem_mst_lint_$$b; \
-	done
+	$(call unit_lint,$(MEM_MST_LINT_FILES),ime_mem_mst_lint,$(MEM_MST_WAIVE),$(SMALL_DEFINE))
 
 elab-mem-mst:
-	@mkdir -p $(MEM_MST_OUT)
-	@set -e; for b in large small; do \
-	  echo "elab: yosys ime_mem_mst $$b"; \
-	  TMPDIR=/tmp $(YOSYS) -q -l $(MEM_MST_OUT)/elab_$$b.log -p "read_slang -f rtl/common.f \
-	    -f rtl/ime_meta.f $(MEM_MST_LINT_TOPS) --top ime_mem_mst_lint_$$b; \
-	    hierarchy -check -top ime_mem_mst_lint_$$b; proc; flatten; opt_clean; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
-	done
+	$(call unit_elab,$(MEM_MST_LINT_FILES),ime_mem_mst_lint,$(SMALL_DEFINE))

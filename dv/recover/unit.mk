@@ -11,6 +11,7 @@ RECOVER_BENCH := dv/tb/ime_tb_base_pkg.sv dv/tb/ime_tb_if.sv dv/tb/ime_tb_pkg.sv
                  dv/mem_mst/ime_mem_model.sv dv/recover/tb_ime_recover.sv
 RECOVER_SOURCES := $(shell cat $(RECOVER_RTL)) $(RECOVER_RTL) $(RECOVER_BENCH) \
                    $(wildcard dv/tb/*.svh) dv/recover/unit.mk
+RECOVER_LINT_FILES := -f rtl/common.f -f rtl/ime_recover.f dv/recover/ime_recover_lint.sv
 
 # SYNCASYNCNET: assertions use the asynchronous reset in disable iff
 RECOVER_WAIVE := -Wno-SYNCASYNCNET
@@ -36,22 +37,7 @@ test-recover: $(RECOVER_OUT)/large/Vtb $(RECOVER_OUT)/small/Vtb
 	$(RECOVER_OUT)/small/Vtb +verilator+seed+11 +verilator+rand+reset+2
 
 lint-recover:
-	@set -e; for small in 0 1; do \
-	  echo "lint: verilator ime_recover Small=$$small"; \
-	  $(VERILATOR) --lint-only -Wall $(RECOVER_WAIVE) -f rtl/common.f -f rtl/ime_recover.f \
-	    dv/recover/ime_recover_lint.sv --top-module ime_recover_lint -GSmall=$$small; \
-	  echo "lint: slang ime_recover Small=$$small"; \
-	  $(SLANG) -q -f rtl/common.f -f rtl/ime_recover.f dv/recover/ime_recover_lint.sv \
-	    --top ime_recover_lint -G Small=$$small; \
-	done
+	$(call unit_lint,$(RECOVER_LINT_FILES),ime_recover_lint,$(RECOVER_WAIVE),$(SMALL_PARAM))
 
 elab-recover:
-	@mkdir -p $(RECOVER_OUT)
-	@set -e; for small in 0 1; do \
-	  echo "elab: yosys ime_recover Small=$$small"; \
-	  TMPDIR=/tmp $(YOSYS) -q -l $(RECOVER_OUT)/elab_$$small.log -p "read_slang \
-	    -f rtl/common.f -f rtl/ime_recover.f dv/recover/ime_recover_lint.sv \
-	    --top ime_recover_lint -G Small=$$small; hierarchy -check -top ime_recover_lint; \
-	    proc; flatten; opt_clean; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
-	done
+	$(call unit_elab,$(RECOVER_LINT_FILES),ime_recover_lint,$(SMALL_PARAM))

@@ -8,6 +8,7 @@ VERILATOR_TB_FLAGS ?= --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-fa
 
 REENC_BUILD := $(BUILD)/reenc
 REENC_FILES := -f rtl/common.f -f rtl/ime_reenc.f
+REENC_LINT_FILES := $(REENC_FILES) dv/reenc/ime_reenc_lint.sv
 REENC_BENCH := -Idv/tb dv/tb/ime_tb_base_pkg.sv dv/reenc/tb_ime_reenc.sv
 REENC_SRC   := rtl/common.f rtl/ime_reenc.f $(shell cat rtl/common.f rtl/ime_reenc.f) \
                dv/tb/ime_tb_base_pkg.sv dv/tb/ime_tb_crypto.svh dv/reenc/tb_ime_reenc.sv
@@ -32,12 +33,5 @@ test-reenc:
 
 # Verilator and slang lint and Yosys elaboration of both builds
 lint-reenc:
-	@set -e; for s in 0 1; do \
-	  echo "lint-reenc: Small=$$s"; \
-	  $(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET $(REENC_FILES) dv/reenc/ime_reenc_lint.sv \
-	    --top-module ime_reenc_lint -GSmall=$$s; \
-	  $(SLANG) -q $(REENC_FILES) dv/reenc/ime_reenc_lint.sv --top ime_reenc_lint -G Small=$$s; \
-	  $(YOSYS) -q -p "read_slang $(REENC_FILES) dv/reenc/ime_reenc_lint.sv --top ime_reenc_lint -G Small=$$s; \
-	    hierarchy -check -top ime_reenc_lint; proc; flatten; opt_clean; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
-	done
+	$(call unit_lint,$(REENC_LINT_FILES),ime_reenc_lint,-Wno-SYNCASYNCNET,$(SMALL_PARAM))
+	$(call unit_elab,$(REENC_LINT_FILES),ime_reenc_lint,$(SMALL_PARAM))

@@ -8,6 +8,7 @@ YOSYS ?= yosys
 ROOT_OUT := $(BUILD)/root
 ROOT_RTL := rtl/common.f rtl/ime_meta.f
 ROOT_SOURCES := $(shell cat $(ROOT_RTL)) $(ROOT_RTL) dv/root/tb_ime_root.sv
+ROOT_LINT_FILES := -f rtl/common.f -f rtl/ime_meta.f dv/root/ime_root_lint.sv
 
 # SYNCASYNCNET: assertions use the asynchronous reset in disable iff
 ROOT_WAIVE := -Wno-SYNCASYNCNET
@@ -36,24 +37,10 @@ test-root: $(ROOT_OUT)/large/Vtb $(ROOT_OUT)/small/Vtb
 	$(ROOT_OUT)/small/Vtb +verilator+seed+7 +verilator+rand+reset+2
 
 lint-root:
-	@set -e; for small in 0 1; do \
-	  echo "lint: verilator ime_root Small=$$small"; \
-	  $(VERILATOR) --lint-only -Wall $(ROOT_WAIVE) -f rtl/common.f -f rtl/ime_meta.f \
-	    dv/root/ime_root_lint.sv --top-module ime_root_lint -GSmall=$$small; \
-	  echo "lint: slang ime_root Small=$$small"; \
-	  $(SLANG) -q -f rtl/common.f -f rtl/ime_meta.f dv/root/ime_root_lint.sv \
-	    --top ime_root_lint -G Small=$$small; \
-	done
+	$(call unit_lint,$(ROOT_LINT_FILES),ime_root_lint,$(ROOT_WAIVE),$(SMALL_PARAM))
 
 elab-root:
-	@mkdir -p $(ROOT_OUT)
-	@set -e; for small in 0 1; do \
-	  echo "elab: yosys ime_root Small=$$small"; \
-	  TMPDIR=/tmp $(YOSYS) -q -l $(ROOT_OUT)/elab_$$small.log -p "read_slang \
-	    -f rtl/common.f -f rtl/ime_meta.f dv/root/ime_root_lint.sv --top ime_root_lint \
-	    -G Small=$$small; hierarchy -check -top ime_root_lint; proc; flatten; opt_clean; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
-	done
+	$(call unit_elab,$(ROOT_LINT_FILES),ime_root_lint,$(SMALL_PARAM))
 
 # Mutant row 21 runs the root buffer's ring the other way round. Entries then sit in other
 # slots but every access goes through the same index function, so the outputs cannot

@@ -9,6 +9,7 @@ VERILATOR_TB_FLAGS ?= --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-fa
 
 TREE_BUILD   := $(BUILD)/tree
 TREE_FILES   := -f rtl/common.f -f rtl/ime_tree.f
+TREE_LINT_FILES := $(TREE_FILES) dv/tree/ime_tree_lint.sv
 TREE_BENCH   := dv/tree/tb_tree_pkg.sv dv/tree/tb_tree.sv
 TREE_CONFIGS ?= formal small formal_ram small_ram
 TREE_SEEDS   ?= 1 2 3
@@ -73,12 +74,5 @@ TREE_LINTS := lint-tree-2 lint-tree-1 lint-tree-0
 lint-tree: $(TREE_LINTS)
 
 $(TREE_LINTS): lint-tree-%:
-	@mkdir -p $(TREE_BUILD)
-	@echo "lint-tree: build $*"
-	@$(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET $(TREE_FILES) dv/tree/ime_tree_lint.sv \
-	  --top-module ime_tree_lint -GBuild=$*
-	@$(SLANG) -q $(TREE_FILES) dv/tree/ime_tree_lint.sv --top ime_tree_lint -G Build=$*
-	@TMPDIR=/tmp $(YOSYS) -q -l $(TREE_BUILD)/elab_$*.log -p "read_slang $(TREE_FILES) \
-	  dv/tree/ime_tree_lint.sv --top ime_tree_lint -G Build=$*; \
-	  hierarchy -check -top ime_tree_lint; proc; flatten; opt_clean; \
-	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"
+	$(call unit_lint,$(TREE_LINT_FILES),ime_tree_lint,-Wno-SYNCASYNCNET,-GBuild=$*)
+	$(call unit_elab,$(TREE_LINT_FILES),ime_tree_lint,-GBuild=$*)

@@ -1,9 +1,19 @@
-// Lint and elaboration top for ime_mem_mst in the large build
+// Lint and elaboration top for ime_mem_mst in a shipped build, IME_LINT_SMALL picks the small one
 
-module ime_mem_mst_lint_large
+`ifdef IME_LINT_SMALL
+`define IME_LINT_CFG ime_pkg::CfgSmall
+`define IME_LINT_MEM_REQ ime_pkg::mem128_req_t
+`define IME_LINT_MEM_RSP ime_pkg::mem128_rsp_t
+`else
+`define IME_LINT_CFG ime_pkg::CfgLarge
+`define IME_LINT_MEM_REQ ime_pkg::mem512_req_t
+`define IME_LINT_MEM_RSP ime_pkg::mem512_rsp_t
+`endif
+
+module ime_mem_mst_lint
   import ime_pkg::*;
 #(
-    localparam ime_cfg_t Cfg = CfgLarge,
+    localparam ime_cfg_t Cfg = `IME_LINT_CFG,
     localparam int unsigned NumDataPorts = 1,
     localparam int unsigned NumMetaPorts = Cfg.tree_levels + 2
 ) (
@@ -25,16 +35,16 @@ module ime_mem_mst_lint_large
     output logic [NumMetaPorts-1:0] meta_ready_o,
     output logic [NumMetaPorts-1:0] meta_rsp_valid_o,
     output meta_rsp_t [NumMetaPorts-1:0] meta_rsp_o,
-    output mem512_req_t mem_req_o,
-    input mem512_rsp_t mem_rsp_i,
+    output `IME_LINT_MEM_REQ mem_req_o,
+    input `IME_LINT_MEM_RSP mem_rsp_i,
     output logic idle_o,
     output logic writes_idle_o
 );
 
   ime_mem_mst #(
       .Cfg(Cfg),
-      .mem_req_t(mem512_req_t),
-      .mem_rsp_t(mem512_rsp_t),
+      .mem_req_t(`IME_LINT_MEM_REQ),
+      .mem_rsp_t(`IME_LINT_MEM_RSP),
       .NumDataPorts(NumDataPorts),
       .NumMetaPorts(NumMetaPorts)
   ) u_dut (
@@ -63,3 +73,7 @@ module ime_mem_mst_lint_large
   );
 
 endmodule
+
+`undef IME_LINT_CFG
+`undef IME_LINT_MEM_REQ
+`undef IME_LINT_MEM_RSP
