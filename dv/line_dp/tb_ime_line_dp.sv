@@ -40,32 +40,13 @@ module tb_ime_line_dp;
   logic [   BlockWidth-1:0] vec_h      [      1];
   int                       iv_vector  [logic     [IvWidth-1:0]];
 
-  int                       passed = 0;
-  int                       failed = 0;
+  `include "ime_bench_checks.svh"
 
-  function automatic void check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed < 40) $display("FAIL %s", what);
-    end
-  endfunction
-
-  // Clock, reset, watchdog
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-  int   cycle = 0;
-  int   last_progress = 0;
-  int   live_count = 0;
-
-  always #1 clk = ~clk;
-
-  // Reset falls at the start so every stand-in leaves time zero in reset
-  initial #0.1 rst_n = 1'b0;
+  // Watchdog
+  int last_progress = 0;
+  int live_count = 0;
 
   always @(posedge clk) begin
-    cycle <= cycle + 1;
     if (cycle > WatchdogCycles || (live_count > 0 && cycle - last_progress > StallCycles)) begin
       $display("FAIL watchdog at cycle %0d with %0d lines live", cycle, live_count);
       $display("%0d passed, %0d failed", passed, failed + 1);

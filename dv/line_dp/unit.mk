@@ -11,9 +11,10 @@ LINE_DP_BUILD := $(BUILD)/line_dp
 LINE_DP_VEC   := $(LINE_DP_BUILD)/vectors
 LINE_DP_FILES := -f rtl/common.f -f rtl/ime_ghash.f -f rtl/ime_line_dp.f
 LINE_DP_LINT_FILES := -f rtl/common.f -f rtl/ime_line_dp.f syn/wrappers/ime_line_dp_syn.sv
+LINE_DP_BENCH := -Idv/common dv/line_dp/tb_ime_line_dp.sv
 LINE_DP_SRC   := rtl/common.f rtl/ime_ghash.f rtl/ime_line_dp.f \
                  $(shell cat rtl/common.f rtl/ime_ghash.f rtl/ime_line_dp.f) \
-                 dv/line_dp/tb_ime_line_dp.sv
+                 dv/line_dp/tb_ime_line_dp.sv dv/common/ime_bench_checks.svh
 LINE_DP_BINS  := $(LINE_DP_BUILD)/large/tb $(LINE_DP_BUILD)/small/tb
 
 TESTS += test-line-dp
@@ -31,7 +32,7 @@ $(LINE_DP_BUILD)/%/tb: $(LINE_DP_SRC)
 	@mkdir -p $(LINE_DP_BUILD)
 	@echo "test-line-dp: build $*"
 	@$(VERILATOR) $(VERILATOR_TB_FLAGS) $(if $(filter small,$*),-DIME_TB_SMALL) $(LINE_DP_FILES) \
-	  dv/line_dp/tb_ime_line_dp.sv --top-module tb_ime_line_dp -Mdir $(LINE_DP_BUILD)/$* -o tb \
+	  $(LINE_DP_BENCH) --top-module tb_ime_line_dp -Mdir $(LINE_DP_BUILD)/$* -o tb \
 	  > $(LINE_DP_BUILD)/build_$*.log 2>&1 || { tail -n 40 $(LINE_DP_BUILD)/build_$*.log; exit 1; }
 
 .PHONY: test-line-dp lint-line-dp

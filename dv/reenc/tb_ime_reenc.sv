@@ -31,27 +31,7 @@ module tb_ime_reenc;
   localparam int unsigned AllowanceAesPercent = 25;
   localparam int unsigned AllowanceLatency = 128;
 
-  int passed = 0;
-  int failed = 0;
-
-  function automatic void check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed < 40) $display("FAIL %s", what);
-    end
-  endfunction
-
-  // Clock and reset
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-  int   cycle = 0;
-
-  always #1 clk = ~clk;
-  initial #0.1 rst_n = 1'b0;
-
-  always @(posedge clk) cycle <= cycle + 1;
+  `include "ime_bench_checks.svh"
 
   // DUT ports
   logic                               lock;

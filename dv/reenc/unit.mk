@@ -9,9 +9,10 @@ VERILATOR_TB_FLAGS ?= --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-fa
 REENC_BUILD := $(BUILD)/reenc
 REENC_FILES := -f rtl/common.f -f rtl/ime_reenc.f
 REENC_LINT_FILES := $(REENC_FILES) dv/reenc/ime_reenc_lint.sv
-REENC_BENCH := -Idv/tb dv/tb/ime_tb_base_pkg.sv dv/reenc/tb_ime_reenc.sv
+REENC_BENCH := -Idv/tb -Idv/common dv/tb/ime_tb_base_pkg.sv dv/reenc/tb_ime_reenc.sv
 REENC_SRC   := rtl/common.f rtl/ime_reenc.f $(shell cat rtl/common.f rtl/ime_reenc.f) \
-               dv/tb/ime_tb_base_pkg.sv dv/tb/ime_tb_crypto.svh dv/reenc/tb_ime_reenc.sv
+               dv/tb/ime_tb_base_pkg.sv dv/tb/ime_tb_crypto.svh dv/reenc/tb_ime_reenc.sv \
+               dv/common/ime_bench_checks.svh
 REENC_BINS  := $(REENC_BUILD)/large/tb $(REENC_BUILD)/small/tb
 
 TESTS += test-reenc
