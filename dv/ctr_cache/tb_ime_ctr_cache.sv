@@ -210,41 +210,13 @@ module tb_ime_ctr_cache;
   // Bench bookkeeping
   // ---------------------------------------------------------------------------------------
 
-  int unsigned     passed;
-  int unsigned     failed;
-  int unsigned     errors;
-  longint unsigned cycle;
-
-  always #1 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle++;
-    if (cycle > Watchdog) begin
-      $display("FAIL: watchdog expired at cycle %0d", cycle);
-      failed++;
-      $display("%0d passed, %0d failed", passed, failed);
-      $fatal(1, "watchdog");
-    end
-  end
-
-  function automatic void fail(string msg);
-    errors++;
-    if (errors < 40) $display("[%0t] ERROR: %s", $time, msg);
-  endfunction
+  `include "ime_bench_tests.svh"
 
   task automatic finish_test(string name, int unsigned errors_before, int unsigned mem_before);
-    int unsigned found;
-    found = (errors - errors_before) + (u_mem.errors - mem_before);
     $display("  at cycle %0d: %0d reads and %0d writes answered, %0d refused, %0d VERI and %0d UPD chains, %0d early fills, %0d persists and write-backs, %0d level-1 pins taken and %0d given back so far",
              cycle, answered_reads, answered_writes, refused_answers, veri_chains, upd_chains,
              early_fills, total_writebacks, pins_taken, pins_returned);
-    if (found == 0) begin
-      passed++;
-      $display("PASS: %s", name);
-    end else begin
-      failed++;
-      $display("FAIL: %s (%0d errors)", name, found);
-    end
+    count_test(name, (errors - errors_before) + (u_mem.errors - mem_before));
   endtask
 
   function automatic logic [MemAddrWidth-1:0] block_addr(block_t block);
@@ -1533,10 +1505,6 @@ module tb_ime_ctr_cache;
   initial begin
     clk          = 1'b0;
     rst_n        = 1'b0;
-    cycle        = 0;
-    passed       = 0;
-    failed       = 0;
-    errors       = 0;
     stop_traffic = 1'b0;
     port_busy    = 1'b0;
     ctl          = '0;
@@ -1584,9 +1552,7 @@ module tb_ime_ctr_cache;
     set_defaults();
     test_overflow_commit();
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "ime_ctr_cache bench failed");
-    $finish;
+    end_bench("ime_ctr_cache");
   end
 
 endmodule

@@ -7,8 +7,9 @@ YOSYS ?= yosys
 
 CTR_CACHE_OUT := $(BUILD)/ctr_cache
 CTR_CACHE_RTL := rtl/common.f rtl/ime_meta.f
-CTR_CACHE_BENCH := dv/mem_mst/ime_mem_model.sv dv/ctr_cache/tb_ime_ctr_cache.sv
-CTR_CACHE_SOURCES := $(shell cat $(CTR_CACHE_RTL)) $(CTR_CACHE_RTL) $(CTR_CACHE_BENCH)
+CTR_CACHE_BENCH := dv/common/ime_mem_model.sv dv/ctr_cache/tb_ime_ctr_cache.sv
+CTR_CACHE_SOURCES := $(shell cat $(CTR_CACHE_RTL)) $(CTR_CACHE_RTL) $(CTR_CACHE_BENCH) \
+                     dv/common/ime_bench_tests.svh
 CTR_CACHE_LINT_FILES := -f rtl/common.f -f rtl/ime_meta.f dv/ctr_cache/ime_ctr_cache_lint.sv
 
 # SYNCASYNCNET: assertions use the asynchronous reset in disable iff
@@ -17,21 +18,16 @@ CTR_CACHE_WAIVE := -Wno-SYNCASYNCNET
 # The bench runs some fifty thousand cycles, so the C++ is compiled without optimization
 CTR_CACHE_TB_FLAGS := --binary --timing --assert -Wall $(CTR_CACHE_WAIVE) -Wno-fatal \
                       --timescale 1ns/1ps -j $(JOBS) --x-assign unique --x-initial unique \
-                      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+                      -Idv/common -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 TESTS += test-ctr-cache
 
 .PHONY: test-ctr-cache lint-ctr-cache elab-ctr-cache
 
-$(CTR_CACHE_OUT)/large/Vtb: $(CTR_CACHE_SOURCES)
+$(CTR_CACHE_OUT)/%/Vtb: $(CTR_CACHE_SOURCES)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(CTR_CACHE_TB_FLAGS) -f rtl/common.f -f rtl/ime_meta.f $(CTR_CACHE_BENCH) \
-	  --top-module tb_ime_ctr_cache -Mdir $(CTR_CACHE_OUT)/large -o Vtb
-
-$(CTR_CACHE_OUT)/small/Vtb: $(CTR_CACHE_SOURCES)
-	@mkdir -p $(@D)
-	$(VERILATOR) $(CTR_CACHE_TB_FLAGS) -DSMALL -f rtl/common.f -f rtl/ime_meta.f \
-	  $(CTR_CACHE_BENCH) --top-module tb_ime_ctr_cache -Mdir $(CTR_CACHE_OUT)/small -o Vtb
+	$(VERILATOR) $(CTR_CACHE_TB_FLAGS) $(if $(filter small,$*),-DSMALL) -f rtl/common.f \
+	  -f rtl/ime_meta.f $(CTR_CACHE_BENCH) --top-module tb_ime_ctr_cache -Mdir $(@D) -o Vtb
 
 test-ctr-cache: $(CTR_CACHE_OUT)/large/Vtb $(CTR_CACHE_OUT)/small/Vtb
 	$(CTR_CACHE_OUT)/large/Vtb +verilator+seed+7 +verilator+rand+reset+2

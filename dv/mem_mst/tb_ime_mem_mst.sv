@@ -140,43 +140,10 @@ module tb_ime_mem_mst;
   // Bench state
   // ---------------------------------------------------------------------------------------
 
-  int unsigned passed;
-  int unsigned failed;
-  initial begin
-    cov_replace = 0;
-    cov_wait = 0;
-    cov_read_blocked = 0;
-  end
-  int unsigned errors;
-  longint unsigned cycle;
-
-  always #1 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle++;
-    if (cycle > Watchdog) begin
-      $display("FAIL: watchdog expired at cycle %0d", cycle);
-      failed++;
-      $display("%0d passed, %0d failed", passed, failed);
-      $fatal(1, "watchdog");
-    end
-  end
-
-  function automatic void fail(string msg);
-    errors++;
-    $display("[%0t] ERROR: %s", $time, msg);
-  endfunction
+  `include "ime_bench_tests.svh"
 
   task automatic finish_test(string name, int unsigned errors_before, int unsigned mem_before);
-    int unsigned found;
-    found = (errors - errors_before) + (u_mem.errors - mem_before);
-    if (found == 0) begin
-      passed++;
-      $display("PASS: %s", name);
-    end else begin
-      failed++;
-      $display("FAIL: %s (%0d errors)", name, found);
-    end
+    count_test(name, (errors - errors_before) + (u_mem.errors - mem_before));
   endtask
 
   // Reference contents
@@ -225,6 +192,12 @@ module tb_ime_mem_mst;
   int unsigned cov_replace;
   int unsigned cov_wait;
   int unsigned cov_read_blocked;
+
+  initial begin
+    cov_replace = 0;
+    cov_wait = 0;
+    cov_read_blocked = 0;
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -766,10 +739,6 @@ module tb_ime_mem_mst;
   initial begin
     clk   = 1'b0;
     rst_n = 1'b0;
-    cycle = 0;
-    passed = 0;
-    failed = 0;
-    errors = 0;
     stop_traffic = 1'b0;
     ctl = '0;
     ctl.meta_base = MetaBase;
@@ -796,9 +765,7 @@ module tb_ime_mem_mst;
     test_reset();
 
     if (!idle) fail("not idle at the end");
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "ime_mem_mst bench failed");
-    $finish;
+    end_bench("ime_mem_mst");
   end
 
 endmodule

@@ -8,7 +8,7 @@ YOSYS ?= yosys
 RECOVER_OUT := $(BUILD)/recover
 RECOVER_RTL := rtl/common.f rtl/ime_aes.f rtl/ime_ghash.f rtl/ime_meta.f rtl/ime_recover.f
 RECOVER_BENCH := dv/tb/ime_tb_base_pkg.sv dv/tb/ime_tb_if.sv dv/tb/ime_tb_pkg.sv \
-                 dv/mem_mst/ime_mem_model.sv dv/recover/tb_ime_recover.sv
+                 dv/common/ime_mem_model.sv dv/recover/tb_ime_recover.sv
 RECOVER_SOURCES := $(shell cat $(RECOVER_RTL)) $(RECOVER_RTL) $(RECOVER_BENCH) \
                    $(wildcard dv/tb/*.svh) dv/recover/unit.mk
 RECOVER_LINT_FILES := -f rtl/common.f -f rtl/ime_recover.f dv/recover/ime_recover_lint.sv

@@ -118,36 +118,10 @@ module tb_ime_root;
       .fault_o           (fault)
   );
 
-  int unsigned     passed;
-  int unsigned     failed;
-  int unsigned     errors;
-  longint unsigned cycle;
-
-  always #1 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle++;
-    if (cycle > Watchdog) begin
-      $display("FAIL: watchdog expired at cycle %0d", cycle);
-      failed++;
-      $display("%0d passed, %0d failed", passed, failed);
-      $fatal(1, "watchdog");
-    end
-  end
-
-  function automatic void fail(string msg);
-    errors++;
-    if (errors < 40) $display("[%0t] ERROR: %s", $time, msg);
-  endfunction
+  `include "ime_bench_tests.svh"
 
   task automatic finish_test(string name, int unsigned errors_before);
-    if (errors == errors_before) begin
-      passed++;
-      $display("PASS: %s", name);
-    end else begin
-      failed++;
-      $display("FAIL: %s (%0d errors)", name, errors - errors_before);
-    end
+    count_test(name, errors - errors_before);
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -653,10 +627,6 @@ module tb_ime_root;
   initial begin
     clk = 1'b0;
     rst_n = 1'b0;
-    cycle = 0;
-    passed = 0;
-    failed = 0;
-    errors = 0;
     nv_writes = 0;
     nv_ready_pct = 100;
     read_due = 0;
@@ -683,9 +653,7 @@ module tb_ime_root;
     test_root_buffer();
     test_reset();
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "ime_root bench failed");
-    $finish;
+    end_bench("ime_root");
   end
 
 endmodule

@@ -7,7 +7,8 @@ YOSYS ?= yosys
 
 ROOT_OUT := $(BUILD)/root
 ROOT_RTL := rtl/common.f rtl/ime_meta.f
-ROOT_SOURCES := $(shell cat $(ROOT_RTL)) $(ROOT_RTL) dv/root/tb_ime_root.sv
+ROOT_SOURCES := $(shell cat $(ROOT_RTL)) $(ROOT_RTL) dv/root/tb_ime_root.sv \
+                dv/common/ime_bench_tests.svh
 ROOT_LINT_FILES := -f rtl/common.f -f rtl/ime_meta.f dv/root/ime_root_lint.sv
 
 # SYNCASYNCNET: assertions use the asynchronous reset in disable iff
@@ -16,21 +17,16 @@ ROOT_WAIVE := -Wno-SYNCASYNCNET
 # The bench runs a few ten thousand cycles, so the C++ is compiled without optimization
 ROOT_TB_FLAGS := --binary --timing --assert -Wall $(ROOT_WAIVE) -Wno-fatal \
                  --timescale 1ns/1ps -j $(JOBS) --x-assign unique --x-initial unique \
-                 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+                 -Idv/common -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 TESTS += test-root
 
 .PHONY: test-root lint-root elab-root
 
-$(ROOT_OUT)/large/Vtb: $(ROOT_SOURCES)
+$(ROOT_OUT)/%/Vtb: $(ROOT_SOURCES)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(ROOT_TB_FLAGS) -f rtl/common.f -f rtl/ime_meta.f dv/root/tb_ime_root.sv \
-	  --top-module tb_ime_root -Mdir $(ROOT_OUT)/large -o Vtb
-
-$(ROOT_OUT)/small/Vtb: $(ROOT_SOURCES)
-	@mkdir -p $(@D)
-	$(VERILATOR) $(ROOT_TB_FLAGS) -DSMALL -f rtl/common.f -f rtl/ime_meta.f \
-	  dv/root/tb_ime_root.sv --top-module tb_ime_root -Mdir $(ROOT_OUT)/small -o Vtb
+	$(VERILATOR) $(ROOT_TB_FLAGS) $(if $(filter small,$*),-DSMALL) -f rtl/common.f \
+	  -f rtl/ime_meta.f dv/root/tb_ime_root.sv --top-module tb_ime_root -Mdir $(@D) -o Vtb
 
 test-root: $(ROOT_OUT)/large/Vtb $(ROOT_OUT)/small/Vtb
 	$(ROOT_OUT)/large/Vtb +verilator+seed+7 +verilator+rand+reset+2
