@@ -10,10 +10,11 @@ VERILATOR_TB_FLAGS ?= --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-fa
 LINE_DP_BUILD := $(BUILD)/line_dp
 LINE_DP_VEC   := $(LINE_DP_BUILD)/vectors
 LINE_DP_FILES := -f rtl/common.f -f rtl/ime_ghash.f -f rtl/ime_line_dp.f
-LINE_DP_LINT_FILES := -f rtl/common.f -f rtl/ime_line_dp.f
+LINE_DP_LINT_FILES := -f rtl/common.f -f rtl/ime_line_dp.f syn/wrappers/ime_line_dp_syn.sv
+LINE_DP_BENCH := -Idv/common dv/line_dp/tb_ime_line_dp.sv
 LINE_DP_SRC   := rtl/common.f rtl/ime_ghash.f rtl/ime_line_dp.f \
                  $(shell cat rtl/common.f rtl/ime_ghash.f rtl/ime_line_dp.f) \
-                 dv/line_dp/tb_ime_line_dp.sv
+                 dv/line_dp/tb_ime_line_dp.sv dv/common/ime_bench_checks.svh
 LINE_DP_BINS  := $(LINE_DP_BUILD)/large/tb $(LINE_DP_BUILD)/small/tb
 
 TESTS += test-line-dp
@@ -31,7 +32,7 @@ $(LINE_DP_BUILD)/%/tb: $(LINE_DP_SRC)
 	@mkdir -p $(LINE_DP_BUILD)
 	@echo "test-line-dp: build $*"
 	@$(VERILATOR) $(VERILATOR_TB_FLAGS) $(if $(filter small,$*),-DIME_TB_SMALL) $(LINE_DP_FILES) \
-	  dv/line_dp/tb_ime_line_dp.sv --top-module tb_ime_line_dp -Mdir $(LINE_DP_BUILD)/$* -o tb \
+	  $(LINE_DP_BENCH) --top-module tb_ime_line_dp -Mdir $(LINE_DP_BUILD)/$* -o tb \
 	  > $(LINE_DP_BUILD)/build_$*.log 2>&1 || { tail -n 40 $(LINE_DP_BUILD)/build_$*.log; exit 1; }
 
 .PHONY: test-line-dp lint-line-dp
@@ -44,12 +45,5 @@ test-line-dp: $(LINE_DP_VEC)/pow_h.hex
 
 # Verilator and slang lint and Yosys elaboration of both builds
 lint-line-dp:
-	@set -e; for s in 0 1; do \
-	  echo "lint-line-dp: Small=$$s"; \
-	  $(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET $(LINE_DP_LINT_FILES) syn/wrappers/ime_line_dp_syn.sv \
-	    --top-module ime_line_dp_syn -GSmall=$$s; \
-	  $(SLANG) -q $(LINE_DP_LINT_FILES) syn/wrappers/ime_line_dp_syn.sv --top ime_line_dp_syn -G Small=$$s; \
-	  $(YOSYS) -q -p "read_slang $(LINE_DP_LINT_FILES) syn/wrappers/ime_line_dp_syn.sv --top ime_line_dp_syn -G Small=$$s; \
-	    hierarchy -check -top ime_line_dp_syn; proc; flatten; opt_clean; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
-	done
+	$(call unit_lint,$(LINE_DP_LINT_FILES),ime_line_dp_syn,-Wno-SYNCASYNCNET,$(SMALL_PARAM))
+	$(call unit_elab,$(LINE_DP_LINT_FILES),ime_line_dp_syn,$(SMALL_PARAM))
