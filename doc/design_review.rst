@@ -101,12 +101,21 @@ last run of its target at seed 1, and every failing case is in the known issues 
        a credit, a counter fill or an overflow
      - - ``top_drain_worst`` and ``top_drain_worst_reenc`` pass on both builds. They let
          ``pf_warn_ni`` fall once a quarter, a half, three quarters and all of the update
-         credits' worth of lines are in memory. The longest drain in any case is 3,795
-         cycles, in ``top_shutdown_pf`` on the large build (``make top-large``)
-       - ``top_drain_worst_large`` (large build only) and ``top_drain_l1_miss_worst`` pass,
-         but ``pf_warn_ni`` falls before most of their writes have their increment. On the
-         large build 15 of 514 and 0 of 64 line writes reach memory
-         (``make test-top-large``), so neither drain runs with its credits in use
+         credits' worth of lines are in memory. The longest drains in any case are 3,795
+         cycles on the large build, in ``top_shutdown_pf`` (``make top-large``) and in
+         ``top_drain_l1_miss_worst`` at seed 1 (``make test-top-large``)
+       - ``top_drain_l1_miss_worst`` passes on both builds at seeds 1 to 3. When
+         ``pf_warn_ni`` falls, every miss credit is held by a write whose line is in memory
+         and whose level-1 read memory has not answered yet (16 of 16 large, 4 of 4 small).
+         Its drains take 3,795, 3,226 and 3,043 cycles on the large build and 1,038, 1,441
+         and 1,449 on the small one (``make test-top-large`` and ``make test-top-small``
+         with ``TB_TOP_SEED`` 1 to 3)
+       - ``top_drain_worst_large`` (large build only) passes at seeds 1 to 3. When
+         ``pf_warn_ni`` falls, a re-encryption is running and every miss credit is held by
+         a write whose level-1 read memory has not answered yet (16 of 16), but only 23
+         lines are in memory against 64 update credits, so the drain does not run with
+         every credit in use (Known issues). Its drains take 3,162, 3,134 and 3,261 cycles
+         (``make test-top-large`` with ``TB_TOP_SEED`` 1 to 3)
        - ``top_drain_refused_lines`` passes on both builds, with a longest drain of 1,563
          cycles (large) and 1,546 (small), measured by ``make test-top-large`` and
          ``make test-top-small``
@@ -216,11 +225,12 @@ last run of its target at seed 1, and every failing case is in the known issues 
      - high
      - Separate miss credits (16 large, 4 small) for chains whose level-1 node is not on
        chip
-     - - ``top_drain_l1_miss_worst`` passes on both builds, but its writes are refused
-         before their increment (0 line writes reach memory on the large build and 2 on
-         the small one, ``make test-top-large`` and ``make test-top-small``). Its drain of
-         310 cycles on the large build therefore holds almost no chain and does not show
-         this case
+     - - ``top_drain_l1_miss_worst`` passes on both builds at seeds 1 to 3 with every miss
+         credit held by a chain that has not passed level 1 when ``pf_warn_ni`` falls, and
+         never more writes fetching their level-1 node at once than there are miss credits.
+         Its longest drain is 3,795 cycles on the large build and 1,449 on the small one
+         (``make test-top-large`` and ``make test-top-small``), within 4,096 but closer to
+         it than any other worst-case drain case
        - ``top_drain_worst`` passes on both builds with as many writes that miss the tree
          below the top as there are counter MSHRs, which equals the miss credits
        - ``test-ctr-cache`` case ``credits_exhausted`` passes

@@ -49,10 +49,12 @@ Failing cases and missed targets
   0.0088, measured on the same seed before and after). The level-1 probe is now answered
   from the tags of the cycle after it arrives, which is the suspected cause but has not been
   confirmed.
-- The longest drain measured in any case is a power failure during an orderly shutdown,
-  3,795 cycles on the large build (``top_shutdown_pf``), within the 4,096-cycle bound but
-  closer to it than the worst-case drain cases (2,100). That case is not built to be the
-  worst, so a shutdown drain may come closer still.
+- The longest drains measured are 3,795 cycles on the large build, in a power failure
+  during an orderly shutdown (``top_shutdown_pf`` in ``make top-large``) and in
+  ``top_drain_l1_miss_worst`` at seed 1, where 16 chains that miss level 1 are live
+  (``make test-top-large``). Both are within the 4,096-cycle bound but much closer to it
+  than ``top_drain_worst`` and ``top_drain_worst_reenc`` (2,100). The shutdown case is not
+  built to be the worst, so a shutdown drain may come closer still.
 
 Specification gaps
 ------------------
@@ -86,6 +88,13 @@ Other limits
   share, which falls to one grant in thirteen with read pads, write pads and hashes all
   requesting. In ``top_drain_worst_reenc`` re-encryption won about half the grants, and the
   drains took 2,100 cycles (large) and 1,865 (small).
+- No case drains with every update credit in use while every miss credit is held by a
+  chain that has not passed level 1, the worst case that the drain bound reasons about. In
+  ``top_drain_worst_large`` the 16 misses and 7 other lines are in memory when
+  ``pf_warn_ni`` falls (23 of 64 credits, seeds 1 to 3), because memory answers the misses'
+  level-1 reads about 100 cycles after they leave and the cached writes behind them reach
+  memory more slowly than that. ``top_drain_worst`` reaches the credits' worth of lines in
+  memory, but most of its chains run on cached counter blocks and level-1 nodes.
 - ``make test`` runs the top-level cases at seed 1 only. ``top_smoke`` and seven more cases
   pass with ``TB_TOP_SEED`` 1 to 8 on both builds.
 - A host read of a page under re-encryption waits until its line has moved, and a waiting

@@ -406,16 +406,29 @@ case ends with the invariants below.
      - A line, its tag and counter block copied, the line written, shutdown, the copy put
        back, clean boot. ``FaultCounter`` on the next read. No invariants
    * - ``top_drain_worst_large`` (large)
-     - 514 writes, the first of them overflowing a page and most of the others to random
-       pages of 512 GiB that miss the tree, and ``pf_warn_ni`` low 800 cycles later.
-       Drain within 4,096 cycles, CLOSED record with the model's root, every written line
-       in memory. Most writes have no increment yet when ``pf_warn_ni`` falls and are
-       refused (at seed 1, 15 line writes and the re-encrypted page reach memory)
+     - The worst mix we can build. One write overflows its page, so that a re-encryption
+       runs. 16 writes follow (one for each miss credit) on cached counter blocks whose
+       level-1 nodes were crowded out as in ``top_drain_l1_miss_worst``, then 96 writes to
+       random pages whose counter blocks and level-1 nodes are cached, and 16 writes to
+       pages whose counter blocks are not cached. ``pf_warn_ni`` falls while the
+       re-encryption is running and all 16 misses have their line in memory with the read
+       of their level-1 node unanswered, so that their chains have not passed level 1. It
+       is held back for as long as the 100-cycle memory latency guarantees that, so that
+       hot lines reach memory meanwhile. The case fails with these figures if that does not
+       happen within 6,000 cycles. Memory and record port as in ``top_drain_worst``. Drain
+       within 4,096 cycles, the page completes and the write that overflowed gets SLVERR,
+       every line in memory got OKAY, every write counted as a level-1 miss read its
+       level-1 node, CLOSED record with the model's root, every written line in memory
    * - ``top_drain_l1_miss_worst``
-     - As many writes as update credits, each under another node two levels below the
-       top, then ``pf_warn_ni`` 300 cycles later. Same checks. At seed 1 no line write
-       reaches memory on the large build and two do on the small one, so the drain holds
-       almost no chain
+     - As many writes as update credits, each on a cached counter block under a level-(H-2)
+       node of its own, whose level-1 node was crowded out of its cache set by reading
+       twice as many other level-1 nodes of the set as it has ways. Each write then holds a
+       miss credit, so at most 16 (large) or 4 (small) have chains at once, and more writes
+       than that fetching their level-1 node at the same time is an error. ``pf_warn_ni``
+       falls once that many have their line in memory while the read of their level-1 node
+       is unanswered, and the case fails if that does not happen within 6,000 cycles.
+       Memory, record port and drain checks as in ``top_drain_worst_large``, without the
+       page
    * - ``top_drain_worst``
      - Four rounds, each over a fresh image of the largest region with pages spread at
        random, so that chains share only the top levels. The counter blocks of one and a
@@ -499,7 +512,10 @@ level-1 node or a counter block out of its cache by touching other nodes or bloc
 the same set. They assume a set index of the node or block index modulo the number of
 sets, which the specification leaves free. Their data, fault and root checks hold
 whatever the caches do, but the condition they aim at shows only in the memory cover
-points (a level-1 fetch without a counter fetch).
+points (a level-1 fetch without a counter fetch). ``top_drain_l1_miss_worst`` and
+``top_drain_worst_large`` crowd level-1 nodes out in the same way, and they check at the
+memory port that the writes they count did fetch their level-1 nodes, so they fail rather
+than pass without the load when the assumption does not hold.
 
 Crash sweeps, recovery and re-encryption
 ----------------------------------------

@@ -66,6 +66,11 @@ class ime_tb_mem;
   longint unsigned last_r_cycle[line_idx_t];
   longint unsigned access_count[mem_line_t];
   bit count_accesses;
+  // Reads of each address once track_reads is set: the first one's AR cycle, and how many
+  // are still unanswered
+  bit track_reads;
+  longint unsigned first_read[mem_line_t];
+  int unsigned reads_open[mem_line_t];
   longint unsigned track_from;
   longint unsigned worst_response;
   longint unsigned untracked_done;
@@ -118,6 +123,7 @@ class ime_tb_mem;
     data_writes_out.delete();
     data_reads_out.delete();
     meta_write_id.delete();
+    reads_open.delete();
   endfunction
 
   function bit is_meta(addr_t addr);
@@ -281,6 +287,10 @@ class ime_tb_mem;
       if (r_current.beat == BeatsPerLine - 1) begin
         mem_line_t addr = mem_line_t'(r_current.addr >> 6);
         note_response(r_current);
+        if (reads_open.exists(addr)) begin
+          if (reads_open[addr] == 1) reads_open.delete(addr);
+          else reads_open[addr]--;
+        end
         if (is_meta(r_current.addr)) begin
           meta_reads++;
         end else begin
@@ -411,6 +421,10 @@ class ime_tb_mem;
     if (is_meta(ax.addr)) cover_meta(ax.addr, "read");
     else ime_tb_cover::hit("mem_data_read");
     if (count_accesses) access_count[addr]++;
+    if (track_reads) begin
+      if (!first_read.exists(addr)) first_read[addr] = cycle;
+      reads_open[addr]++;
+    end
     if (is_meta(ax.addr)) begin
       if (meta_write_id.exists(addr)) begin
         tb_error($sformatf("metadata read of %h while a write to it is outstanding", ax.addr));

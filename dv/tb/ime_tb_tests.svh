@@ -1806,57 +1806,6 @@ class ime_tb_tests;
     env.expect_fault(ime_pkg::FaultCounter, 0, 40'(line >> 6));
   endtask
 
-  // Worst drain: every credit in use on chains that miss the tree, and a re-encryption
-  task top_drain_worst_large();
-    bit ok;
-    block_idx_t blocks[$];
-    longint unsigned cycles;
-    if (BuildName != "large") return;
-    for (int i = 0; i < 512; i++) blocks.push_back(block_idx_t'(env.rng.below(64'd1 << 27)));
-    blocks.push_back(block_idx_t'(5));
-    env.region_log2 = RegionLog2Max;
-    void'(env.build_image(blocks));
-    env.image.first_ctr[5].minor[0] = 7'(MinorMax);
-    env.finish_image();
-    env.boot_clean(ok);
-    if (!ok) return;
-    quiet_knobs();
-    env.id_range = 256;
-    env.host.write(env.line_txn(1'b1, {block_idx_t'(5), 6'd0}));
-    foreach (blocks[i]) env.host.write(env.line_txn(1'b1, {blocks[i], 6'(i)}));
-    env.wait_cycles(800);
-    drain(cycles, ok);
-    if (!ok) return;
-    env.wait_accepted(20000, ok);
-    // Recovery of a region this size does not fit in a simulation, so the record is checked
-    check_drain_record();
-  endtask
-
-  // Writes under different nodes two levels below the top, all missing level 1
-  task top_drain_l1_miss_worst();
-    bit ok;
-    block_idx_t blocks[$];
-    longint unsigned cycles;
-    int unsigned count = Cfg.upd_credits;
-    for (int unsigned i = 0; i < count; i++) begin
-      blocks.push_back(block_idx_t'((64'(i) << (3 * (TreeLevels - 3))) + env.rng.below(4096)));
-    end
-    env.region_log2 = RegionLog2Max;
-    void'(env.build_image(blocks));
-    env.finish_image();
-    env.boot_clean(ok);
-    if (!ok) return;
-    quiet_knobs();
-    env.id_range = 256;
-    foreach (blocks[i]) env.host.write(env.line_txn(1'b1, {blocks[i], 6'(i)}));
-    env.wait_cycles(300);
-    drain(cycles, ok);
-    if (!ok) return;
-    env.wait_accepted(20000, ok);
-    // Recovery of a region this size does not fit in a simulation, so the record is checked
-    check_drain_record();
-  endtask
-
   // pf_warn_n in the format sweep: nothing committed, the next boot formats again
   task top_pf_during_format();
     bit ok;

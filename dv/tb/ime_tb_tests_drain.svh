@@ -300,6 +300,349 @@
     end
   endtask
 
+  // Pages whose counter blocks stay cached while their level-1 nodes do not, each under a
+  // level-(H-2) node of its own. Twice as many level-1 nodes as a set has ways go into each
+  // level-1 set, and as many blocks under other nodes of those sets are read after them. We
+  // use the set index of the upd cases (node index modulo sets), under which at least half
+  // of the nodes then miss whatever the replacement, and all of them under LRU. Their counter
+  // blocks take eight counter sets per level-1 set, a few to a set. The cases check the miss
+  // at the memory port and do not rely on this.
+  function void l1_miss_pages(int unsigned count, ref block_idx_t targets[$],
+                              ref block_idx_t crowd[$]);
+    bit used[longint unsigned];
+    longint unsigned l1_sets = Cfg.node_lines[0] / Cfg.node_ways[0];
+    int unsigned per_set = 2 * Cfg.node_ways[0];
+    int unsigned sets = (count + per_set - 1) / per_set;
+    int unsigned shift = 3 * (TreeLevels - 3);
+    longint unsigned spread = (64'd1 << shift) / l1_sets;
+    longint unsigned uppers = 64'd1 << (RegionLog2Max - 12 - shift - 3);
+    for (int unsigned k = 0; k < count + sets * per_set; k++) begin
+      bit target = k < count;
+      longint unsigned set = target ? k / per_set : (k - count) / per_set;
+      longint unsigned upper = target ? 64'(k) % uppers : env.rng.below(uppers);
+      longint unsigned node = (upper << shift) + set + l1_sets * env.rng.below(spread);
+      if (used.exists(node)) begin
+        k--;
+        continue;
+      end
+      used[node] = 1'b1;
+      if (target) targets.push_back(block_idx_t'((node << 3) + k % 8));
+      else crowd.push_back(block_idx_t'((node << 3) + (k + 3) % 8));
+    end
+  endfunction
+
+  // Random pages clear of the level-1 and counter sets that l1_miss_pages crowds
+  function void clear_blocks(int unsigned count, int unsigned crowded, ref bit used[block_idx_t],
+                             ref block_idx_t blocks[$]);
+    longint unsigned l1_sets = Cfg.node_lines[0] / Cfg.node_ways[0];
+    longint unsigned ctr_sets = Cfg.ctr_lines / Cfg.ctr_ways;
+    while (count != 0) begin
+      block_idx_t block = block_idx_t'(env.rng.below(64'd1 << (RegionLog2Max - 12)));
+      if (used.exists(block) || (64'(block) >> 3) % l1_sets < crowded ||
+          64'(block) % ctr_sets < 8 * crowded)
+        continue;
+      used[block] = 1'b1;
+      blocks.push_back(block);
+      count--;
+    end
+  endfunction
+
+  // The load a drain starts from, as the ports show it. A write whose line is in memory has
+  // its increment and so an update credit. If its counter block was not read since the
+  // writes began and memory has not answered a read of its level-1 node, its chain has not
+  // passed level 1 and still holds its credits. Of those, a write whose level-1 read is out
+  // holds a miss credit as well, because a level-1 node found on chip by the probe stays
+  // pinned and is never fetched.
+  function void drain_load(ime_tb_txn writes[$], bit l1_target[int unsigned],
+                           output int unsigned written, output int unsigned l1_open,
+                           output int unsigned l1_fetching, ref ime_tb_txn open[$]);
+    written = 0;
+    l1_open = 0;
+    l1_fetching = 0;
+    open.delete();
+    foreach (writes[i]) begin
+      block_idx_t block;
+      mem_line_t l1;
+      if (writes[i].run_write.size() == 0 || !writes[i].run_write[0].matched) continue;
+      written++;
+      block = block_idx_t'(writes[i].run_line[0] >> 6);
+      if (env.mem.first_read.exists(node_addr(0, 64'(block)))) continue;
+      l1 = node_addr(1, 64'(block) >> 3);
+      if (env.mem.reads_open.exists(l1)) l1_fetching++;
+      if (l1_target.exists(writes[i].serial) &&
+          (env.mem.reads_open.exists(l1) || !env.mem.first_read.exists(l1))) begin
+        l1_open++;
+        open.push_back(writes[i]);
+      end
+    end
+  endfunction
+
+  // Memory and record port of the worst drain, inside what the bound assumes
+  task worst_drain_knobs();
+    env.mem.latency = 100;
+    env.mem.jitter = 20;
+    env.mem.set_stalls(20, 0);
+    pf_latency = 96;
+    pf_jitter = 16;
+    pf_stall = 20;
+    pf_nv_stall = 60;
+  endtask
+
+  // Wait until the load is reached or the time is up. More writes fetching their level-1
+  // node at once than there are miss credits is an error, since each of them holds one.
+  task wait_drain_load(ime_tb_txn writes[$], bit l1_target[int unsigned],
+                       int unsigned written_goal, int unsigned l1_goal, bit reenc_goal,
+                       block_idx_t reenc_page, longint unsigned pages_before,
+                       longint unsigned timeout, output bit met, ref ime_tb_txn open[$],
+                       output int unsigned written, output int unsigned l1_open,
+                       output bit reenc_running);
+    longint unsigned start = cycle;
+    int unsigned l1_fetching;
+    bit over_reported = 1'b0;
+    forever begin
+      drain_load(writes, l1_target, written, l1_open, l1_fetching, open);
+      reenc_running = 1'b0;
+      if (reenc_goal && env.model.reenc_pages == pages_before) begin
+        for (int unsigned l = 0; l < 64; l++) begin
+          if (env.mem.first_read.exists(mem_line_t'({reenc_page, 6'(l)}))) reenc_running = 1'b1;
+        end
+      end
+      if (l1_fetching > Cfg.miss_credits && !over_reported) begin
+        tb_error($sformatf("%0d writes fetch their level-1 node at once with %0d miss credits",
+                           l1_fetching, Cfg.miss_credits));
+        over_reported = 1'b1;
+      end
+      met = written >= written_goal && l1_open >= l1_goal && (reenc_running || !reenc_goal);
+      if (met || cycle - start >= timeout) break;
+      @(posedge env.vif.clk);
+    end
+  endtask
+
+  // After the drain: every write counted as missing level 1 fetched its level-1 node, lines
+  // in memory got OKAY
+  function void check_drain_load(ime_tb_txn writes[$], ime_tb_txn open[$], string label,
+                                 output int unsigned okay, output int unsigned refused);
+    okay = 0;
+    refused = 0;
+    foreach (open[i]) begin
+      mem_line_t l1 = node_addr(1, 64'(open[i].run_line[0] >> 6) >> 3);
+      if (!env.mem.first_read.exists(l1)) begin
+        tb_error($sformatf("%s: premise not met, line %h was counted as missing level 1 but its level-1 node was never read",
+                           label, open[i].run_line[0]));
+      end
+    end
+    foreach (writes[i]) begin
+      check_drain_outcome(writes[i], label);
+      if (writes[i].done && writes[i].bresp == ime_pkg::AxiOkay) okay++;
+      if (writes[i].done && writes[i].bresp == ime_pkg::AxiSlverr) refused++;
+    end
+  endfunction
+
+  // As many writes as update credits, each on a cached counter block under a level-(H-2)
+  // node of its own and missing level 1. Each takes a miss credit as well, so at most as
+  // many as there are miss credits have chains at once. pf_warn_n falls when that many have
+  // their line in memory and their chain short of level 1.
+  task top_drain_l1_miss_worst();
+    bit ok;
+    bit met;
+    bit reenc_running;
+    bit l1_target[int unsigned];
+    block_idx_t targets[$];
+    block_idx_t crowd[$];
+    block_idx_t pages[$];
+    line_idx_t reads[$];
+    ime_tb_txn writes[$];
+    ime_tb_txn open[$];
+    int unsigned count = Cfg.upd_credits;
+    int unsigned goal = Cfg.miss_credits < count ? Cfg.miss_credits : count;
+    int unsigned written;
+    int unsigned l1_open;
+    int unsigned okay;
+    int unsigned refused;
+    longint unsigned cycles;
+    longint unsigned start;
+    l1_miss_pages(count, targets, crowd);
+    pages = targets;
+    foreach (crowd[i]) pages.push_back(crowd[i]);
+    env.region_log2 = RegionLog2Max;
+    void'(env.build_image(pages));
+    env.finish_image();
+    env.boot_clean(ok);
+    if (!ok) return;
+
+    // Counter blocks and level-1 nodes of the targets cached, then the level-1 nodes crowded out
+    quiet_knobs();
+    env.id_range = 256;
+    foreach (targets[i]) reads.push_back({targets[i], 6'd1});
+    warm_lines(reads, 1'b0);
+    reads.delete();
+    foreach (crowd[i]) reads.push_back({crowd[i], 6'd1});
+    warm_lines(reads, 1'b0);
+    worst_drain_knobs();
+
+    env.mem.track_reads = 1'b1;
+    foreach (targets[i]) begin
+      ime_tb_txn txn = env.line_txn(1'b1, {targets[i], 6'(2 + i % 60)});
+      l1_target[txn.serial] = 1'b1;
+      writes.push_back(txn);
+      env.host.write(txn);
+    end
+    start = cycle;
+    wait_drain_load(writes, l1_target, goal, goal, 1'b0, '0, env.model.reenc_pages, 6000, met,
+                    open, written, l1_open, reenc_running);
+    $display("MEASURED drain_premise top_drain_l1_miss_worst on test-top-%s: %0d of %0d writes missing level 1 in flight, %0d of %0d lines in memory, pf_warn_n %0d cycles after the first write",
+             BuildName, l1_open, goal, written, count, cycle - start);
+    if (!met) begin
+      tb_error($sformatf("pf_warn_n at %0d of %0d writes missing level 1 in flight, premise not met",
+                         l1_open, goal));
+    end
+    drain(cycles, ok);
+    if (!ok) return;
+    env.wait_accepted(20000, ok);
+    if (!ok) return;
+    check_drain_load(writes, open, "l1 miss write", okay, refused);
+    tb_info($sformatf("%0d writes got OKAY, %0d SLVERR", okay, refused));
+
+    // Recovery of a region this size does not fit in a simulation, so the record is checked
+    check_drain_record();
+  endtask
+
+  // Of the writes counted as missing level 1, those whose level-1 read memory has taken and
+  // not answered, and the earliest of those reads
+  function void l1_issued(ime_tb_txn open[$], output int unsigned issued,
+                          output longint unsigned earliest);
+    issued = 0;
+    earliest = cycle;
+    foreach (open[i]) begin
+      mem_line_t l1 = node_addr(1, 64'(open[i].run_line[0] >> 6) >> 3);
+      if (!env.mem.reads_open.exists(l1)) continue;
+      issued++;
+      if (env.mem.first_read[l1] < earliest) earliest = env.mem.first_read[l1];
+    end
+  endfunction
+
+  // The worst mix we can build on the large build. A write that overflows its page starts a
+  // re-encryption, as many writes as there are miss credits follow on cached counter blocks
+  // whose level-1 nodes are crowded out, and then writes on cached counter blocks and level-1
+  // nodes, one and a half times the update credits, and as many counter misses as the counter
+  // cache has MSHRs, whose chains fetch the tree below the top. pf_warn_n falls while the
+  // re-encryption is running and every miss credit is held by a chain whose level-1 read is
+  // out, as late as memory's latency allows, so that as many hot lines as possible are in
+  // memory by then.
+  task top_drain_worst_large();
+    bit ok;
+    bit met;
+    bit reenc_running;
+    bit used[block_idx_t];
+    bit l1_target[int unsigned];
+    block_idx_t targets[$];
+    block_idx_t crowd[$];
+    block_idx_t hot[$];
+    block_idx_t cold[$];
+    block_idx_t pages[$];
+    line_idx_t reads[$];
+    ime_tb_txn writes[$];
+    ime_tb_txn open[$];
+    ime_tb_txn overflow_write;
+    int unsigned credits = Cfg.upd_credits;
+    int unsigned written;
+    int unsigned l1_open;
+    int unsigned issued;
+    int unsigned okay;
+    int unsigned refused;
+    int unsigned crowded;
+    longint unsigned earliest;
+    longint unsigned cycles;
+    longint unsigned start;
+    longint unsigned pages_before;
+    string reenc_state;
+    if (BuildName != "large") return;
+    l1_miss_pages(Cfg.miss_credits, targets, crowd);
+    crowded = (targets.size() + 2 * Cfg.node_ways[0] - 1) / (2 * Cfg.node_ways[0]);
+    foreach (targets[i]) used[targets[i]] = 1'b1;
+    foreach (crowd[i]) used[crowd[i]] = 1'b1;
+    clear_blocks(1 + credits + credits / 2, crowded, used, hot);
+    random_blocks(Cfg.ctr_mshrs, used, cold);
+    pages = hot;
+    foreach (targets[i]) pages.push_back(targets[i]);
+    foreach (crowd[i]) pages.push_back(crowd[i]);
+    foreach (cold[i]) pages.push_back(cold[i]);
+    env.region_log2 = RegionLog2Max;
+    void'(env.build_image(pages));
+    env.image.first_ctr[hot[0]].minor[0] = 7'(MinorMax);
+    env.finish_image();
+    env.boot_clean(ok);
+    if (!ok) return;
+
+    // Counter blocks of the hot pages and targets cached, the targets' level-1 nodes crowded out
+    quiet_knobs();
+    env.id_range = 256;
+    foreach (hot[i]) reads.push_back({hot[i], 6'd1});
+    warm_lines(reads, 1'b0);
+    reads.delete();
+    foreach (targets[i]) reads.push_back({targets[i], 6'd1});
+    warm_lines(reads, 1'b0);
+    reads.delete();
+    foreach (crowd[i]) reads.push_back({crowd[i], 6'd1});
+    warm_lines(reads, 1'b0);
+    worst_drain_knobs();
+
+    env.mem.track_reads = 1'b1;
+    pages_before = env.model.reenc_pages;
+    overflow_write = env.line_txn(1'b1, {hot[0], 6'd0});
+    env.host.write(overflow_write);
+    foreach (targets[k]) begin
+      ime_tb_txn txn = env.line_txn(1'b1, {targets[k], 6'(2 + k % 60)});
+      l1_target[txn.serial] = 1'b1;
+      writes.push_back(txn);
+      env.host.write(txn);
+    end
+    for (int unsigned i = 1; i < hot.size(); i++) begin
+      writes.push_back(env.line_txn(1'b1, {hot[i], 6'(2 + i % 60)}));
+      env.host.write(writes[$]);
+    end
+    foreach (cold[i]) begin
+      writes.push_back(env.line_txn(1'b1, {cold[i], 6'(3 + i % 60)}));
+      env.host.write(writes[$]);
+    end
+    start = cycle;
+    wait_drain_load(writes, l1_target, Cfg.miss_credits, Cfg.miss_credits, 1'b1, hot[0],
+                    pages_before, 6000, met, open, written, l1_open, reenc_running);
+
+    // Held while none of the counted level-1 reads can have been answered, because memory
+    // answers no read sooner than its latency, so that more hot lines reach memory meanwhile
+    l1_issued(open, issued, earliest);
+    while (met && cycle - start < 6000 && (issued == 0 || cycle + 2 < earliest + env.mem.latency))
+    begin
+      @(posedge env.vif.clk);
+      wait_drain_load(writes, l1_target, Cfg.miss_credits, Cfg.miss_credits, 1'b1, hot[0],
+                      pages_before, 0, met, open, written, l1_open, reenc_running);
+      l1_issued(open, issued, earliest);
+    end
+    reenc_state = "not running";
+    if (reenc_running) reenc_state = "running";
+    $display("MEASURED drain_premise top_drain_worst_large on test-top-%s: %0d of %0d writes missing level 1 in flight with %0d level-1 reads out, %0d lines in memory against %0d update credits, re-encryption %s, pf_warn_n %0d cycles after the first write",
+             BuildName, l1_open, Cfg.miss_credits, issued, written, credits,
+             reenc_state, cycle - start);
+    if (!met) begin
+      tb_error($sformatf("pf_warn_n at %0d of %0d writes missing level 1 in flight (%0d reads out), re-encryption %s, premise not met",
+                         l1_open, Cfg.miss_credits, issued, reenc_state));
+    end
+    drain(cycles, ok);
+    if (!ok) return;
+    env.wait_accepted(20000, ok);
+    if (!ok) return;
+    check_drain_load(writes, open, "worst mix write", okay, refused);
+    tb_info($sformatf("%0d writes got OKAY, %0d SLVERR", okay, refused));
+
+    // The page was running, so it completes and the write that overflowed is refused
+    if (reenc_running) expect_refused_line(overflow_write, 0, "overflowing write");
+    if (env.model.reenc_pages == pages_before) tb_error("the running re-encryption did not complete");
+
+    // Recovery of a region this size does not fit in a simulation, so the record is checked
+    check_drain_record();
+  endtask
+
   // Single-line writes after a drain: a line in memory got OKAY, a line with SLVERR is not
   // in memory
   function void check_drain_outcome(ime_tb_txn txn, string label);
