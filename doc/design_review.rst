@@ -101,9 +101,9 @@ last run of its target at seed 1, and every failing case is in the known issues 
        a credit, a counter fill or an overflow
      - - ``top_drain_worst`` and ``top_drain_worst_reenc`` pass on both builds. They let
          ``pf_warn_ni`` fall once a quarter, a half, three quarters and all of the update
-         credits' worth of lines are in memory. The longest drains in any case are 3,795
-         cycles on the large build, in ``top_shutdown_pf`` (``make top-large``) and in
-         ``top_drain_l1_miss_worst`` at seed 1 (``make test-top-large``)
+         credits' worth of lines are in memory. The longest drain in any case is 3,795
+         cycles, in ``top_drain_l1_miss_worst`` on the large build, and the next is 3,717
+         cycles in ``top_shutdown_pf`` (``make top-large``)
        - ``top_drain_l1_miss_worst`` passes on both builds at seeds 1 to 3. When
          ``pf_warn_ni`` falls, every miss credit is held by a write whose line is in memory
          and whose level-1 read memory has not answered yet (16 of 16 large, 4 of 4 small).

@@ -49,12 +49,13 @@ Failing cases and missed targets
   0.0088, measured on the same seed before and after). The level-1 probe is now answered
   from the tags of the cycle after it arrives, which is the suspected cause but has not been
   confirmed.
-- The longest drains measured are 3,795 cycles on the large build, in a power failure
-  during an orderly shutdown (``top_shutdown_pf`` in ``make top-large``) and in
-  ``top_drain_l1_miss_worst`` at seed 1, where 16 chains that miss level 1 are live
-  (``make test-top-large``). Both are within the 4,096-cycle bound but much closer to it
-  than ``top_drain_worst`` and ``top_drain_worst_reenc`` (2,100). The shutdown case is not
-  built to be the worst, so a shutdown drain may come closer still.
+- The longest drains measured are on the large build, 3,795 cycles in
+  ``top_drain_l1_miss_worst``, where 16 chains that miss level 1 are live, and 3,717 in a
+  power failure during an orderly shutdown (``top_shutdown_pf``), both in
+  ``make top-large``. Both are within the 4,096-cycle bound but much closer to it than
+  ``top_drain_worst`` and ``top_drain_worst_reenc`` (2,101). The shutdown case is not built
+  to be the worst, so a shutdown drain may come closer still, and so may a drain with
+  every update credit in use beside the 16 misses (see Other limits).
 
 Specification gaps
 ------------------
