@@ -97,6 +97,18 @@ pops the buffer. Nothing else runs in between, so the tags and pins that the cho
 still hold. A pop waits for the write-back register to be free even when it turns out not
 to need it.
 
+The intake decision settles last, because it waits for the head chain's buffer and cache
+lookups. The other operations are therefore chosen without it, and an intake, which is
+only taken when none of them is, is added at the end. Where a next value depends on
+whether the intake is taken (the next head chain, the next submit node and the next
+buffer head, whose tag rows are read a cycle ahead), both outcomes are formed and the
+decision picks one through a single mux. The node store's addresses and write data come
+from the head chain whenever no other operation uses the store, and only its write enables
+wait for the decision. A read for a chain that is then not taken does no harm, because
+read data is only used through the finish register. The tag array itself is written only
+in the second cycle of a pop, from registered state, so its write never waits for the
+decision either.
+
 Read path
 ---------
 

@@ -378,7 +378,8 @@ module ime_tree_lvl
   assign finish_busy = (finish_q.kind != FinNone);
 
   // The intake decision settles last, so it only picks between the other operations'
-  // outcome and OpIntake at the very end
+  // outcome and OpIntake at the very end. An intake is only chosen when early_op is OpNone,
+  // so every other operation is taken from early_op, which keeps the decision off its paths.
   op_e  early_op;
   logic intake_go;
 
@@ -459,13 +460,14 @@ module ime_tree_lvl
   ) u_store (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .op_i               (op),
+      .op_i               (early_op),
+      .intake_i           (intake_take),
       .in_node_i          (in_node),
       .in_node_next_i     (in_node_next),
       .in_offset_i        (in_offset),
       .in_entry_i         (in_msg.entry),
       .in_child_fetched_i (in_msg.child_fetched),
-      .in_read_i          (in_read),
+      .in_read_i          (intake_valid && in_read),
       .in_copy_i          (in_copy),
       .in_trusted_update_i(in_trusted_update),
       .in_miss_i          (in_miss),
@@ -523,7 +525,7 @@ module ime_tree_lvl
       .hash_valid_i        (hash_rsp_valid_i && !hash_rsp_check),
       .hash_chain_i        (hash_rsp_chain),
       .hash_entry_i        (hash_rsp_value),
-      .submit_i            (op == OpSubmit),
+      .submit_i            (early_op == OpSubmit),
       .submit_chain_i      (submit_chain),
       .expect_valid_i      (finish_expect),
       .expect_chain_i      (finish_q.chain),
@@ -572,7 +574,7 @@ module ime_tree_lvl
       .claim_job_i       (in_miss),
       .claim_wait_i      (in_update),
       .claim_waiter_i    (chain_tail),
-      .submit_i          (op == OpSubmit),
+      .submit_i          (early_op == OpSubmit),
       .done_i            (hash_rsp_valid_i),
       .done_slot_i       (hash_done_slot),
       .job_valid_i       (job_valid),
@@ -614,9 +616,9 @@ module ime_tree_lvl
       .update_seq_i        (in_msg.seq),
       .update_offset_i     (in_offset),
       .update_entry_i      (in_msg.entry),
-      .check_i             (op == OpCheck),
+      .check_i             (early_op == OpCheck),
       .check_entry_i       (chain_entries[buf_entries[check_entry].fetch_queue].entry),
-      .seal_i              (op == OpSubmit && submit_buf_hit),
+      .seal_i              (early_op == OpSubmit && submit_buf_hit),
       .seal_idx_i          (submit_buf),
       .copy_i              (finish_q.kind == FinCopy),
       .copy_idx_i          (finish_q.entry),
@@ -656,12 +658,12 @@ module ime_tree_lvl
     job_data = store_rdata;
     job_check = 1'b0;
     job_index = (AesTagWidth - 1)'(finish_q.chain);
-    if (op == OpCheck) begin
+    if (early_op == OpCheck) begin
       job_node  = buf_entries[check_entry].node;
       job_data  = buf_data[check_entry];
       job_check = 1'b1;
       job_index = (AesTagWidth - 1)'(check_entry);
-    end else if (op == OpSubmit && submit_buf_hit) begin
+    end else if (early_op == OpSubmit && submit_buf_hit) begin
       job_node  = submit_node;
       job_data  = buf_data[submit_buf];
       job_index = (AesTagWidth - 1)'(submit_chain);

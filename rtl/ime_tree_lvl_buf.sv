@@ -231,12 +231,16 @@ module ime_tree_lvl_buf
     end
   end
 
-  // Head node of the next cycle, for the tag read a cycle ahead
-  idx_t head_next;
+  // Head node of the next cycle, for the tag read a cycle ahead, formed with and without
+  // this cycle's allocation, which follows the intake decision
+  idx_t                 head_next;
+  logic [NodeWidth-1:0] head_kept;
+  logic [NodeWidth-1:0] head_filled;
 
-  assign head_next = pop_i ? buf_head_q + 1'b1 : buf_head_q;
-  assign head_node_next_o = (alloc_i && !merge_i && buf_tail_q == head_next) ?
-                            alloc_entry_i.node : buf_q[head_next].node;
+  assign head_next        = pop_i ? buf_head_q + 1'b1 : buf_head_q;
+  assign head_kept        = buf_q[head_next].node;
+  assign head_filled      = (buf_tail_q == head_next) ? alloc_entry_i.node : head_kept;
+  assign head_node_next_o = (alloc_i && !merge_i) ? head_filled : head_kept;
 
   // Entry data has no reset, every entry is written before it is read
   always_comb begin

@@ -135,27 +135,30 @@ module ime_tree_lvl_jobs
     submit_chain_o = slot_q[submit_slot].waiter;
   end
 
-  // Slot update
+  // Slot update, formed with and without the intake's claim
+  node_slot_t [Slots-1:0] slot_kept;
+  node_slot_t [Slots-1:0] slot_claimed;
+
   always_comb begin
-    slot_d = slot_q;
-    if (done_i) slot_d[done_slot_i].job = 1'b0;
+    slot_kept = slot_q;
+    if (done_i) slot_kept[done_slot_i].job = 1'b0;
+    if (submit_i) begin
+      slot_kept[submit_slot].job     = 1'b1;
+      slot_kept[submit_slot].waiting = 1'b0;
+    end
 
     // A fetched node holds its slot's job from intake until its check returns
-    if (claim_i) begin
-      if (claim_new_i) begin
-        slot_d[claim_slot_i].node = claim_node_i;
-        slot_d[claim_slot_i].job  = claim_job_i;
-      end
-      if (claim_wait_i) begin
-        slot_d[claim_slot_i].waiting = 1'b1;
-        slot_d[claim_slot_i].waiter  = claim_waiter_i;
-      end
+    slot_claimed = slot_kept;
+    if (claim_new_i) begin
+      slot_claimed[claim_slot_i].node = claim_node_i;
+      slot_claimed[claim_slot_i].job  = claim_job_i;
+    end
+    if (claim_wait_i) begin
+      slot_claimed[claim_slot_i].waiting = 1'b1;
+      slot_claimed[claim_slot_i].waiter  = claim_waiter_i;
     end
 
-    if (submit_i) begin
-      slot_d[submit_slot].job     = 1'b1;
-      slot_d[submit_slot].waiting = 1'b0;
-    end
+    slot_d = claim_i ? slot_claimed : slot_kept;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -166,14 +169,22 @@ module ime_tree_lvl_jobs
     end
   end
 
-  // Submit node of the next cycle, for the tag read a cycle ahead
-  always_comb begin
-    logic [Slots-1:0] next_ready;
-    slot_idx_t        next_slot;
-    for (int unsigned s = 0; s < Slots; s++) next_ready[s] = slot_d[s].waiting && !slot_d[s].job;
-    next_slot          = slot_idx_t'(onehot_index(first_one(pick_t'(next_ready))));
-    submit_node_next_o = slot_d[next_slot].node;
-  end
+  // Submit node of the next cycle, for the tag read a cycle ahead. It is found for both
+  // outcomes of the claim, because the claim follows the intake decision, which settles last.
+  function automatic logic [NodeWidth-1:0] next_submit_node(node_slot_t [Slots-1:0] slot);
+    logic      [Slots-1:0] ready;
+    slot_idx_t             pick;
+    for (int unsigned s = 0; s < Slots; s++) ready[s] = slot[s].waiting && !slot[s].job;
+    pick = slot_idx_t'(onehot_index(first_one(pick_t'(ready))));
+    return slot[pick].node;
+  endfunction
+
+  logic [NodeWidth-1:0] submit_next_kept;
+  logic [NodeWidth-1:0] submit_next_claimed;
+
+  assign submit_next_kept    = next_submit_node(slot_kept);
+  assign submit_next_claimed = next_submit_node(slot_claimed);
+  assign submit_node_next_o  = claim_i ? submit_next_claimed : submit_next_kept;
 
   // Hash request register
   assign pending_o    = hash_pending_q;
@@ -214,6 +225,12 @@ module ime_tree_lvl_jobs
                    claim_i |-> (claim_new_i ? !slot_active[claim_slot_i]
                                             : slot_q[claim_slot_i].node == claim_node_i))
   else $error("ime_tree_lvl_jobs intake claimed a slot of another node");
+
+  // The slot update applies a submit before a claim, which is right only because the two
+  // never meet
+  claim_without_submit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_i |-> !submit_i)
+  else $error("ime_tree_lvl_jobs claim and submit in one cycle");
 
   submit_without_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -28,7 +28,9 @@ module ime_tree_lvl_store
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
+    // Central operation other than an intake, and the intake, which is never chosen with one
     input  op_e                                           op_i,
+    input  logic                                          intake_i,
     // Intake
     input  logic       [    NodeWidth-1:0]                in_node_i,
     input  logic       [    NodeWidth-1:0]                in_node_next_i,
@@ -136,6 +138,7 @@ module ime_tree_lvl_store
   way_t                                           tag_way;
   node_t                                          tag_node;
   logic                                           tag_dirty;
+  way_t                                           new_way;
   logic                                           store_re;
   line_t                                          store_raddr;
   logic       [EntriesPerNode-1:0]                store_we;
@@ -187,6 +190,9 @@ module ime_tree_lvl_store
       .tag_way_i    (tag_way),
       .tag_node_i   (tag_node),
       .tag_dirty_i  (tag_dirty),
+      .new_set_i    (set_of(pop_node_i)),
+      .new_way_i    (new_way),
+      .new_node_i   (pop_node_i),
       .store_re_i   (store_re),
       .store_raddr_i(store_raddr),
       .store_we_i   (store_we),
@@ -218,6 +224,8 @@ module ime_tree_lvl_store
   logic      pop_to_memory;
   logic      pop_commit;
   pop_plan_t pop_plan_q;
+
+  assign new_way = pop_plan_q.way;
 
   assign pop_hit    = lookup_hit[LookPop];
   assign view_set   = set_of(pop_node_i);
@@ -270,33 +278,24 @@ module ime_tree_lvl_store
   // Tag writes and store port use
   // ---------------------------------------------------------------------------------------
 
+  // The intake's addresses and data are driven whenever no other operation uses the store,
+  // and only its write enables follow the intake decision, which settles last. Its read is
+  // harmless when the intake is not taken, because the read data is only used through the
+  // finish register.
   always_comb begin
     tag_we      = 1'b0;
     tag_new     = 1'b0;
-    tag_set     = '0;
-    tag_way     = '0;
-    tag_node    = '0;
-    tag_dirty   = 1'b0;
-    store_re    = 1'b0;
-    store_raddr = '0;
+    tag_set     = set_of(in_node_i);
+    tag_way     = lookup_way[LookIntake];
+    tag_node    = in_node_i;
+    tag_dirty   = 1'b1;
+    store_re    = in_read_i;
+    store_raddr = line_of(in_node_i, lookup_way[LookIntake]);
     store_we    = '0;
-    store_waddr = '0;
+    store_waddr = line_of(in_node_i, lookup_way[LookIntake]);
     store_wdata = '0;
+    store_wdata[in_offset_i] = in_entry_i;
     unique case (op_i)
-      OpIntake: begin
-        store_raddr = line_of(in_node_i, lookup_way[LookIntake]);
-        store_waddr = line_of(in_node_i, lookup_way[LookIntake]);
-        store_re    = in_read_i;
-        if (in_trusted_update_i) begin
-          store_we[in_offset_i]    = 1'b1;
-          store_wdata[in_offset_i] = in_entry_i;
-          tag_we                   = 1'b1;
-          tag_set                  = set_of(in_node_i);
-          tag_way                  = lookup_way[LookIntake];
-          tag_node                 = in_node_i;
-          tag_dirty                = 1'b1;
-        end
-      end
       OpSubmit: begin
         store_raddr = line_of(submit_node_i, lookup_way[LookSubmit]);
         store_re    = !submit_buf_hit_i;
@@ -312,6 +311,11 @@ module ime_tree_lvl_store
       end
       default: ;
     endcase
+
+    if (intake_i && in_trusted_update_i) begin
+      store_we[in_offset_i] = 1'b1;
+      tag_we                = 1'b1;
+    end
 
     // Second cycle of a pop, while no operation runs
     if (pop_commit && !pop_plan_q.to_memory) begin
@@ -336,16 +340,6 @@ module ime_tree_lvl_store
     end else begin
       finish_q <= '0;
       unique case (op_i)
-        OpIntake: begin
-          if (in_read_i) begin
-            finish_q.kind    <= in_copy_i ? FinCopy : FinExpect;
-            finish_q.capture <= in_child_fetched_i;
-            finish_q.chain   <= in_chain_i;
-            finish_q.entry   <= in_buf_i;
-            finish_q.offset  <= in_offset_i;
-            finish_q.value   <= in_entry_i;
-          end
-        end
         OpPop: begin
           finish_q.kind <= FinPop;
         end
@@ -364,6 +358,14 @@ module ime_tree_lvl_store
         end
         default: ;
       endcase
+      if (intake_i && in_read_i) begin
+        finish_q.kind    <= in_copy_i ? FinCopy : FinExpect;
+        finish_q.capture <= in_child_fetched_i;
+        finish_q.chain   <= in_chain_i;
+        finish_q.entry   <= in_buf_i;
+        finish_q.offset  <= in_offset_i;
+        finish_q.value   <= in_entry_i;
+      end
       if (pop_commit && pop_plan_q.victim_dirty) begin
         finish_q.kind <= FinWriteBack;
         finish_q.node <= pop_plan_q.victim_node;
@@ -408,7 +410,7 @@ module ime_tree_lvl_store
   ) u_mem (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .read_valid_i    (op_i == OpIntake && in_miss_i),
+      .read_valid_i    (intake_i && in_miss_i),
       .read_entry_i    (in_buf_i),
       .read_node_i     (in_node_i),
       .write_valid_i   (write_valid),
@@ -437,7 +439,7 @@ module ime_tree_lvl_store
       flush_quiet_q    <= 1'b0;
     end else begin
       flush_unpinned_q <= !flush_pinned_i;
-      flush_quiet_q    <= (op_i != OpIntake) && (op_i != OpFlush) && !pop_commit &&
+      flush_quiet_q    <= !intake_i && (op_i != OpFlush) && !pop_commit &&
                           !(flush_i && !flush_active_q);
     end
   end
@@ -501,9 +503,13 @@ module ime_tree_lvl_store
                    !(view_valid[pop_victim] && view_pinned_i[pop_victim]))
   else $error("ime_tree_lvl_store pinned line chosen as victim");
 
+  intake_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) intake_i |-> (op_i == OpNone))
+  else $error("ime_tree_lvl_store intake chosen with another operation");
+
   finish_after_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (op_i != OpNone) |-> finish_q.kind == FinNone)
+                   (op_i != OpNone) || intake_i |-> finish_q.kind == FinNone)
   else $error("ime_tree_lvl_store operation started before the last one finished");
 `endif
 

@@ -48,6 +48,10 @@ module ime_tree_lvl_tags
     input  logic       [      WayWidth-1:0]                tag_way_i,
     input  logic       [     NodeWidth-1:0]                tag_node_i,
     input  logic                                           tag_dirty_i,
+    // Same write of a new tag, from registered state only
+    input  logic       [      SetWidth-1:0]                new_set_i,
+    input  logic       [      WayWidth-1:0]                new_way_i,
+    input  logic       [     NodeWidth-1:0]                new_node_i,
     // Node store, read data one cycle after the read
     input  logic                                           store_re_i,
     input  logic       [ LineAddrWidth-1:0]                store_raddr_i,
@@ -111,11 +115,13 @@ module ime_tree_lvl_tags
   logic     [Ports-1:0] bypass_q;
   tag_row_t [Ports-1:0] ram_row;
 
-  assign ram_we = tag_we_i && tag_new_i;
+  // The array is written from the new tag's own inputs, which do not wait for the level's
+  // central operation as the tag write does
+  assign ram_we = tag_new_i;
 
   always_comb begin
     write_row            = port_row[ViewLookup];
-    write_row[tag_way_i] = tag_of(tag_node_i);
+    write_row[new_way_i] = tag_of(new_node_i);
   end
 
   if (UseRam) begin : g_ram
@@ -128,7 +134,7 @@ module ime_tree_lvl_tags
         ) u_tag_ram (
             .clk_i  (clk_i),
             .we_i   (ram_we),
-            .waddr_i(tag_set_i),
+            .waddr_i(new_set_i),
             .wdata_i(write_row),
             .re_i   (1'b1),
             .raddr_i(port_next_set[p]),
@@ -144,7 +150,7 @@ module ime_tree_lvl_tags
     tag_row_t tag_q[Sets];
 
     always_ff @(posedge clk_i) begin
-      if (ram_we) tag_q[tag_set_i] <= write_row;
+      if (ram_we) tag_q[new_set_i] <= write_row;
     end
 
     for (genvar p = 0; p < Ports; p++) begin : g_read
@@ -168,7 +174,7 @@ module ime_tree_lvl_tags
       bypass_q <= '0;
     end else begin
       for (int unsigned p = 0; p < Ports; p++) begin
-        bypass_q[p] <= ram_we && (port_next_set[p] == tag_set_i);
+        bypass_q[p] <= ram_we && (port_next_set[p] == new_set_i);
       end
     end
   end
@@ -282,6 +288,12 @@ module ime_tree_lvl_tags
   one_way_per_node :
   assert property (@(posedge clk_i) disable iff (!rst_ni) single_hits())
   else $error("ime_tree_lvl_tags node cached in two ways");
+
+  new_tag_matches_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tag_new_i |-> tag_we_i && (new_set_i == tag_set_i) && (new_way_i == tag_way_i) &&
+                                 (new_node_i == tag_node_i))
+  else $error("ime_tree_lvl_tags new tag differs from the tag write");
 
   // Only tag_new_i may change the tag of a valid way, because only then is the RAM written
   old_tag_kept :
