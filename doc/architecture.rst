@@ -117,6 +117,10 @@ from the last memory beat to the first host beat is 16 cycles in both builds. Th
 build takes 13 and the small build 16, because its single multiplier needs four cycles for
 the products of a line.
 
+A read slot is given back when the host takes the last R beat of its line, not when the
+line leaves the reorder buffer. The beats that wait in the output register and the
+four-beat R queue for RREADY therefore still count against the read lines in flight.
+
 A counter miss waits for its verification chain (below). Its pads may be computed from
 the unverified counter, because pads never leave the engine.
 
@@ -149,6 +153,13 @@ is in the counter cache. The chain reaches the root later, and the drain makes s
 does so before power is lost. We return B early for throughput. Waiting for the root
 would put about ten chained hashes, some 850 cycles, into every write, and with 64 writes
 in flight that alone caps random writes below the 0.07 lines a cycle target.
+
+A write line takes its slot when its W beats are complete and keeps it until the host takes
+the burst's B, and the burst keeps its entry in the B table as long. A stalled BREADY
+therefore holds the write lines in flight. The exception is a line that finishes before the
+last W beat of its burst has been taken, which gives its slot back at once. A burst may
+have more lines than there are slots (a 256-beat burst is 64 lines on the small build), and
+it would never finish if its early lines held their slots.
 
 Every increment takes an update credit, 64 in the large build. If the level-1 node of its
 block is not on chip, the increment also takes one of 16 miss credits. The counter cache
@@ -356,7 +367,7 @@ The drain's wait uses three signals. A counter goes up when a write line gets it
 and down when that line completes after its memory B. A quiet signal says that the counter
 cache, the tree levels and the memory master are idle, no chain is live and ime_root has no
 commit in progress. The host slave says whether any accepted write burst has not had its B
-taken by the host, from its AW queue to its B output queue. That third signal covers lines
+taken by the host, from its AW queue until the B handshake. That third signal covers lines
 still in the slave's line-request queue, which the other two do not see. Lines wait there
 after reset on the large build for about 256 cycles, while the counter cache clears its tag
 sets. In DRAINING and HALTED the host slave passes no write line to the

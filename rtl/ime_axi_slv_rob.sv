@@ -1,5 +1,5 @@
-// Read reorder buffer. A read slot holds one segment from its issue until its last beat
-// has been read out. line_done writes the line into the RAM and marks the slot done, and
+// Read reorder buffer. A read slot holds one segment from its issue until the host has
+// taken its last beat. line_done writes the line into the RAM and marks the slot done, and
 // segments leave in per-ID order, one beat a cycle, from the head of every ID that has
 // its data. A segment answered with an error is done at once and sends poison.
 
@@ -43,6 +43,8 @@ module ime_axi_slv_rob
   localparam logic [7:0] PoisonByte = 8'hde;
 
   typedef struct packed {
+    logic [RdSlotWidth-1:0]          slot;
+    logic                            final_beat;
     logic [ime_pkg::HostIdWidth-1:0] id;
     logic [DataWidth-1:0]            data;
     ime_pkg::axi_resp_e              resp;
@@ -145,10 +147,13 @@ module ime_axi_slv_rob
 
   // Output stage
   logic                                          stage_valid_q;
+  logic               [         RdSlotWidth-1:0] stage_slot_q;
+  logic                                          stage_final_q;
   logic               [ime_pkg::HostIdWidth-1:0] stage_id_q;
   logic               [          ChunkWidth-1:0] stage_chunk_q;
   ime_pkg::axi_resp_e                            stage_resp_q;
   logic                                          stage_last_q;
+  beat_t                                         r_beat;
 
   // Descriptor of the picked slot, one OR tree a bit of the one-hot grant
   out_segment_t                                  slot_segment  [RdSlots];
@@ -221,6 +226,10 @@ module ime_axi_slv_rob
     end
   end
 
+  // A slot is given back only once the host has taken the segment's last beat, so beats
+  // waiting in the output stage and FIFO still count against the read limit
+  logic release_slot;
+
   // Slot bookkeeping
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -237,8 +246,10 @@ module ime_axi_slv_rob
       end
     end else begin
       if (issue && beat_final) begin
-        busy_q[beat.slot] <= 1'b0;
         done_q[beat.slot] <= 1'b0;
+      end
+      if (release_slot) begin
+        busy_q[r_beat.slot] <= 1'b0;
       end
       if (done_i) begin
         done_q[done_slot_i] <= 1'b1;
@@ -279,6 +290,8 @@ module ime_axi_slv_rob
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
+      stage_slot_q  <= '0;
+      stage_final_q <= 1'b0;
       stage_id_q    <= '0;
       stage_chunk_q <= '0;
       stage_resp_q  <= ime_pkg::AxiOkay;
@@ -286,6 +299,8 @@ module ime_axi_slv_rob
     end else begin
       stage_valid_q <= issue;
       if (issue) begin
+        stage_slot_q  <= beat.slot;
+        stage_final_q <= beat_final;
         stage_id_q    <= beat.id;
         stage_chunk_q <= (BeatsPerLine > 1) ? ChunkWidth'(beat.offset >> BusLog2) : '0;
         stage_resp_q  <= beat.resp;
@@ -296,13 +311,14 @@ module ime_axi_slv_rob
 
   // Beat data, poison for errors
   beat_t out_beat;
-  beat_t r_beat;
   logic  out_ready;
 
   always_comb begin
-    out_beat.id   = stage_id_q;
-    out_beat.resp = stage_resp_q;
-    out_beat.last = stage_last_q;
+    out_beat.slot       = stage_slot_q;
+    out_beat.final_beat = stage_final_q;
+    out_beat.id         = stage_id_q;
+    out_beat.resp       = stage_resp_q;
+    out_beat.last       = stage_last_q;
     if (stage_resp_q == ime_pkg::AxiOkay) begin
       out_beat.data = line_data[32'(stage_chunk_q)*DataWidth+:DataWidth];
     end else begin
@@ -325,6 +341,8 @@ module ime_axi_slv_rob
       .out_data_o (r_beat),
       .count_o    (out_count)
   );
+
+  assign release_slot = r_valid_o && r_ready_i && r_beat.final_beat;
 
   assign r_id_o   = r_beat.id;
   assign r_data_o = r_beat.data;
@@ -355,6 +373,11 @@ module ime_axi_slv_rob
                    $onehot0(free_grant) && ((free_grant & busy_q) == '0) &&
                    (free_valid_o == (free_grant != '0)) && (free_grant[free_slot_o] || !free_valid_o))
   else $error("free read slot pick not one-hot or busy");
+
+  release_busy_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   release_slot |-> busy_q[r_beat.slot] && !done_q[r_beat.slot])
+  else $error("read slot given back while free or still holding data");
 
   done_slots_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (done_q & ~busy_q) == '0)

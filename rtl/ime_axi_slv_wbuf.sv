@@ -2,8 +2,9 @@
 // and a finished segment takes a write slot, lands in the write buffer RAM with its
 // strobes, and is queued for issue. A partial line is read first (LineRmwRead), the read
 // data fills the unstrobed bytes when its line_done returns, and the slot then waits for
-// its LineWrite. ime_line_dp reads the buffer through the wbuf port. In a drain a
-// finished segment takes no slot and only marks its burst SLVERR.
+// its LineWrite. ime_line_dp reads the buffer through the wbuf port. A finished line keeps
+// its slot until the host takes its burst's B. In a drain a finished segment takes no slot
+// and only marks its burst SLVERR.
 
 module ime_axi_slv_wbuf
   import ime_axi_slv_pkg::*;
@@ -62,7 +63,8 @@ module ime_axi_slv_wbuf
   localparam int unsigned BusBytes = DataWidth / 8;
   localparam int unsigned BusLog2 = $clog2(BusBytes);
   localparam int unsigned BeatsPerLine = LineBytes / BusBytes;
-  localparam int unsigned BurstWidth = $clog2(Cfg.wr_outstanding);
+  localparam int unsigned Bursts = Cfg.wr_outstanding;
+  localparam int unsigned BurstWidth = $clog2(Bursts);
   localparam int unsigned EntryWidth = LineBytes + LineWidth;
 
   typedef struct packed {
@@ -81,6 +83,9 @@ module ime_axi_slv_wbuf
   logic                                finish;
   logic               [BurstWidth-1:0] finish_entry;
   ime_pkg::axi_resp_e                  finish_resp;
+  logic               [    Bursts-1:0] burst_closed;
+  logic                                b_taken;
+  logic               [BurstWidth-1:0] b_entry;
 
   // Segments of the burst whose W beats are taken
   logic                                segment_valid;
@@ -100,6 +105,7 @@ module ime_axi_slv_wbuf
 
   // Write slots
   logic [WrSlots-1:0] slot_busy_q;
+  logic [WrSlots-1:0] slot_held_q;
   logic [BurstWidth-1:0] slot_burst_q[WrSlots];
   logic [WrSlots-1:0] merged_q;
   logic [WrSlotWidth-1:0] free_slot;
@@ -312,14 +318,31 @@ module ime_axi_slv_wbuf
       .rdata_o(ram_rdata)
   );
 
+  // A line that finishes before the last W beat of its burst gives its slot back at once.
+  // Holding it until the B would deadlock a burst with more lines than there are slots.
+  logic hold_slot;
+  logic [WrSlots-1:0] slot_release;
+
+  assign hold_slot = burst_closed[finish_entry];
+
+  always_comb begin
+    for (int unsigned s = 0; s < WrSlots; s++) begin
+      slot_release[s] = b_taken && slot_held_q[s] && (slot_burst_q[s] == b_entry);
+    end
+  end
+
   // Slot state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_busy_q <= '0;
+      slot_held_q <= '0;
       merged_q    <= '0;
       for (int unsigned s = 0; s < WrSlots; s++) slot_burst_q[s] <= '0;
     end else begin
-      if (finish) slot_busy_q[done_slot_i] <= 1'b0;
+      slot_busy_q <= slot_busy_q & ~slot_release;
+      slot_held_q <= slot_held_q & ~slot_release;
+      if (finish && hold_slot) slot_held_q[done_slot_i] <= 1'b1;
+      if (finish && !hold_slot) slot_busy_q[done_slot_i] <= 1'b0;
       if (merge_write) merged_q[merge_slot_q] <= 1'b1;
       if (merged_take_i) merged_q[merged_slot_o] <= 1'b0;
       if (add) begin
@@ -359,10 +382,13 @@ module ime_axi_slv_wbuf
       .done_i       (finish),
       .done_entry_i (finish_entry),
       .done_resp_i  (finish_resp),
+      .closed_o     (burst_closed),
       .b_valid_o    (b_valid_o),
       .b_ready_i    (b_ready_i),
       .b_id_o       (b_id_o),
       .b_resp_o     (b_resp_o),
+      .b_taken_o    (b_taken),
+      .b_entry_o    (b_entry),
       .open_o       (table_open)
   );
 
@@ -371,8 +397,17 @@ module ime_axi_slv_wbuf
 
 `ifndef SYNTHESIS
   done_on_busy_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_i |-> slot_busy_q[done_slot_i])
-  else $error("line_done for a free write slot");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   done_i |-> slot_busy_q[done_slot_i] && !slot_held_q[done_slot_i])
+  else $error("line_done for a free or finished write slot");
+
+  held_slots_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (slot_held_q & ~slot_busy_q) == '0)
+  else $error("finished flag on a free write slot");
+
+  held_slot_not_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (slot_held_q & merged_q) == '0)
+  else $error("finished write slot still waiting for its LineWrite");
 
   one_ram_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(merge_write && add))

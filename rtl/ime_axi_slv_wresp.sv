@@ -1,8 +1,8 @@
-// Write burst table. An entry follows one AW burst from its first W beat to its B
-// response. It counts the lines in flight and keeps the worst response, and it is complete
-// once its last line is issued and every line has its line_done. A line that fails
-// without a line request only marks the entry SLVERR. Complete entries leave in per-ID
-// order.
+// Write burst table. An entry follows one AW burst from its first W beat until the host
+// takes its B. It counts the lines in flight and keeps the worst response, and it is
+// complete once its last line is issued and every line has its line_done. A line that
+// fails without a line request only marks the entry SLVERR. Complete entries are sent in
+// per-ID order, and the B handshake names the entry so the write slots can be freed.
 
 module ime_axi_slv_wresp #(
     parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge,
@@ -27,11 +27,14 @@ module ime_axi_slv_wresp #(
     input  logic                                          done_i,
     input  logic               [          BurstWidth-1:0] done_entry_i,
     input  ime_pkg::axi_resp_e                            done_resp_i,
+    output logic               [              Bursts-1:0] closed_o,
     // B channel
     output logic                                          b_valid_o,
     input  logic                                          b_ready_i,
     output logic               [ime_pkg::HostIdWidth-1:0] b_id_o,
     output ime_pkg::axi_resp_e                            b_resp_o,
+    output logic                                          b_taken_o,
+    output logic               [          BurstWidth-1:0] b_entry_o,
     // Some burst has not had its B taken
     output logic                                          open_o
 );
@@ -40,12 +43,14 @@ module ime_axi_slv_wresp #(
   localparam int unsigned PendingWidth = $clog2(Cfg.wr_outstanding + 1);
 
   typedef struct packed {
+    logic [BurstWidth-1:0]           entry;
     logic [ime_pkg::HostIdWidth-1:0] id;
     ime_pkg::axi_resp_e              resp;
   } b_beat_t;
 
   logic               [              Bursts-1:0] busy_q;
   logic               [              Bursts-1:0] closed_q;
+  logic               [              Bursts-1:0] sent_q;
   logic               [        PendingWidth-1:0] pending_q  [Bursts];
   ime_pkg::axi_resp_e                            resp_q     [Bursts];
   logic               [ime_pkg::HostIdWidth-1:0] id_q       [Bursts];
@@ -93,7 +98,7 @@ module ime_axi_slv_wresp #(
 
   always_comb begin
     for (int unsigned e = 0; e < Bursts; e++) begin
-      complete[e] = busy_q[e] && closed_q[e] && (pending_q[e] == '0);
+      complete[e] = busy_q[e] && closed_q[e] && !sent_q[e] && (pending_q[e] == '0);
     end
   end
 
@@ -110,7 +115,7 @@ module ime_axi_slv_wresp #(
   );
 
   assign pick_take = pick_valid && out_ready;
-  assign out_beat  = '{id: id_q[pick_entry], resp: resp_q[pick_entry]};
+  assign out_beat  = '{entry: pick_entry, id: id_q[pick_entry], resp: resp_q[pick_entry]};
 
   ime_fifo #(
       .T    (b_beat_t),
@@ -128,11 +133,14 @@ module ime_axi_slv_wresp #(
       .count_o    (unused_out_count)
   );
 
-  assign b_id_o   = b_beat.id;
-  assign b_resp_o = b_beat.resp;
+  assign b_id_o    = b_beat.id;
+  assign b_resp_o  = b_beat.resp;
+  assign b_taken_o = b_valid_o && b_ready_i;
+  assign b_entry_o = b_beat.entry;
+  assign closed_o  = closed_q;
 
-  // An entry leaves the table as its B enters the output queue
-  assign open_o   = (busy_q != '0) || b_valid_o;
+  // An entry leaves the table when the host takes its B
+  assign open_o    = (busy_q != '0);
 
   // Lines in flight
   logic [PendingWidth-1:0] pending_next[Bursts];
@@ -154,6 +162,7 @@ module ime_axi_slv_wresp #(
     if (!rst_ni) begin
       busy_q   <= '0;
       closed_q <= '0;
+      sent_q   <= '0;
       for (int unsigned e = 0; e < Bursts; e++) begin
         pending_q[e] <= '0;
         resp_q[e]    <= ime_pkg::AxiOkay;
@@ -161,13 +170,18 @@ module ime_axi_slv_wresp #(
       end
     end else begin
       if (pick_take) begin
-        busy_q[pick_entry] <= 1'b0;
+        sent_q[pick_entry] <= 1'b1;
+      end
+      if (b_taken_o) begin
+        busy_q[b_beat.entry] <= 1'b0;
+        sent_q[b_beat.entry] <= 1'b0;
       end
       for (int unsigned e = 0; e < Bursts; e++) begin
         pending_q[e] <= pending_next[e];
         if (alloc_i && free_grant[e]) begin
           busy_q[e]   <= 1'b1;
           closed_q[e] <= 1'b0;
+          sent_q[e]   <= 1'b0;
           id_q[e]     <= alloc_id_i;
           resp_q[e]   <= alloc_resp_i;
         end
@@ -227,6 +241,15 @@ module ime_axi_slv_wresp #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    add_i |-> 32'(pending_q[add_entry_i]) < Cfg.wr_outstanding)
   else $error("more lines in flight than write slots");
+
+  b_of_sent_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   b_valid_o |-> busy_q[b_beat.entry] && sent_q[b_beat.entry])
+  else $error("B offered for an entry that is free or was never sent");
+
+  sent_entries_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (sent_q & ~busy_q) == '0)
+  else $error("sent flag on a free write burst entry");
 
   b_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
