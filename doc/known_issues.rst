@@ -49,6 +49,12 @@ Failing cases and missed targets
   0.0088, measured on the same seed before and after). The level-1 probe is now answered
   from the tags of the cycle after it arrives, which is the suspected cause but has not been
   confirmed.
+- Random writes on the small build fell slightly when write slots came to be held until the
+  host takes the B, from 0.0162 to 0.0161 lines a cycle in ``top_perf_random_write`` and
+  from 0.0089 to 0.0088 in ``top_perf_random_write_16mib`` (``make top-small``, seed 1
+  before and after). A slot is now held about two cycles longer, from its line_done to the
+  B handshake. The eight write slots of the small build seem to bound its rate, but this
+  has not been confirmed. The large build's figures did not change.
 - The longest drain measured in any case is a power failure during an orderly shutdown,
   3,795 cycles on the large build (``top_shutdown_pf``), within the 4,096-cycle bound but
   closer to it than the worst-case drain cases (2,100). That case is not built to be the
