@@ -72,6 +72,9 @@ module tb_ime_recover;
   logic [0:0] meta_valid;
   meta_req_t [0:0] meta_req;
   logic [0:0] meta_ready;
+  logic [0:0] mst_meta_valid;
+  meta_req_t [0:0] mst_meta_req;
+  logic [0:0] mst_meta_ready;
   logic [0:0] meta_rsp_valid;
   meta_rsp_t [0:0] meta_rsp;
   mem_req_t mem_req;
@@ -208,9 +211,9 @@ module tb_ime_recover;
       .data_wr_ready_o    (data_wr_ready),
       .data_wr_rsp_valid_o(data_wr_rsp_valid),
       .data_wr_rsp_o      (data_wr_rsp),
-      .meta_valid_i       (meta_valid),
-      .meta_req_i         (meta_req),
-      .meta_ready_o       (meta_ready),
+      .meta_valid_i       (mst_meta_valid),
+      .meta_req_i         (mst_meta_req),
+      .meta_ready_o       (mst_meta_ready),
       .meta_rsp_valid_o   (meta_rsp_valid),
       .meta_rsp_o         (meta_rsp),
       .mem_req_o          (mem_req),
@@ -242,14 +245,49 @@ module tb_ime_recover;
   int unsigned failed;
   int unsigned errors;
   fault_t faults_seen[$];
+  // Metadata port stalls. Below 100 percent a one-entry slice that opens at random stands
+  // between the sweep and the memory master, so the sweep sees its requests refused.
+  int unsigned     meta_open_pct = 100;
+  logic            meta_open;
+  logic            slice_full;
+  meta_req_t       slice_req;
+
+  always @(posedge clk) meta_open <= ($urandom % 100) < meta_open_pct;
+
+  always_comb begin
+    if (meta_open_pct >= 100) begin
+      mst_meta_valid = meta_valid;
+      mst_meta_req   = meta_req;
+      meta_ready     = mst_meta_ready;
+    end else begin
+      mst_meta_valid[0] = slice_full;
+      mst_meta_req[0]   = slice_req;
+      meta_ready[0]     = !slice_full && meta_open;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice_full <= 1'b0;
+    end else begin
+      if (mst_meta_valid[0] && mst_meta_ready[0]) slice_full <= 1'b0;
+      if (meta_open_pct < 100 && meta_valid[0] && meta_ready[0]) begin
+        slice_full <= 1'b1;
+        slice_req  <= meta_req[0];
+      end
+    end
+  end
+
   longint unsigned data_writes;
   longint unsigned meta_writes;
+  longint unsigned meta_refused;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n && fault_valid) faults_seen.push_back(fault);
     if (rst_n && data_wr_valid[0] && data_wr_ready[0]) data_writes++;
     if (rst_n && meta_valid[0] && meta_ready[0] && meta_req[0].write) meta_writes++;
+    if (rst_n && meta_valid[0] && !meta_ready[0]) meta_refused++;
   end
 
   function automatic void error(string msg);
@@ -480,6 +518,28 @@ module tb_ime_recover;
     finish($sformatf("recover_n%0d", n), errors_at_start);
   endtask
 
+  // Recovery with the metadata port refusing most requests, which the memory master alone
+  // hardly ever does behind its port buffers
+  task automatic test_recover_meta_stalls();
+    int unsigned errors_at_start = errors;
+    longint unsigned cycles;
+    reset_all();
+    build_image(4, 0);
+    stop_loss    = 4'd4;
+    root_expect  = fold(true_ctr);
+    meta_refused = 0;
+    meta_open_pct = 30;
+    run_sweep(1'b0, 2000000, 0, cycles);
+    meta_open_pct = 100;
+    if (!ok) error("recovery did not end well");
+    if (root !== root_expect) error($sformatf("recovered root %h, record %h", root, root_expect));
+    check_counters(true_ctr);
+    check_tree_memory();
+    if (meta_refused == 0) error("the metadata port never refused a request");
+    $display("MEASURED unit_recover_meta_stalls_refused %0d cycles", meta_refused);
+    finish("recover_meta_stalls", errors_at_start);
+  endtask
+
   // A line one past the trial window fails with its index
   task automatic test_recover_line_fail();
     int unsigned errors_at_start = errors;
@@ -566,6 +626,7 @@ module tb_ime_recover;
     test_recover(1);
     test_recover(4);
     test_recover(8);
+    test_recover_meta_stalls();
     test_recover_line_fail();
     test_recover_root_mismatch();
     test_halt(1'b1);
