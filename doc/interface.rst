@@ -1008,10 +1008,14 @@ misses the tree below its top levels, one re-encryption is in progress, memory a
 drain is set by the longest chain (one fetch and one hash a level up to the root), the
 queue of hashes at the single top nodes where the chains merge, the re-encryption's
 allowance of 1,024 cycles (large) or 1,536 (small) running beside them, the last B
-responses and the commit. The cases ``top_drain_worst`` and ``top_drain_worst_reenc``
-build this situation with ``pf_warn_ni`` falling at four points of the traffic. They measure
-at most 1,848 and 2,103 cycles on the large build and 1,203 and 1,872 on the small one
-(``make top-large`` and ``make top-small``).
+responses and the commit. The cases ``top_drain_worst`` and ``top_drain_worst_reenc`` let
+``pf_warn_ni`` fall at four points of the traffic, once a quarter, a half, three quarters
+and all of the update credits' worth of lines are in memory, and ``top_drain_l1_miss_worst``
+once every miss credit is held by a chain that missed level 1. The first two measure 1,786
+and 2,101 cycles on the large build and 1,227 and 1,848 on the small one, and the third
+3,795 and 1,038 (``make top-large`` and ``make top-small``). None of them has every
+update credit live beside every miss credit held, so the worst case itself has not been
+measured.
 
 In the other states a falling ``pf_warn_ni`` ends as follows, within the same bound:
 

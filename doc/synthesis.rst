@@ -227,7 +227,8 @@ Results
 Each figure below was measured by the make target in its row, on sources whose unit tests
 passed. Slack is before placement, as explained above. The ime_aes and ime_ghash rows were
 mapped with the flow's speed script, before the area script became the default, and the
-ime_line_dp rows with the area script.
+ime_line_dp rows with the area script. The ime_aes and ime_ghash rows are from sources
+older than the whole builds below, whose unit tables give the current figures.
 
 .. list-table::
    :header-rows: 1
@@ -262,20 +263,20 @@ ime_line_dp rows with the area script.
      - ``make synth-block BLOCK=ime_ghash CFG=small``
    * - ime_line_dp
      - small
-     - 32,668
-     - 5,528
-     - 34
-     - +288.6
-     - +624.3
+     - 22,439
+     - 3,850
+     - 35
+     - +476.6
+     - +812.7
      - -30.0
      - ``make synth-block BLOCK=ime_line_dp CFG=small``
    * - ime_line_dp
      - large
-     - 88,615
-     - 11,280
+     - 88,237
+     - 10,711
      - 56
-     - -544.5
-     - -287.8
+     - +338.2
+     - +338.2
      - -30.0
      - ``make synth-block BLOCK=ime_line_dp CFG=large``
 
@@ -348,25 +349,32 @@ after them. Both runs miss timing before placement. The worst path, from
 gate driving 40 macro pins, at -509.0 ps before and -544.5 ps after, and the worst
 register to register slack went from -243.5 ps to -287.8 ps (40 and 160 violating
 endpoints). The +85.2 ps of the earlier large run, with 114,399 cells, was measured before
-the synthesis runs mapped with the flow's area script. We have not traced the register
-to register paths.
+the synthesis runs mapped with the flow's area script.
+
+The read side now reads its RAMs from a registered slot, so the macro addresses come
+straight from flops and a read line takes one cycle more. The unit rows in the table above
+are from that version, which meets timing on both builds. Its worst large path runs
+between two flops of the slot choice, and the worst small path from the GHASH request
+ready (``ghash_rd_req_ready_i``) to a ciphertext macro.
 
 The 40 x 40 fault line RAM alone had mapped to about 9,400 cells in a run with the
 hierarchy kept, most of them its 40-way read mux, and the four-line plaintext array to
 about 13,300. The twelve ``fakeregfile_32x46`` macros of the plaintext queue have 989 um2
 of library area against about 1,920 um2 for the flops they replace, and a 2,516 um2
-footprint with their placement halos. The worst setup path of the small build still runs
-from the tag of a returning memory read (``data_rd_rsp_i``) to the read address of the
-ciphertext macros.
+footprint with their placement halos.
 
 Whole builds
 ------------
 
-The small build was synthesized whole three times with ``make synth-small``, the small
-half of ``make synth``, each time on a clean copy of the sources. The first run shows where
-the cells were, the second includes the area changes that followed from it, and the third
-the pipelined verifier and the tag RAMs of the large build as well, which are the sources
-as they stand. Timing is at the slow corner before placement.
+Each whole-build run below was made with ``make synth-small`` or ``make synth-large``, the
+two halves of ``make synth``, on a clean copy of the sources. Timing is at the slow corner
+before placement.
+
+The small build
+~~~~~~~~~~~~~~~
+
+The small build was synthesized whole eight times. The first run shows where the cells
+were, and each later run includes the changes that followed from the one before.
 
 .. list-table::
    :header-rows: 1
@@ -400,13 +408,33 @@ as they stand. Timing is at the slow corner before placement.
      - -825.5
      - 62
      - -1.6
+   * - With the timing changes
+     - 1,210,497
+     - 118,988
+     - 213
+     - -0.7
+     - 49
+     - -1.9
+   * - With the tree level's store addresses off the intake decision, as landed
+     - 1,209,809
+     - 119,035
+     - 213
+     - +15.5
+     - 47
+     - -1.9
 
-The target of under 200,000 cells is missed by about a factor of six, and 480 MHz by
-825.5 ps. The first run spent
-491,000 cells on flop arrays inside the RAM wrappers of 4,096 bits or less (the eight
-64 x 64 node stores of each small tree level, the five 32 x 128 line banks of
-``ime_recover``), 255,000 on the seven speculative buffers and about 92,000 on the found-minor
-write of the recovery line sweep. The changes between the runs were:
+The target of under 200,000 cells is missed by about a factor of six. The last run meets
+480 MHz at the slow corner before placement, by 15.5 ps, with no failing endpoint. The
+fourth run was the third run's sources through the parallel flow (1,170,843 cells,
+-752.6 ps). The fifth and sixth, before and after a change to the drain's write-response
+wait, gave the same figures within a few cells, the sixth with its worst path 0.7 ps
+short on three endpoints. The seventh had the tree level's change without the host
+slave's (1,209,292 cells, +15.5 ps), and the eighth, in the table, has both.
+
+The first run spent 491,000 cells on flop arrays inside the RAM wrappers of 4,096 bits or
+less (the eight 64 x 64 node stores of each small tree level, the five 32 x 128 line banks
+of ``ime_recover``), 255,000 on the seven speculative buffers and about 92,000 on the
+found-minor write of the recovery line sweep. The area changes after it were:
 
 - The RAM wrappers also map an array of 4,096 bits or less to macros when the macros take
   less area, as described under SRAM macros.
@@ -415,7 +443,226 @@ write of the recovery line sweep. The changes between the runs were:
 - ``ime_line_dp`` keeps the small build's write pads in a row RAM and builds lines one at a
   time (see the unit results).
 
-The second run's units, largest first (``units.txt``):
+The worst path of the first two runs, -2,869.7 ps over 146 levels, ran inside
+``ime_pverify`` from a pair's registered hash through the 64-bit compare and a serial
+oldest-mismatch chain to the fault register. After the second run the verifier registers a
+pair's match bit and picks the oldest mismatch with parallel compares. In the third run
+the worst path, -825.5 ps over 62 levels, ran in tree level 1 from the speculative buffer's
+head pointer through the victim choice to the write address of the node store macros,
+and 39,781 endpoints failed. The timing changes that followed were:
+
+- The tree level takes the buffer head out of its lookups and its pop decision, keeps
+  newest flags and an age matrix instead of searching the buffer by age, splits a pop over
+  two cycles, reads the tag rows of a flop tag array a cycle ahead as the RAM copies are,
+  searches the level-1 pin table in parallel, and settles its central operation before
+  the intake decision, which drives the intake's own effects directly.
+- ``ime_mem_mst`` registers the ready of every metadata port through a two-entry buffer,
+  and takes a metadata write into a register before the write table. This adds a cycle to
+  a metadata read and two to a metadata write, and about 10,600 flip-flops.
+- ``ime_line_dp`` reads its read-side RAMs from a registered slot, which adds a cycle to
+  the read latency (13 cycles large, 16 small, against at most 16), and ``ime_reenc``
+  reads its RAMs from a registered line.
+- ``ime_rr_arb`` gives its grant index as an OR tree of the one-hot grant, and the memory
+  master's arbiters use it.
+- After the sixth run, whose worst path ran in tree level 1 from the intake queue's read
+  pointer through the intake decision and the hash job slots' claim to the tag row read a
+  cycle ahead for the next submit node, the tree level drives the node store's addresses
+  and data from the head chain whenever no other operation uses the store, so that only
+  the write enables wait for the intake decision. It forms the next submit node for both
+  outcomes of the claim and picks one at the end, and writes a new tag into the tag array
+  from the registered state of the pop's second cycle.
+
+The host slave's change between the seventh and eighth runs holds a read or write slot
+until the host takes the last R beat or the B, for the line limits, and added 517 cells.
+
+The worst path of the last run crosses two units. It starts at the read-data slot register
+of ``ime_mem_mst`` and ends at a fault flag of the recovery line sweep in ``ime_recover``,
+47 levels, and all ten worst endpoints are on it. The worst path inside tree level 1 is no
+longer among the ten.
+
+The last run's units, largest first (``units.txt``), with the second run's cells beside
+them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 17 17 17 17
+
+   * - Unit
+     - Cells
+     - Flip-flops
+     - Macros
+     - Cells, second run
+   * - ``g_level[1].u_level``
+     - 133,397
+     - 10,353
+     - 16
+     - 141,417
+   * - ``u_mem_mst``
+     - 123,376
+     - 17,512
+     - 19
+     - 68,935
+   * - ``u_aes``
+     - 106,385
+     - 7,517
+     - 12
+     - 108,421
+   * - ``g_level[2].u_level``
+     - 98,948
+     - 7,990
+     - 8
+     - 105,819
+   * - ``g_level[3].u_level``
+     - 88,285
+     - 6,951
+     - 8
+     - 89,656
+   * - ``g_level[4].u_level``
+     - 81,444
+     - 6,370
+     - 8
+     - 80,354
+   * - ``u_recover``
+     - 81,059
+     - 8,881
+     - 15
+     - 81,120
+   * - ``g_level[7].u_level``
+     - 78,362
+     - 6,723
+     - 0
+     - 77,233
+   * - ``g_level[5].u_level``
+     - 77,994
+     - 6,061
+     - 8
+     - 76,368
+   * - ``g_level[6].u_level``
+     - 76,252
+     - 5,839
+     - 8
+     - 74,814
+   * - ``u_ctr_cache``
+     - 70,688
+     - 11,195
+     - 21
+     - 72,737
+   * - ``u_pverify``
+     - 53,200
+     - 6,550
+     - 0
+     - 58,900
+   * - ``u_axi_slv``
+     - 40,012
+     - 5,553
+     - 25
+     - 40,169
+   * - ``u_ghash``
+     - 35,235
+     - 2,196
+     - 0
+     - 35,271
+   * - ``u_line_dp``
+     - 24,638
+     - 3,852
+     - 35
+     - 28,219
+   * - ``u_reenc``
+     - 24,104
+     - 3,856
+     - 30
+     - 23,734
+   * - ``u_root``
+     - 11,225
+     - 1,448
+     - 0
+     - 11,177
+   * - ``u_csr``
+     - 2,646
+     - 160
+     - 0
+     - 2,735
+   * - ``top``
+     - 2,213
+     - 1
+     - 0
+     - 2,514
+   * - ``u_mode``
+     - 341
+     - 25
+     - 0
+     - 25
+   * - ``u_rst_sync``
+     - 5
+     - 2
+     - 0
+     - 2
+
+The seven tree levels take 634,682 cells between them, where the architecture's budget
+left about 60,000 for everything outside the AES pipeline and the multiplier. Each level
+keeps its speculative buffer, chain queue, hash jobs and tags in flops, with lookups by
+node over every entry, and the buffer alone maps to about 36,000 cells a level. Moving the
+buffered node data into RAMs, with only tags and state in flops, and sharing one set of
+chain and job logic between the upper levels, are the next steps. ``u_mem_mst`` grew by
+the metadata port buffers. ``ime_aes`` is more than twice its budget of 47,000 cells. In a
+run of ``ime_aes`` alone with its hierarchy kept, 102,997 cells, the S-boxes took 48,412,
+the key expansion 19,587, the linear layers 9,087, the pipeline registers 7,401, the issue
+logic 3,689, the CMAC slots 1,185 and the top's request muxes about 13,400. The S-box is
+already the compact Boyar and Peralta network, so the AES area was not reduced further.
+
+Loading the joined small netlist took 4.3 GB of memory and 400 seconds in the flow's
+synthesis step of the sixth run, beside other work on this machine.
+
+The large build
+~~~~~~~~~~~~~~~
+
+The large build was synthesized and timed whole once, with ``make synth-large``, on the
+sources before the last change to the tree level's store addresses and before the host
+slave came to hold a line's slot until the host takes its last beat or its B. Its tag
+arrays of tree levels 1 to 3, which had stopped an earlier run at the flow's memory
+check, are RAMs read a cycle ahead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure
+     - Large
+     - Target
+     - Measured by
+   * - Standard cells, SRAM macros excluded
+     - 2,989,420
+     - none
+     - ``make synth-large``
+   * - Flip-flops
+     - 241,355
+     - none
+     - ``make synth-large``
+   * - SRAM macros
+     - 621
+     - none
+     - ``make synth-large``
+   * - Worst setup slack, WC
+     - -3,490.3 ps, 32 levels, 13,433 failing endpoints
+     - at least 0
+     - ``make synth-large``
+   * - Worst hold slack, BC, before clock tree synthesis
+     - -1.9 ps, 1,024 endpoints
+     - none before layout
+     - ``make synth-large``
+
+The worst path runs in tree level 1 from the intake queue's read pointer through the
+buffer lookup and the store operation's choice to the read address of the node store. Its
+last gate, a single ``AO21x1``, drives the address pin of 128 macros (640 fF) and takes
+4.1 ns of the path's 5.5 ns. Synthesis put no buffer on this net, whose load is macro
+pins only, and the ten worst endpoints are all pins of these macros. How much of the
+failing slack is left once such nets are buffered, which the flow does in its placement
+steps, is not known, because ``make pnr`` is not built. The small build's node stores have
+at most 16 macros a level. Reading the large build's node stores from a registered
+address, as ``ime_line_dp`` does, would take the logic off these nets at the cost of a
+cycle on every store read.
+
+The units, largest first (``units.txt``):
 
 .. list-table::
    :header-rows: 1
@@ -425,121 +672,110 @@ The second run's units, largest first (``units.txt``):
      - Cells
      - Flip-flops
      - Macros
-   * - ``g_level[1].u_level``
-     - 141,417
-     - 9,997
-     - 16
    * - ``u_aes``
-     - 108,421
-     - 7,517
-     - 12
+     - 325,900
+     - 15,069
+     - 48
+   * - ``g_level[1].u_level``
+     - 246,865
+     - 15,599
+     - 148
    * - ``g_level[2].u_level``
-     - 105,819
-     - 7,743
-     - 8
+     - 196,082
+     - 13,065
+     - 72
+   * - ``g_level[4].u_level``
+     - 195,782
+     - 14,011
+     - 16
+   * - ``u_ctr_cache``
+     - 184,131
+     - 23,679
+     - 140
    * - ``g_level[3].u_level``
-     - 89,656
-     - 6,747
+     - 178,077
+     - 11,842
+     - 40
+   * - ``u_mem_mst``
+     - 175,516
+     - 26,009
+     - 12
+   * - ``g_level[5].u_level``
+     - 171,255
+     - 11,956
      - 8
    * - ``u_recover``
-     - 81,120
-     - 8,881
-     - 15
-   * - ``g_level[4].u_level``
-     - 80,354
-     - 6,209
+     - 170,999
+     - 14,131
+     - 10
+   * - ``g_level[6].u_level``
+     - 161,110
+     - 10,933
      - 8
    * - ``g_level[7].u_level``
-     - 77,233
-     - 6,694
-     - 0
-   * - ``g_level[5].u_level``
-     - 76,368
-     - 5,943
+     - 156,023
+     - 10,447
      - 8
-   * - ``g_level[6].u_level``
-     - 74,814
-     - 5,782
+   * - ``g_level[8].u_level``
+     - 150,644
+     - 9,891
      - 8
-   * - ``u_ctr_cache``
-     - 72,737
-     - 11,195
-     - 21
-   * - ``u_mem_mst``
-     - 68,935
-     - 6,872
-     - 19
-   * - ``u_pverify``
-     - 58,900
-     - 8,614
+   * - ``g_level[9].u_level``
+     - 148,010
+     - 10,657
      - 0
    * - ``u_axi_slv``
-     - 40,169
-     - 5,506
-     - 25
+     - 136,255
+     - 17,534
+     - 17
+   * - ``u_pverify``
+     - 135,568
+     - 15,725
+     - 0
    * - ``u_ghash``
-     - 35,271
-     - 2,196
+     - 108,032
+     - 4,293
      - 0
    * - ``u_line_dp``
-     - 28,219
-     - 4,423
-     - 35
+     - 95,786
+     - 10,721
+     - 56
    * - ``u_reenc``
-     - 23,734
-     - 3,849
+     - 31,635
+     - 3,856
      - 30
    * - ``u_root``
-     - 11,177
-     - 1,448
+     - 16,209
+     - 1,746
      - 0
    * - ``u_csr``
-     - 2,735
+     - 2,844
      - 160
      - 0
    * - ``top``
-     - 2,514
+     - 2,324
      - 1
      - 0
    * - ``u_mode``
-     - 25
-     - 25
+     - 368
+     - 28
      - 0
    * - ``u_rst_sync``
-     - 2
+     - 5
      - 2
      - 0
 
-The seven tree levels take about 645,000 cells between them, where the architecture's
-budget left about 60,000 for everything outside the AES pipeline and the multiplier. Each
-level keeps its speculative buffer, chain queue, hash jobs and tags in flops, with
-lookups by node over every entry, and the buffer alone maps to about 36,000 cells a level.
-Moving the buffered node data into RAMs, with only tags and state in flops, and sharing one
-set of chain and job logic between the upper levels, are the next steps. ``ime_aes`` is
-more than twice its budget of 47,000 cells.
+The nine tree levels take 1,603,848 cells and ``ime_aes`` with its four pipelines 325,900.
+The joined netlist took 10.3 GB of memory and 355 seconds to load in the flow's synthesis
+step on this machine, and its 23 unit jobs ran four at a time for about 100 minutes beside
+other work.
 
-The worst path of the first run, -2,869.7 ps over 146 levels, ran inside ``ime_pverify``
-from a pair's registered hash through the 64-bit compare and a serial oldest-mismatch
-chain to the fault register. 95,017 endpoints failed. Of the 30,000 worst, 25,875 ended in
-tree level 3, 3,446 in level 1 (from the buffer head through the victim choice to the node
-store's write address, -695.1 ps), 671 in ``ime_pverify``, and a few in ``ime_recover``
-from ``ime_mem_mst`` and ``ime_ctr_cache`` (-577.9 ps).
-The second run kept the same verifier, so its worst path is the same, and 37,352 endpoints
-fail, most of the others having gone with the flop arrays.
+Run to run
+~~~~~~~~~~
 
-After the second run, ``ime_pverify`` registers a pair's match bit and picks the oldest
-mismatch with parallel compares. In a generic Yosys mapping its deepest path fell from 233
-to 55 two-input levels, and test-tree, the tamper and merge cases and a cycle-by-cycle
-comparison with the old verifier agree. In the third run the worst path, -825.5 ps over 62
-levels, runs in tree level 1 from the speculative buffer's head pointer through the victim
-choice to the write address of the node store macros, and 39,781 endpoints fail. The second
-run's unit table above is within a few thousand cells of the third's.
-
-The large build stopped in synthesis on the flow's memory check, because the tag arrays of
-tree levels 1 to 3 (32,768, 14,336 and 6,144 bits) were flops. They are now RAMs read a
-cycle ahead, and a Yosys memory pass over the large top with ``IME_ASAP7_SRAM`` (the flow's
-``mem_dump.py`` with 4,096 bits) finds no memory over 4,096 bits. The whole large flow has
-not been run since, so the large build has no cell count or timing.
+The flow maps every unit with ABC, whose result moves with the order of the netlist it
+reads. The third run and the parallel run of the same sources differ by 3,505 cells
+(0.3 percent), and the worst slack by 73 ps. A figure here is that of one run.
 
 What was not run
 ----------------

@@ -213,8 +213,10 @@ targets with 4 compile jobs each, 5 processes a top-level build and 4 mutant row
 builds go through ccache where it is installed, with the cache in the build folder, so a
 mutant's copy recompiles only the C++ files that its change touches.
 
-The last full run of ``.ci/run`` on an 8-core machine took 2,417 s, with three
-synthesis runs of the flow beside it for most of that time (a load average of 15 to 20).
+The last full run of ``.ci/run`` on an 8-core machine took 2,231 s, with synthesis runs
+of the flow beside it (a load average of 11 to 24). Its ``make mutants`` failed on row 31,
+which ``recover_meta_stalls`` was added for, and a run of the ``ime_recover`` rows alone
+afterwards killed it.
 
 .. list-table::
    :header-rows: 1
@@ -223,16 +225,16 @@ synthesis runs of the flow beside it for most of that time (a load average of 15
    * - Step
      - Wall time (s)
    * - ``make lint``, beside ``make test``
-     - 507
+     - 416
    * - ``make elab``, beside ``make test``
-     - 628
+     - 492
    * - ``make test``
-     - 1,202
+     - 1,081
    * - ``make mutants``, after ``make test``
-     - 1,214
+     - 1,150
 
-Inside ``make test`` the two top-level builds took longest (``top-large`` 1,201 s, of
-which its cases took 591 s in five processes, and ``top-small`` 797 s). The ten-minute aim
+Inside ``make test`` the two top-level builds took longest (``top-large`` 1,081 s, of
+which its cases took 567 s in five processes, and ``top-small`` 603 s). The ten-minute aim
 is not met.
 
 Test cases
@@ -904,8 +906,16 @@ which the unit's share is drawn again.
 A row that survives its test needs a new test or a proof. ``dv/mutants/proofs.tsv`` names
 the make target that proves a row equivalent with eqy, and ``make mutants`` starts those
 targets with the rows and reads a target's result for every survivor it names: rows 16 and
-17 by ``make eqy-ctr-cache`` and row 21 by ``make eqy-root-ring``. At most two rows may be waived with a written reason instead, and rows 10
-and 23 are. A proved row counts as passed and a waived one as skipped in the closing line.
+17 by ``make eqy-ctr-cache`` and row 21 by ``make eqy-root-ring``. At most two rows may be
+waived with a written reason instead, and rows 10 and 23 are. A proved row counts as passed
+and a waived one as skipped in the closing line.
+
+Row 31 turns the sweep's metadata handshake in ``ime_recover`` into valid or ready. It
+survived ``test-recover`` once the memory master registered its metadata ports behind
+two-entry buffers, because the sweep's port was then never refused in that bench. The
+bench now has a case, ``recover_meta_stalls``, that puts a one-entry slice opening in 30
+percent of cycles between the sweep and the memory master, fails unless the port refuses
+some requests, and kills the row.
 
 Status
 ------

@@ -57,10 +57,12 @@ All twelve units are built and wired into `ime_top` on both builds: `ime_axi_slv
 `ime_root`, `ime_mem_mst`, `ime_recover` and `ime_reenc`, with the mode block `ime_mode`.
 The engine formats a region, recovers from a CLOSED record by trial decryption, starts from
 a CLEAN record, re-encrypts a page on minor overflow while other pages keep flowing, and
-drains on `pf_warn_n`. The whole small build has been synthesized and timed, and it misses
-both the cell target and 480 MHz by a wide margin (see below). The whole large build has
-not finished synthesis. SymbiYosys proofs, the coverage target and `make pnr` are not built.
-Everything that is not finished or fails is listed in `doc/known_issues.rst`.
+drains on `pf_warn_n`, waiting for the B of every accepted write burst. Both whole builds
+have been synthesized and timed. The small build misses the cell target by about a factor
+of six and meets 480 MHz before placement by 15.5 ps. The large build misses 480 MHz by
+3,490.3 ps, and its worst paths end in one unbuffered gate that drives many SRAM macro
+pins. SymbiYosys proofs, the coverage target and `make pnr` are not built. Everything that is not finished or fails is listed in
+`doc/known_issues.rst`.
 
 ## Measured results
 
@@ -70,37 +72,40 @@ Measured by the top-level testbench with a 100-cycle memory model, `make top-lar
 | Figure | Target | Large | Small | Case |
 |---|---|---|---|---|
 | Sequential 64-byte reads, warm counter cache (lines a cycle) | at least 0.75, large | 0.800 | 0.200 | top_perf_seq_read |
-| Last memory beat to first host beat, counter hit (cycles) | at most 16 | 12 | 15 | top_read_latency |
-| The same with the AES pipelines saturated (cycles) | at most 16 | 12 | 15 | top_read_latency_saturated |
-| Random full-line writes, 512 GiB region, window whose nodes fit every level's cache (lines a cycle) | at least 0.07, large | 0.0554, missed | 0.0167 | top_perf_random_write |
-| Random writes over a 16 MiB window (lines a cycle) | none | 0.0669 | 0.0087 | top_perf_random_write_16mib |
-| Uniform random writes over the whole region (lines a cycle) | none | 0.0101 | 0.0050 | top_perf_random_write_uniform |
-| Longest drain in the worst-case drain cases (cycles) | at most 4,096 | 2,100 | 1,843 | top_drain_worst, top_drain_worst_reenc, top_drain_worst_large |
-| Longest drain in any case, a power failure during an orderly shutdown (cycles) | at most 4,096 | 3,795 | 1,782 | top_shutdown_pf |
+| Last memory beat to first host beat, counter hit (cycles) | at most 16 | 13 | 16 | top_read_latency |
+| The same with the AES pipelines saturated (cycles) | at most 16 | 13 | 16 | top_read_latency_saturated |
+| Random full-line writes, 512 GiB region, window whose nodes fit every level's cache (lines a cycle) | at least 0.07, large | 0.0557, missed | 0.0161 | top_perf_random_write |
+| Random writes over a 16 MiB window (lines a cycle) | none | 0.0688 | 0.0088 | top_perf_random_write_16mib |
+| Uniform random writes over the whole region (lines a cycle) | none | 0.0099 | 0.0050 | top_perf_random_write_uniform |
+| Read and write lines in flight, host always ready and with RREADY and BREADY held low | 128 and 64 large, 32 and 8 small | 128, 64 | 32, 8 | top_limit_reads, top_limit_writes, top_limit_host_backpressure |
+| Longest drain in the worst-case drain cases (cycles) | at most 4,096 | 3,795 | 1,848 | top_drain_worst, top_drain_worst_reenc, top_drain_worst_large, top_drain_l1_miss_worst |
+| Drain of a power failure during an orderly shutdown (cycles) | at most 4,096 | 3,717 | 1,825 | top_shutdown_pf |
 | Format of a 256 KiB region (lines a cycle) | none | 0.456 | 0.070 | top_sweep_speed |
-| Recovery of a 256 KiB region, N = 4, key load included (lines a cycle) | none | 0.432 | 0.208 | top_sweep_speed |
+| Recovery of a 256 KiB region, N = 4, key load included (lines a cycle) | none | 0.432 | 0.209 | top_sweep_speed |
 
-Re-encryption of one page takes 374 cycles on the large build and 850 on the small one with
-the AES pipelines to itself, and 744 and 1,281 cycles when it wins one AES grant in four
+Re-encryption of one page takes 407 cycles on the large build and 851 on the small one with
+the AES pipelines to itself, and 797 and 1,316 cycles when it wins one AES grant in four
 against a 128-cycle memory (`make test-reenc`). Every page of that bench run under those
 conditions, backpressure included, stays within the drain bound's allowance of 1,024 and
 1,536 cycles.
 
-Whole small build through the ASAP7 flow's synthesis, timed at the slow corner at 480 MHz
-(2,083 ps) before placement, measured by `make synth-small` (the small half of `make synth`):
+Whole builds through the ASAP7 flow's synthesis, timed at the slow corner at 480 MHz
+(2,083 ps) before placement, measured by `make synth-small` and `make synth-large` (the two
+halves of `make synth`):
 
-| Figure | Target | Small |
-|---|---|---|
-| Standard cells, SRAM macros excluded | under 200,000 | 1,174,348, missed |
-| Flip-flops | none | 107,871 |
-| SRAM macros | none | 213 |
-| Worst setup slack, slow corner | at least 0 | -825.5 ps, missed |
-| Worst hold slack, fast corner, before clock tree synthesis | none before layout | -1.6 ps |
+| Figure | Target | Small | Large |
+|---|---|---|---|
+| Standard cells, SRAM macros excluded | under 200,000, small | 1,209,809, missed | 2,989,420 |
+| Flip-flops | none | 119,035 | 241,355 |
+| SRAM macros | none | 213 | 621 |
+| Worst setup slack, slow corner | at least 0 | +15.5 ps | -3,490.3 ps, missed |
+| Worst hold slack, fast corner, before clock tree synthesis | none before layout | -1.9 ps | -1.9 ps |
 
-The seven tree levels take about 645,000 of those cells. The worst path runs in tree level
-1 from the speculative buffer's head through the victim choice to the node store's write
-address. The whole large build has not finished synthesis. Unit figures and the
-breakdown are in `doc/synthesis.rst`.
+The seven tree levels take about 635,000 of the small build's cells, `ime_mem_mst` 123,000
+and `ime_aes` 106,000. The small build's worst path runs from the memory master's read-data
+slot into the recovery line sweep. The large build was run on the sources before the last
+changes to `ime_tree_lvl` and `ime_axi_slv`, and its worst path ends in one unbuffered gate
+that drives the read address of 128 node-store macros of tree level 1. Unit figures and the history of the runs are in `doc/synthesis.rst`.
 
 ## Running
 
@@ -125,7 +130,7 @@ tools are Verilator 5, slang, Yosys with its slang frontend, eqy, and Python 3 w
 | Folder | Contents |
 |---|---|
 | `rtl/` | SystemVerilog sources and their `.f` file lists (`common.f` first) |
-| `dv/` | Unit testbenches, the top-level bench in `dv/tb/`, the crypto reference generator in `dv/common/`, and the mutant table in `dv/mutants/` |
+| `dv/` | Unit testbenches, the top-level bench in `dv/tb/`, the crypto reference generator and the code the unit benches share in `dv/common/`, and the mutant table in `dv/mutants/` |
 | `doc/` | Interface specification, architecture, design review, protocol models, verification plan, synthesis and known issues |
 | `model/` | Murphi models of the chain protocol |
 | `syn/` | ASAP7 flow configuration, constraints and synthesis tops |
