@@ -498,46 +498,35 @@ module tb_ime_recover;
     finish("format", errors_at_start);
   endtask
 
-  // Recovery with lines up to N ahead: counters written back exactly, root accepted
-  task automatic test_recover(int unsigned n);
+  // Recovery with lines up to N ahead: counters written back exactly, root accepted. Below
+  // 100 percent open, the metadata port refuses most requests, which the memory master
+  // alone hardly ever does behind its port buffers.
+  task automatic test_recover(int unsigned n, int unsigned open_pct = 100);
     int unsigned errors_at_start = errors;
     longint unsigned cycles;
     reset_all();
     build_image(n, 0);
-    stop_loss   = 4'(n);
-    root_expect = fold(true_ctr);
-    run_sweep(1'b0, 400000, 0, cycles);
+    stop_loss     = 4'(n);
+    root_expect   = fold(true_ctr);
+    meta_refused  = 0;
+    meta_open_pct = open_pct;
+    run_sweep(1'b0, (open_pct < 100) ? 2000000 : 400000, 0, cycles);
+    meta_open_pct = 100;
     if (!ok) error("recovery did not end well");
     if (root !== root_expect) error($sformatf("recovered root %h, record %h", root, root_expect));
     check_counters(true_ctr);
     check_tree_memory();
     if (data_writes != 0) error("recovery wrote data lines");
     if (faults_seen.size() != 0) error("recovery reported a fault");
-    $display("MEASURED unit_recover_n%0d_lines_per_cycle %0.3f", n,
-             real'(64 * Blocks) / real'(cycles));
-    finish($sformatf("recover_n%0d", n), errors_at_start);
-  endtask
-
-  // Recovery with the metadata port refusing most requests, which the memory master alone
-  // hardly ever does behind its port buffers
-  task automatic test_recover_meta_stalls();
-    int unsigned errors_at_start = errors;
-    longint unsigned cycles;
-    reset_all();
-    build_image(4, 0);
-    stop_loss    = 4'd4;
-    root_expect  = fold(true_ctr);
-    meta_refused = 0;
-    meta_open_pct = 30;
-    run_sweep(1'b0, 2000000, 0, cycles);
-    meta_open_pct = 100;
-    if (!ok) error("recovery did not end well");
-    if (root !== root_expect) error($sformatf("recovered root %h, record %h", root, root_expect));
-    check_counters(true_ctr);
-    check_tree_memory();
-    if (meta_refused == 0) error("the metadata port never refused a request");
-    $display("MEASURED unit_recover_meta_stalls_refused %0d cycles", meta_refused);
-    finish("recover_meta_stalls", errors_at_start);
+    if (open_pct < 100) begin
+      if (meta_refused == 0) error("the metadata port never refused a request");
+      $display("MEASURED unit_recover_meta_stalls_refused %0d cycles", meta_refused);
+      finish("recover_meta_stalls", errors_at_start);
+    end else begin
+      $display("MEASURED unit_recover_n%0d_lines_per_cycle %0.3f", n,
+               real'(64 * Blocks) / real'(cycles));
+      finish($sformatf("recover_n%0d", n), errors_at_start);
+    end
   endtask
 
   // A line one past the trial window fails with its index
@@ -626,7 +615,7 @@ module tb_ime_recover;
     test_recover(1);
     test_recover(4);
     test_recover(8);
-    test_recover_meta_stalls();
+    test_recover(4, 30);
     test_recover_line_fail();
     test_recover_root_mismatch();
     test_halt(1'b1);
