@@ -75,7 +75,7 @@ last run of its target at seed 1, and every failing case is in the known issues 
      - Credits held until the root cap random writes near 0.058 lines a cycle
      - high
      - A credit returns when its chain ends, at the root or at a merge
-     - - ``top_perf_random_write`` fails on the large build at 0.0554 lines a cycle
+     - - ``top_perf_random_write`` fails on the large build at 0.0557 lines a cycle
          against 0.07 (``make top-large``), and it is a known failure there. The credits
          are returned as the fix says, but the miss credits are exhausted behind the full
          level-1 pin slots (Architecture, Where random-write time goes). The small build
@@ -178,10 +178,11 @@ last run of its target at seed 1, and every failing case is in the known issues 
        write data, write pads and read plaintext in RAMs. The node data of the speculative
        buffers, the chain queues and the hash jobs of each tree level are still flops, so
        the fix is built in part
-     - - ``make synth-small`` gives 1,174,348 standard cells against the target of under
-         200,000, which is missed. The seven tree levels take about 645,000 of them and
-         ``ime_aes`` about 108,000 (Synthesis, Whole builds)
-       - ``make synth-block BLOCK=ime_line_dp CFG=small`` gives 32,668 cells, down from
+     - - ``make synth-small`` gives 1,209,809 standard cells against the target of under
+         200,000, which is missed. The seven tree levels take about 635,000 of them,
+         ``ime_mem_mst`` about 123,000 and ``ime_aes`` about 106,000 (Synthesis, Whole
+         builds)
+       - ``make synth-block BLOCK=ime_line_dp CFG=small`` gives 22,439 cells, down from
          61,755, after the write pads and the read plaintext moved into RAMs
    * - 13
      - A 16 MiB benchmark window is the most favourable size for the write target

@@ -36,7 +36,7 @@ Failing cases and missed targets
   it, because synthesis put no buffer on that net. The other failing paths are not known,
   because the report lists the ten worst endpoints only, and all ten are such macro pins.
   The build has 2,989,420 standard cells, 241,355 flip-flops and 621 macros.
-- ``u_mem_mst`` has 17,512 flip-flops in the small build, of 118,988, most of them in the
+- ``u_mem_mst`` has 17,512 flip-flops in the small build, of 119,035, most of them in the
   two-entry buffers that register the ready of every metadata port. A one-entry register
   would save 5,040 of them (nine ports of 560 bits) at no cost on the small build's
   128-bit bus, but it halves the rate of a lone streaming port on the large build, so the
