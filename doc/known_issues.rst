@@ -185,6 +185,6 @@ Other limits
   comparison of the old and new verifier on random records, run once outside the
   repository, is the only check of several mismatches in one cycle, because no top-level
   case drives that.
-- ``.ci/run`` takes about 37 minutes here (2,231 s, with synthesis runs beside it),
-  against the ten minutes aimed at. ``make test`` takes 1,081 s of it, mostly bench builds
-  and the two top-level builds, and ``make mutants``, which runs after it, 1,150 s.
+- ``.ci/run`` takes about 25 minutes here (1,522 s), against the ten minutes aimed at.
+  ``make test`` takes 830 s of it, mostly bench builds and the two top-level builds, and
+  ``make mutants``, which runs after it, 692 s.

@@ -213,10 +213,8 @@ targets with 4 compile jobs each, 5 processes a top-level build and 4 mutant row
 builds go through ccache where it is installed, with the cache in the build folder, so a
 mutant's copy recompiles only the C++ files that its change touches.
 
-The last full run of ``.ci/run`` on an 8-core machine took 2,231 s, with synthesis runs
-of the flow beside it (a load average of 11 to 24). Its ``make mutants`` failed on row 31,
-which ``recover_meta_stalls`` was added for, and a run of the ``ime_recover`` rows alone
-afterwards killed it.
+The last full run of ``.ci/run`` on an 8-core machine passed in 1,522 s, with an OpenROAD
+timing run beside it for part of that time (a load average of about 13).
 
 .. list-table::
    :header-rows: 1
@@ -225,16 +223,16 @@ afterwards killed it.
    * - Step
      - Wall time (s)
    * - ``make lint``, beside ``make test``
-     - 416
+     - 384
    * - ``make elab``, beside ``make test``
-     - 492
+     - 388
    * - ``make test``
-     - 1,081
+     - 830
    * - ``make mutants``, after ``make test``
-     - 1,150
+     - 692
 
-Inside ``make test`` the two top-level builds took longest (``top-large`` 1,081 s, of
-which its cases took 567 s in five processes, and ``top-small`` 603 s). The ten-minute aim
+Inside ``make test`` the two top-level builds took longest (``top-large`` 829 s, of
+which its cases took 383 s in five processes, and ``top-small`` 520 s). The ten-minute aim
 is not met.
 
 Test cases
