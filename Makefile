@@ -34,7 +34,14 @@ TOP_LIST   := $(BUILD)/ime.f
 #   SYNCASYNCNET: assertions use the asynchronous reset in disable iff
 #   PINCONNECTEMPTY: outputs left open on purpose are connected as ()
 LINT_WAIVE := -Wno-SYNCASYNCNET -Wno-PINCONNECTEMPTY
-VERILATOR_TB_FLAGS := --binary --timing --assert -Wall $(LINT_WAIVE) -Wno-fatal -j $(JOBS) \
+# Every bench build counts line and branch coverage unless COVERAGE=0, and each run writes
+# its own file into $(COV_DIR). make mutants builds without it.
+COVERAGE   ?= 1
+COV_DIR    := $(abspath $(BUILD))/cov
+COV_BUILD  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/coverage/exclusions.vlt)
+cov_run     = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DIR)/$(1).dat)
+
+VERILATOR_TB_FLAGS := --binary $(COV_BUILD) --timing --assert -Wall $(LINT_WAIVE) -Wno-fatal -j $(JOBS) \
                       --x-assign unique --x-initial unique
 
 TESTS       :=
@@ -57,8 +64,8 @@ top_pass_cases  = $(subst $(space),$(comma),$(strip $(filter-out $(TOP_KNOWN_$(1
 top_known_cases = $(subst $(space),$(comma),$(strip $(TOP_KNOWN_$(1))))
 include $(wildcard syn/syn.mk)
 
-.PHONY: all lint doc test elab model mutants mutants-draw clean
-all: lint test elab
+.PHONY: all lint doc test elab coverage model mutants mutants-draw clean
+all: lint test elab coverage
 
 $(TOP_LIST): $(UNIT_LISTS) rtl/top.f
 	@mkdir -p $(BUILD)
@@ -148,14 +155,15 @@ TEST_SLOW := top-large top-small test-tree-large test-ctr-cache test-recover tes
 TESTS := $(filter $(TESTS),$(TEST_SLOW)) $(filter-out $(TEST_SLOW),$(TESTS))
 .PHONY: top-small top-large
 top-small top-large: top-%: $(TB_TOP_OUT)/%/tb
-	@TOP_FIRST="$(TOP_SLOW)" dv/tb/run_top.sh $< $(TB_TOP_OUT)/$*/cases $(TOP_PROCESSES) \
+	@TOP_FIRST="$(TOP_SLOW)" TOP_COVERAGE="$(if $(filter 1,$(COVERAGE)),$(COV_DIR)/top_$*)" \
+	  dv/tb/run_top.sh $< $(TB_TOP_OUT)/$*/cases $(TOP_PROCESSES) \
 	  "$(call top_pass_cases,$*)" "$(call top_known_cases,$*)" $(TB_TOP_PLUSARGS)
 
 # Unit and top-level tests run side by side, and each target's wall time is printed. Known
 # failures are reported inside top-small and top-large, where they do not fail the run
 TEST_JOBS ?= 4
 test:
-	@rm -rf $(BUILD)/logs; mkdir -p $(BUILD)/logs; date +%s > $(BUILD)/logs/start
+	@rm -rf $(BUILD)/logs $(COV_DIR); mkdir -p $(BUILD)/logs $(COV_DIR); date +%s > $(BUILD)/logs/start
 	@printf '%s\n' $(TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
 	  'start=$$(date +%s); $(MAKE) --no-print-directory {} > $(BUILD)/logs/{}.log 2>&1; \
 	   echo $$? > $(BUILD)/logs/{}.rc; echo $$(( $$(date +%s) - start )) > $(BUILD)/logs/{}.time'
@@ -176,8 +184,22 @@ test:
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
 
-# Mutants of landed units, drawn once into dv/mutants/table.tsv
+# Line and branch coverage of rtl/ on each build from the files of the last make test, which
+# runs first when there are none. A miss named in COVERAGE_KNOWN (build-lines or
+# build-branches) is listed in doc/known_issues.rst and reported without failing the target.
+# Unhit cover points of the top-level bench must be listed in dv/coverage/unhit_cover.tsv.
+COVERAGE_TARGET := 90
+COVERAGE_KNOWN  :=
+coverage:
+	@test "$(COVERAGE)" = 1 || { echo "coverage: COVERAGE=0 builds count nothing"; exit 1; }
+	@ls $(COV_DIR)/top_*.dat > /dev/null 2>&1 || $(MAKE) --no-print-directory test
+	@scripts/coverage.sh $(COV_DIR) $(TB_TOP_OUT) $(COVERAGE_TARGET) "$(COVERAGE_KNOWN)" \
+	  dv/coverage/unhit_cover.tsv
+
+# Mutants of landed units, drawn once into dv/mutants/table.tsv. Their benches are built
+# without coverage.
 MUTANT_JOBS ?=
+mutants: export COVERAGE := 0
 mutants:
 	$(PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants \
 	  --test-order "$(TEST_SLOW)" \

@@ -174,6 +174,92 @@ section $report_file "hold BC"
 line $report_file "worst slack $hold_wns ps"
 line $report_file "violating endpoints (all corners) [sta::endpoint_violation_count min]"
 
+# Every failing setup endpoint at the slow corner, counted by the unit of its cell (a top
+# port counts as "port"), with the worst of each unit. Hold endpoints are counted the same
+# way at the fast corner, with the start of each unit's worst path, so that layout knows
+# which launching cells its hold buffers go behind.
+proc endpoint_unit { pin_name } {
+  if { ![string match "*/*" $pin_name] } {
+    return "port"
+  }
+  regsub {/[^/]+$} $pin_name "" inst_name
+  return [unit_of "$inst_name/cell"]
+}
+
+proc endpoint_kind { path_end } {
+  set pin [get_property $path_end endpoint]
+  if { [get_property $pin is_port] } {
+    return "port"
+  }
+  set master [get_property [get_cells -of_objects $pin] ref_name]
+  if { [string match "fakeram*" $master] || [string match "fakeregfile*" $master] } {
+    return "macro"
+  }
+  if { [string match "DFF*" $master] } {
+    return "flop"
+  }
+  return "other"
+}
+
+proc unit_table { file paths } {
+  set counts [dict create]
+  set worst [dict create]
+  set kinds [dict create]
+  foreach path_end $paths {
+    set end [get_full_name [get_property $path_end endpoint]]
+    set unit [endpoint_unit $end]
+    set slack [$path_end slack]
+    dict incr counts $unit
+    dict incr kinds "$unit [endpoint_kind $path_end]"
+    if { ![dict exists $worst $unit] || $slack < [lindex [dict get $worst $unit] 0] } {
+      dict set worst $unit [list $slack $end \
+        [get_full_name [get_property $path_end startpoint]]]
+    }
+  }
+  line $file [format "%-32s %9s %10s %7s %7s  %s" "unit" "endpoints" "worst ps" "flops" \
+    "macros" "worst endpoint, from"]
+  set rows {}
+  dict for {unit count} $counts {
+    lappend rows [list $unit $count]
+  }
+  foreach row [lsort -integer -decreasing -index 1 $rows] {
+    lassign $row unit count
+    lassign [dict get $worst $unit] slack end start
+    set flop_count 0
+    set macro_count 0
+    if { [dict exists $kinds "$unit flop"] } { set flop_count [dict get $kinds "$unit flop"] }
+    if { [dict exists $kinds "$unit macro"] } { set macro_count [dict get $kinds "$unit macro"] }
+    line $file [format "%-32s %9d %10s %7d %7d  %s, from %s" $unit $count [ps $slack] \
+      $flop_count $macro_count $end $start]
+  }
+  return $worst
+}
+
+set failing_setup [find_timing_paths -path_delay max -scenes WC -sort_by_slack \
+  -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
+section $report_file "failing setup endpoints by unit WC"
+line $report_file "failing endpoints [llength $failing_setup]"
+set setup_worst [unit_table $report_file $failing_setup]
+
+set failing_hold [find_timing_paths -path_delay min -scenes BC -sort_by_slack \
+  -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
+section $report_file "failing hold endpoints by unit BC"
+line $report_file "failing endpoints [llength $failing_hold]"
+unit_table $report_file $failing_hold
+
+section $report_file "worst path of each failing unit WC"
+dict for {unit worst} $setup_worst {
+  lassign $worst slack end start
+  line $report_file "\n-- $unit"
+  if { [string match "*/*" $end] } {
+    set to [get_pins $end]
+  } else {
+    set to [get_ports $end]
+  }
+  report_checks -path_delay max -scenes WC -to $to -format full_clock_expanded \
+    -fields {fanout cap slew} -digits 1 >> $report_file
+}
+
 section $report_file "worst path WC"
 report_checks -path_delay max -scenes WC -format full_clock_expanded \
   -fields {fanout cap slew} -digits 1 >> $report_file

@@ -11,7 +11,8 @@ SYN_HIERARCHY ?= 0
 # Every run maps with the flow's area script; SYN_ABC_AREA=0 takes its speed script
 SYN_ABC_AREA ?= 1
 SYN_SUFFIX  := $(if $(filter 1,$(SYN_HIERARCHY)),_hier)
-SYN_SECTIONS := "cells" "units" "setup WC" "paths WC" "hold BC" "worst path WC"
+SYN_SECTIONS := "cells" "units" "setup WC" "paths WC" "hold BC" "failing setup endpoints by unit WC" \
+                "failing hold endpoints by unit BC" "worst path of each failing unit WC" "worst path WC"
 SYN_TARGET_CELLS := 200000
 
 # Whole builds for make synth. SYN_BUILDS=large runs one alone, and its line replaces that
@@ -140,6 +141,13 @@ endef
 synth-small synth-large: synth-%:
 	$(call syn_whole,ime_top_$*,$(call syn_sources,$(UNIT_LISTS) rtl/top.f))
 
+# Timing report again on a whole build's netlist, after a change to syn/report.tcl
+.PHONY: $(addprefix synth-report-,$(BUILDS))
+$(addprefix synth-report-,$(BUILDS)): synth-report-%:
+	@test -f $(SYN_BUILD)/ime_top_$*/orfs/results/asap7/ime_top_$*/base/1_synth.v || \
+	  { echo "synth-report: no netlist of ime_top_$*, run make synth-$* first"; exit 1; }
+	$(call syn_report,ime_top_$*,ime_top_$*,$(call syn_sources,$(UNIT_LISTS) rtl/top.f),,1)
+
 synth-block:
 	@test -n "$(BLOCK)" && test -n "$(SYN_LIST_$(BLOCK))" || \
 	  { echo "synth-block: BLOCK must be one of $(patsubst SYN_LIST_%,%,$(filter SYN_LIST_%,$(.VARIABLES)))"; exit 1; }
@@ -161,4 +169,4 @@ ram-macros:
 	$(SLANG) -q -D IME_ASAP7_SRAM --top tb_ime_ram_macros $(SYN_RAM_SOURCES)
 	$(VERILATOR) $(VERILATOR_TB_FLAGS) +define+IME_ASAP7_SRAM --top-module tb_ime_ram_macros \
 	  -Mdir $(BUILD)/ram-macros $(SYN_RAM_SOURCES)
-	$(BUILD)/ram-macros/Vtb_ime_ram_macros
+	$(BUILD)/ram-macros/Vtb_ime_ram_macros $(call cov_run,ram_macros_both)

@@ -17,7 +17,7 @@ AES_LINT_FILES := -f rtl/common.f -f rtl/ime_aes.f syn/wrappers/ime_aes_syn.sv
 AES_WAIVE := -Wno-SYNCASYNCNET
 
 # The bench runs a few thousand cycles, so we compile the C++ without optimization
-AES_TB_FLAGS := --binary --timing --assert -Wall $(AES_WAIVE) --timescale 1ns/1ps -j $(AES_JOBS) \
+AES_TB_FLAGS := --binary $(COV_BUILD) --timing --assert -Wall $(AES_WAIVE) --timescale 1ns/1ps -j $(AES_JOBS) \
                 --x-assign unique --x-initial unique \
                 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
@@ -50,8 +50,10 @@ $(AES_OUT)/small/Vtb: $(AES_SOURCES)
 	  --top-module tb_ime_aes -GSmall=1 -Mdir $(AES_OUT)/small -o Vtb
 
 test-aes: $(AES_VECTORS)/done $(AES_OUT)/large/Vtb $(AES_OUT)/small/Vtb
-	$(AES_OUT)/large/Vtb +vectors=$(AES_VECTORS) +verilator+seed+7 +verilator+rand+reset+2
-	$(AES_OUT)/small/Vtb +vectors=$(AES_VECTORS) +verilator+seed+7 +verilator+rand+reset+2
+	$(AES_OUT)/large/Vtb +vectors=$(AES_VECTORS) +verilator+seed+7 +verilator+rand+reset+2 \
+	  $(call cov_run,aes_large)
+	$(AES_OUT)/small/Vtb +vectors=$(AES_VECTORS) +verilator+seed+7 +verilator+rand+reset+2 \
+	  $(call cov_run,aes_small)
 
 lint-aes:
 	$(call unit_lint,$(AES_LINT_FILES),ime_aes_syn,$(AES_WAIVE),$(SMALL_PARAM))

@@ -14,7 +14,7 @@ AXI_SLV_SOURCES := rtl/common.f rtl/ime_host.f $(shell cat rtl/common.f rtl/ime_
 # SYNCASYNCNET: assertions use the asynchronous reset in disable iff.
 # One binary runs both builds. Its C++ takes far longer to compile than to run, so we
 # unroll little and compile without optimization.
-AXI_SLV_TB_FLAGS := --binary --timing --assert -Wall -Wno-SYNCASYNCNET -j $(JOBS) \
+AXI_SLV_TB_FLAGS := --binary $(COV_BUILD) --timing --assert -Wall -Wno-SYNCASYNCNET -j $(JOBS) \
                     --x-assign unique --x-initial unique --unroll-count 4 --unroll-stmts 20 \
                     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
@@ -28,7 +28,7 @@ $(AXI_SLV_OUT)/Vtb: $(AXI_SLV_SOURCES)
 	  --top-module tb_ime_axi_slv -Mdir $(AXI_SLV_OUT) -o Vtb
 
 test-axi-slv: $(AXI_SLV_OUT)/Vtb
-	$(AXI_SLV_OUT)/Vtb +verilator+seed+7 +verilator+rand+reset+2
+	$(AXI_SLV_OUT)/Vtb +verilator+seed+7 +verilator+rand+reset+2 $(call cov_run,axi_slv_both)
 
 lint-axi-slv:
 	$(call unit_lint,$(AXI_SLV_LINT_FILES),ime_axi_slv_lint,-Wno-SYNCASYNCNET,$(SMALL_DEFINE))

@@ -12,7 +12,7 @@ CSR_SOURCES := rtl/common.f rtl/ime_host.f $(shell cat rtl/common.f rtl/ime_host
                dv/csr/tb_ime_csr.sv
 
 # SYNCASYNCNET: assertions use the asynchronous reset in disable iff
-CSR_TB_FLAGS := --binary --timing --assert -Wall -Wno-SYNCASYNCNET -j $(JOBS) \
+CSR_TB_FLAGS := --binary $(COV_BUILD) --timing --assert -Wall -Wno-SYNCASYNCNET -j $(JOBS) \
                 --x-assign unique --x-initial unique \
                 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
@@ -26,7 +26,7 @@ $(CSR_OUT)/Vtb: $(CSR_SOURCES)
 	  -Mdir $(CSR_OUT) -o Vtb
 
 test-csr: $(CSR_OUT)/Vtb
-	$(CSR_OUT)/Vtb +verilator+seed+7 +verilator+rand+reset+2
+	$(CSR_OUT)/Vtb +verilator+seed+7 +verilator+rand+reset+2 $(call cov_run,csr_large)
 
 lint-csr:
 	$(call unit_lint,$(CSR_LINT_FILES),ime_csr_lint,-Wno-SYNCASYNCNET,$(SMALL_PARAM))

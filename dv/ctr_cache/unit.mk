@@ -16,7 +16,7 @@ CTR_CACHE_LINT_FILES := -f rtl/common.f -f rtl/ime_meta.f dv/ctr_cache/ime_ctr_c
 CTR_CACHE_WAIVE := -Wno-SYNCASYNCNET
 
 # The bench runs some fifty thousand cycles, so the C++ is compiled without optimization
-CTR_CACHE_TB_FLAGS := --binary --timing --assert -Wall $(CTR_CACHE_WAIVE) -Wno-fatal \
+CTR_CACHE_TB_FLAGS := --binary $(COV_BUILD) --timing --assert -Wall $(CTR_CACHE_WAIVE) -Wno-fatal \
                       --timescale 1ns/1ps -j $(JOBS) --x-assign unique --x-initial unique \
                       -Idv/common -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
@@ -30,8 +30,10 @@ $(CTR_CACHE_OUT)/%/Vtb: $(CTR_CACHE_SOURCES)
 	  -f rtl/ime_meta.f $(CTR_CACHE_BENCH) --top-module tb_ime_ctr_cache -Mdir $(@D) -o Vtb
 
 test-ctr-cache: $(CTR_CACHE_OUT)/large/Vtb $(CTR_CACHE_OUT)/small/Vtb
-	$(CTR_CACHE_OUT)/large/Vtb +verilator+seed+7 +verilator+rand+reset+2
-	$(CTR_CACHE_OUT)/small/Vtb +verilator+seed+7 +verilator+rand+reset+2
+	$(CTR_CACHE_OUT)/large/Vtb +verilator+seed+7 +verilator+rand+reset+2 \
+	  $(call cov_run,ctr_cache_large)
+	$(CTR_CACHE_OUT)/small/Vtb +verilator+seed+7 +verilator+rand+reset+2 \
+	  $(call cov_run,ctr_cache_small)
 
 lint-ctr-cache:
 	$(call unit_lint,$(CTR_CACHE_LINT_FILES),ime_ctr_cache_lint,$(CTR_CACHE_WAIVE),$(SMALL_PARAM))

@@ -37,7 +37,8 @@ test-ghash: $(GHASH_VEC)/k1_pow_lh.hex
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j2 $(GHASH_BINS)
 	@set -e; for b in large small; do \
 	  echo "test-ghash: run $$b"; \
-	  $(GHASH_BUILD)/$$b/tb +vectors=$(GHASH_VEC) +verilator+rand+reset+2 +verilator+seed+7; \
+	  $(GHASH_BUILD)/$$b/tb +vectors=$(GHASH_VEC) +verilator+rand+reset+2 +verilator+seed+7 \
+	    $(call cov_run,ghash_$$b); \
 	done
 
 # Verilator and slang lint and Yosys elaboration of both builds

@@ -40,7 +40,8 @@ test-line-dp: $(LINE_DP_VEC)/pow_h.hex
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j2 $(LINE_DP_BINS)
 	@set -e; for b in large small; do \
 	  echo "test-line-dp: run $$b"; \
-	  $(LINE_DP_BUILD)/$$b/tb +vectors=$(LINE_DP_VEC) +verilator+rand+reset+2 +verilator+seed+11; \
+	  $(LINE_DP_BUILD)/$$b/tb +vectors=$(LINE_DP_VEC) +verilator+rand+reset+2 +verilator+seed+11 \
+	    $(call cov_run,line_dp_$$b); \
 	done
 
 # Verilator and slang lint and Yosys elaboration of both builds

@@ -15,7 +15,7 @@ MEM_MST_LINT_FILES := -f rtl/common.f -f rtl/ime_meta.f dv/mem_mst/ime_mem_mst_l
 MEM_MST_WAIVE := -Wno-SYNCASYNCNET
 
 # The bench runs a few ten thousand cycles, so the C++ is compiled without optimization
-MEM_MST_TB_FLAGS := --binary --timing --assert -Wall $(MEM_MST_WAIVE) -Wno-fatal \
+MEM_MST_TB_FLAGS := --binary $(COV_BUILD) --timing --assert -Wall $(MEM_MST_WAIVE) -Wno-fatal \
                     --timescale 1ns/1ps -j $(JOBS) --x-assign unique --x-initial unique \
                     -Idv/common -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
@@ -30,8 +30,10 @@ $(MEM_MST_OUT)/%/Vtb: $(MEM_MST_SOURCES)
 	  --top-module tb_ime_mem_mst -Mdir $(@D) -o Vtb
 
 test-mem-mst: $(MEM_MST_OUT)/large/Vtb $(MEM_MST_OUT)/small/Vtb
-	$(MEM_MST_OUT)/large/Vtb +verilator+seed+7 +verilator+rand+reset+2
-	$(MEM_MST_OUT)/small/Vtb +verilator+seed+7 +verilator+rand+reset+2
+	$(MEM_MST_OUT)/large/Vtb +verilator+seed+7 +verilator+rand+reset+2 \
+	  $(call cov_run,mem_mst_large)
+	$(MEM_MST_OUT)/small/Vtb +verilator+seed+7 +verilator+rand+reset+2 \
+	  $(call cov_run,mem_mst_small)
 
 lint-mem-mst:
 	$(call unit_lint,$(MEM_MST_LINT_FILES),ime_mem_mst_lint,$(MEM_MST_WAIVE),$(SMALL_DEFINE))

@@ -17,7 +17,7 @@ RECOVER_LINT_FILES := -f rtl/common.f -f rtl/ime_recover.f dv/recover/ime_recove
 RECOVER_WAIVE := -Wno-SYNCASYNCNET
 
 # The bench runs some hundred thousand cycles, so the C++ is compiled without optimization
-RECOVER_TB_FLAGS := --binary --timing --assert -Wall $(RECOVER_WAIVE) -Wno-fatal \
+RECOVER_TB_FLAGS := --binary $(COV_BUILD) --timing --assert -Wall $(RECOVER_WAIVE) -Wno-fatal \
                     --timescale 1ns/1ps -j $(JOBS) --x-assign unique --x-initial unique \
                     -Idv/tb dv/tb/tb.vlt -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
@@ -33,8 +33,10 @@ $(RECOVER_OUT)/%/Vtb: $(RECOVER_SOURCES)
 	  { tail -n 40 $(RECOVER_OUT)/build_$*.log; exit 1; }
 
 test-recover: $(RECOVER_OUT)/large/Vtb $(RECOVER_OUT)/small/Vtb
-	$(RECOVER_OUT)/large/Vtb +verilator+seed+11 +verilator+rand+reset+2
-	$(RECOVER_OUT)/small/Vtb +verilator+seed+11 +verilator+rand+reset+2
+	$(RECOVER_OUT)/large/Vtb +verilator+seed+11 +verilator+rand+reset+2 \
+	  $(call cov_run,recover_large)
+	$(RECOVER_OUT)/small/Vtb +verilator+seed+11 +verilator+rand+reset+2 \
+	  $(call cov_run,recover_small)
 
 lint-recover:
 	$(call unit_lint,$(RECOVER_LINT_FILES),ime_recover_lint,$(RECOVER_WAIVE),$(SMALL_PARAM))

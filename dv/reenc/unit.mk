@@ -29,7 +29,8 @@ test-reenc:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j2 $(REENC_BINS)
 	@set -e; for b in large small; do \
 	  echo "test-reenc: run $$b"; \
-	  $(REENC_BUILD)/$$b/tb +seed=5 +verilator+rand+reset+2 +verilator+seed+5; \
+	  $(REENC_BUILD)/$$b/tb +seed=5 +verilator+rand+reset+2 +verilator+seed+5 \
+	    $(call cov_run,reenc_$$b); \
 	done
 
 # Verilator and slang lint and Yosys elaboration of both builds

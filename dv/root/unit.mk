@@ -15,7 +15,7 @@ ROOT_LINT_FILES := -f rtl/common.f -f rtl/ime_meta.f dv/root/ime_root_lint.sv
 ROOT_WAIVE := -Wno-SYNCASYNCNET
 
 # The bench runs a few ten thousand cycles, so the C++ is compiled without optimization
-ROOT_TB_FLAGS := --binary --timing --assert -Wall $(ROOT_WAIVE) -Wno-fatal \
+ROOT_TB_FLAGS := --binary $(COV_BUILD) --timing --assert -Wall $(ROOT_WAIVE) -Wno-fatal \
                  --timescale 1ns/1ps -j $(JOBS) --x-assign unique --x-initial unique \
                  -Idv/common -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
@@ -29,8 +29,10 @@ $(ROOT_OUT)/%/Vtb: $(ROOT_SOURCES)
 	  -f rtl/ime_meta.f dv/root/tb_ime_root.sv --top-module tb_ime_root -Mdir $(@D) -o Vtb
 
 test-root: $(ROOT_OUT)/large/Vtb $(ROOT_OUT)/small/Vtb
-	$(ROOT_OUT)/large/Vtb +verilator+seed+7 +verilator+rand+reset+2
-	$(ROOT_OUT)/small/Vtb +verilator+seed+7 +verilator+rand+reset+2
+	$(ROOT_OUT)/large/Vtb +verilator+seed+7 +verilator+rand+reset+2 \
+	  $(call cov_run,root_large)
+	$(ROOT_OUT)/small/Vtb +verilator+seed+7 +verilator+rand+reset+2 \
+	  $(call cov_run,root_small)
 
 lint-root:
 	$(call unit_lint,$(ROOT_LINT_FILES),ime_root_lint,$(ROOT_WAIVE),$(SMALL_PARAM))

@@ -11,7 +11,7 @@ processes=$3
 passing=${4//,/ }
 known=${5//,/ }
 shift 5
-export TOP_BENCH=$bench TOP_LOGS=$logs TOP_ARGS="$*"
+export TOP_BENCH=$bench TOP_LOGS=$logs TOP_ARGS="$*" TOP_COVERAGE=${TOP_COVERAGE:-}
 
 rm -rf "$logs"
 mkdir -p "$logs"
@@ -20,7 +20,8 @@ run_case() {
   local start end
   start=$(date +%s.%N)
   # shellcheck disable=SC2086
-  "$TOP_BENCH" +test="$1" $TOP_ARGS > "$TOP_LOGS/$1.log" 2>&1
+  "$TOP_BENCH" +test="$1" $TOP_ARGS \
+    ${TOP_COVERAGE:+"+verilator+coverage+file+${TOP_COVERAGE}_$1.dat"} > "$TOP_LOGS/$1.log" 2>&1
   echo $? > "$TOP_LOGS/$1.rc"
   end=$(date +%s.%N)
   echo "$start $end" | awk '{ printf "%.0f\n", $2 - $1 }' > "$TOP_LOGS/$1.time"

@@ -18,7 +18,7 @@ TB_TOP_ARGS ?=
 
 # The bench's own waivers are in dv/tb/tb.vlt, each with its reason. Warnings in the design
 # are left in the build log and do not stop the bench, because the lint target owns them.
-TB_TOP_FLAGS := --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
+TB_TOP_FLAGS := --binary $(COV_BUILD) --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
                 -j $(JOBS) --x-assign unique --x-initial unique -Idv/tb dv/tb/tb.vlt
 TB_TOP_PLUSARGS := +seed=$(TB_TOP_SEED) +verilator+rand+reset+2 +verilator+seed+$(TB_TOP_SEED) \
                    $(TB_TOP_ARGS)
@@ -36,10 +36,10 @@ $(TB_TOP_OUT)/%/tb: $(TOP_LIST) $(TB_TOP_RTL) $(TB_TOP_SOURCES)
 	  > $(TB_TOP_OUT)/build_$*.log 2>&1 || { tail -n 40 $(TB_TOP_OUT)/build_$*.log; exit 1; }
 
 test-top-large: $(TB_TOP_OUT)/large/tb
-	$< $(TB_TOP_RUN)
+	$< $(TB_TOP_RUN) $(call cov_run,top_large_single)
 
 test-top-small: $(TB_TOP_OUT)/small/tb
-	$< $(TB_TOP_RUN)
+	$< $(TB_TOP_RUN) $(call cov_run,top_small_single)
 
 # The model's AES, GCM, GHASH and CMAC against the Python reference, and the image
 # builder's tree entries recomputed by the reference
@@ -61,6 +61,6 @@ crypto-check: $(TB_CRYPTO_OUT)/tb
 	done; \
 	$(PYTHON) dv/common/crypto_ref.py subkeys --seed 302 --out $$dir/subkeys; \
 	$(PYTHON) dv/common/crypto_ref.py powers --seed 303 --out $$dir/powers; \
-	$(TB_CRYPTO_OUT)/tb +phase=dump +dir=$$dir; \
+	$(TB_CRYPTO_OUT)/tb +phase=dump +dir=$$dir $(call cov_run,crypto_dump_both); \
 	$(PYTHON) dv/common/crypto_ref.py cmac --in $$dir/tree_cases.txt --out $$dir/tree; \
-	$(TB_CRYPTO_OUT)/tb +phase=check +count=$(TB_CRYPTO_COUNT) +dir=$$dir
+	$(TB_CRYPTO_OUT)/tb +phase=check +count=$(TB_CRYPTO_COUNT) +dir=$$dir $(call cov_run,crypto_check_both)

@@ -45,6 +45,7 @@ define tree_bench
 	for c in $(1); do \
 	  for s in $(TREE_SEEDS); do \
 	    if $(TREE_BUILD)/$$c/tb +seed=$$s +verilator+rand+reset+2 +verilator+seed+$$s \
+	        $(call cov_run,tree_$${c}_$$s) \
 	        > $(TREE_BUILD)/run_$${c}_$$s.log 2>&1; \
 	    then echo 0; else echo $$?; fi > $(TREE_BUILD)/run_$${c}_$$s.rc & \
 	  done; \
