@@ -198,12 +198,13 @@ gives its wall time, and the known failures are listed after the others. A case 
 hangs ends at its cycle budget and holds only its own process. ``make test`` prints the
 wall time of every target and of the whole run.
 
-Continuous integration runs ``make lint`` and ``make elab`` beside ``make test`` in a
-fresh clone (``.ci/run``), and then ``make mutants``. The mutant rows and proofs have
-wall-clock time-outs, so they run only once ``make test`` has ended, because its builds
-would otherwise starve them into time-outs. Each step's output is kept in ``build/ci`` and
-printed whole when all have ended, with its exit status and wall time, and a failed step
-fails the run.
+Continuous integration runs its six targets in a fresh clone (``.ci/run``). ``make lint``,
+``make elab`` and ``make formal`` run beside ``make test``. ``make coverage`` then reads
+the coverage files that ``make test`` left, and ``make mutants`` runs last. The mutant rows
+and proofs have wall-clock time-outs, so they run only once ``make test`` has ended,
+because its builds would otherwise starve them into time-outs. Each step's output is kept
+in ``build/ci`` and printed whole when all have ended, with its exit status and wall time,
+and a failed step fails the run.
 
 Inside each step the independent parts run side by side, the longest first. Lint and
 elaboration runs go ``LINT_JOBS`` at a time, test targets ``TEST_JOBS`` at a time, the
@@ -881,6 +882,31 @@ one ``MEASURED`` line each, named after the case and the window (for example
 references from ``ime_tb_perf``, sampled at the falling edge, and describe the design
 without checking it. Shares are of cycles, except the AES use figures, which are of
 pipeline input slots (cycles times pipelines). The other cases leave the counters off.
+
+Coverage
+--------
+
+Every bench build counts line and branch coverage (Verilator's ``--coverage-line``), and
+every run of a bench, unit or top-level, writes its own coverage file into ``build/cov``.
+``make test`` clears that folder first. ``make coverage`` merges the files of each build,
+the top-level cases of that build and the unit runs in its configuration (a bench that
+instantiates both builds counts for both), keeps the files under ``rtl/``, and reads the
+line and branch figures with ``lcov``. The target is 90 percent of lines and of branches on
+each build, and a miss fails the target unless ``COVERAGE_KNOWN`` in the Makefile names it
+and the known issues list carries it. The per-file figures are left in
+``build/cov/large.files.txt`` and ``build/cov/small.files.txt``. When no coverage file is
+there, ``make coverage`` runs ``make test`` first. ``COVERAGE=0`` builds the benches without
+coverage, and ``make mutants`` does so for its copies.
+
+Every exclusion is in ``dv/coverage/exclusions.vlt``, a Verilator configuration file that
+every bench build reads, each with its reason. Today it excludes only the testbench code
+under ``dv/`` and the macro models under ``syn/``, so every line of ``rtl/`` counts.
+
+``make coverage`` also reads the cover report of each top-level build. A cover point that
+no case hits fails the target unless ``dv/coverage/unhit_cover.tsv`` lists it with its
+reason.
+
+COVERAGE_FIGURES
 
 Mutants
 -------
