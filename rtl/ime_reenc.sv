@@ -1,10 +1,12 @@
 // Page re-encryption under the next major
 
-// The counter cache hands over a page whose minor would pass its largest value. We lock its
-// 64 lines against new host requests, then take each line's own lock as soon as no earlier
-// request needs the line, and stream the lines through the old and new pads, two GHASH
-// passes and the memory write. A line is marked moved when its write has its B, which
-// releases its lock, and the page goes back to the counter cache once all 64 have moved.
+// The counter cache hands over a page whose minor would pass its largest value. We hold its
+// 64 lines against new host requests, take each line's lock as soon as no earlier request
+// needs it, and ask for the line's old and new pads, with the memory read following the old
+// pads' grant. Lines and pads wait in the line store. A line whose data and pads are in is
+// read from the store once for its old tag check, once more for its new tag and a third
+// time for its write, and its B marks it moved and releases its lock. The page goes back to
+// the counter cache once all 64 lines have moved.
 module ime_reenc #(
     parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge,
     parameter type aes_req_t = ime_pkg::aes_req_t,
@@ -25,7 +27,7 @@ module ime_reenc #(
     // Region locked, and no new page during a drain
     input  logic                                             lock_i,
     input  logic                                             stop_i,
-    // Hand-off from the counter cache
+    // Hand-off from the counter cache, whose block stays as handed over until the page is done
     input  logic                                             start_valid_i,
     output logic                                             start_ready_o,
     input  logic                [ime_pkg::BlockIdxWidth-1:0] start_block_i,
@@ -79,16 +81,17 @@ module ime_reenc #(
 
   localparam int unsigned PadBlocks = 5;
   localparam int unsigned DataBlocks = 4;
-  localparam int unsigned PadsPerLine = 2 * PadBlocks;
-  localparam int unsigned PadCountWidth = $clog2(PadsPerLine + 1);
   localparam int unsigned LineCountWidth = $clog2(Lines + 1);
-  localparam int unsigned ResultDepth = 4;
+  // Lines between their check and their write, each with its new tag
+  localparam int unsigned TaggedDepth = (Pipes > 1) ? 4 : 2;
+  localparam int unsigned TaggedCountWidth = $clog2(TaggedDepth + 1);
   // The low bits of a major count re-encryptions, the bits above hold the format generation
   localparam int unsigned CountBits = MajorWidth - GenerationWidth;
 
   typedef logic [OffsetWidth-1:0] offset_t;
   typedef logic [BlockWidth-1:0] block_t;
   typedef logic [LineCountWidth-1:0] line_count_t;
+  typedef logic [Lines-1:0] lines_t;
 
   typedef enum logic [1:0] {
     StateIdle,
@@ -97,32 +100,34 @@ module ime_reenc #(
   } state_e;
 
   typedef struct packed {
-    offset_t              line;
-    logic                 error;
-    logic [LineWidth-1:0] cipher;
-  } result_t;
+    offset_t                  line;
+    logic [MaxMinorWidth-1:0] minor;
+  } issue_t;
 
   typedef struct packed {
-    logic                match;
+    offset_t             line;
     logic [TagWidth-1:0] tag;
-  } verdict_t;
+  } tagged_t;
+
+  function automatic lines_t line_bit(logic valid, offset_t line);
+    return valid ? (lines_t'(1) << line) : '0;
+  endfunction
 
   // Page state
-  state_e state_q;
+  state_e                state_q;
   logic [BlockIdxWidth-1:0] page_q;
   logic [MajorWidth-1:0] old_major_q;
-  logic [Lines-1:0][MaxMinorWidth-1:0] old_minor_q;
-  logic moved_valid_q;
-  logic [Lines-1:0] moved_q;
-  logic [Lines-1:0] want_q;
-  offset_t scan_q;
-  logic failed_q;
-  logic ok_q;
-  line_count_t started_q;
-  line_count_t finished_q;
-  logic abort;
-  logic start;
-  logic start_bad;
+  logic                  moved_valid_q;
+  lines_t                moved_q;
+  lines_t                want_q;
+  offset_t               scan_q;
+  logic                  failed_q;
+  logic                  ok_q;
+  line_count_t           started_q;
+  line_count_t           finished_q;
+  logic                  abort;
+  logic                  start;
+  logic                  start_bad;
   logic [MajorWidth-1:0] new_major;
 
   assign new_major = old_major_q + 1'b1;
@@ -130,7 +135,10 @@ module ime_reenc #(
   assign start = start_valid_i && start_ready_o;
   assign start_bad = (start_ctr_i.major[CountBits-1:0] == '1);
 
+  // ---------------------------------------------------------------------------------------
   // Line locks
+  // ---------------------------------------------------------------------------------------
+
   logic lock_grant;
   logic issue_space;
 
@@ -192,70 +200,70 @@ module ime_reenc #(
     end
   end
 
-  // Lines waiting for their pads
-  offset_t issue_line;
-  logic issue_valid;
-  logic issue_second_q;
-  logic issue_pop;
-  logic issue_flush;
-  logic read_space;
-  logic aes_grant;
-  iv_t issue_iv;
+  // ---------------------------------------------------------------------------------------
+  // Pads and reads
+  // ---------------------------------------------------------------------------------------
+
+  // A granted line waits here with its old minor, read from the held block
+  issue_t issue_in;
+  issue_t issue_head;
+  logic   issue_valid;
+  logic   issue_second_q;
+  logic   issue_pop;
+  logic   read_space;
+  logic   aes_grant;
+  logic   aes_hold_q;
+  iv_t    issue_iv;
 
   logic [1:0] unused_issue_count;
 
+  assign issue_in.line  = scan_q;
+  assign issue_in.minor = start_ctr_i.minor[scan_q];
+
+  // Lines granted before an abort are dropped with the page
   ime_fifo #(
-      .T    (offset_t),
+      .T    (issue_t),
       .Depth(2)
   ) u_issue_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (issue_flush),
+      .flush_i    (state_q == StateDone),
       .in_valid_i (lock_grant),
       .in_ready_o (issue_space),
-      .in_data_i  (scan_q),
+      .in_data_i  (issue_in),
       .out_valid_o(issue_valid),
       .out_ready_i(issue_pop),
-      .out_data_o (issue_line),
+      .out_data_o (issue_head),
       .count_o    (unused_issue_count)
   );
 
   // Old pads first, with the memory read following their grant, then the new pads. A line
   // whose old pads were granted always gets its new pads, so an abort never strands it, and
   // a request already offered stays offered.
-  logic aes_hold_q;
-
-  assign issue_flush = (state_q == StateDone);
   assign aes_req_valid_o = issue_valid && (issue_second_q || aes_hold_q || (!abort && read_space));
   assign aes_grant = aes_req_valid_o && aes_req_ready_i;
   assign issue_pop = aes_grant && issue_second_q;
 
   always_comb begin
-    issue_iv.line  = {page_q, issue_line};
+    issue_iv.line  = {page_q, issue_head.line};
     issue_iv.major = issue_second_q ? new_major : old_major_q;
-    issue_iv.minor = issue_second_q ? '0 : old_minor_q[issue_line];
+    issue_iv.minor = issue_second_q ? '0 : issue_head.minor;
     aes_req_o      = '0;
     aes_req_o.kind = AesCtr5;
     aes_req_o.key  = KeyData;
-    aes_req_o.tag  = AesTagWidth'({issue_second_q, issue_line});
+    aes_req_o.tag  = AesTagWidth'({issue_second_q, issue_head.line});
     aes_req_o.msg  = CmacMsgWidth'(issue_iv);
   end
 
-  rd_req_t read_req;
+  offset_t read_line;
   logic    read_push;
-
-  assign read_push = aes_grant && !issue_second_q;
-
-  always_comb begin
-    read_req      = '0;
-    read_req.tag  = MemTagWidth'(issue_line);
-    read_req.line = issue_iv.line;
-  end
 
   logic [1:0] unused_read_count;
 
+  assign read_push = aes_grant && !issue_second_q;
+
   ime_fifo #(
-      .T    (rd_req_t),
+      .T    (offset_t),
       .Depth(2)
   ) u_read_queue (
       .clk_i      (clk_i),
@@ -263,240 +271,236 @@ module ime_reenc #(
       .flush_i    (1'b0),
       .in_valid_i (read_push),
       .in_ready_o (read_space),
-      .in_data_i  (read_req),
+      .in_data_i  (issue_head.line),
       .out_valid_o(rd_req_valid_o),
       .out_ready_i(rd_req_ready_i),
-      .out_data_o (rd_req_o),
+      .out_data_o (read_line),
       .count_o    (unused_read_count)
   );
 
-  // Pad blocks, RAM n*5+i holds block i of the old (n = 0) or new (n = 1) counter
-  logic    [PadsPerLine-1:0]                    pad_write;
-  offset_t                                      pad_line    [PadsPerLine];
-  block_t                                       pad_block   [PadsPerLine];
-  logic    [      Lines-1:0][PadCountWidth-1:0] pad_count_q;
+  always_comb begin
+    rd_req_o      = '0;
+    rd_req_o.tag  = MemTagWidth'(read_line);
+    rd_req_o.line = {page_q, read_line};
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Line store, pad set 0 under the old counter and set 1 under the new
+  // ---------------------------------------------------------------------------------------
+
+  logic [ Pipes-1:0][          0:0] lane_set;
+  logic [ Pipes-1:0][OffsetWidth-1:0] lane_line;
+  logic [ Pipes-1:0][          2:0] lane_index;
+  logic [ Pipes-1:0][ BlockWidth-1:0] lane_block;
+  logic [       1:0]                pads_done;
+  logic [       1:0][OffsetWidth-1:0] pads_done_line;
+  logic                             ram_read_q;
+  offset_t                          ram_line_q;
+  logic                             ram_write_q;
+  block_t [DataBlocks-1:0]          cipher_stored;
+  logic [TagWidth-1:0]              user_stored;
+  logic                             error_stored;
+  block_t [1:0][PadBlocks-1:0]      pad_stored;
 
   always_comb begin
-    for (int unsigned r = 0; r < PadsPerLine; r++) begin
-      pad_write[r] = 1'b0;
-      pad_line[r]  = '0;
-      pad_block[r] = '0;
-      for (int unsigned p = 0; p < Pipes; p++) begin
-        if (aes_rsp_valid_i[p] &&
-            (32'(aes_rsp_i[p].tag[OffsetWidth]) * PadBlocks + 32'(aes_rsp_i[p].index) == r)) begin
-          pad_write[r] = 1'b1;
-          pad_line[r]  = offset_t'(aes_rsp_i[p].tag);
-          pad_block[r] = aes_rsp_i[p].block;
-        end
-      end
+    for (int p = 0; p < Pipes; p++) begin
+      lane_set[p]   = aes_rsp_i[p].tag[OffsetWidth];
+      lane_line[p]  = offset_t'(aes_rsp_i[p].tag);
+      lane_index[p] = aes_rsp_i[p].index;
+      lane_block[p] = aes_rsp_i[p].block;
     end
   end
 
-  // Blocks received per line
-  logic [Lines-1:0][PadCountWidth-1:0] pad_arrived;
+  ime_reenc_store #(
+      .Rows   (Lines),
+      .PadSets(2),
+      .Lanes  (Pipes)
+  ) u_store (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .pad_valid_i   (aes_rsp_valid_i),
+      .pad_set_i     (lane_set),
+      .pad_row_i     (lane_line),
+      .pad_index_i   (lane_index),
+      .pad_block_i   (lane_block),
+      .pad_done_o    (pads_done),
+      .pad_done_row_o(pads_done_line),
+      .line_valid_i  (rd_rsp_valid_i),
+      .line_row_i    (offset_t'(rd_rsp_i.tag)),
+      .line_data_i   (rd_rsp_i.data),
+      .line_user_i   (rd_rsp_i.user),
+      .line_error_i  (rd_rsp_i.error),
+      .read_i        (ram_read_q),
+      .read_row_i    (ram_line_q),
+      .cipher_o      (cipher_stored),
+      .user_o        (user_stored),
+      .error_o       (error_stored),
+      .pad_o         (pad_stored)
+  );
+
+  // A line is ready once its data and both pad jobs are in
+  lines_t data_in_q;
+  lines_t old_pads_q;
+  lines_t new_pads_q;
+  lines_t ready;
+  logic   ready_any;
+  offset_t ready_line;
+  logic   check_take;
+
+  assign ready = data_in_q & old_pads_q & new_pads_q;
+  assign ready_any = (ready != '0);
 
   always_comb begin
-    for (int unsigned j = 0; j < Lines; j++) begin
-      pad_arrived[j] = '0;
-      for (int unsigned p = 0; p < Pipes; p++) begin
-        if (aes_rsp_valid_i[p] && (offset_t'(aes_rsp_i[p].tag) == offset_t'(j))) begin
-          pad_arrived[j] = pad_arrived[j] + 1'b1;
-        end
-      end
+    ready_line = '0;
+    for (int j = Lines - 1; j >= 0; j--) begin
+      if (ready[j]) ready_line = offset_t'(j);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pad_count_q <= '0;
-    end else if (start) begin
-      pad_count_q <= '0;
+      data_in_q  <= '0;
+      old_pads_q <= '0;
+      new_pads_q <= '0;
     end else begin
-      for (int unsigned j = 0; j < Lines; j++) pad_count_q[j] <= pad_count_q[j] + pad_arrived[j];
+      data_in_q  <= (data_in_q | line_bit(rd_rsp_valid_i, offset_t'(rd_rsp_i.tag))) &
+                    ~line_bit(check_take, ready_line);
+      old_pads_q <= (old_pads_q | line_bit(pads_done[0], pads_done_line[0])) &
+                    ~line_bit(check_take, ready_line);
+      new_pads_q <= (new_pads_q | line_bit(pads_done[1], pads_done_line[1])) &
+                    ~line_bit(check_take, ready_line);
     end
   end
 
-  // Pad and ciphertext storage
-  logic                   ram_read;
-  offset_t                ram_line;
-  block_t                 pad_stored   [PadsPerLine];
-  block_t                 cipher_stored[ DataBlocks];
-  logic    [TagWidth-1:0] user_stored;
-  logic                   error_stored;
+  // ---------------------------------------------------------------------------------------
+  // Store reads: the old check, the new tag, the write
+  // ---------------------------------------------------------------------------------------
 
-  for (genvar r = 0; r < PadsPerLine; r++) begin : g_pad_ram
-    ime_ram_1r1w #(
-        .Depth(Lines),
-        .Width(BlockWidth)
-    ) u_pad_ram (
-        .clk_i  (clk_i),
-        .we_i   (pad_write[r]),
-        .waddr_i(pad_line[r]),
-        .wdata_i(pad_block[r]),
-        .re_i   (ram_read),
-        .raddr_i(ram_line),
-        .rdata_o(pad_stored[r])
-    );
-  end
-
-  // Block 0 also keeps the user bits and the error flag of the line
-  logic [BlockWidth+TagWidth:0] cipher_head_stored;
-
-  ime_ram_1r1w #(
-      .Depth(Lines),
-      .Width(BlockWidth + TagWidth + 1)
-  ) u_cipher_ram_head (
-      .clk_i  (clk_i),
-      .we_i   (rd_rsp_valid_i),
-      .waddr_i(offset_t'(rd_rsp_i.tag)),
-      .wdata_i({rd_rsp_i.error, rd_rsp_i.user, line_block(rd_rsp_i.data, 0)}),
-      .re_i   (ram_read),
-      .raddr_i(ram_line),
-      .rdata_o(cipher_head_stored)
-  );
-
-  assign {error_stored, user_stored, cipher_stored[0]} = cipher_head_stored;
-
-  for (genvar b = 1; b < DataBlocks; b++) begin : g_cipher_ram
-    ime_ram_1r1w #(
-        .Depth(Lines),
-        .Width(BlockWidth)
-    ) u_cipher_ram (
-        .clk_i  (clk_i),
-        .we_i   (rd_rsp_valid_i),
-        .waddr_i(offset_t'(rd_rsp_i.tag)),
-        .wdata_i(line_block(rd_rsp_i.data, b)),
-        .re_i   (ram_read),
-        .raddr_i(ram_line),
-        .rdata_o(cipher_stored[b])
-    );
-  end
-
-  // Lines whose data has arrived, in arrival order
-  offset_t wait_line;
-  logic    wait_valid;
-  logic    wait_space;
-  logic    wait_pop;
-
-  logic [$clog2(Lines + 1)-1:0] unused_wait_count;
-
-  ime_fifo #(
-      .T    (offset_t),
-      .Depth(Lines)
-  ) u_wait_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (rd_rsp_valid_i),
-      .in_ready_o (wait_space),
-      .in_data_i  (offset_t'(rd_rsp_i.tag)),
-      .out_valid_o(wait_valid),
-      .out_ready_i(wait_pop),
-      .out_data_o (wait_line),
-      .count_o    (unused_wait_count)
-  );
-
-  // Read register. The RAMs are read from a flop address and only into an empty check
-  // stage, because the GHASH ready comes through the port shared with recovery too late for
-  // the macro setup time. This costs a cycle a line, which the AES share hides.
-  logic    next_valid_q;
-  offset_t next_line_q;
-  logic    next_free;
-
-  // Check stage, which sends the old ciphertext and then the new one to GHASH
-  logic    check_valid_q;
-  logic    check_phase_q;
-  offset_t check_line_q;
-  logic    check_advance;
-  logic    result_space;
+  // The store is read from registers into an empty output stage, because the GHASH and
+  // write readies arrive too late for the macro pins. The output holds until the next read.
+  // A line goes through the output stage twice, first as phase 0 (old ciphertext, old tag
+  // mask, checked against the stored tag) and phase 1 (new ciphertext and tag mask), later
+  // as a write.
+  logic    out_valid_q;
+  logic    out_write_q;
+  logic    out_phase_q;
+  offset_t out_line_q;
+  logic    out_leave;
+  logic    out_fail;
+  logic    out_drop;
+  logic    ghash_hold_q;
+  logic    write_hold_q;
   logic    ghash_grant;
+  logic    write_grant;
+  logic    port_free;
+  logic    write_take;
+  logic    write_drop;
+  logic    check_drop;
 
-  assign ram_read  = next_valid_q && !check_valid_q;
-  assign ram_line  = next_line_q;
-  assign next_free = !next_valid_q || !check_valid_q;
-  assign wait_pop  = next_free && wait_valid &&
-                     (pad_count_q[wait_line] == PadCountWidth'(PadsPerLine));
+  // Lines with their new tag, waiting for their write
+  tagged_t tagged_in;
+  tagged_t tagged_head;
+  logic    tagged_push;
+  logic    tagged_pop;
+  logic    tagged_valid;
+  logic    tagged_space;
+  logic    tagged_busy;
+  logic    [TaggedCountWidth-1:0] checking_q;
+  logic    [TaggedCountWidth-1:0] unused_tagged_count;
+  logic    [1:0] checks_ended;
 
-  assign ghash_req_valid_o = check_valid_q && (check_phase_q || result_space);
-  assign ghash_grant = ghash_req_valid_o && ghash_req_ready_i;
-  assign check_advance = ghash_grant && check_phase_q;
+  assign port_free   = !ram_read_q && (!out_valid_q || out_leave);
+  assign tagged_busy = (ram_read_q && ram_write_q) || (out_valid_q && out_write_q);
+  assign write_take  = !abort && port_free && tagged_valid && !tagged_busy;
+  assign check_take  = ready_any && (abort || (port_free && !write_take &&
+                                               checking_q != TaggedCountWidth'(TaggedDepth)));
+  assign check_drop  = check_take && abort;
+  assign write_drop  = abort && tagged_valid && !tagged_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_valid_q  <= 1'b0;
-      next_line_q   <= '0;
-      check_valid_q <= 1'b0;
-      check_phase_q <= 1'b0;
-      check_line_q  <= '0;
+      ram_read_q  <= 1'b0;
+      ram_write_q <= 1'b0;
+      ram_line_q  <= '0;
     end else begin
-      if (next_free) begin
-        next_valid_q <= wait_pop;
-        next_line_q  <= wait_line;
-      end
-      if (ram_read) begin
-        check_valid_q <= 1'b1;
-        check_line_q  <= next_line_q;
-      end else if (check_advance) begin
-        check_valid_q <= 1'b0;
-      end
-      if (ghash_grant) check_phase_q <= !check_phase_q;
+      ram_read_q  <= write_take || (check_take && !abort);
+      ram_write_q <= write_take;
+      ram_line_q  <= write_take ? tagged_head.line : ready_line;
     end
   end
 
-  logic    [DataBlocks-1:0][BlockWidth-1:0] new_blocks;
-  result_t                                  result_in;
+  // Output stage
+  logic [DataBlocks-1:0][BlockWidth-1:0] new_blocks;
 
   always_comb begin
     for (int unsigned b = 0; b < DataBlocks; b++) begin
-      new_blocks[b] = cipher_stored[b] ^ pad_stored[b+1] ^ pad_stored[PadBlocks+b+1];
+      new_blocks[b] = cipher_stored[b] ^ pad_stored[0][b+1] ^ pad_stored[1][b+1];
     end
-    ghash_req_o     = '0;
-    ghash_req_o.tag = GhashTagWidth'({check_phase_q, check_line_q});
-    if (check_phase_q) begin
-      ghash_req_o.mask   = pad_stored[PadBlocks];
-      ghash_req_o.cipher = new_blocks;
-    end else begin
-      ghash_req_o.mask     = pad_stored[0];
-      ghash_req_o.check    = 1'b1;
-      ghash_req_o.expected = user_stored;
-      for (int unsigned b = 0; b < DataBlocks; b++) ghash_req_o.cipher[b] = cipher_stored[b];
-    end
-    result_in.line   = check_line_q;
-    result_in.error  = error_stored;
-    result_in.cipher = blocks_line(new_blocks);
   end
 
-  // New ciphertext until both GHASH answers are back
-  result_t result_head;
-  logic    result_valid;
-  logic    pair_pop;
+  assign out_fail = out_valid_q && !out_write_q && !out_phase_q && error_stored;
+  assign out_drop = out_valid_q && abort && !out_fail &&
+                    (out_write_q ? !write_hold_q : (!out_phase_q && !ghash_hold_q));
 
-  logic [$clog2(ResultDepth + 1)-1:0] unused_result_count;
+  assign ghash_req_valid_o = out_valid_q && !out_write_q && !out_fail &&
+                             (out_phase_q || !out_drop);
+  assign ghash_grant = ghash_req_valid_o && ghash_req_ready_i;
 
-  ime_fifo #(
-      .T    (result_t),
-      .Depth(ResultDepth)
-  ) u_result_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (check_advance),
-      .in_ready_o (result_space),
-      .in_data_i  (result_in),
-      .out_valid_o(result_valid),
-      .out_ready_i(pair_pop),
-      .out_data_o (result_head),
-      .count_o    (unused_result_count)
-  );
+  always_comb begin
+    ghash_req_o     = '0;
+    ghash_req_o.tag = GhashTagWidth'({out_phase_q, out_line_q});
+    if (out_phase_q) begin
+      ghash_req_o.mask   = pad_stored[1][0];
+      ghash_req_o.cipher = new_blocks;
+    end else begin
+      ghash_req_o.mask     = pad_stored[0][0];
+      ghash_req_o.check    = 1'b1;
+      ghash_req_o.expected = user_stored;
+      ghash_req_o.cipher   = cipher_stored;
+    end
+  end
 
-  // Answers come back in request order, the old check first
-  logic     answer_second_q;
-  logic     old_match_q;
-  logic     verdict_push;
-  logic     verdict_space;
-  logic     verdict_valid;
-  verdict_t verdict_in;
-  verdict_t verdict_head;
+  assign wr_req_valid_o = out_valid_q && out_write_q && !out_drop;
+  assign write_grant = wr_req_valid_o && wr_req_ready_i;
+
+  always_comb begin
+    wr_req_o      = '0;
+    wr_req_o.tag  = MemTagWidth'(out_line_q);
+    wr_req_o.line = {page_q, out_line_q};
+    wr_req_o.data = blocks_line(new_blocks);
+    wr_req_o.user = tagged_head.tag;
+  end
+
+  assign out_leave = out_fail || out_drop || write_grant || (ghash_grant && out_phase_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q  <= 1'b0;
+      out_write_q  <= 1'b0;
+      out_phase_q  <= 1'b0;
+      out_line_q   <= '0;
+      ghash_hold_q <= 1'b0;
+      write_hold_q <= 1'b0;
+    end else begin
+      if (ram_read_q) begin
+        out_valid_q <= 1'b1;
+        out_write_q <= ram_write_q;
+        out_phase_q <= 1'b0;
+        out_line_q  <= ram_line_q;
+      end else if (out_leave) begin
+        out_valid_q <= 1'b0;
+      end else if (ghash_grant) begin
+        out_phase_q <= 1'b1;
+      end
+      ghash_hold_q <= ghash_req_valid_o && !ghash_req_ready_i;
+      write_hold_q <= wr_req_valid_o && !wr_req_ready_i;
+    end
+  end
+
+  // GHASH answers come back in request order, the old check first
+  logic answer_second_q;
+  logic old_match_q;
+  logic answer_fail;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -508,67 +512,55 @@ module ime_reenc #(
     end
   end
 
-  assign verdict_push = ghash_rsp_valid_i && answer_second_q;
-  assign verdict_in.match = old_match_q;
-  assign verdict_in.tag = ghash_rsp_i.tag_value;
-
-  logic [$clog2(ResultDepth + 1)-1:0] unused_verdict_count;
+  assign tagged_push   = ghash_rsp_valid_i && answer_second_q && old_match_q;
+  assign answer_fail   = ghash_rsp_valid_i && answer_second_q && !old_match_q;
+  assign tagged_in.line = offset_t'(ghash_rsp_i.tag);
+  assign tagged_in.tag  = ghash_rsp_i.tag_value;
+  assign tagged_pop    = write_grant || write_drop || (out_drop && out_write_q);
 
   ime_fifo #(
-      .T    (verdict_t),
-      .Depth(ResultDepth)
-  ) u_verdict_queue (
+      .T    (tagged_t),
+      .Depth(TaggedDepth)
+  ) u_tagged_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (verdict_push),
-      .in_ready_o (verdict_space),
-      .in_data_i  (verdict_in),
-      .out_valid_o(verdict_valid),
-      .out_ready_i(pair_pop),
-      .out_data_o (verdict_head),
-      .count_o    (unused_verdict_count)
+      .in_valid_i (tagged_push),
+      .in_ready_o (tagged_space),
+      .in_data_i  (tagged_in),
+      .out_valid_o(tagged_valid),
+      .out_ready_i(tagged_pop),
+      .out_data_o (tagged_head),
+      .count_o    (unused_tagged_count)
   );
 
-  // Write of a line that passed, a failed line stops the page. A write already offered
-  // stays offered through a lock to keep the handshake.
-  logic pair_valid;
-  logic pair_pass;
-  logic pair_fail;
-  logic pair_drop;
-  logic write_hold_q;
-
-  assign pair_valid = result_valid && verdict_valid;
-  assign pair_pass = !result_head.error && verdict_head.match;
-  assign pair_fail = pair_valid && !pair_pass;
-  assign pair_drop = pair_valid && pair_pass && abort && !write_hold_q;
-  assign wr_req_valid_o = pair_valid && pair_pass && (!abort || write_hold_q);
-  assign pair_pop = pair_fail || pair_drop || (wr_req_valid_o && wr_req_ready_i);
-
-  always_comb begin
-    wr_req_o      = '0;
-    wr_req_o.tag  = MemTagWidth'(result_head.line);
-    wr_req_o.line = {page_q, result_head.line};
-    wr_req_o.data = result_head.cipher;
-    wr_req_o.user = verdict_head.tag;
-  end
+  // Lines from their check to their write, which bounds the tagged queue
+  assign checks_ended = 2'(tagged_pop) + 2'(answer_fail) +
+                        2'(out_valid_q && !out_write_q && !out_phase_q && (out_fail || out_drop));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_hold_q <= 1'b0;
-      aes_hold_q   <= 1'b0;
+      checking_q <= '0;
     end else begin
-      write_hold_q <= wr_req_valid_o && !wr_req_ready_i;
-      aes_hold_q   <= aes_req_valid_o && !aes_req_ready_i;
+      checking_q <= checking_q + TaggedCountWidth'(check_take && !abort) -
+                    TaggedCountWidth'(checks_ended);
     end
   end
 
+  // ---------------------------------------------------------------------------------------
   // Page progress
+  // ---------------------------------------------------------------------------------------
+
   logic        page_finished;
   logic        abort_finished;
+  logic        line_fail;
   line_count_t finished_add;
 
-  assign finished_add   = line_count_t'(wr_rsp_valid_i) + line_count_t'(pair_fail || pair_drop);
+  assign line_fail      = out_fail || answer_fail;
+  assign finished_add   = line_count_t'(wr_rsp_valid_i) + line_count_t'(check_drop) +
+                          line_count_t'(write_drop) + line_count_t'(out_fail) +
+                          line_count_t'(out_drop && !out_write_q) +
+                          line_count_t'(out_drop && out_write_q) + line_count_t'(answer_fail);
   assign page_finished  = (finished_q == line_count_t'(Lines));
   assign abort_finished = abort && (finished_q == started_q) && !issue_second_q && !aes_hold_q;
 
@@ -577,7 +569,6 @@ module ime_reenc #(
       state_q        <= StateIdle;
       page_q         <= '0;
       old_major_q    <= '0;
-      old_minor_q    <= '0;
       moved_valid_q  <= 1'b0;
       moved_q        <= '0;
       want_q         <= '0;
@@ -587,13 +578,14 @@ module ime_reenc #(
       started_q      <= '0;
       finished_q     <= '0;
       issue_second_q <= 1'b0;
+      aes_hold_q     <= 1'b0;
     end else begin
+      aes_hold_q <= aes_req_valid_o && !aes_req_ready_i;
       unique case (state_q)
         StateIdle: begin
           if (start) begin
             page_q        <= start_block_i;
             old_major_q   <= start_ctr_i.major;
-            old_minor_q   <= start_ctr_i.minor;
             moved_valid_q <= 1'b1;
             moved_q       <= '0;
             want_q        <= '1;
@@ -608,11 +600,11 @@ module ime_reenc #(
         StateActive: begin
           scan_q     <= scan_next;
           finished_q <= finished_q + finished_add;
-          if (lock_grant) want_q[scan_q] <= 1'b0;
+          want_q     <= want_q & ~line_bit(lock_grant, scan_q);
+          moved_q    <= moved_q | line_bit(wr_rsp_valid_i, offset_t'(wr_rsp_i.tag));
           if (read_push) started_q <= started_q + 1'b1;
           if (aes_grant) issue_second_q <= !issue_second_q;
-          if (wr_rsp_valid_i) moved_q[offset_t'(wr_rsp_i.tag)] <= 1'b1;
-          if (pair_fail) failed_q <= 1'b1;
+          if (line_fail) failed_q <= 1'b1;
           if (page_finished && !failed_q) begin
             ok_q    <= 1'b1;
             state_q <= StateDone;
@@ -642,36 +634,56 @@ module ime_reenc #(
   assign done_ok_o     = ok_q;
   assign busy_o        = (state_q != StateIdle);
 
-  // Faults, a failed check or a counter at its end locks, a write error does not
+  // ---------------------------------------------------------------------------------------
+  // Faults
+  // ---------------------------------------------------------------------------------------
+
+  // A failed check or a counter at its end locks, a write error does not. Only the first
+  // failed line of a page is reported, the index names the page or one of its lines.
+  fault_kind_e fault_kind_q;
+  logic        fault_page_q;
+  offset_t     fault_line_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fault_o <= '0;
+      fault_kind_q <= FaultNone;
+      fault_page_q <= 1'b0;
+      fault_line_q <= '0;
     end else begin
-      fault_o <= '0;
+      fault_kind_q <= FaultNone;
+      fault_page_q <= 1'b0;
       if (start && start_bad) begin
-        fault_o.kind  <= FaultCounter;
-        fault_o.index <= LineIdxWidth'(start_block_i);
-      end else if (pair_fail) begin
-        fault_o.kind  <= FaultDataTag;
-        fault_o.index <= {page_q, result_head.line};
+        fault_kind_q <= FaultCounter;
+        fault_page_q <= 1'b1;
+      end else if (line_fail && !failed_q) begin
+        fault_kind_q <= FaultDataTag;
+        fault_line_q <= out_fail ? out_line_q : offset_t'(ghash_rsp_i.tag);
       end else if (wr_rsp_valid_i && wr_rsp_i.error) begin
-        fault_o.kind  <= FaultMemError;
-        fault_o.index <= {page_q, offset_t'(wr_rsp_i.tag)};
+        fault_kind_q <= FaultMemError;
+        fault_line_q <= offset_t'(wr_rsp_i.tag);
       end
     end
   end
 
-  // The write and the data only carry their line
+  always_comb begin
+    fault_o       = '0;
+    fault_o.kind  = fault_kind_q;
+    fault_o.index = fault_page_q ? LineIdxWidth'(page_q) : {page_q, fault_line_q};
+  end
+
+  // The write and the data only carry their line, the pad sets have no further use for the
+  // header of a GHASH answer
   logic unused_rsp;
   assign unused_rsp = ^{wr_rsp_i.tag[MemTagWidth-1:OffsetWidth],
                         rd_rsp_i.tag[MemTagWidth-1:OffsetWidth],
-                        ghash_rsp_i.tag, start_ctr_i.zero};
+                        ghash_rsp_i.tag[GhashTagWidth-1:OffsetWidth], start_ctr_i.zero,
+                        tagged_space};
 
 `ifndef SYNTHESIS
   logic [Lines-1:0] reading_q;
   logic [Lines-1:0] writing_q;
 
-  // Memory requests and GHASH lines outstanding
+  // Memory requests outstanding
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reading_q <= '0;
@@ -688,6 +700,12 @@ module ime_reenc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    start_valid_i && !start_ready_o && !stop_i |=> start_valid_i)
   else $error("ime_reenc hand-off dropped before it was taken");
+
+  // The old minors are read from the counter cache's block while lines are issued
+  minors_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (state_q == StateActive) |-> $stable(start_ctr_i.minor))
+  else $error("ime_reenc handed-over minors changed before the page was done");
 
   aes_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -735,45 +753,27 @@ module ime_reenc #(
                    wr_rsp_valid_i |-> writing_q[offset_t'(wr_rsp_i.tag)])
   else $error("ime_reenc write response for a line without a write");
 
-  logic pad_repeat;
-
-  always_comb begin
-    pad_repeat = 1'b0;
-    for (int unsigned p = 0; p < Pipes; p++) begin
-      for (int unsigned q = p + 1; q < Pipes; q++) begin
-        if (aes_rsp_valid_i[p] && aes_rsp_valid_i[q] &&
-            (aes_rsp_i[p].tag[OffsetWidth] == aes_rsp_i[q].tag[OffsetWidth]) &&
-            (aes_rsp_i[p].index == aes_rsp_i[q].index))
-          pad_repeat = 1'b1;
-      end
-    end
-  end
-
   scan_finds_wanted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (want_q != '0) |-> want_q[scan_next])
   else $error("ime_reenc lock scan moved to a line it does not want");
 
-  pad_index_distinct :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !pad_repeat)
-  else $error("ime_reenc two pad blocks for one RAM in a cycle");
+  // A pad job ends with its last counter block, so no block of it may follow
+  for (genvar p = 0; p < Pipes; p++) begin : g_pad_order
+    pads_end_last :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     aes_rsp_valid_i[p] |-> !(lane_set[p][0] ? new_pads_q[lane_line[p]] :
+                                                               old_pads_q[lane_line[p]]))
+    else $error("ime_reenc pad block after the last one of its job");
+  end
 
-  pad_index_range :
+  arrivals_clear_at_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (aes_rsp_valid_i != '0) |-> (pad_write != '0))
-  else $error("ime_reenc pad block index out of range");
+                   start |-> (data_in_q | old_pads_q | new_pads_q) == '0)
+  else $error("ime_reenc page started with a line still in the store");
 
-  wait_never_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_rsp_valid_i |-> wait_space)
-  else $error("ime_reenc wait queue overflow");
-
-  verdict_never_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) verdict_push |-> verdict_space)
-  else $error("ime_reenc verdict queue overflow");
-
-  answer_has_line :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ghash_rsp_valid_i && answer_second_q |-> result_valid || check_advance)
-  else $error("ime_reenc GHASH answer without a line");
+  tagged_never_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tagged_push |-> tagged_space)
+  else $error("ime_reenc tagged queue overflow");
 
   answers_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -788,6 +788,11 @@ module ime_reenc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    wr_req_valid_o |-> !want_q[offset_t'(wr_req_o.tag)])
   else $error("ime_reenc line written without its lock");
+
+  write_names_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wr_req_valid_o |-> tagged_valid && tagged_head.line == out_line_q)
+  else $error("ime_reenc write without its tag");
 
   no_write_after_failure :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

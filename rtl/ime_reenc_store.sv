@@ -1,0 +1,148 @@
+// Line store of ciphertext and pads, one row per line in flight
+
+// A row holds a line as it came from memory (four cipher blocks, its user bits and its error
+// flag) and one or more sets of five pad blocks, each set the result of one Ctr5 job. Pad
+// blocks are written from the AES lanes as they return, one RAM per set and counter index,
+// so the blocks of one cycle never meet on a RAM. The last block of a job marks its row in
+// pad_done_o. One read returns the whole row a cycle after read_i, from registered inputs,
+// and the outputs hold until the next read.
+module ime_reenc_store #(
+    parameter int unsigned Rows = 64,
+    parameter int unsigned PadSets = 2,
+    parameter int unsigned Lanes = 4,
+    localparam int unsigned RowWidth = $clog2(Rows),
+    localparam int unsigned SetWidth = (PadSets > 1) ? $clog2(PadSets) : 1,
+    localparam int unsigned BlockWidth = ime_pkg::BlockWidth,
+    localparam int unsigned PadBlocks = 5,
+    localparam int unsigned DataBlocks = 4
+) (
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    // Pad blocks from the AES lanes, index is the counter value minus one
+    input  logic [  Lanes-1:0]                               pad_valid_i,
+    input  logic [  Lanes-1:0][                SetWidth-1:0] pad_set_i,
+    input  logic [  Lanes-1:0][                RowWidth-1:0] pad_row_i,
+    input  logic [  Lanes-1:0][                         2:0] pad_index_i,
+    input  logic [  Lanes-1:0][              BlockWidth-1:0] pad_block_i,
+    // Last block of a pad job, at most one a set in a cycle
+    output logic [PadSets-1:0]                               pad_done_o,
+    output logic [PadSets-1:0][                RowWidth-1:0] pad_done_row_o,
+    // Line from memory
+    input  logic                                             line_valid_i,
+    input  logic [ RowWidth-1:0]                             line_row_i,
+    input  logic [ime_pkg::LineWidth-1:0]                    line_data_i,
+    input  logic [ime_pkg::TagWidth-1:0]                     line_user_i,
+    input  logic                                             line_error_i,
+    // Read of one row
+    input  logic                                             read_i,
+    input  logic [ RowWidth-1:0]                             read_row_i,
+    output logic [DataBlocks-1:0][              BlockWidth-1:0] cipher_o,
+    output logic [ime_pkg::TagWidth-1:0]                     user_o,
+    output logic                                             error_o,
+    output logic [PadSets-1:0][PadBlocks-1:0][BlockWidth-1:0] pad_o
+);
+
+  localparam int unsigned PadRams = PadSets * PadBlocks;
+  localparam int unsigned HeadWidth = BlockWidth + ime_pkg::TagWidth + 1;
+
+  // Lane to pad RAM
+  logic [PadRams-1:0]                 pad_we;
+  logic [PadRams-1:0][  RowWidth-1:0] pad_waddr;
+  logic [PadRams-1:0][BlockWidth-1:0] pad_wdata;
+
+  always_comb begin
+    pad_we    = '0;
+    pad_waddr = '0;
+    pad_wdata = '0;
+    for (int unsigned r = 0; r < PadRams; r++) begin
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        if (pad_valid_i[l] && (32'(pad_set_i[l]) * PadBlocks + 32'(pad_index_i[l]) == r)) begin
+          pad_we[r]    = 1'b1;
+          pad_waddr[r] = pad_row_i[l];
+          pad_wdata[r] = pad_block_i[l];
+        end
+      end
+    end
+  end
+
+  for (genvar r = 0; r < PadRams; r++) begin : g_pad
+    ime_ram_1r1w #(
+        .Depth(Rows),
+        .Width(BlockWidth)
+    ) u_pad (
+        .clk_i  (clk_i),
+        .we_i   (pad_we[r]),
+        .waddr_i(pad_waddr[r]),
+        .wdata_i(pad_wdata[r]),
+        .re_i   (read_i),
+        .raddr_i(read_row_i),
+        .rdata_o(pad_o[r/PadBlocks][r%PadBlocks])
+    );
+  end
+
+  // Jobs end with their last counter block
+  always_comb begin
+    for (int unsigned s = 0; s < PadSets; s++) begin
+      pad_done_o[s]     = pad_we[s*PadBlocks+PadBlocks-1];
+      pad_done_row_o[s] = pad_waddr[s*PadBlocks+PadBlocks-1];
+    end
+  end
+
+  // Cipher blocks, the first with the user bits and the error flag
+  logic [HeadWidth-1:0] head;
+
+  ime_ram_1r1w #(
+      .Depth(Rows),
+      .Width(HeadWidth)
+  ) u_head (
+      .clk_i  (clk_i),
+      .we_i   (line_valid_i),
+      .waddr_i(line_row_i),
+      .wdata_i({line_error_i, line_user_i, ime_pkg::line_block(line_data_i, 0)}),
+      .re_i   (read_i),
+      .raddr_i(read_row_i),
+      .rdata_o(head)
+  );
+
+  assign {error_o, user_o, cipher_o[0]} = head;
+
+  for (genvar b = 1; b < DataBlocks; b++) begin : g_cipher
+    ime_ram_1r1w #(
+        .Depth(Rows),
+        .Width(BlockWidth)
+    ) u_cipher (
+        .clk_i  (clk_i),
+        .we_i   (line_valid_i),
+        .waddr_i(line_row_i),
+        .wdata_i(ime_pkg::line_block(line_data_i, b)),
+        .re_i   (read_i),
+        .raddr_i(read_row_i),
+        .rdata_o(cipher_o[b])
+    );
+  end
+
+`ifndef SYNTHESIS
+  logic pad_clash;
+
+  always_comb begin
+    pad_clash = 1'b0;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      for (int unsigned m = l + 1; m < Lanes; m++) begin
+        if (pad_valid_i[l] && pad_valid_i[m] && pad_set_i[l] == pad_set_i[m] &&
+            pad_index_i[l] == pad_index_i[m])
+          pad_clash = 1'b1;
+      end
+    end
+  end
+
+  // Two blocks of one set and index in a cycle would overwrite each other
+  pad_ram_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !pad_clash)
+  else $error("ime_reenc_store two pad blocks for one RAM in a cycle");
+
+  pad_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pad_valid_i != '0) |-> (pad_we != '0))
+  else $error("ime_reenc_store pad block outside its sets");
+`endif
+
+endmodule
