@@ -82,7 +82,7 @@ module ime_reenc #(
   localparam int unsigned PadBlocks = 5;
   localparam int unsigned DataBlocks = 4;
   localparam int unsigned LineCountWidth = $clog2(Lines + 1);
-  // Lines between their check and their write, each with its new tag
+  // Lines between their check and their write, whose new tags wait in the tag RAM
   localparam int unsigned TaggedDepth = (Pipes > 1) ? 4 : 2;
   localparam int unsigned TaggedCountWidth = $clog2(TaggedDepth + 1);
   // The low bits of a major count re-encryptions, the bits above hold the format generation
@@ -103,11 +103,6 @@ module ime_reenc #(
     offset_t                  line;
     logic [MaxMinorWidth-1:0] minor;
   } issue_t;
-
-  typedef struct packed {
-    offset_t             line;
-    logic [TagWidth-1:0] tag;
-  } tagged_t;
 
   function automatic lines_t line_bit(logic valid, offset_t line);
     return valid ? (lines_t'(1) << line) : '0;
@@ -398,8 +393,8 @@ module ime_reenc #(
   logic    check_drop;
 
   // Lines with their new tag, waiting for their write
-  tagged_t tagged_in;
-  tagged_t tagged_head;
+  offset_t tagged_head;
+  logic [TagWidth-1:0] tag_stored;
   logic    tagged_push;
   logic    tagged_pop;
   logic    tagged_valid;
@@ -425,7 +420,7 @@ module ime_reenc #(
     end else begin
       ram_read_q  <= write_take || (check_take && !abort);
       ram_write_q <= write_take;
-      ram_line_q  <= write_take ? tagged_head.line : ready_line;
+      ram_line_q  <= write_take ? tagged_head : ready_line;
     end
   end
 
@@ -449,14 +444,14 @@ module ime_reenc #(
   always_comb begin
     ghash_req_o     = '0;
     ghash_req_o.tag = GhashTagWidth'({out_phase_q, out_line_q});
+    ghash_req_o.check    = !out_phase_q;
+    ghash_req_o.expected = user_stored;
     if (out_phase_q) begin
       ghash_req_o.mask   = pad_stored[1][0];
       ghash_req_o.cipher = new_blocks;
     end else begin
-      ghash_req_o.mask     = pad_stored[0][0];
-      ghash_req_o.check    = 1'b1;
-      ghash_req_o.expected = user_stored;
-      ghash_req_o.cipher   = cipher_stored;
+      ghash_req_o.mask   = pad_stored[0][0];
+      ghash_req_o.cipher = cipher_stored;
     end
   end
 
@@ -468,7 +463,7 @@ module ime_reenc #(
     wr_req_o.tag  = MemTagWidth'(out_line_q);
     wr_req_o.line = {page_q, out_line_q};
     wr_req_o.data = blocks_line(new_blocks);
-    wr_req_o.user = tagged_head.tag;
+    wr_req_o.user = tag_stored;
   end
 
   assign out_leave = out_fail || out_drop || write_grant || (ghash_grant && out_phase_q);
@@ -514,12 +509,24 @@ module ime_reenc #(
 
   assign tagged_push   = ghash_rsp_valid_i && answer_second_q && old_match_q;
   assign answer_fail   = ghash_rsp_valid_i && answer_second_q && !old_match_q;
-  assign tagged_in.line = offset_t'(ghash_rsp_i.tag);
-  assign tagged_in.tag  = ghash_rsp_i.tag_value;
   assign tagged_pop    = write_grant || write_drop || (out_drop && out_write_q);
 
+  // New tags by line, read with the line for its write
+  ime_ram_1r1w #(
+      .Depth(Lines),
+      .Width(TagWidth)
+  ) u_tag_ram (
+      .clk_i  (clk_i),
+      .we_i   (tagged_push),
+      .waddr_i(offset_t'(ghash_rsp_i.tag)),
+      .wdata_i(ghash_rsp_i.tag_value),
+      .re_i   (ram_read_q),
+      .raddr_i(ram_line_q),
+      .rdata_o(tag_stored)
+  );
+
   ime_fifo #(
-      .T    (tagged_t),
+      .T    (offset_t),
       .Depth(TaggedDepth)
   ) u_tagged_queue (
       .clk_i      (clk_i),
@@ -527,7 +534,7 @@ module ime_reenc #(
       .flush_i    (1'b0),
       .in_valid_i (tagged_push),
       .in_ready_o (tagged_space),
-      .in_data_i  (tagged_in),
+      .in_data_i  (offset_t'(ghash_rsp_i.tag)),
       .out_valid_o(tagged_valid),
       .out_ready_i(tagged_pop),
       .out_data_o (tagged_head),
@@ -791,7 +798,7 @@ module ime_reenc #(
 
   write_names_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wr_req_valid_o |-> tagged_valid && tagged_head.line == out_line_q)
+                   wr_req_valid_o |-> tagged_valid && tagged_head == out_line_q)
   else $error("ime_reenc write without its tag");
 
   no_write_after_failure :

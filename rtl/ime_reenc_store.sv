@@ -45,16 +45,17 @@ module ime_reenc_store #(
   localparam int unsigned PadRams = PadSets * PadBlocks;
   localparam int unsigned HeadWidth = BlockWidth + ime_pkg::TagWidth + 1;
 
-  // Lane to pad RAM
+  // Lane to pad RAM. Data and row come from the last lane that matches, lane 0 otherwise,
+  // because a zero default would gate every data bit.
   logic [PadRams-1:0]                 pad_we;
   logic [PadRams-1:0][  RowWidth-1:0] pad_waddr;
   logic [PadRams-1:0][BlockWidth-1:0] pad_wdata;
 
   always_comb begin
-    pad_we    = '0;
-    pad_waddr = '0;
-    pad_wdata = '0;
     for (int unsigned r = 0; r < PadRams; r++) begin
+      pad_we[r]    = 1'b0;
+      pad_waddr[r] = pad_row_i[0];
+      pad_wdata[r] = pad_block_i[0];
       for (int unsigned l = 0; l < Lanes; l++) begin
         if (pad_valid_i[l] && (32'(pad_set_i[l]) * PadBlocks + 32'(pad_index_i[l]) == r)) begin
           pad_we[r]    = 1'b1;
