@@ -1,11 +1,11 @@
 // Format and boot recovery over the configured region
 
-// One sweep either formats the region or recovers it. The line sweep works through the
-// counter blocks in order, several at a time, and the tree build takes each finished block,
-// writes it and hashes it up to the root while later blocks are still in flight. In format
-// the blocks are known from the generation, so the tree is built alongside the line writes.
-// A recovered root must equal the record's. A halt stops both at the next request and waits
-// for what is outstanding, so nothing is committed.
+// One sweep either formats the region or recovers it. The line side reads or pads the lines
+// in order and hashes them, the trial side finds each recovered line's minor, and the tree
+// side keeps the counter blocks, packs the found minors into them and builds the tree while
+// later lines are still in flight. In format the blocks are known from the generation, so
+// the tree is built alongside the line writes. A recovered root must equal the record's. A
+// halt stops every side at its next request and waits for what is outstanding.
 module ime_recover
   import ime_pkg::*;
 #(
@@ -59,65 +59,130 @@ module ime_recover
     input  meta_rsp_t                          meta_rsp_i
 );
 
+  localparam int unsigned LineSlots = (Pipes > 1) ? 64 : 32;
+  localparam int unsigned BlockSlots = (Pipes > 1) ? Pipes : 2;
+  localparam int unsigned SlotIdxWidth = $clog2(LineSlots);
+  localparam int unsigned BlockSlotWidth = $clog2(BlockSlots);
   localparam logic [LevelWidth-1:0] RootLevel = LevelWidth'(Cfg.tree_levels + 1);
 
-  logic                  running_q;
-  logic                  format_q;
-  logic                  failed_q;
-  logic                  lines_done_q;
-  logic                  tree_done_q;
-  logic                  root_ok_q;
-  logic [EntryWidth-1:0] root_q;
-  logic                  halt;
-  logic                  both_done;
+  logic running_q;
+  logic format_q;
+  logic failed_q;
+  logic halt;
+  logic stop;
 
+  // Every side stops at its next request on a halt, a failure or the end of the sweep
   assign halt = halt_i || failed_q;
+  assign stop = halt || !running_q;
 
   // Only the region size is used here
   logic unused_ctl;
   assign unused_ctl = ^{ctl_i.meta_base, ctl_i.stop_loss, ctl_i.idle_cycles};
 
   // ---------------------------------------------------------------------------------------
-  // Line sweep and tree build
+  // Answers of the memory master, registered for the control. Line and block data go
+  // straight into the RAMs in the cycle they arrive.
   // ---------------------------------------------------------------------------------------
 
-  logic                          lines_done;
-  logic                          lines_busy;
-  logic                          lines_fault_valid;
-  fault_t                        lines_fault;
-  logic                          lines_block_valid;
-  logic      [BlockIdxWidth-1:0] lines_block_index;
-  logic      [    LineWidth-1:0] lines_block_data;
-  logic                          tree_block_valid;
-  logic      [BlockIdxWidth-1:0] tree_block_index;
-  logic      [    LineWidth-1:0] tree_block_data;
-  logic                          tree_block_ready;
-  logic                          lines_aes_valid;
-  aes_req_t                      lines_aes_req;
-  logic                          lines_aes_ready;
-  logic      [        Pipes-1:0] lines_aes_rsp_valid;
-  logic                          lines_meta_valid;
-  meta_req_t                     lines_meta_req;
-  logic                          lines_meta_ready;
-  logic                          lines_meta_rsp_valid;
-  logic                          tree_done;
-  logic                          tree_root_valid;
-  logic      [   EntryWidth-1:0] tree_root;
-  logic                          tree_busy;
-  logic                          tree_fault_valid;
-  fault_t                        tree_fault;
-  logic                          tree_aes_valid;
-  aes_req_t                      tree_aes_req;
-  logic                          tree_aes_ready;
-  logic                          tree_aes_rsp_valid;
-  aes_rsp_t                      tree_aes_rsp;
-  logic                          tree_meta_valid;
-  meta_req_t                     tree_meta_req;
-  logic                          tree_meta_ready;
-  logic                          tree_meta_ack_valid;
+  logic                      read_done_q;
+  logic [  SlotIdxWidth-1:0] read_tag_q;
+  logic                      write_done_q;
+  logic [  SlotIdxWidth-1:0] write_tag_q;
+  logic                      write_error_q;
+  logic                      fill_done_q;
+  logic [BlockSlotWidth-1:0] fill_tag_q;
+  logic                      fill_error_q;
+  logic                      ack_done_q;
+  logic [    LevelWidth-1:0] ack_tag_q;
+  logic                      ack_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_done_q   <= 1'b0;
+      read_tag_q    <= '0;
+      write_done_q  <= 1'b0;
+      write_tag_q   <= '0;
+      write_error_q <= 1'b0;
+      fill_done_q   <= 1'b0;
+      fill_tag_q    <= '0;
+      fill_error_q  <= 1'b0;
+      ack_done_q    <= 1'b0;
+      ack_tag_q     <= '0;
+      ack_error_q   <= 1'b0;
+    end else begin
+      read_done_q   <= data_rd_rsp_valid_i;
+      read_tag_q    <= SlotIdxWidth'(data_rd_rsp_i.tag);
+      write_done_q  <= data_wr_rsp_valid_i;
+      write_tag_q   <= SlotIdxWidth'(data_wr_rsp_i.tag);
+      write_error_q <= data_wr_rsp_i.error;
+      fill_done_q   <= meta_rsp_valid_i && !meta_rsp_i.write;
+      fill_tag_q    <= BlockSlotWidth'(meta_rsp_i.tag);
+      fill_error_q  <= meta_rsp_i.error;
+      ack_done_q    <= meta_rsp_valid_i && meta_rsp_i.write;
+      ack_tag_q     <= LevelWidth'(meta_rsp_i.tag);
+      ack_error_q   <= meta_rsp_i.error;
+    end
+  end
+
+  // CMAC results have the top tag bit and come back at most one a cycle
+  logic [Pipes-1:0] lane_valid;
+  logic             tree_rsp_valid;
+  aes_rsp_t         tree_rsp;
+
+  always_comb begin
+    tree_rsp_valid = 1'b0;
+    tree_rsp       = aes_rsp_i[0];
+    for (int p = 0; p < Pipes; p++) begin
+      lane_valid[p] = aes_rsp_valid_i[p] && !aes_rsp_i[p].tag[AesTagWidth-1];
+      if (aes_rsp_valid_i[p] && aes_rsp_i[p].tag[AesTagWidth-1]) begin
+        tree_rsp_valid = 1'b1;
+        tree_rsp       = aes_rsp_i[p];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Line, trial and tree sides
+  // ---------------------------------------------------------------------------------------
+
+  logic                                         lines_finished;
+  logic                                         lines_idle;
+  logic                                         lines_fault_valid;
+  fault_t                                       lines_fault;
+  logic                                         trials_idle;
+  logic     [                   SlotIdxWidth:0] trials_done;
+  logic                                         trials_fault_valid;
+  fault_t                                       trials_fault;
+  logic                                         tree_finished;
+  logic                                         tree_idle;
+  logic                                         tree_fault_valid;
+  fault_t                                       tree_fault;
+  logic     [                   BlockSlots-1:0] slot_stored;
+  logic     [  BlockSlots-1:0][MajorWidth-1:0]  slot_major;
+  logic                                         minor_want;
+  logic     [               BlockSlotWidth-1:0] minor_slot;
+  logic                                         minor_take;
+  logic                                         minor_hold;
+  logic     [LinesPerPage-1:0][MaxMinorWidth-1:0] stored_minor;
+  logic                                         tag_read;
+  logic     [                    SlotIdxWidth-1:0] tag_row;
+  logic     [                     TagWidth-1:0] tag_value;
+  logic     [                        Pipes-1:0] found_valid;
+  logic     [     Pipes-1:0][MaxMinorWidth-1:0] found_minor;
+  logic                                         pads_valid;
+  aes_req_t                                     pads_req;
+  logic                                         pads_ready;
+  logic                                         trial_valid;
+  aes_req_t                                     trial_req;
+  logic                                         trial_ready;
+  logic                                         hash_valid;
+  aes_req_t                                     hash_req;
+  logic                                         hash_ready;
 
   ime_recover_lines #(
-      .Cfg(Cfg)
+      .Cfg       (Cfg),
+      .LineSlots (LineSlots),
+      .BlockSlots(BlockSlots)
   ) u_lines (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -125,180 +190,178 @@ module ime_recover
       .format_i           (format_i),
       .region_log2_i      (ctl_i.region_log2),
       .generation_i       (generation_i),
-      .stop_loss_i        (stop_loss_i),
-      .halt_i             (halt),
-      .done_o             (lines_done),
-      .busy_o             (lines_busy),
+      .halt_i             (stop),
+      .finished_o         (lines_finished),
+      .idle_o             (lines_idle),
       .fault_valid_o      (lines_fault_valid),
       .fault_o            (lines_fault),
-      .block_valid_o      (lines_block_valid),
-      .block_index_o      (lines_block_index),
-      .block_data_o       (lines_block_data),
-      .block_ready_i      (tree_block_ready && !format_q),
-      .aes_valid_o        (lines_aes_valid),
-      .aes_req_o          (lines_aes_req),
-      .aes_ready_i        (lines_aes_ready),
-      .aes_rsp_valid_i    (lines_aes_rsp_valid),
+      .trials_done_i      (trials_done),
+      .slot_stored_i      (slot_stored),
+      .minor_want_o       (minor_want),
+      .minor_slot_o       (minor_slot),
+      .minor_take_i       (minor_take),
+      .minor_hold_o       (minor_hold),
+      .stored_minor_i     (stored_minor),
+      .tag_read_o         (tag_read),
+      .tag_row_o          (tag_row),
+      .tag_i              (tag_value),
+      .aes_valid_o        (pads_valid),
+      .aes_req_o          (pads_req),
+      .aes_ready_i        (pads_ready),
+      .aes_rsp_valid_i    (lane_valid),
       .aes_rsp_i          (aes_rsp_i),
       .ghash_valid_o      (ghash_valid_o),
       .ghash_req_o        (ghash_req_o),
       .ghash_ready_i      (ghash_ready_i),
       .ghash_rsp_valid_i  (ghash_rsp_valid_i),
-      .ghash_rsp_i        (ghash_rsp_i),
       .data_rd_valid_o    (data_rd_valid_o),
       .data_rd_req_o      (data_rd_req_o),
       .data_rd_ready_i    (data_rd_ready_i),
       .data_rd_rsp_valid_i(data_rd_rsp_valid_i),
       .data_rd_rsp_i      (data_rd_rsp_i),
+      .read_done_i        (read_done_q),
+      .read_done_tag_i    (read_tag_q),
       .data_wr_valid_o    (data_wr_valid_o),
       .data_wr_req_o      (data_wr_req_o),
       .data_wr_ready_i    (data_wr_ready_i),
-      .data_wr_rsp_valid_i(data_wr_rsp_valid_i),
-      .data_wr_rsp_i      (data_wr_rsp_i),
-      .meta_valid_o       (lines_meta_valid),
-      .meta_req_o         (lines_meta_req),
-      .meta_ready_i       (lines_meta_ready),
-      .meta_rsp_valid_i   (lines_meta_rsp_valid),
-      .meta_rsp_i         (meta_rsp_i)
+      .write_done_i       (write_done_q),
+      .write_done_tag_i   (write_tag_q),
+      .write_done_error_i (write_error_q)
   );
 
-  // Format blocks carry the generation in the major and zero minors
-  logic       [BlockIdxWidth-1:0] format_block_q;
-  logic       [BlockIdxWidth-1:0] block_count;
-  ctr_block_t                     format_ctr;
-
-  assign block_count = BlockIdxWidth'(1) << (ctl_i.region_log2 - 6'd12);
-
-  always_comb begin
-    format_ctr       = '0;
-    format_ctr.major = {generation_i, 33'd0};
-  end
-
-  assign tree_block_valid = format_q ? (running_q && !halt && format_block_q != block_count)
-                                     : lines_block_valid;
-  assign tree_block_index = format_q ? format_block_q : lines_block_index;
-  assign tree_block_data = format_q ? LineWidth'(format_ctr) : lines_block_data;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      format_block_q <= '0;
-    end else if (start_i) begin
-      format_block_q <= '0;
-    end else if (format_q && tree_block_valid && tree_block_ready) begin
-      format_block_q <= format_block_q + 1'b1;
-    end
-  end
+  ime_recover_trials #(
+      .Cfg       (Cfg),
+      .LineSlots (LineSlots),
+      .BlockSlots(BlockSlots)
+  ) u_trials (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (start_i),
+      .format_i         (format_i),
+      .stop_loss_i      (stop_loss_i),
+      .halt_i           (stop),
+      .idle_o           (trials_idle),
+      .done_lines_o     (trials_done),
+      .fault_valid_o    (trials_fault_valid),
+      .fault_o          (trials_fault),
+      .major_i          (slot_major),
+      .ghash_rsp_valid_i(ghash_rsp_valid_i),
+      .ghash_rsp_i      (ghash_rsp_i),
+      .tag_read_i       (tag_read),
+      .tag_row_i        (tag_row),
+      .tag_o            (tag_value),
+      .aes_valid_o      (trial_valid),
+      .aes_req_o        (trial_req),
+      .aes_ready_i      (trial_ready),
+      .aes_rsp_valid_i  (lane_valid),
+      .aes_rsp_i        (aes_rsp_i),
+      .found_valid_o    (found_valid),
+      .found_minor_o    (found_minor)
+  );
 
   ime_recover_tree #(
-      .Cfg(Cfg)
+      .Cfg       (Cfg),
+      .BlockSlots(BlockSlots)
   ) u_tree (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .start_i         (start_i),
+      .format_i        (format_i),
       .region_log2_i   (ctl_i.region_log2),
-      .halt_i          (halt),
-      .done_o          (tree_done),
-      .root_valid_o    (tree_root_valid),
-      .root_o          (tree_root),
-      .busy_o          (tree_busy),
+      .generation_i    (generation_i),
+      .halt_i          (stop),
+      .finished_o      (tree_finished),
+      .idle_o          (tree_idle),
+      .root_o          (root_o),
       .fault_valid_o   (tree_fault_valid),
       .fault_o         (tree_fault),
-      .block_valid_i   (tree_block_valid),
-      .block_index_i   (tree_block_index),
-      .block_data_i    (tree_block_data),
-      .block_ready_o   (tree_block_ready),
-      .aes_valid_o     (tree_aes_valid),
-      .aes_req_o       (tree_aes_req),
-      .aes_ready_i     (tree_aes_ready),
-      .aes_rsp_valid_i (tree_aes_rsp_valid),
-      .aes_rsp_i       (tree_aes_rsp),
-      .meta_valid_o    (tree_meta_valid),
-      .meta_req_o      (tree_meta_req),
-      .meta_ready_i    (tree_meta_ready),
-      .meta_ack_valid_i(tree_meta_ack_valid),
-      .meta_ack_i      (meta_rsp_i)
+      .slot_stored_o   (slot_stored),
+      .major_o         (slot_major),
+      .minor_want_i    (minor_want),
+      .minor_slot_i    (minor_slot),
+      .minor_take_o    (minor_take),
+      .minor_hold_i    (minor_hold),
+      .stored_minor_o  (stored_minor),
+      .found_valid_i   (found_valid),
+      .found_minor_i   (found_minor),
+      .aes_valid_o     (hash_valid),
+      .aes_req_o       (hash_req),
+      .aes_ready_i     (hash_ready),
+      .aes_rsp_valid_i (tree_rsp_valid),
+      .aes_rsp_i       (tree_rsp),
+      .meta_valid_o    (meta_valid_o),
+      .meta_req_o      (meta_req_o),
+      .meta_ready_i    (meta_ready_i),
+      .meta_rsp_valid_i(meta_rsp_valid_i),
+      .meta_rsp_i      (meta_rsp_i),
+      .fill_done_i     (fill_done_q),
+      .fill_tag_i      (fill_tag_q),
+      .fill_error_i    (fill_error_q),
+      .ack_done_i      (ack_done_q),
+      .ack_tag_i       (ack_tag_q),
+      .ack_error_i     (ack_error_q)
   );
 
   // ---------------------------------------------------------------------------------------
-  // Shared ports, a request that was offered stays chosen until it is taken
+  // AES port, a request that was offered stays chosen until it is taken
   // ---------------------------------------------------------------------------------------
 
-  logic aes_hold_q;
-  logic aes_tree_q;
-  logic aes_last_tree_q;
-  logic aes_pick_tree;
-  logic meta_hold_q;
-  logic meta_tree_q;
-  logic meta_last_tree_q;
-  logic meta_pick_tree;
+  // Pads and trials never run in one sweep. Only a hash carries a message above its first
+  // block, and the other requests send zeros there.
+  logic     sweep_valid;
+  aes_req_t sweep_req;
+  logic     aes_hold_q;
+  logic     aes_tree_q;
+  logic     aes_last_tree_q;
+  logic     pick_tree;
 
-  assign aes_pick_tree = aes_hold_q ? aes_tree_q :
-                         (tree_aes_valid && (!lines_aes_valid || !aes_last_tree_q));
-  assign aes_valid_o = aes_pick_tree ? tree_aes_valid : lines_aes_valid;
-  assign aes_req_o = aes_pick_tree ? tree_aes_req : lines_aes_req;
-  assign tree_aes_ready = aes_ready_i && aes_pick_tree;
-  assign lines_aes_ready = aes_ready_i && !aes_pick_tree;
+  assign sweep_valid = format_q ? pads_valid : trial_valid;
+  assign sweep_req   = format_q ? pads_req : trial_req;
+  assign pick_tree   = aes_hold_q ? aes_tree_q : (hash_valid && (!sweep_valid || !aes_last_tree_q));
 
-  assign meta_pick_tree = meta_hold_q ? meta_tree_q :
-                          (tree_meta_valid && (!lines_meta_valid || !meta_last_tree_q));
-  assign meta_valid_o = meta_pick_tree ? tree_meta_valid : lines_meta_valid;
-  assign meta_req_o = meta_pick_tree ? tree_meta_req : lines_meta_req;
-  assign tree_meta_ready = meta_ready_i && meta_pick_tree;
-  assign lines_meta_ready = meta_ready_i && !meta_pick_tree;
+  always_comb begin
+    aes_req_o      = pick_tree ? hash_req : sweep_req;
+    aes_req_o.msg  = {
+      pick_tree ? hash_req.msg[CmacMsgWidth-1:BlockWidth] : '0,
+      pick_tree ? hash_req.msg[BlockWidth-1:0] : sweep_req.msg[BlockWidth-1:0]
+    };
+  end
+
+  assign aes_valid_o = pick_tree ? hash_valid : sweep_valid;
+  assign hash_ready  = aes_ready_i && pick_tree;
+  assign pads_ready  = aes_ready_i && !pick_tree && format_q;
+  assign trial_ready = aes_ready_i && !pick_tree && !format_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aes_hold_q       <= 1'b0;
-      aes_tree_q       <= 1'b0;
-      aes_last_tree_q  <= 1'b0;
-      meta_hold_q      <= 1'b0;
-      meta_tree_q      <= 1'b0;
-      meta_last_tree_q <= 1'b0;
+      aes_hold_q      <= 1'b0;
+      aes_tree_q      <= 1'b0;
+      aes_last_tree_q <= 1'b0;
     end else begin
-      aes_hold_q  <= aes_valid_o && !aes_ready_i;
-      aes_tree_q  <= aes_pick_tree;
-      meta_hold_q <= meta_valid_o && !meta_ready_i;
-      meta_tree_q <= meta_pick_tree;
-      if (aes_valid_o && aes_ready_i) aes_last_tree_q <= aes_pick_tree;
-      if (meta_valid_o && meta_ready_i) meta_last_tree_q <= meta_pick_tree;
+      aes_hold_q <= aes_valid_o && !aes_ready_i;
+      aes_tree_q <= pick_tree;
+      if (aes_valid_o && aes_ready_i) aes_last_tree_q <= pick_tree;
     end
   end
-
-  // CMAC results have the top tag bit and come back at most one a cycle
-  always_comb begin
-    tree_aes_rsp_valid = 1'b0;
-    tree_aes_rsp       = aes_rsp_i[0];
-    for (int p = 0; p < Pipes; p++) begin
-      lines_aes_rsp_valid[p] = aes_rsp_valid_i[p] && !aes_rsp_i[p].tag[AesTagWidth-1];
-      if (aes_rsp_valid_i[p] && aes_rsp_i[p].tag[AesTagWidth-1]) begin
-        tree_aes_rsp_valid = 1'b1;
-        tree_aes_rsp       = aes_rsp_i[p];
-      end
-    end
-  end
-
-  assign lines_meta_rsp_valid = meta_rsp_valid_i && !meta_rsp_i.write;
-  assign tree_meta_ack_valid  = meta_rsp_valid_i && meta_rsp_i.write;
 
   // ---------------------------------------------------------------------------------------
   // Outcome
   // ---------------------------------------------------------------------------------------
 
+  logic all_idle;
+  logic complete;
   logic root_mismatch;
 
-  assign both_done = (lines_done_q || lines_done) && (tree_done_q || tree_done);
-  assign busy_o = running_q || lines_busy || tree_busy;
-  assign root_mismatch = !format_q && (tree_root != root_expect_i);
+  assign all_idle = lines_idle && trials_idle && tree_idle;
+  assign complete = lines_finished && tree_finished && all_idle;
+  assign busy_o = running_q || !all_idle;
+  assign root_mismatch = !format_q && (root_o != root_expect_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       running_q     <= 1'b0;
       format_q      <= 1'b0;
       failed_q      <= 1'b0;
-      lines_done_q  <= 1'b0;
-      tree_done_q   <= 1'b0;
-      root_ok_q     <= 1'b0;
-      root_q        <= '0;
       done_o        <= 1'b0;
       ok_o          <= 1'b0;
       fault_valid_o <= 1'b0;
@@ -307,45 +370,43 @@ module ime_recover
       done_o        <= 1'b0;
       fault_valid_o <= 1'b0;
       if (start_i) begin
-        running_q    <= 1'b1;
-        format_q     <= format_i;
-        failed_q     <= 1'b0;
-        lines_done_q <= 1'b0;
-        tree_done_q  <= 1'b0;
-        root_ok_q    <= 1'b0;
+        running_q <= 1'b1;
+        format_q  <= format_i;
+        failed_q  <= 1'b0;
       end else if (running_q) begin
-        if (lines_done) lines_done_q <= 1'b1;
-        if (tree_done) tree_done_q <= 1'b1;
-        if (tree_root_valid) begin
-          root_ok_q <= 1'b1;
-          root_q    <= tree_root;
-        end
-
         // One report a cycle, the first failure stops the sweep
         if (lines_fault_valid) begin
           fault_valid_o <= 1'b1;
           fault_o       <= lines_fault;
           if (lines_fault.kind != FaultMemError) failed_q <= 1'b1;
+        end else if (trials_fault_valid) begin
+          fault_valid_o <= 1'b1;
+          fault_o       <= trials_fault;
+          failed_q      <= 1'b1;
         end else if (tree_fault_valid) begin
           fault_valid_o <= 1'b1;
           fault_o       <= tree_fault;
           failed_q      <= 1'b1;
-        end else if (tree_root_valid && root_mismatch && !failed_q) begin
-          fault_valid_o <= 1'b1;
-          fault_o       <= '{kind: FaultRoot, level: RootLevel, index: '0};
-          failed_q      <= 1'b1;
         end
 
-        if (both_done && !lines_fault_valid && !tree_fault_valid && !tree_root_valid) begin
+        // The CLOSED commit that follows waits for this, and so for every write's B
+        if (complete && !halt && !lines_fault_valid && !trials_fault_valid && !tree_fault_valid) begin
           running_q <= 1'b0;
           done_o    <= 1'b1;
-          ok_o      <= root_ok_q && !halt;
+          ok_o      <= !root_mismatch;
+          if (root_mismatch) begin
+            fault_valid_o <= 1'b1;
+            fault_o       <= '{kind: FaultRoot, level: RootLevel, index: '0};
+          end
+        end else if (halt && all_idle && !lines_fault_valid && !trials_fault_valid &&
+                     !tree_fault_valid) begin
+          running_q <= 1'b0;
+          done_o    <= 1'b1;
+          ok_o      <= 1'b0;
         end
       end
     end
   end
-
-  assign root_o = root_q;
 
 `ifndef SYNTHESIS
   aes_stable :
@@ -355,22 +416,20 @@ module ime_recover
   ))
   else $error("ime_recover AES request changed before it was taken");
 
-  meta_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   meta_valid_o && !meta_ready_i |=> meta_valid_o && $stable(
-      meta_req_o
-  ))
-  else $error("ime_recover metadata request changed before it was taken");
-
   one_tree_result :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
-      aes_rsp_valid_i & ~lines_aes_rsp_valid
+      aes_rsp_valid_i & ~lane_valid
   ) <= 1)
   else $error("ime_recover two CMAC results in one cycle");
 
   done_after_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> !running_q)
   else $error("ime_recover reported done while still running");
+
+  // The CLOSED commit follows done, so every block, node and line write must have its B
+  writes_answered_at_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> all_idle)
+  else $error("ime_recover ended with a write still unanswered");
 `endif
 
 endmodule

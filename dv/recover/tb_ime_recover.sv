@@ -369,16 +369,17 @@ module tb_ime_recover;
   endtask
 
   function automatic void dump_state();
-    $display("  lines: active %0d next block %0d busy %0d, slot states %p",
-             u_dut.u_lines.active_q, u_dut.u_lines.next_block_q, u_dut.u_lines.busy_o,
-             u_dut.u_lines.slot_state_q);
-    $display("  blocks: %p issued %p finished %p", u_dut.u_lines.bs_state_q,
-             u_dut.u_lines.bs_issued_q, u_dut.u_lines.bs_finished_q);
-    $display("  tree: nodes %b full %b written %b hashed %b root %0d busy %0d",
-             u_dut.u_tree.node_valid_q, u_dut.u_tree.node_full, u_dut.u_tree.node_written_q,
-             u_dut.u_tree.node_hashed_q, u_dut.u_tree.root_done_q, u_dut.u_tree.busy_o);
-    $display("  done flags lines %0d tree %0d, data writes %0d meta writes %0d",
-             u_dut.lines_done_q, u_dut.tree_done_q, data_writes, meta_writes);
+    $display("  lines: issued %0d hashed %0d written %0d answers %0d idle %0d, arrived %b",
+             u_dut.u_lines.issue_q, u_dut.u_lines.hash_q, u_dut.u_lines.write_q,
+             u_dut.u_lines.answer_q, u_dut.lines_idle, u_dut.u_lines.arrived_q);
+    $display("  trials: answers %0d fetched %0d trial line %0d done %0d idle %0d",
+             u_dut.u_trials.answer_q, u_dut.u_trials.fetch_q, u_dut.u_trials.trial_q,
+             u_dut.u_trials.done_q, u_dut.trials_idle);
+    $display("  tree: slots %p next block %0d nodes %b got %p want %p job %0d hash %0d root %0d",
+             u_dut.u_tree.slot_state_q, u_dut.u_tree.next_block_q, u_dut.u_tree.node_valid_q,
+             u_dut.u_tree.node_got_q, u_dut.u_tree.node_want_q, u_dut.u_tree.job_valid_q,
+             u_dut.u_tree.cmac_busy_q, u_dut.u_tree.root_done_q);
+    $display("  data writes %0d meta writes %0d", data_writes, meta_writes);
   endfunction
 
   task automatic run_sweep(bit is_format, int unsigned timeout, int unsigned halt_at,
