@@ -280,6 +280,7 @@ module tb_ime_recover;
 
   longint unsigned data_writes;
   longint unsigned meta_writes;
+  longint unsigned writes_at_done;
   longint unsigned meta_refused;
 
   always @(posedge clk) begin
@@ -403,6 +404,12 @@ module tb_ime_recover;
       end
       @(negedge clk);
     end
+    // The CLOSED commit follows done at once, so every block, node and line written by the
+    // sweep must have had its B by now. The memory model applies a write with its B.
+    if (u_mem.aw_q.size() != 0 || u_mem.wl_q.size() != 0 || u_mem.writes_q.size() != 0) begin
+      error("sweep ended before every write had its B");
+    end
+    writes_at_done = data_writes + meta_writes;
     cycles = cycle - begin_cycle;
     halt   = 1'b0;
     repeat (4) @(negedge clk);
@@ -559,6 +566,34 @@ module tb_ime_recover;
     finish("recover_root_mismatch", errors_at_start);
   endtask
 
+  // A lock in the middle of a re-encryption commits nothing, so the record's root and the
+  // stored block still name the old major while some lines of the page were already written
+  // under (major+1, 0). Recovery finds no trial for the first moved line and fails.
+  task automatic test_recover_after_reenc_lock();
+    int unsigned errors_at_start = errors;
+    longint unsigned cycles;
+    int unsigned page;
+    reset_all();
+    build_image(2, 0);
+    stop_loss   = 4'd2;
+    root_expect = fold(true_ctr);
+    page = 5;
+    for (int unsigned j = 0; j < 12; j++) begin
+      line_idx_t line = line_idx_t'(64 * page + j);
+      iv_t iv = '{line: line, major: true_ctr[page].major + 1'b1, minor: '0};
+      line_t plain;
+      line_t cipher;
+      tag_t tag;
+      for (int w = 0; w < 16; w++) plain[32*w+:32] = $urandom();
+      crypto.encrypt_line(plain, iv, cipher, tag);
+      u_mem.poke(addr_t'({line, 6'b0}), cipher, tag);
+    end
+    run_sweep(1'b0, 400000, 0, cycles);
+    if (ok) error("recovery passed with lines moved under an uncommitted major");
+    expect_fault(FaultRecovery, 40'(64 * page));
+    finish("recover_after_reenc_lock", errors_at_start);
+  endtask
+
   // A halt stops the sweep and waits only for what is outstanding
   task automatic test_halt(bit is_format);
     int unsigned errors_at_start = errors;
@@ -619,6 +654,7 @@ module tb_ime_recover;
     test_recover(4, 30);
     test_recover_line_fail();
     test_recover_root_mismatch();
+    test_recover_after_reenc_lock();
     test_halt(1'b1);
     test_halt(1'b0);
     errors += u_mem.errors;
