@@ -405,16 +405,20 @@ cycles rather than after all 64. A write parked in the overflow list is skipped,
 has not touched the line yet (otherwise a waiting write would hold the lock that
 re-encryption needs). The hazard table knows which writes wait in the counter cache
 because each write slot is marked from its line request until the counter cache answers
-it. A granted line asks the AES re-encryption class for its old pads, the data read
-follows that grant, and the new pads are asked for right after. When the data and all ten
-blocks are in, one stage forms the new ciphertext as C xor P_old xor P_new and sends the
-old and the new ciphertext to the GHASH recovery port. A line whose old tag matches is
-written with the new tag, and its B marks the line moved and releases its lock. Lines
-therefore overlap freely, and the AES share and the memory latency set the page time.
-The stage reads its line from RAM only when it is empty, so that the macro address comes
-from a flop, and it takes a line every three cycles at best. That is slower than the 2.5
-cycles of ten blocks on four pipelines, but only while re-encryption has the pipelines to
-itself.
+it. A granted line asks the AES re-encryption class for its old pads, with the minor
+taken from the counter cache's block, which stays as handed over until the page is done.
+The data read follows that grant, and the new pads are asked for right after. Lines, pads
+and new tags wait in RAMs indexed by the line's offset: the line store (ime_reenc_store),
+whose four cipher banks, user bits and one set of pad banks per Ctr5 job are the shape the
+read side of ime_line_dp has too, and a tag RAM beside it. Three bitmaps mark each line's
+data and its two pad jobs as in, and the lowest line with all three is next. It is read
+from the store twice in a row, once for the old check (the stored ciphertext, old mask
+and stored tag to the GHASH recovery port) and once for the new tag (C xor P_old xor
+P_new with the new mask). The new tag goes to the tag RAM and the line to a short queue,
+and a third read forms the write. Its B marks the line moved and releases its lock.
+Lines therefore overlap freely, and the AES share and the memory latency set the page
+time. The store is read from registers and only into an empty output stage, so that the
+macro pins come from flops, which costs a cycle between reads and about five cycles a line.
 
 The moved bitmap goes to the line data path. A read answered from the old block (its
 major is the old one) of a moved line is decrypted under (major+1, 0). Once all 64 lines
@@ -449,31 +453,35 @@ every line as encrypted zeros under minor zero and a major whose top 16 bits are
 generation, writes the counter blocks, builds the tree, and commits CLOSED. Because the
 generation only grows, formatting a region again under the same key cannot repeat an IV.
 
-ime_recover has two parts. The line sweep (ime_recover_lines) works through the counter
-blocks in order with a ring of block slots (two in the small build, one per AES pipeline
-in the large one), and the lines of those blocks share a pool of line slots (32 small, 64
-large). A line slot follows its line from the read to the last trial, so dozens of line
-reads, GHASH jobs and trials are in flight at once and no step waits for one line before
-starting the next. The line's four cipher blocks and its stored tag wait in five RAM banks
-indexed by the slot. GHASH runs once a line with the stored tag as the mask, so its
-truncated result is the stored tag xor the line's GHASH, and each trial only compares the
-first 64 bits of one AES block (the tag mask) with that value. A found minor is written
-into its counter block from the AES lane that returned the trial, through the line slot
-named in the response's tag, so a block slot takes at most one write per lane a cycle and
-needs no path from every line slot. A block slot retires in block order once every line
-has its minor. In format a line slot takes one Ctr5 job,
-whose J1 block is the tag mask and whose four pads are the cipher blocks of a zero line,
-then a GHASH job and the line write.
+ime_recover has three sides, and lines move through them in line order. A line takes the
+ring slot of its line number modulo 32 (small) or 64 (large) from its read until it is
+finished. The line side (ime_recover_lines) reads the line into five line banks, the four
+cipher blocks and the stored tag, and once the line's counter block is stored it sends the
+line's GHASH with the stored tag as the mask, so the truncated answer is the stored tag
+xor the line's GHASH. The stored minor rides in the request's tag. The trial side
+(ime_recover_trials) writes each answer into a ring RAM at the line's slot, with one copy
+for the trial requests and one for each AES lane. It asks for the tag masks of all minors
+from the stored one to N ahead back to back, each a single AES block tagged with the slot
+and the trial number. Results return in request order, each lane compares the first 64
+bits of its mask with the row of its slot, and the lanes finish lines in order with the
+minor of the first match or as a failure. A line's read error ends the sweep at the
+GHASH, and a line with no match ends it at its last trial.
 
-The tree build (ime_recover_tree) takes each retired block, writes it back and hashes it.
-Every level keeps one node being filled, and a child's hash may start only while its
-parent is empty or is that node, so the blocks and nodes of a whole level stream through
-with the CMAC jobs overlapped. A full node is written and hashed into the level above, and
-the hash of the single top node is the root. In format the blocks are known from the
-generation, so the tree is built while the line writes are still going on. Both parts
-share the recovery class of ime_aes, the recovery port of ime_ghash, a second data port
-and a metadata port of ime_mem_mst. A halt stops new requests and waits only for those
-already issued.
+The tree side (ime_recover_tree) keeps a node store of eight 64-bit entry banks with one
+row for each block slot (two small, one per AES pipeline large) and one for the node being
+filled at each level. A block slot is read from memory into its row, the line side takes
+the stored minors from that row, and a packer (ime_recover_pack) writes the found minors
+over it entry by entry as lines finish, which is safe because an entry is rewritten only
+after all of its minors were read. A finished row is a job: it is read once, written to
+memory and hashed, with the store's outputs as the data of both requests, and the hash
+lands as one entry in the parent's row, which the first child's job clears. One job and
+one hash are in flight at a time. In format a block row is written with the generation's
+block in two steps, and the line side takes one Ctr5 job a line, whose J1 is the tag mask
+and whose other pads are the cipher blocks of a zero line, then a GHASH job and the line
+write with the tag from the ring. The memory master's answers are registered before the
+control logic, while line and block data go straight into their RAMs. A halt stops new
+requests and waits only for those already issued, and a sweep ends only once every write
+it issued has its B, so the CLOSED commit that follows covers them.
 
 Errors
 ------

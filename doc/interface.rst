@@ -879,7 +879,8 @@ Each block's found counters are written back as soon as all of its lines are fou
 the tree is rebuilt bottom up over them, with zero entries beyond the region, while later
 blocks are still being recovered. Blocks and nodes are written in any order. When the
 last block is in, the new root must equal the record's root. The engine then loads it
-into the root register, commits a CLOSED record once every write has its B, and enters
+into the root register and commits a CLOSED record. The commit waits until every counter
+block and node that the recovery wrote has received its B, and the engine then enters
 RUNNING. Recovery writes no data line.
 
 A line that matches no trial, or whose read returns an error, raises ``FaultRecovery``
@@ -955,14 +956,22 @@ the normal rule.
      - ``FaultCounter`` with the block index and a lock. Nothing is read or written
    * - The region locks during re-encryption
      - No further line is written (a write already offered to memory completes), and the
-       block is not committed
+       block is not committed. The next boot is described below the table
    * - ``pf_warn_ni`` falls
      - A page in progress completes and is committed. No page starts after it, and a
        write that waits for an overflowing page gets SLVERR
 
-With the AES pipelines to itself and a memory latency of 100 cycles, a page takes about 410
+Nothing of a page is committed while the region is locked. Lines already written under
+(major+1, 0) stay in memory, while the counter block in memory and every record keep the
+old major, so a lock's CLOSED record does not cover those lines. The next boot that
+recovers from it tries the old major only, finds no matching trial for the first moved
+line, raises ``FaultRecovery`` with that line's index and locks again. If the newest record
+is OPEN instead, the boot locks with ``FaultOpenRecord``. Either way the region must be
+formatted. ``test-recover`` runs such a recovery (``recover_after_reenc_lock``).
+
+With the AES pipelines to itself and a memory latency of 100 cycles, a page takes about 530
 cycles in the large build and 850 in the small build from the hand-off to the end of its
-last write. The drain bound counts at most 1,024 cycles in the large build and 1,536 in
+last write (``make test-reenc``). The drain bound counts at most 1,024 cycles in the large build and 1,536 in
 the small build for one page. This holds while re-encryption wins at least one AES grant in
 four and memory answers within 128 cycles, which ``test-reenc`` measures.
 
