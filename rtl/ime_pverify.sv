@@ -37,6 +37,9 @@ module ime_pverify
 );
 
   localparam int unsigned WindowWidth = $clog2(Window);
+  // Node and block indices stay below the largest region's count of counter blocks
+  localparam int unsigned IndexWidth = Cfg.region_log2_max - 12;
+  localparam int unsigned LevelIdxWidth = $clog2(Levels);
 
   if (Window < 2 || (Window & (Window - 1)) != 0 || Window > (1 << (SeqWidth - 1))) begin : g_window_check
     $error("ime_pverify window must be a power of two of at most half the seq space");
@@ -45,183 +48,242 @@ module ime_pverify
   typedef logic [WindowWidth-1:0] slot_t;
   typedef logic [SeqWidth-1:0] seq_t;
 
-  function automatic slot_t slot_of(seq_t seq);
-    return slot_t'(seq & seq_t'(Window - 1));
+  // Lowest set bit of a slot vector, as a tree of two-way picks
+  function automatic logic [WindowWidth:0] lowest_set(logic [Window-1:0] bits);
+    logic [Window-1:0]                  found;
+    logic [Window-1:0][WindowWidth-1:0] index;
+    found = bits;
+    index = '0;
+    for (int unsigned k = 0; k < WindowWidth; k++) begin
+      for (int unsigned i = 0; i < (Window >> (k + 1)); i++) begin
+        index[i] = found[2*i] ? index[2*i] : (index[2*i+1] | WindowWidth'(1 << k));
+        found[i] = found[2*i] || found[2*i+1];
+      end
+    end
+    return {found[0], index[0]};
   endfunction
 
-  // Records of every level
-  logic [Levels-1:0][1:0]                    result_valid;
-  logic [Levels-1:0][1:0][     SeqWidth-1:0] result_seq;
-  logic [Levels-1:0][1:0]                    result_match;
-  logic [Levels-1:0][1:0][BlockIdxWidth-1:0] result_index;
+  // Pairs of every level
+  logic  [Levels-1:0]                 pass_valid;
+  slot_t [Levels-1:0]                 pass_slot;
+  logic  [Levels-1:0]                 bad_valid;
+  slot_t [Levels-1:0]                 bad_slot;
+  logic  [Levels-1:0]                 bad_has_index;
+  logic  [Levels-1:0]                 fault_read;
+  logic  [Levels-1:0]                 fault_index_valid;
+  logic  [Levels-1:0][IndexWidth-1:0] fault_index;
+  slot_t                              fault_slot_q;
 
   for (genvar j = 0; j < Levels; j++) begin : g_pair
     localparam int unsigned Depth = (j == 0) ? Cfg.ctr_mshrs : Cfg.spec_entries;
 
     ime_pverify_pair #(
-        .Depth(Depth)
+        .Depth     (Depth),
+        .Window    (Window),
+        .IndexWidth(IndexWidth)
     ) u_pair (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .check_valid_i (check_valid_i[j]),
-        .check_i       (check_i[j]),
-        .check_bad_i   (check_bad_i[j]),
-        .expect_valid_i(expect_valid_i[j]),
-        .expect_i      (expect_i[j]),
-        .result_valid_o(result_valid[j]),
-        .result_seq_o  (result_seq[j]),
-        .result_match_o(result_match[j]),
-        .result_index_o(result_index[j])
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .check_valid_i      (check_valid_i[j]),
+        .check_i            (check_i[j]),
+        .check_bad_i        (check_bad_i[j]),
+        .expect_valid_i     (expect_valid_i[j]),
+        .expect_i           (expect_i[j]),
+        .pass_valid_o       (pass_valid[j]),
+        .pass_slot_o        (pass_slot[j]),
+        .bad_valid_o        (bad_valid[j]),
+        .bad_slot_o         (bad_slot[j]),
+        .bad_has_index_o    (bad_has_index[j]),
+        .fault_read_i       (fault_read[j]),
+        .fault_slot_i       (fault_slot_q),
+        .fault_index_valid_o(fault_index_valid[j]),
+        .fault_index_o      (fault_index[j])
     );
   end
 
   // Due and end records take one register stage, like the pairs' inputs
-  logic     [  Levels-1:0]               due_valid_q;
-  logic     [  Levels-1:0][SeqWidth-1:0] due_seq_q;
-  logic     [EndPorts-1:0]               end_valid_q;
-  end_rec_t [EndPorts-1:0]               end_q;
+  logic  [  Levels-1:0] due_valid_q;
+  slot_t [  Levels-1:0] due_slot_q;
+  logic  [EndPorts-1:0] end_valid_q;
+  slot_t [EndPorts-1:0] end_slot_q;
+  logic  [EndPorts-1:0] end_trusted_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       due_valid_q <= '0;
-      due_seq_q   <= '0;
       end_valid_q <= '0;
-      end_q       <= '0;
     end else begin
       due_valid_q <= due_valid_i;
-      due_seq_q   <= due_seq_i;
       end_valid_q <= end_valid_i;
-      end_q       <= end_i;
     end
   end
 
-  // Per-chain state
-  logic [Window-1:0][Levels-1:0] due_q;
-  logic [Window-1:0][Levels-1:0] done_q;
+  always_ff @(posedge clk_i) begin
+    for (int unsigned j = 0; j < Levels; j++) due_slot_q[j] <= slot_t'(due_seq_i[j]);
+    for (int unsigned e = 0; e < EndPorts; e++) begin
+      end_slot_q[e]    <= slot_t'(end_i[e].seq);
+      end_trusted_q[e] <= end_i[e].trusted;
+    end
+  end
+
+  // Per-chain state. A pair is open from its due record until it compares equal.
+  logic [Window-1:0][Levels-1:0] open_q;
+  logic [Window-1:0]             counter_pair_q;
   logic [Window-1:0]             ended_q;
   logic [Window-1:0]             trusted_q;
   logic [Window-1:0]             early_q;
   seq_t                          head_q;
   logic                          failed_q;
 
-  // Mismatch of this cycle, oldest seq first, then the lowest level, then port 0. Result r is
-  // port r % 2 of level r / 2.
-  localparam int unsigned Results = 2 * Levels;
-
-  logic [      Results-1:0]              bad;
-  logic [      Results-1:0][Results-1:0] ahead;
-  logic [      Results-1:0]              oldest;
-  logic                                  mismatch_valid;
-  logic [   LevelWidth-1:0]              mismatch_level;
-  logic [BlockIdxWidth-1:0]              mismatch_index;
-
-  // Every pair of results is ordered at once and the winner is the one ahead of every other
-  // mismatch, to avoid a chain of seq compares through all levels.
-  always_comb begin
-    for (int unsigned r = 0; r < Results; r++) begin
-      bad[r] = result_valid[r/2][r%2] && !result_match[r/2][r%2];
-    end
-
-    ahead = '0;
-    for (int unsigned r = 0; r < Results; r++) begin
-      for (int unsigned q = r + 1; q < Results; q++) begin
-        ahead[r][q] = seq_le(result_seq[r/2][r%2], result_seq[q/2][q%2]);
-        ahead[q][r] = !ahead[r][q];
-      end
-    end
-
-    for (int unsigned r = 0; r < Results; r++) begin
-      oldest[r] = bad[r];
-      for (int unsigned q = 0; q < Results; q++) begin
-        if (q != r && bad[q] && !ahead[r][q]) oldest[r] = 1'b0;
-      end
-    end
-
-    mismatch_valid = |bad;
-    mismatch_level = '0;
-    mismatch_index = '0;
-    for (int unsigned r = 0; r < Results; r++) begin
-      mismatch_level |= oldest[r] ? LevelWidth'(r / 2) : '0;
-      mismatch_index |= oldest[r] ? result_index[r/2][r%2] : '0;
-    end
-  end
-
-  // A mismatch locks at once, so nothing is released from the cycle it is found
+  // A bad record locks at once, so nothing is released from the cycle it is reported
   logic  [Window-1:0] passed;
+  logic  [Window-1:0] candidate;
+  logic  [Window-1:0] after_head;
   slot_t              head_slot;
   logic               stop;
   logic               head_pass;
+  logic               upper_found;
+  slot_t              upper_slot;
+  logic               lower_found;
+  slot_t              lower_slot;
   logic               early_found;
   slot_t              early_slot;
   seq_t               early_seq;
 
-  assign head_slot = slot_of(head_q);
-  assign stop      = failed_q || mismatch_valid;
+  assign head_slot = slot_t'(head_q);
+  assign stop      = failed_q || (bad_valid != '0);
 
+  // Oldest early candidate behind the head. Only a chain with a level-0 pair fetched a
+  // counter block, a merged update that goes on as VERI may also end trusted. The search
+  // looks above the head slot first and then wraps, each half through a tree of two-way
+  // picks.
   always_comb begin
     for (int unsigned s = 0; s < Window; s++) begin
-      passed[s] = ended_q[s] && ((due_q[s] & ~done_q[s]) == '0);
+      passed[s]     = ended_q[s] && (open_q[s] == '0);
+      candidate[s]  = passed[s] && trusted_q[s] && counter_pair_q[s] && !early_q[s];
+      after_head[s] = (slot_t'(s) > head_slot);
     end
-    head_pass   = !stop && passed[head_slot];
-
-    // Oldest early candidate behind the head. Only a chain with a level-0 pair fetched a
-    // counter block, a merged update that goes on as VERI may also end trusted.
-    early_found = 1'b0;
-    early_slot  = '0;
-    early_seq   = '0;
-    for (int i = Window - 1; i >= 1; i--) begin
-      slot_t s;
-      s = head_slot + slot_t'(i);
-      if (passed[s] && trusted_q[s] && due_q[s][0] && !early_q[s]) begin
-        early_found = 1'b1;
-        early_slot  = s;
-        early_seq   = head_q + seq_t'(i);
-      end
-    end
+    head_pass                 = !stop && passed[head_slot];
+    {upper_found, upper_slot} = lowest_set(candidate & after_head);
+    {lower_found, lower_slot} = lowest_set(candidate & ~after_head);
+    early_found               = upper_found || (lower_found && lower_slot != head_slot);
+    early_slot                = upper_found ? upper_slot : lower_slot;
+    early_seq = {head_q[SeqWidth-1:WindowWidth] + (SeqWidth - WindowWidth)'(!upper_found),
+                 early_slot};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      due_q     <= '0;
-      done_q    <= '0;
-      ended_q   <= '0;
-      trusted_q <= '0;
-      early_q   <= '0;
-      head_q    <= '0;
-      failed_q  <= 1'b0;
+      open_q         <= '0;
+      counter_pair_q <= '0;
+      ended_q        <= '0;
+      trusted_q      <= '0;
+      early_q        <= '0;
+      head_q         <= '0;
+      failed_q       <= 1'b0;
     end else begin
       // A released slot is cleared for seq + Window
       if (head_pass) begin
-        due_q[head_slot]     <= '0;
-        done_q[head_slot]    <= '0;
-        ended_q[head_slot]   <= 1'b0;
-        trusted_q[head_slot] <= 1'b0;
-        early_q[head_slot]   <= 1'b0;
-        head_q               <= head_q + 1'b1;
+        counter_pair_q[head_slot] <= 1'b0;
+        ended_q[head_slot]        <= 1'b0;
+        trusted_q[head_slot]      <= 1'b0;
+        early_q[head_slot]        <= 1'b0;
+        head_q                    <= head_q + 1'b1;
       end else if (!stop && early_found) begin
         early_q[early_slot] <= 1'b1;
       end
-      if (mismatch_valid) failed_q <= 1'b1;
+      if (bad_valid != '0) failed_q <= 1'b1;
 
       for (int unsigned j = 0; j < Levels; j++) begin
-        if (due_valid_q[j]) due_q[slot_of(due_seq_q[j])][j] <= 1'b1;
-        for (int unsigned p = 0; p < 2; p++) begin
-          if (result_valid[j][p] && result_match[j][p]) begin
-            done_q[slot_of(result_seq[j][p])][j] <= 1'b1;
-          end
-        end
+        if (pass_valid[j]) open_q[pass_slot[j]][j] <= 1'b0;
+        if (due_valid_q[j]) open_q[due_slot_q[j]][j] <= 1'b1;
       end
+      if (due_valid_q[0]) counter_pair_q[due_slot_q[0]] <= 1'b1;
 
       for (int unsigned e = 0; e < EndPorts; e++) begin
         if (end_valid_q[e]) begin
-          ended_q[slot_of(end_q[e].seq)]   <= 1'b1;
-          trusted_q[slot_of(end_q[e].seq)] <= end_q[e].trusted;
+          ended_q[end_slot_q[e]]   <= 1'b1;
+          trusted_q[end_slot_q[e]] <= end_trusted_q[e];
         end
       end
     end
   end
 
-  // Outputs, the fault is the first mismatch found
+  // Bad records of this cycle, the oldest chain first and then the lowest level. Every pair
+  // of levels is ordered at once by the distance of its slot from the head, to avoid a chain
+  // of compares through all levels.
+  slot_t [Levels-1:0]             distance;
+  logic  [Levels-1:0][Levels-1:0] ahead;
+  logic  [Levels-1:0]             oldest;
+  logic  [LevelIdxWidth-1:0]      bad_level;
+  slot_t                          oldest_slot;
+  logic                           oldest_has_index;
+
+  always_comb begin
+    for (int unsigned j = 0; j < Levels; j++) distance[j] = bad_slot[j] - head_slot;
+
+    ahead = '0;
+    for (int unsigned j = 0; j < Levels; j++) begin
+      for (int unsigned k = j + 1; k < Levels; k++) begin
+        ahead[j][k] = (distance[j] <= distance[k]);
+        ahead[k][j] = !ahead[j][k];
+      end
+    end
+
+    for (int unsigned j = 0; j < Levels; j++) begin
+      oldest[j] = bad_valid[j];
+      for (int unsigned k = 0; k < Levels; k++) begin
+        if (k != j && bad_valid[k] && !ahead[j][k]) oldest[j] = 1'b0;
+      end
+    end
+
+    bad_level        = '0;
+    oldest_slot      = '0;
+    oldest_has_index = 1'b0;
+    for (int unsigned j = 0; j < Levels; j++) begin
+      bad_level        |= oldest[j] ? LevelIdxWidth'(j) : '0;
+      oldest_slot      |= oldest[j] ? bad_slot[j] : '0;
+      oldest_has_index |= oldest[j] && bad_has_index[j];
+    end
+  end
+
+  // The fault is the first bad record. Its check row is read back for the index, which
+  // costs three cycles after the lock but keeps the indices out of flops.
+  logic                     fault_read_q;
+  logic [LevelIdxWidth-1:0] fault_level_q;
+  logic                     fault_has_index_q;
+  logic                     first_bad;
+  logic [   IndexWidth-1:0] read_index;
+
+  assign first_bad = (bad_valid != '0) && !failed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_read_q      <= 1'b0;
+      fault_level_q     <= '0;
+      fault_slot_q      <= '0;
+      fault_has_index_q <= 1'b0;
+    end else begin
+      fault_read_q <= first_bad;
+      if (first_bad) begin
+        fault_level_q     <= bad_level;
+        fault_slot_q      <= oldest_slot;
+        fault_has_index_q <= oldest_has_index;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned j = 0; j < Levels; j++) begin
+      fault_read[j] = fault_read_q && (fault_level_q == LevelIdxWidth'(j));
+    end
+    read_index = '0;
+    for (int unsigned j = 0; j < Levels; j++) begin
+      read_index |= fault_index_valid[j] ? fault_index[j] : '0;
+    end
+  end
+
+  // Outputs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_valid_o <= 1'b0;
@@ -232,13 +294,13 @@ module ime_pverify
     end else begin
       release_valid_o <= head_pass || (!stop && early_found);
       release_o       <= head_pass ? '{seq: head_q, early: 1'b0} : '{seq: early_seq, early: 1'b1};
-      fail_o          <= mismatch_valid && !failed_q;
-      fault_valid_o   <= mismatch_valid && !failed_q;
-      if (mismatch_valid && !failed_q) begin
+      fail_o          <= first_bad;
+      fault_valid_o   <= fault_index_valid != '0;
+      if (fault_index_valid != '0) begin
         fault_o <= '{
-            kind: (mismatch_level == '0) ? FaultCounter : FaultNode,
-            level: mismatch_level,
-            index: LineIdxWidth'(mismatch_index)
+            kind: (fault_level_q == '0) ? FaultCounter : FaultNode,
+            level: LevelWidth'(fault_level_q),
+            index: fault_has_index_q ? LineIdxWidth'(read_index) : '0
         };
       end
     end
@@ -249,9 +311,9 @@ module ime_pverify
 
 `ifndef SYNTHESIS
   function automatic logic in_window(seq_t seq);
-    seq_t distance;
-    distance = seq - head_q;
-    return 32'(distance) < Window;
+    seq_t distance_from_head;
+    distance_from_head = seq - head_q;
+    return 32'(distance_from_head) < Window;
   endfunction
 
   function automatic logic records_in_window();
@@ -294,48 +356,66 @@ module ime_pverify
     logic single;
     single = 1'b1;
     for (int unsigned e = 0; e < EndPorts; e++) begin
-      if (end_valid_q[e] && ended_q[slot_of(end_q[e].seq)]) single = 1'b0;
+      if (end_valid_q[e] && ended_q[end_slot_q[e]]) single = 1'b0;
       for (int unsigned f = e + 1; f < EndPorts; f++) begin
-        if (end_valid_q[e] && end_valid_q[f] && end_q[e].seq == end_q[f].seq) single = 1'b0;
+        if (end_valid_q[e] && end_valid_q[f] && end_slot_q[e] == end_slot_q[f]) single = 1'b0;
       end
     end
     return single;
   endfunction
 
+  // An expect is sent no earlier than its due, so a pair never compares before it is open
+  function automatic logic passes_were_due();
+    logic all_due;
+    all_due = 1'b1;
+    for (int unsigned j = 0; j < Levels; j++) begin
+      if (pass_valid[j] && !open_q[pass_slot[j]][j]) all_due = 1'b0;
+    end
+    return all_due;
+  endfunction
+
   pairs_were_announced :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   head_pass |-> (done_q[head_slot] & ~due_q[head_slot]) == '0)
-  else $error("ime_pverify chain passed with a pair that was never announced");
+  assert property (@(posedge clk_i) disable iff (!rst_ni || failed_q) passes_were_due())
+  else $error("ime_pverify pair compared before it was announced");
 
   no_release_after_failure :
   assert property (@(posedge clk_i) disable iff (!rst_ni) failed_q |=> !release_valid_o)
   else $error("ime_pverify release after a failure");
 
   function automatic logic oldest_is_first();
-    seq_t chosen;
-    logic first;
+    slot_t chosen;
+    logic  first;
     chosen = '0;
-    for (int unsigned r = 0; r < Results; r++) begin
-      if (oldest[r]) chosen = result_seq[r/2][r%2];
+    for (int unsigned j = 0; j < Levels; j++) begin
+      if (oldest[j]) chosen = distance[j];
     end
     first = 1'b1;
-    for (int unsigned r = 0; r < Results; r++) begin
-      if (bad[r] && !seq_le(chosen, result_seq[r/2][r%2])) first = 1'b0;
+    for (int unsigned j = 0; j < Levels; j++) begin
+      if (bad_valid[j] && distance[j] < chosen) first = 1'b0;
     end
     return first;
   endfunction
 
-  one_oldest_mismatch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mismatch_valid |-> $onehot(oldest))
-  else $error("ime_pverify no single oldest mismatch");
+  one_oldest_bad :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (bad_valid != '0) |-> $onehot(oldest))
+  else $error("ime_pverify no single oldest bad record");
 
-  oldest_mismatch_reported :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mismatch_valid |-> oldest_is_first())
-  else $error("ime_pverify a younger mismatch was selected");
+  oldest_bad_reported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (bad_valid != '0) |-> oldest_is_first())
+  else $error("ime_pverify a younger bad record was selected");
 
-  no_release_from_mismatch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mismatch_valid |=> !release_valid_o)
-  else $error("ime_pverify release in the cycle of a mismatch");
+  no_release_from_bad :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (bad_valid != '0) |=> !release_valid_o)
+  else $error("ime_pverify release in the cycle of a bad record");
+
+  early_behind_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !head_pass && !stop && early_found |-> in_window(early_seq) && early_seq != head_q)
+  else $error("ime_pverify early release outside the live chains");
+
+  fault_follows_lock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fault_valid_o |-> failed_q)
+  else $error("ime_pverify fault reported without a lock");
 
   lock_stays :
   assert property (@(posedge clk_i) disable iff (!rst_ni) failed_q |=> failed_q)

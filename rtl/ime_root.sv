@@ -208,11 +208,9 @@ module ime_root
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      root_q     <= '0;
-      buf_seq_q  <= '0;
-      buf_root_q <= '0;
-      head_q     <= '0;
-      count_q    <= '0;
+      root_q  <= '0;
+      head_q  <= '0;
+      count_q <= '0;
     end else if (root_load_i || boot_root_load) begin
       root_q  <= root_load_i ? root_value_i : boot_root;
       head_q  <= '0;
@@ -220,12 +218,16 @@ module ime_root
     end else begin
       if (pop_count != '0) root_q <= pop_root;
       if (take_chain && chain_trusted_upd) root_q <= chain_i.entry;
-      if (chain_append) begin
-        buf_seq_q[tail_idx]  <= chain_i.seq;
-        buf_root_q[tail_idx] <= chain_i.entry;
-      end
       head_q  <= ring(head_q, 32'(pop_count));
       count_q <= count_q + CountWidth'(chain_append) - pop_count;
+    end
+  end
+
+  // Entries are read only below the count, so they need no reset
+  always_ff @(posedge clk_i) begin
+    if (chain_append) begin
+      buf_seq_q[tail_idx]  <= chain_i.seq;
+      buf_root_q[tail_idx] <= chain_i.entry;
     end
   end
 
@@ -241,12 +243,9 @@ module ime_root
   root_record_t                        slot_rec_q        [2];
   logic                                slots_read_q;
   logic                                any_valid_q;
-  logic          [               31:0] last_seq_q;
   logic                                last_slot_q;
-  rec_state_e                          rec_state_q;
-  logic          [     EntryWidth-1:0] rec_root_q;
+  root_record_t                        newest_rec;
   logic          [GenerationWidth-1:0] generation_q;
-  root_record_t                        newest_rec_q;
   rec_state_e                          commit_state_q;
   root_record_t                        commit_rec;
   logic                                commit_slot;
@@ -256,6 +255,7 @@ module ime_root
   logic                                valid1;
   logic                                pick1;
   root_record_t                        picked;
+  logic                                unused_picked;
   logic          [               31:0] idle_count_q;
   logic                                idle_long;
   logic                                want_open;
@@ -271,6 +271,12 @@ module ime_root
   assign pick1  = valid1 && (!valid0 || seq_newer(slot_rec_q[1].seq, slot_rec_q[0].seq));
   assign picked = pick1 ? slot_rec_q[1] : slot_rec_q[0];
 
+  // The picked record itself is reported through the slot mirror
+  assign unused_picked = ^{picked.magic, picked.seq, picked.stop_loss, picked.zero};
+
+  // The two registers mirror the slots, and the newest record is the one last read or written
+  assign newest_rec = any_valid_q ? slot_rec_q[last_slot_q] : '0;
+
   // Boot outcome of the newest valid record
   always_comb begin
     if (!valid0 && !valid1) outcome = BootNeedFormat;
@@ -285,9 +291,9 @@ module ime_root
   assign idle_long = (idle_count_q >= ctl_i.idle_cycles);
 
   assign want_external = commit_valid_i;
-  assign want_open = running_i && !lock_i && inc_pending_i && (rec_state_q != RecOpen);
+  assign want_open = running_i && !lock_i && inc_pending_i && (newest_rec.state != RecOpen);
   assign want_idle     = running_i && !meta_fail_i && idle_long && quiet_i && !inc_pending_i &&
-                         ((rec_state_q == RecOpen) || (root_q != rec_root_q));
+                         ((newest_rec.state == RecOpen) || (root_q != newest_rec.root));
   assign commit_start  = (state_q == StIdle) && slots_read_q &&
                          (want_external || want_open || want_idle);
 
@@ -301,7 +307,7 @@ module ime_root
   always_comb begin
     commit_rec             = '0;
     commit_rec.magic       = RecordMagic;
-    commit_rec.seq         = last_seq_q + 1'b1;
+    commit_rec.seq         = newest_rec.seq + 1'b1;
     commit_rec.root        = root_q;
     commit_rec.state       = commit_state_q;
     commit_rec.generation  = generation_q;
@@ -333,16 +339,10 @@ module ime_root
       state_q           <= StIdle;
       read_slot_q       <= 1'b0;
       boot_asked_q      <= 1'b0;
-      slot_rec_q[0]     <= '0;
-      slot_rec_q[1]     <= '0;
       slots_read_q      <= 1'b0;
       any_valid_q       <= 1'b0;
-      last_seq_q        <= '0;
       last_slot_q       <= 1'b1;
-      rec_state_q       <= RecInvalid;
-      rec_root_q        <= '0;
       generation_q      <= '0;
-      newest_rec_q      <= '0;
       commit_state_q    <= RecClosed;
       commit_external_q <= 1'b0;
       boot_done_o       <= 1'b0;
@@ -369,7 +369,6 @@ module ime_root
         end
         StWait: begin
           if (nv_rsp_i.rvalid) begin
-            slot_rec_q[read_slot_q] <= root_record_t'(nv_rsp_i.rdata);
             if (read_slot_q) begin
               state_q <= StDecide;
             end else begin
@@ -382,11 +381,7 @@ module ime_root
           state_q      <= StIdle;
           slots_read_q <= 1'b1;
           any_valid_q  <= valid0 || valid1;
-          newest_rec_q <= (valid0 || valid1) ? picked : '0;
-          last_seq_q   <= (valid0 || valid1) ? picked.seq : '0;
           last_slot_q  <= pick1;
-          rec_state_q  <= (valid0 || valid1) ? picked.state : RecInvalid;
-          rec_root_q   <= picked.root;
           generation_q <= (valid0 || valid1) ? picked.generation : '0;
           if (boot_asked_q) begin
             boot_done_o    <= 1'b1;
@@ -401,11 +396,7 @@ module ime_root
           if (nv_sent) begin
             state_q      <= StIdle;
             any_valid_q  <= 1'b1;
-            last_seq_q   <= commit_rec.seq;
             last_slot_q  <= commit_slot;
-            rec_state_q  <= commit_state_q;
-            rec_root_q   <= root_q;
-            newest_rec_q <= commit_rec;
           end
         end
         default: state_q <= StIdle;
@@ -415,6 +406,16 @@ module ime_root
       if (state_q == StIdle && commit_start && want_external && commit_state_i == RecFormatting) begin
         generation_q <= generation_q + 1'b1;
       end
+    end
+  end
+
+  // Slot mirrors, written by boot reads and by commits as the port takes them. They hold
+  // data only and need no reset, because any_valid_q gates the newest record.
+  always_ff @(posedge clk_i) begin
+    if (state_q == StWait && nv_rsp_i.rvalid) begin
+      slot_rec_q[read_slot_q] <= root_record_t'(nv_rsp_i.rdata);
+    end else if (state_q == StCommit && nv_sent) begin
+      slot_rec_q[commit_slot] <= commit_rec;
     end
   end
 
@@ -438,7 +439,7 @@ module ime_root
   end
 
   // Writes pass once the newest record is OPEN, and stop when a commit of another state starts
-  assign writes_open_o = slots_read_q && (rec_state_q == RecOpen) &&
+  assign writes_open_o = slots_read_q && (newest_rec.state == RecOpen) &&
                          !(state_q == StCommit && commit_state_q != RecOpen);
 
   // Outcome flags, valid with boot_done_o
@@ -449,9 +450,9 @@ module ime_root
   assign boot_open_fault_o = (boot_outcome_q == BootOpenFault);
 
   assign slots_read_o = slots_read_q;
-  assign record_o = newest_rec_q;
+  assign record_o = newest_rec;
   assign generation_o = generation_q;
-  assign record_seq_o = last_seq_q;
+  assign record_seq_o = newest_rec.seq;
   assign busy_o = (count_q != '0) || (state_q != StIdle) || expect_valid_o || end_valid_o;
 
 `ifndef SYNTHESIS
@@ -496,7 +497,7 @@ module ime_root
   else $error("commit request changed before it was taken");
 
   open_before_increment :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) writes_open_o |-> rec_state_q == RecOpen)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) writes_open_o |-> newest_rec.state == RecOpen)
   else $error("writes open without an OPEN record");
 `endif
 

@@ -238,6 +238,10 @@ module tb_tree;
   bit              hash_serial;
   bit              hash_reverse;
   int unsigned     root_ready_pct;
+  // Root expects held back, the first one with a flipped bit, until a test lets one go
+  bit              root_expect_hold;
+  bit              root_expect_release;
+  expect_rec_t     held_root_expects[$];
   int unsigned     check_delay_min;
   int unsigned     check_delay_max;
   int              upd_credits;
@@ -532,11 +536,23 @@ module tb_tree;
           errors++;
         end
         if (msg.child_fetched) begin
-          due_valid[H]    <= 1'b1;
-          due_seq[H]      <= msg.seq;
-          expect_valid[H] <= 1'b1;
-          expect_rec[H]   <= '{seq: msg.seq, level: LevelWidth'(H), entry: newest};
+          due_valid[H] <= 1'b1;
+          due_seq[H]   <= msg.seq;
+          if (root_expect_hold) begin
+            held_root_expects.push_back('{
+                seq: msg.seq,
+                level: LevelWidth'(H),
+                entry: newest ^ 64'(held_root_expects.size() == 0)
+            });
+          end else begin
+            expect_valid[H] <= 1'b1;
+            expect_rec[H]   <= '{seq: msg.seq, level: LevelWidth'(H), entry: newest};
+          end
         end
+      end
+      if (root_expect_release && held_root_expects.size() > 0) begin
+        expect_valid[H] <= 1'b1;
+        expect_rec[H]   <= held_root_expects.pop_front();
         end_valid[H+1] <= 1'b1;
         if (msg.op == ChainUpd) begin
           if (msg.spec) begin
@@ -988,6 +1004,9 @@ module tb_tree;
     hash_serial     = 1'b0;
     hash_reverse    = 1'b0;
     root_ready_pct  = 80;
+    root_expect_hold    = 1'b0;
+    root_expect_release = 1'b0;
+    held_root_expects.delete();
     check_delay_min = 0;
     check_delay_max = 30;
     upd_credits     = Cfg.upd_credits;
@@ -1927,6 +1946,67 @@ module tb_tree;
     end_test("pverify_pool_full");
   endtask
 
+  // Two mismatches reach the verifier in one cycle: the older chain's level-H check against a
+  // wrong root expect, and the younger chain's tampered counter block at level 0. The bench
+  // holds back the root expect and the level-0 check until both partners are in, and lets
+  // them go in the same cycle. The fault must name the older chain's level-H node.
+  task automatic test_pverify_two_mismatches();
+    int              older;
+    int              younger;
+    longint unsigned older_block;
+    longint unsigned younger_block;
+    int unsigned     together;
+    begin_test("pverify_two_mismatches");
+    relax_credits();
+    older_block      = block_at(0, 1);
+    younger_block    = block_at(1, 2);
+    root_expect_hold = 1'b1;
+    older            = next_id;
+    veri(older_block);
+    while (!abort && check_q.size() != 0) step();
+    check_delay_min = 1000000;
+    check_delay_max = 1000000;
+    tamper_on       = 1'b1;
+    tamper_key      = key(0, younger_block);
+    tamper_data     = mem_store[key(0, younger_block)];
+    tamper_data[2][9] = ~tamper_data[2][9];
+    younger         = next_id;
+    veri(younger_block);
+    last_progress = cycle;
+    while (!abort && !(seen_check.exists(longint'(older) * 16 + H) &&
+                       seen_expect.exists(longint'(younger) * 16))) begin
+      if (stalled() || pv_lock) begin
+        $display("ERROR: the held records' partners never arrived");
+        errors++;
+        abort = 1'b1;
+      end
+      step();
+    end
+    together = 0;
+    if (!abort) begin
+      check_q[0].at       = cycle;
+      root_expect_release = 1'b1;
+      step();
+      root_expect_release = 1'b0;
+      for (int i = 0; i < 20 && !pv_lock; i++) begin
+        if ($countones(u_pverify.bad_valid) > 1) together++;
+        step();
+      end
+      if ($countones(u_pverify.bad_valid) > 1) together++;
+    end
+    wait_lock("two mismatches in one cycle");
+    if (!abort && together == 0) begin
+      $display("ERROR: the two mismatches did not reach the verifier in one cycle");
+      errors++;
+    end
+    if (!abort) expect_one_fault(FaultNode, H, 0);
+    if (!abort && released_count != 0) begin
+      $display("ERROR: %0d chains released after two mismatches", released_count);
+      errors++;
+    end
+    end_test("pverify_two_mismatches");
+  endtask
+
   // Level pipeline cases. Each one sweeps the delay of its second event over a few cycles so
   // that one run of the sweep meets the first event, and a cover count shows that it did.
 
@@ -2150,6 +2230,7 @@ module tb_tree;
     if (wanted("early_two_reads")) test_early_two_reads();
     if (wanted("pinned_line")) test_pinned_line();
     if (wanted("pverify_pool_full")) test_pverify_pool_full();
+    if (wanted("pverify_two_mismatches")) test_pverify_two_mismatches();
     if (wanted("pipe_store_reread")) test_pipe_store_reread();
     if (wanted("pipe_pin_apply")) test_pipe_pin_apply();
     if (wanted("pipe_grant_yields")) test_pipe_grant_yields();
