@@ -255,6 +255,27 @@ A failed check releases nothing. The fault is recorded and the region locks. The
 then hold unverified state that never reaches a cache, which is the behaviour we want
 under attack.
 
+ime_pverify keeps no hash or expected entry in flops beyond the register that takes each
+record in. Every level has two RAMs indexed by the chain's slot, its seq modulo the window
+of live chains (32 in the small build, 128 in the large one), one for check records and one
+for expect records. A record is written into its row in the cycle after it arrives. A small
+pool per level notes which halves still wait for a partner, with as many entries as
+fetches can be open at that level, and a record that finds it full fails closed. The
+second half of a pair queues its slot for the level's read register, both rows are read
+together and compared in the next cycle, and an equal pair clears its open bit. A chain's
+release therefore leaves the verifier five cycles after its last record arrives, one cycle
+later than when the values sat in flops. The flops that remain are, for every slot, an open bit per level and
+the ended, trusted, early and counter-pair bits.
+
+When several levels report a mismatch in one cycle, the fault names the oldest chain and,
+within that chain, the lowest level. The order is taken from each slot's distance to the
+head, so all levels are compared at once. The fault's node index is read back from the
+check row after the lock, which is why the fault report follows the lock by three cycles.
+
+The early release looks for the oldest trusted candidate above the head slot and, if there
+is none, below it. Each half is a tree of two-way picks over the slots, so the search grows
+with the logarithm of the window rather than with the window itself.
+
 Merging
 -------
 
@@ -311,6 +332,13 @@ after the last CLOSED commit would be ahead of the root, and a restored old memo
 would be accepted with repeated IVs. With it, the only way back from an unwarned loss is a
 format. An idle commit of a CLOSED record, after IDLE_CYCLES with nothing live, means that
 a reset at a quiet moment recovers without a warning.
+
+ime_root keeps a copy of each slot, written when a boot read returns and when the port
+takes a commit. The newest record, its seq, state and root are read from the copy of the
+slot that was picked or written last, so they are not stored a second time. The root
+buffer stays in flops, four entries in the small build and eight in the large one. A
+release pops every older-or-equal entry into the root register at once, and a RAM with a
+registered read could only give the head entry in that cycle.
 
 Counter blocks are persisted every N updates, N from 1 to 8 and set at run time. A block
 in memory lags its lines by at most N-1 increments once the persist has landed. Recovery

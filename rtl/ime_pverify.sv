@@ -172,6 +172,37 @@ module ime_pverify
                  early_slot};
   end
 
+  // Slot decodes of every record that changes the state
+  logic [Window-1:0]             release_hot;
+  logic [Window-1:0]             early_hot;
+  logic [Window-1:0]             ended_hot;
+  logic [Window-1:0]             trusted_hot;
+  logic [Levels-1:0][Window-1:0] due_hot;
+  logic [Levels-1:0][Window-1:0] pass_hot;
+  logic [Window-1:0][Levels-1:0] open_next;
+
+  always_comb begin
+    release_hot = head_pass ? Window'(1) << head_slot : '0;
+    early_hot   = (!head_pass && !stop && early_found) ? Window'(1) << early_slot : '0;
+    ended_hot   = '0;
+    trusted_hot = '0;
+    for (int unsigned e = 0; e < EndPorts; e++) begin
+      ended_hot   |= end_valid_q[e] ? Window'(1) << end_slot_q[e] : '0;
+      trusted_hot |= (end_valid_q[e] && end_trusted_q[e]) ? Window'(1) << end_slot_q[e] : '0;
+    end
+    for (int unsigned j = 0; j < Levels; j++) begin
+      due_hot[j]  = due_valid_q[j] ? Window'(1) << due_slot_q[j] : '0;
+      pass_hot[j] = pass_valid[j] ? Window'(1) << pass_slot[j] : '0;
+    end
+    for (int unsigned s = 0; s < Window; s++) begin
+      for (int unsigned j = 0; j < Levels; j++) begin
+        open_next[s][j] = due_hot[j][s] || (open_q[s][j] && !pass_hot[j][s]);
+      end
+    end
+  end
+
+  // A released slot is cleared for seq + Window. Each chain ends once, so its end bits are
+  // only ever set until then.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q         <= '0;
@@ -182,30 +213,13 @@ module ime_pverify
       head_q         <= '0;
       failed_q       <= 1'b0;
     end else begin
-      // A released slot is cleared for seq + Window
-      if (head_pass) begin
-        counter_pair_q[head_slot] <= 1'b0;
-        ended_q[head_slot]        <= 1'b0;
-        trusted_q[head_slot]      <= 1'b0;
-        early_q[head_slot]        <= 1'b0;
-        head_q                    <= head_q + 1'b1;
-      end else if (!stop && early_found) begin
-        early_q[early_slot] <= 1'b1;
-      end
+      open_q         <= open_next;
+      counter_pair_q <= (counter_pair_q | due_hot[0]) & ~release_hot;
+      ended_q        <= (ended_q | ended_hot) & ~release_hot;
+      trusted_q      <= (trusted_q | trusted_hot) & ~release_hot;
+      early_q        <= (early_q | early_hot) & ~release_hot;
+      if (head_pass) head_q <= head_q + 1'b1;
       if (bad_valid != '0) failed_q <= 1'b1;
-
-      for (int unsigned j = 0; j < Levels; j++) begin
-        if (pass_valid[j]) open_q[pass_slot[j]][j] <= 1'b0;
-        if (due_valid_q[j]) open_q[due_slot_q[j]][j] <= 1'b1;
-      end
-      if (due_valid_q[0]) counter_pair_q[due_slot_q[0]] <= 1'b1;
-
-      for (int unsigned e = 0; e < EndPorts; e++) begin
-        if (end_valid_q[e]) begin
-          ended_q[end_slot_q[e]]   <= 1'b1;
-          trusted_q[end_slot_q[e]] <= end_trusted_q[e];
-        end
-      end
     end
   end
 

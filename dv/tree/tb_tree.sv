@@ -549,10 +549,6 @@ module tb_tree;
             expect_rec[H]   <= '{seq: msg.seq, level: LevelWidth'(H), entry: newest};
           end
         end
-      end
-      if (root_expect_release && held_root_expects.size() > 0) begin
-        expect_valid[H] <= 1'b1;
-        expect_rec[H]   <= held_root_expects.pop_front();
         end_valid[H+1] <= 1'b1;
         if (msg.op == ChainUpd) begin
           if (msg.spec) begin
@@ -573,6 +569,10 @@ module tb_tree;
               trusted: root_buf.size() == 0
           };
         end
+      end
+      if (root_expect_release && held_root_expects.size() > 0) begin
+        expect_valid[H] <= 1'b1;
+        expect_rec[H]   <= held_root_expects.pop_front();
       end
       link_ready[H+1] <= ($urandom_range(
           99
