@@ -190,20 +190,25 @@ module ime_root
       .count_o    (unused_end_count)
   );
 
-  // A release pops every head entry of its chain or an older one
+  // A release pops every head entry of its chain or an older one. Each entry is ordered
+  // against the release where it sits, and only the last popped root goes through a mux.
+  logic [Entries-1:0] older;
+  logic [Entries-1:0] releasable;
+
   always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      older[e] = seq_le(buf_seq_q[e], release_i.seq);
+    end
+    for (int i = 0; i < Entries; i++) begin
+      releasable[i] = (i < int'(count_q)) && older[ring(head_q, i)];
+    end
     pop_count = '0;
-    pop_root  = root_q;
     if (release_valid_i && !release_i.early) begin
       for (int i = 0; i < Entries; i++) begin
-        if (i < int'(count_q) && (32'(pop_count) == i) && seq_le(
-                buf_seq_q[ring(head_q, i)], release_i.seq
-            )) begin
-          pop_count = pop_count + 1'b1;
-          pop_root  = buf_root_q[ring(head_q, i)];
-        end
+        if (releasable[i] && (32'(pop_count) == i)) pop_count = pop_count + 1'b1;
       end
     end
+    pop_root = buf_root_q[ring(head_q, 32'(pop_count) + Entries - 1)];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
