@@ -49,11 +49,19 @@ TOP_KNOWN_small  := $(TOP_KNOWN_COMMON)
 TOP_KNOWN_large  := $(TOP_KNOWN_COMMON) top_perf_random_write
 TOP_CASES        := $(shell sed -n '/string all\[\$$\] = /,/};/p' dv/tb/ime_tb_tests.svh | \
                       grep -o 'top_[a-z0-9_]*')
+# Random cases that run again at these seeds beside the main seed, as case@seed
+TOP_SEEDS        := 2 6
+TOP_SEED_CASES   := top_registers top_smoke top_burst_types top_partial_narrow top_many_ids \
+                    top_backpressure top_same_line top_same_block top_reset_first_cycle \
+                    top_stress_mixed
 comma := ,
 empty :=
 space := $(empty) $(empty)
+top_seeded      = $(foreach seed,$(TOP_SEEDS),$(addsuffix @$(seed),$(filter-out \
+                    $(TOP_KNOWN_$(1)),$(TOP_SEED_CASES))))
 top_pass_cases  = $(subst $(space),$(comma),$(strip $(filter-out $(TOP_KNOWN_$(1)) \
-                    $(if $(filter small,$(1)),top_drain_worst_large),$(TOP_CASES))))
+                    $(if $(filter small,$(1)),top_drain_worst_large),$(TOP_CASES)) \
+                    $(call top_seeded,$(1))))
 top_known_cases = $(subst $(space),$(comma),$(strip $(TOP_KNOWN_$(1))))
 include $(wildcard syn/syn.mk)
 
@@ -137,8 +145,9 @@ $(ELAB_TOPS): elab-%: $(TOP_LIST)
 TOP_PROCESSES ?= 3
 TOP_SLOW := top_perf_random_write top_perf_random_write_16mib top_perf_random_write_uniform \
             top_same_line_long top_pf_during_recovery top_pf_cut_recover \
-            top_persist_reorder_n1 top_perf_seq_read top_sweep_cut_drain top_sweep_pf_traffic_n8 \
-            top_sweep_pf_traffic_n4 top_sweep_pf_traffic_n1
+            top_persist_reorder_n1 top_perf_seq_read \
+            $(foreach part,0 1 2 3,top_sweep_cut_drain_part$(part)) \
+            $(foreach n,8 4 1,$(foreach part,0 1 2 3,top_sweep_pf_traffic_n$(n)_part$(part)))
 TESTS := top-large top-small $(filter-out test-top-small test-top-large,$(TESTS))
 
 # The targets start slowest first (wall times of make test), so a long one does not

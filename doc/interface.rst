@@ -418,6 +418,9 @@ beats and on metadata reads. The memory must send a write's B only once the writ
 persistent, and may reorder responses across IDs while keeping AXI4 order within one ID.
 The engine relies on no other ordering.
 
+Outside reset the engine never holds RREADY or BREADY low while RVALID or BVALID is high,
+because it issues a read only when it has room for the data and takes every B at once.
+
 The engine issues ready requests in this order of priority: metadata reads, then data
 reads and writes, then metadata writes (counter persists and write-backs). A metadata
 write that has waited 256 cycles goes ahead of both to keep write-backs from starving.
@@ -918,9 +921,15 @@ Re-encryption
 
 An increment that finds its minor at the largest value (127, or 7 in the formal
 configuration) hands the page to re-encryption and waits. One page is re-encrypted at a
-time, and a page that overflows while another is in progress waits its turn. Other pages
-keep flowing. Re-encryption takes its pads from the AES pipelines through its own class
-of the arbiter and its tags from the GHASH port that recovery uses at boot.
+time, and a page that overflows while another is in progress waits its turn. Re-encryption
+takes its pads from the AES pipelines through its own class of the arbiter and its tags
+from the GHASH port that recovery uses at boot.
+
+Other pages keep flowing. A request to another page never waits for a re-encryption, and
+outside a drain re-encryption wins at most one AES grant in four while another class of the
+arbiter requests. A stream of reads of other pages whose rate the AES pipelines set (each
+line takes five AES blocks) therefore keeps at least three quarters of its rate while a
+page is re-encrypted.
 
 From the hand-off on, no new host request enters a line of the page that has not moved
 yet. Each of the 64 lines then takes its line lock as soon as no earlier request needs the
@@ -974,10 +983,13 @@ When ``pf_warn_ni`` is sampled low in RUNNING, the engine enters DRAINING:
 1. The host port accepts no new AR or AW. W beats of bursts already accepted are still
    taken.
 2. Every write line that already has its increment completes and gets its normal
-   response. A write line still waiting for W data, a credit, a counter fill, a line
-   hazard or a page overflow gets SLVERR and never reaches memory. Its burst's B is
-   SLVERR, even if other lines of the burst landed. The drain waits until the host has
-   taken the B of every accepted write burst.
+   response. This includes a full-line write that took its increment before all of its W
+   beats arrived. The increment wins, the line is written once its last W beat is taken,
+   and the drain waits for those beats. A write line still waiting for W data without an
+   increment, or for a credit, a counter fill, a line hazard or a page overflow, gets
+   SLVERR and never reaches memory. Its burst's B is SLVERR, even if other lines of the
+   burst landed. The drain waits until the host has taken the B of every accepted write
+   burst.
 3. Reads are not waited for. A read in flight is answered OKAY or SLVERR, before or after
    ``drain_done_o`` rises.
 4. A re-encryption in progress completes. There is at most one.
@@ -988,10 +1000,12 @@ When ``pf_warn_ni`` is sampled low in RUNNING, the engine enters DRAINING:
 At the host port the drain takes effect in the first cycle of DRAINING, and the same rule
 holds in HALTED until reset. From that cycle on, no write line is passed on to the counter cache for its
 increment, and each write line that has not been passed on gets SLVERR at once. This
-covers a line whose last W beat arrives in or after that cycle, a line waiting behind an
-earlier request to its line, and a partial write whose read has returned but whose
-increment has not been asked for. A write line passed on before that cycle completes if
-its counter can be incremented at once, and otherwise gets SLVERR. Read lines are served as
+covers a line whose last W beat arrives in or after that cycle and that was not passed on
+before it, a line waiting behind an earlier request to its line, and a partial write whose
+read has returned but whose increment has not been asked for. A write line passed on
+before that cycle completes if its counter can be incremented at once, and otherwise gets
+SLVERR. A full-line write passed on and incremented before its last W beat completes when
+its W beats arrive, whenever that is. Read lines are served as
 usual. A read that waited behind a write that then got SLVERR returns the line as it was
 before that write.
 

@@ -104,7 +104,10 @@ WUSER on metadata, data addresses inside the region and metadata addresses insid
 window and inside the region's part of each level, no access to a data line while a write
 of it is outstanding, no metadata read while a write to the address is outstanding, two
 outstanding writes to one metadata address on one ID only, nothing issued while the engine
-is stopped, and no data write unless the newest record is OPEN while the engine runs.
+is stopped, no data write unless the newest record is OPEN while the engine runs, and no R
+beat or B offered while the engine holds RREADY or BREADY low. The last is a check and not
+a cover point, because the specification says that the engine takes every response at
+once.
 
 The record port keeps two slots that survive reset and power loss. A write is atomic when
 transferred. Reads answer after zero to four cycles, and ready drops at random for at most
@@ -174,8 +177,7 @@ Running the tests
    * - ``TB_TOP_ARGS=+perf_writes=8192``
      - More writes in the random write figures
    * - ``TB_TOP_ARGS=+sweep_stride=8``
-     - Another stride for the crash sweeps (1 on the small build and 4 on the large one
-       otherwise)
+     - Another stride for the crash sweeps (1 otherwise)
    * - ``TB_TOP_ARGS=+sweep_from=120``
      - Start the crash sweeps at that cycle of their window, to repeat one failing trial.
        The drain sweep then skips its measuring trial and counts down from there
@@ -183,7 +185,9 @@ Running the tests
      - The crypto check above
    * - ``make top-large``, ``make top-small``
      - Every case of that build as in ``make test``, ``TOP_PROCESSES`` at a time (3 by
-       default), the known failures beside the others
+       default), the known failures beside the others. The random cases named in
+       ``TOP_SEED_CASES`` run again at each seed of ``TOP_SEEDS`` (2 and 6), each as a case
+       of its own written ``case@seed``
 
 Each test case starts from a reset with fresh models, keys and memory, and has a cycle
 budget. A run ends with a cover report and the line ``N passed, N failed``, and calls
@@ -453,6 +457,49 @@ case ends with the invariants below.
        SLVERR and never reach memory, every other single-line write in memory got OKAY,
        and the drain checks hold. W beats follow AW order and the port may take no AW
        behind a waiting write, so the three waits cannot share one drain
+   * - ``top_drain_full_credits``
+     - The load the drain bound reasons about, on the pages of ``top_drain_worst_large``
+       without the overflow. Memory refuses every read from the start. Writes on cached
+       counter blocks and level-1 nodes come first, as many as the update credits less the
+       miss credits, then one write for each miss credit on a cached counter block whose
+       level-1 node was crowded out, then more hot writes and the counter misses. The
+       level-1 reads wait on AR, so none of the missing chains passes level 1, and chains
+       leave a level in sequence order. ``pf_warn_ni`` falls once every write missing level
+       1 and as many lines as update credits are in memory, or after 8,000 cycles, and the
+       load reached is printed by group. Memory as in ``top_drain_worst`` from there, and it
+       refuses AR while a read taken then could miss its 128 cycles behind the R beats
+       already due. Drain within 4,096 cycles and the checks of ``top_drain_worst_large``.
+       The case fails if the load was not reached
+   * - ``top_shutdown_pf_worst``
+     - The load of ``top_drain_full_credits`` with N = 8 and a write to each of up to eight
+       pages under every level, so that counter blocks and nodes on every level are dirty.
+       The first trial runs SHUTDOWN to its CLEAN record with the model's root and counts the
+       shutdown's metadata writes. Four more trials from the same seed let ``pf_warn_ni``
+       fall as SHUTDOWN is written, with the load still live, and once a quarter, a half and
+       three quarters of those writes have been issued. Each drain within the bound, no
+       CLEAN record, and the checks of a drain. The longest drain is printed
+   * - ``top_drain_bready_held``
+     - 24 writes on cached counters with BREADY held low from before ``pf_warn_ni`` falls
+       until 1,000 cycles past the drain bound. ``drain_done_o`` is never high while an
+       accepted write burst has no B, it rises only after BREADY is released, and the drain
+       stays within the bound plus the hold
+   * - ``top_drain_w_held``
+     - N = 1, so every increment persists its counter block at once. A one-line full write
+       whose W beats are all held back, and on the small build in a second round one whose
+       beats stop after one to three of its four, from its AW until 1,000 cycles past the
+       drain bound.
+       The stored counter block shows whether the line took its increment before
+       ``pf_warn_ni``. If it did, the line completes with OKAY once its beats arrive,
+       otherwise it gets SLVERR and stays out of memory. ``drain_done_o`` waits for the
+       beats and the B as in ``top_drain_bready_held``
+   * - ``top_boot_after_locked_drain``
+     - Three rounds of a lock with writes and reads in flight, ``pf_warn_ni`` within 40
+       cycles of it, a power cut at ``drain_done_o`` and a boot. A tag flipped on the bus
+       only leaves a CLOSED record with the model's root, and the boot recovers and reads
+       back. A data bit flipped in memory leaves such a record too, and two boots fail
+       recovery with ``FaultRecovery`` on that line. A tampered level-1 node gives
+       ``FaultNode``, the drain commits nothing, the OPEN record stays, and the boot locks
+       with ``FaultOpenRecord``
    * - ``top_shutdown_every_level``
      - N = 8, pages chosen so that every level has up to eight nodes on their paths, one
        to six writes a page, so the counter blocks and the nodes of every level are dirty
@@ -569,12 +616,16 @@ writes (20 %) and reads (40 %) over pages 2 to 15 on 32 IDs, all queued at once.
        ``FaultOpenRecord``. The cut in the cycle ``pf_warn_ni`` falls must lock. That
        region is then formatted while locked, booted and written, with no repeated IV
 
-The small build runs every cycle of both windows, 64 trials for each N and W+3 trials of
-the drain sweep. The large build runs both sweeps at a stride of 4 cycles (16 trials for
-each N, and every fourth cut of the drain window), because it simulates at less than
-half the speed of the small build. ``TB_TOP_ARGS=+sweep_stride=n`` changes the stride for a local run. The
-cuts run from the end of the drain window down, so that a boot that cannot recover stops
-the sweep at its first trial.
+Both builds run every cycle of both windows, 64 trials for each N and W+3 trials of the
+drain sweep. Each sweep runs as four cases, ``top_sweep_pf_traffic_n4_part0`` to
+``_part3`` and so on, so that ``make top-large`` and ``make top-small`` can give them to
+four processes. Part k takes every trial whose index modulo four is k, so the parts take
+turns along the window and share its slow and fast trials. Every part of the drain sweep
+measures the window first, and the part that holds the cut at cycle 0 checks that it locks
+and formats the region. The whole sweep still runs as one case under its base name, and
+``TB_TOP_ARGS=+sweep_stride=n`` changes the stride for a local run. The cuts run from the
+end of the drain window down, so that a boot that cannot recover stops its part at its
+first trial.
 
 Recovery cases
 ~~~~~~~~~~~~~~
@@ -663,9 +714,10 @@ invariants.
        record holds the model's root, and the boot after the power cut recovers
    * - ``top_reenc_throughput``
      - A read stream over 16 warm pages (32 large), once alone and once with the overflow
-       issued first. While the page is re-encrypted the stream must keep at least a quarter
-       of its rate without re-encryption. The specification gives no figure, so the quarter
-       is our reading of "other pages keep flowing". Printed as a MEASURED line
+       issued first. From the first line read of the page to the write of its last line the
+       stream must keep at least three quarters of its rate without re-encryption, because
+       its rate is set by the AES pipelines and re-encryption wins at most one grant in
+       four. The rate and its fraction are printed as a MEASURED line
 
 Handshake stress
 ----------------
@@ -819,9 +871,8 @@ hit, before the summary line.
    * - ``host_request_stalled_by_engine``, ``host_r_stalled_by_host``,
        ``host_b_stalled_by_host``
      - A valid waits for ready on the host port
-   * - ``mem_aw_stalled``, ``mem_w_stalled``, ``mem_ar_stalled``,
-       ``mem_r_stalled_by_engine``, ``mem_b_stalled_by_engine``
-     - A valid waits for ready on the memory port
+   * - ``mem_aw_stalled``, ``mem_w_stalled``, ``mem_ar_stalled``
+     - A request waits for ready on the memory port
    * - ``mem_response_out_of_order``
      - Memory answers a later request before an earlier one
    * - ``mem_data_read``, ``mem_data_write``, ``mem_meta_read_level<k>``,

@@ -154,7 +154,8 @@ class ime_tb_host;
       w_current = w_queue.pop_front();
       w_beat = 0;
     end
-    if (w_current != null && !w_offered && !rng.chance(w_gap)) w_offered = 1'b1;
+    if (w_current != null && !w_offered && w_beat < w_current.w_hold_at && !rng.chance(w_gap))
+      w_offered = 1'b1;
     req.w_valid = w_offered;
     if (w_offered) begin
       req.w.data = w_current.wdata[w_beat];

@@ -62,10 +62,22 @@ class ime_tb_tests;
         "top_pf_while_locked",
         "top_pf_after_lower_n",
         "top_pf_cut_recover",
-        "top_sweep_pf_traffic_n1",
-        "top_sweep_pf_traffic_n4",
-        "top_sweep_pf_traffic_n8",
-        "top_sweep_cut_drain",
+        "top_sweep_pf_traffic_n1_part0",
+        "top_sweep_pf_traffic_n1_part1",
+        "top_sweep_pf_traffic_n1_part2",
+        "top_sweep_pf_traffic_n1_part3",
+        "top_sweep_pf_traffic_n4_part0",
+        "top_sweep_pf_traffic_n4_part1",
+        "top_sweep_pf_traffic_n4_part2",
+        "top_sweep_pf_traffic_n4_part3",
+        "top_sweep_pf_traffic_n8_part0",
+        "top_sweep_pf_traffic_n8_part1",
+        "top_sweep_pf_traffic_n8_part2",
+        "top_sweep_pf_traffic_n8_part3",
+        "top_sweep_cut_drain_part0",
+        "top_sweep_cut_drain_part1",
+        "top_sweep_cut_drain_part2",
+        "top_sweep_cut_drain_part3",
         "top_recover_replay_after_reboot",
         "top_recover_tamper_line",
         "top_recover_tamper_counter",
@@ -106,7 +118,12 @@ class ime_tb_tests;
         "top_stress_tamper_node",
         "top_limit_reads",
         "top_limit_writes",
-        "top_limit_host_backpressure"
+        "top_limit_host_backpressure",
+        "top_drain_full_credits",
+        "top_shutdown_pf_worst",
+        "top_drain_bready_held",
+        "top_drain_w_held",
+        "top_boot_after_locked_drain"
     };
     // The worst-case drain is specified for the large build
     foreach (all[i])
@@ -123,6 +140,7 @@ class ime_tb_tests;
     if (reset_budget(name) != 0) return reset_budget(name);
     if (stress_budget(name) != 0) return stress_budget(name);
     if (limit_budget(name) != 0) return limit_budget(name);
+    if (drain_edges_budget(name) != 0) return drain_edges_budget(name);
     case (name)
       "top_sweep_speed": return 600_000;
       "top_registers", "top_decerr", "top_reset_first_cycle", "top_upd_then_veri_same_node",
@@ -167,8 +185,21 @@ class ime_tb_tests;
   endfunction
 
   task run(string name, output bit known);
+    string base;
+    int unsigned part;
+    int unsigned parts;
     known = 1'b1;
     drain_knobs_default();
+    if (sweep_part_of(name, base, part, parts)) begin
+      case (base)
+        "top_sweep_pf_traffic_n1": top_sweep_pf_traffic(1, part, parts);
+        "top_sweep_pf_traffic_n4": top_sweep_pf_traffic(4, part, parts);
+        "top_sweep_pf_traffic_n8": top_sweep_pf_traffic(8, part, parts);
+        "top_sweep_cut_drain": top_sweep_cut_drain(part, parts);
+        default: known = 1'b0;
+      endcase
+      return;
+    end
     case (name)
       "top_registers": top_registers();
       "top_before_start": top_before_start();
@@ -268,6 +299,11 @@ class ime_tb_tests;
       "top_limit_reads": top_limit_reads();
       "top_limit_writes": top_limit_writes();
       "top_limit_host_backpressure": top_limit_host_backpressure();
+      "top_drain_full_credits": top_drain_full_credits();
+      "top_shutdown_pf_worst": top_shutdown_pf_worst();
+      "top_drain_bready_held": top_drain_bready_held();
+      "top_drain_w_held": top_drain_w_held();
+      "top_boot_after_locked_drain": top_boot_after_locked_drain();
       default: known = 1'b0;
     endcase
   endtask
@@ -354,8 +390,8 @@ class ime_tb_tests;
     end
   endtask
 
-  // pf_warn_n low; lines in flight may now end either way
-  task pf_start();
+  // Lines in flight and later requests may end either way
+  function void expect_either_in_flight();
     foreach (env.host.writes[i]) begin
       foreach (env.host.writes[i].run_either[r]) env.host.writes[i].run_either[r] = 1'b1;
     end
@@ -364,12 +400,18 @@ class ime_tb_tests;
     end
     env.model.mode = ExpectEither;
     env.model.skip_limit = 64;
+  endfunction
+
+  // pf_warn_n low; lines in flight may now end either way
+  task pf_start();
+    expect_either_in_flight();
     // The drain bound assumes memory answers within 128 cycles, so memory runs at 64 cycles
     // in order and without stalls from here on, unless a case asks for a slower memory
     env.mem.set_stalls(pf_stall, 0);
     env.mem.jitter = pf_jitter;
     env.mem.latency = pf_latency;
     env.nv.stall = pf_nv_stall;
+    env.mem.read_deadline = pf_read_deadline;
     env.mem.reorder = 1'b0;
     env.mem.track_from = cycle;
     env.mem.worst_response = 0;
@@ -378,15 +420,16 @@ class ime_tb_tests;
     env.vif.pf_warn_n = 1'b0;
   endtask
 
-  // Power-fail drain until drain_done, measured against the bound
-  task drain(output longint unsigned cycles, output bit ok);
+  // Power-fail drain until drain_done, measured against the bound. A host that holds back
+  // W beats or BREADY for some cycles adds them to the bound as the allowance.
+  task drain(output longint unsigned cycles, output bit ok, input longint unsigned allowance = 0);
     longint unsigned start;
     logic [31:0] status;
     pf_start();
     start = cycle;
     ok = 1'b1;
     while (!env.vif.drain_done) begin
-      if (cycle - start > 4 * Cfg.drain_bound + 20000) begin
+      if (cycle - start > 4 * Cfg.drain_bound + allowance + 20000) begin
         tb_abort("drain_done did not rise");
         ok = 1'b0;
         cycles = cycle - start;
@@ -395,11 +438,12 @@ class ime_tb_tests;
       @(negedge env.vif.clk);
     end
     cycles = cycle - start;
-    note_drain(cycles);
+    if (allowance == 0) note_drain(cycles);
     tb_info($sformatf("drain took %0d cycles (bound %0d)", cycles, Cfg.drain_bound));
     ime_tb_cover::hit("drain_done");
-    if (cycles > Cfg.drain_bound) begin
-      tb_error($sformatf("drain took %0d cycles, more than %0d", cycles, Cfg.drain_bound));
+    if (cycles > Cfg.drain_bound + allowance) begin
+      tb_error($sformatf("drain took %0d cycles, more than %0d", cycles,
+                         Cfg.drain_bound + allowance));
     end
     if (env.mem.worst_response > 128) begin
       tb_error($sformatf(
@@ -2055,4 +2099,5 @@ class ime_tb_tests;
   `include "ime_tb_tests_reset.svh"
   `include "ime_tb_tests_stress.svh"
   `include "ime_tb_tests_limits.svh"
+  `include "ime_tb_tests_drain_edges.svh"
 endclass

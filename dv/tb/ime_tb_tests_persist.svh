@@ -13,13 +13,41 @@
     return 300;
   endfunction
 
-  // The large build runs the sweeps at a fixed stride to keep its run time near the small
-  // build's; +sweep_stride overrides it for a local run
+  // Both builds sweep every cycle; +sweep_stride sets a coarser stride for a local run
   function longint unsigned sweep_stride();
-    longint unsigned stride = (BuildName == "large") ? 4 : 1;
+    longint unsigned stride = 1;
     void'($value$plusargs("sweep_stride=%d", stride));
     if (stride == 0) stride = 1;
     return stride;
+  endfunction
+
+  // Each sweep runs as this many cases, top_sweep_<name>_part<k>, so that the parts go to
+  // parallel processes. Part k takes every trial whose index modulo the parts is k.
+  function int unsigned sweep_parts();
+    return 4;
+  endfunction
+
+  // Base name and part of a sweep part's case name, or the whole sweep for the base name
+  function bit sweep_part_of(string name, output string base, output int unsigned part,
+                             output int unsigned parts);
+    int unsigned cut = 0;
+    base  = name;
+    part  = 0;
+    parts = 1;
+    for (int i = name.len() - 5; i > 0; i--) begin
+      if (name.substr(i, i + 4) == "_part") begin
+        cut = i;
+        break;
+      end
+    end
+    if (cut == 0 || cut + 5 >= name.len()) return 1'b0;
+    for (int i = cut + 5; i < name.len(); i++) begin
+      if (name[i] < "0" || name[i] > "9") return 1'b0;
+    end
+    base  = name.substr(0, cut - 1);
+    part  = name.substr(cut + 5, name.len() - 1).atoi();
+    parts = sweep_parts();
+    return part < parts;
   endfunction
 
   // Cycles a recovery of the configured region may take: the line reads on the bus, the
@@ -34,10 +62,14 @@
   function longint unsigned persist_budget(string name);
     longint unsigned stride = sweep_stride();
     longint unsigned traffic_trials = (sweep_traffic_window() + stride - 1) / stride;
-    case (name)
+    string base;
+    int unsigned part;
+    int unsigned parts;
+    void'(sweep_part_of(name, base, part, parts));
+    case (base)
       "top_sweep_pf_traffic_n1", "top_sweep_pf_traffic_n4", "top_sweep_pf_traffic_n8":
-      return traffic_trials * 60_000;
-      "top_sweep_cut_drain": return (Cfg.drain_bound + 3) * 6000 / stride + 400_000;
+      return (traffic_trials + parts - 1) / parts * 60_000;
+      "top_sweep_cut_drain": return (Cfg.drain_bound + 3) * 6000 / stride / parts + 400_000;
       "top_recover_replay_after_reboot", "top_recover_tamper_line",
       "top_recover_tamper_counter", "top_recover_no_trial", "top_recover_root_differs":
       return 160_000;
@@ -226,14 +258,16 @@
     recovered_traffic();
   endtask
 
-  task top_sweep_pf_traffic(int unsigned stop_loss);
+  task top_sweep_pf_traffic(int unsigned stop_loss, int unsigned part = 0,
+                            int unsigned parts = 1);
     longint unsigned window = sweep_traffic_window();
     longint unsigned stride = sweep_stride();
     logic [63:0] seed = env.rng.next64();
     int unsigned trials = 0;
     longint unsigned first = 0;
     void'($value$plusargs("sweep_from=%d", first));
-    for (longint unsigned offset = first; offset < window; offset += stride) begin
+    for (longint unsigned offset = first + part * stride; offset < window;
+         offset += stride * parts) begin
       bit ok;
       env.begin_test(seed);
       pf_traffic_trial(stop_loss, offset, ok);
@@ -245,10 +279,13 @@
       end
     end
     tb_info($sformatf(
-            "sweep of %0d trials, pf_warn_n at cycles 0 to %0d of the window, stride %0d",
+            "sweep part %0d of %0d, %0d trials, pf_warn_n at cycles %0d to %0d of the window, stride %0d",
+            part,
+            parts,
             trials,
+            first + part * stride,
             window - 1,
-            stride
+            stride * parts
             ));
   endtask
 
@@ -290,12 +327,15 @@
   endtask
 
   // Power cut at every cycle of one drain window, from the cut after drain_done down to
-  // the cut in the cycle pf_warn_n falls, then a format of the last locked region
-  task top_sweep_cut_drain();
+  // the cut in the cycle pf_warn_n falls, then a format of the last locked region. Every
+  // part measures the window first, and the part that holds the cut at cycle 0 formats.
+  task top_sweep_cut_drain(int unsigned part = 0, int unsigned parts = 1);
     logic [63:0] seed = env.rng.next64();
     longint unsigned stride = sweep_stride();
     longint unsigned window;
+    longint unsigned unused;
     longint unsigned cut;
+    longint unsigned index = 0;
     ime_pkg::rec_state_e found;
     int unsigned trials = 0;
     int unsigned closed = 0;
@@ -312,27 +352,33 @@
       cut = window + 1;
     end
     forever begin
-      env.begin_test(seed);
-      cut_drain_trial(cut, 1'b0, window, found, ok);
-      trials++;
-      if (found == ime_pkg::RecClosed) closed++;
-      if (found == ime_pkg::RecOpen) locked++;
-      if (!ok) begin
-        tb_info($sformatf(
-                "sweep stopped at its trial %0d, cut %0d cycles into the drain", trials, cut));
-        return;
+      if (index % parts == part) begin
+        env.begin_test(seed);
+        cut_drain_trial(cut, 1'b0, unused, found, ok);
+        trials++;
+        if (found == ime_pkg::RecClosed) closed++;
+        if (found == ime_pkg::RecOpen) locked++;
+        if (!ok) begin
+          tb_info($sformatf(
+                  "sweep stopped at its trial %0d, cut %0d cycles into the drain", trials, cut));
+          return;
+        end
       end
       if (cut == 0) break;
       cut = cut > stride ? cut - stride : 0;
+      index++;
     end
     tb_info($sformatf(
-            "sweep of %0d trials over a drain of %0d cycles, stride %0d: %0d recovered, %0d locked on OPEN",
+            "sweep part %0d of %0d, %0d trials over a drain of %0d cycles, stride %0d: %0d recovered, %0d locked on OPEN",
+            part,
+            parts,
             trials,
             window,
             stride,
             closed,
             locked
             ));
+    if (index % parts != part) return;
     if (found != ime_pkg::RecOpen) begin
       tb_error("a cut in the cycle pf_warn_n fell did not lock on the OPEN record");
       return;
@@ -791,8 +837,9 @@
     end
   endtask
 
-  // Reads of other pages during a re-encryption keep at least a quarter of their rate
-  // without one
+  // Reads of other pages during a re-encryption keep at least three quarters of their rate
+  // without one. The stream is set by the AES pipelines, five blocks a line, and
+  // re-encryption wins at most one grant in four while the reads request.
   task top_reenc_throughput();
     bit ok;
     int unsigned pages = BuildName == "large" ? 32 : 16;
@@ -831,9 +878,11 @@
     foreach (stream[i]) if (stream[i].cycle_done > last) last = stream[i].cycle_done;
     baseline = real'(stream.size()) / real'(last - first);
 
-    // The same stream with the overflow issued first
+    // The same stream with the overflow issued first. The re-encryption runs from its first
+    // line read to the write of its last line.
     stream.delete();
     first = cycle;
+    env.mem.track_reads = 1'b1;
     env.host.write(env.line_txn(1'b1, 64 * 3 + 9));
     for (int unsigned i = 0; i < pages * 64; i++) begin
       ime_tb_txn txn = env.line_txn(1'b0, line_idx_t'(64 * 16 + i));
@@ -841,7 +890,11 @@
       env.host.read(txn);
     end
     while (!env.host.idle() || !env.mem.idle() || reenc_end == 0) begin
-      if (reenc_start == 0 && env.model.reenc_lines != 0) reenc_start = cycle;
+      if (reenc_start == 0) begin
+        for (int unsigned l = 0; l < 64; l++) begin
+          if (env.mem.first_read.exists(mem_line_t'(64 * 3 + l))) reenc_start = cycle;
+        end
+      end
       if (reenc_end == 0 && env.model.reenc_pages != 0) reenc_end = cycle;
       if (reenc_start == 0 && cycle - first > 30000) break;
       if (cycle - first > 150000) break;
@@ -867,11 +920,11 @@
     end
     during = real'(in_window) / real'(window_end - reenc_start);
     $display(
-        "MEASURED test-top-%s reenc_other_pages %0.3f lines a cycle during re-encryption, %0.3f without (%0d cycles of re-encryption)",
-        BuildName, during, baseline, reenc_end - reenc_start);
-    if (during < baseline / 4) begin
+        "MEASURED test-top-%s reenc_other_pages %0.3f lines a cycle during re-encryption, %0.3f without, %0.3f of it (%0d cycles of re-encryption)",
+        BuildName, during, baseline, during / baseline, reenc_end - reenc_start);
+    if (during < 0.75 * baseline) begin
       tb_error($sformatf(
-               "other pages fell to %0.3f lines a cycle during re-encryption, under a quarter of %0.3f",
+               "other pages fell to %0.3f lines a cycle during re-encryption, under three quarters of %0.3f",
                during,
                baseline
                ));

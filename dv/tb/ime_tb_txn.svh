@@ -35,6 +35,8 @@ class ime_tb_txn;
   bit addr_done;
   bit done;
   int unsigned w_sent;
+  // The host offers no W beat from this one on until a case raises it
+  int unsigned w_hold_at = 32'hffff_ffff;
   ime_pkg::axi_resp_e bresp;
   longint unsigned cycle_queued;
   longint unsigned cycle_addr;

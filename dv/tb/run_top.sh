@@ -2,7 +2,8 @@
 # Runs top-level cases as parallel processes of one bench binary and sums up their results
 #   run_top.sh <bench> <log dir> <processes> <passing cases> <known failures> [plusargs...]
 # Case lists are comma separated. A known failure is reported and never fails the run.
-# Cases named in TOP_FIRST start first, whichever list they are in.
+# Cases named in TOP_FIRST start first, whichever list they are in. A case written as
+# name@seed runs at that seed instead of the one in the plusargs.
 set -uo pipefail
 
 bench=$1
@@ -17,10 +18,14 @@ rm -rf "$logs"
 mkdir -p "$logs"
 
 run_case() {
-  local start end
+  local start end name=${1%@*} args=$TOP_ARGS
+  if [[ $1 == *@* ]]; then
+    args="+seed=${1#*@} +verilator+seed+${1#*@} $(printf '%s\n' $TOP_ARGS |
+      grep -v -e '^+seed=' -e '^+verilator+seed+' | tr '\n' ' ')"
+  fi
   start=$(date +%s.%N)
   # shellcheck disable=SC2086
-  "$TOP_BENCH" +test="$1" $TOP_ARGS > "$TOP_LOGS/$1.log" 2>&1
+  "$TOP_BENCH" +test="$name" $args > "$TOP_LOGS/$1.log" 2>&1
   echo $? > "$TOP_LOGS/$1.rc"
   end=$(date +%s.%N)
   echo "$start $end" | awk '{ printf "%.0f\n", $2 - $1 }' > "$TOP_LOGS/$1.time"
@@ -42,9 +47,11 @@ wall=$(( $(date +%s) - start ))
 # Result line of a case, or a failure when its process gave none
 result() {
   local line
-  line=$(grep -E "^(PASS|FAIL) $1 " "$logs/$1.log" 2>/dev/null | head -n 1)
+  line=$(grep -E "^(PASS|FAIL) ${1%@*} " "$logs/$1.log" 2>/dev/null | head -n 1)
   if [ -z "$line" ]; then
     line="FAIL $1 (no result, exit $(cat "$logs/$1.rc" 2>/dev/null || echo missing))"
+  elif [[ $1 == *@* ]]; then
+    line="${line/ ${1%@*} / $1 }"
   fi
   echo "$line, $(cat "$logs/$1.time" 2>/dev/null || echo '?') s"
 }

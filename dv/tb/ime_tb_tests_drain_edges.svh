@@ -1,0 +1,527 @@
+  // Drains at full load, drains that wait for the host, and boots after a locked drain,
+  // included in ime_tb_tests
+
+  function longint unsigned drain_edges_budget(string name);
+    case (name)
+      "top_drain_full_credits": return 80_000;
+      "top_shutdown_pf_worst": return 600_000;
+      "top_drain_bready_held", "top_drain_w_held": return 120_000;
+      "top_boot_after_locked_drain": return 300_000;
+      default: return 0;
+    endcase
+  endfunction
+
+  function string choose(bit condition, string yes, string no);
+    return condition ? yes : no;
+  endfunction
+
+  // Full load
+
+  // Writes of the target, hot and cold pages whose lines are in memory
+  function int unsigned lines_in_memory(ime_tb_txn writes[$]);
+    int unsigned count = 0;
+    foreach (writes[i]) begin
+      if (writes[i].run_write.size() != 0 && writes[i].run_write[0].matched) count++;
+    end
+    return count;
+  endfunction
+
+  // Pages of the full-credit load: one per miss credit under a level-1 node crowded out of
+  // its set, one and a half times the update credits on cached counter blocks and level-1
+  // nodes, and one per MSHR whose counter block is not cached
+  task full_credit_pages(ref block_idx_t targets[$], ref block_idx_t hot[$],
+                         ref block_idx_t cold[$], input block_idx_t extra[$], output bit ok);
+    bit used[block_idx_t];
+    block_idx_t crowd[$];
+    block_idx_t pages[$];
+    line_idx_t reads[$];
+    int unsigned crowded;
+    int unsigned credits = Cfg.upd_credits;
+    targets.delete();
+    hot.delete();
+    cold.delete();
+    l1_miss_pages(Cfg.miss_credits, targets, crowd);
+    crowded = (targets.size() + 2 * Cfg.node_ways[0] - 1) / (2 * Cfg.node_ways[0]);
+    foreach (targets[i]) used[targets[i]] = 1'b1;
+    foreach (crowd[i]) used[crowd[i]] = 1'b1;
+    clear_blocks(credits + credits / 2, crowded, used, hot);
+    random_blocks(Cfg.ctr_mshrs, used, cold);
+    pages = hot;
+    foreach (targets[i]) pages.push_back(targets[i]);
+    foreach (crowd[i]) pages.push_back(crowd[i]);
+    foreach (cold[i]) pages.push_back(cold[i]);
+    foreach (extra[i]) if (!used.exists(extra[i])) pages.push_back(extra[i]);
+    env.region_log2 = RegionLog2Max;
+    void'(env.build_image(pages));
+    env.finish_image();
+    env.boot_clean(ok);
+    if (!ok) return;
+
+    quiet_knobs();
+    env.id_range = 256;
+    foreach (hot[i]) reads.push_back({hot[i], 6'd1});
+    warm_lines(reads, 1'b0);
+    reads.delete();
+    foreach (targets[i]) reads.push_back({targets[i], 6'd1});
+    warm_lines(reads, 1'b0);
+    reads.delete();
+    foreach (crowd[i]) reads.push_back({crowd[i], 6'd1});
+    warm_lines(reads, 1'b0);
+    worst_drain_knobs();
+    pf_read_deadline = 124;
+  endtask
+
+  // Builds the load the drain bound reasons about. Memory refuses every read from the start.
+  // Writes on cached counter blocks and level-1 nodes come first, as many as the update
+  // credits that the miss credits leave, and their chains need no read. The writes missing
+  // level 1 follow and take every miss credit, and their level-1 reads wait on AR, so none
+  // of those chains passes level 1. Chains leave level 1 in sequence order, so the writes
+  // after them cannot take a chain past it either. pf_warn_n falls once every write missing
+  // level 1 and as many lines as update credits are in memory, or after 8,000 cycles. Every
+  // read refused before then has had no address handshake, so memory's 128 cycles run from
+  // pf_warn_n on. A re-encryption, whose line reads would wait on AR as well, is left to
+  // top_drain_worst_large.
+  task full_credit_load(block_idx_t targets[$], block_idx_t hot[$], block_idx_t cold[$],
+                        ref ime_tb_txn writes[$], ref ime_tb_txn open[$],
+                        ref bit l1_target[int unsigned], output bit met);
+    longint unsigned start;
+    int unsigned written;
+    int unsigned l1_open;
+    int unsigned l1_fetching;
+    int unsigned first_hot = Cfg.upd_credits - Cfg.miss_credits;
+    logic [63:0] root_before;
+    logic [63:0] root_after;
+    ime_tb_txn group[4][$];
+    writes.delete();
+    open.delete();
+    l1_target.delete();
+    met = 1'b0;
+    env.mem.track_reads = 1'b1;
+    env.mem.ar_stall = 100;
+    env.read_root(root_before);
+
+    for (int unsigned i = 0; i < hot.size() && i < first_hot; i++) begin
+      group[0].push_back(env.line_txn(1'b1, {hot[i], 6'(2 + i % 60)}));
+    end
+    foreach (targets[k]) begin
+      ime_tb_txn txn = env.line_txn(1'b1, {targets[k], 6'(2 + k % 60)});
+      l1_target[txn.serial] = 1'b1;
+      group[1].push_back(txn);
+    end
+    for (int unsigned i = first_hot; i < hot.size(); i++) begin
+      group[2].push_back(env.line_txn(1'b1, {hot[i], 6'(2 + i % 60)}));
+    end
+    foreach (cold[i]) group[3].push_back(env.line_txn(1'b1, {cold[i], 6'(3 + i % 60)}));
+    foreach (group[g]) begin
+      foreach (group[g][i]) begin
+        writes.push_back(group[g][i]);
+        env.host.write(group[g][i]);
+      end
+    end
+
+    start = cycle;
+    while (!(lines_in_memory(group[1]) == group[1].size() &&
+             lines_in_memory(writes) >= Cfg.upd_credits) && cycle - start < 8000)
+      @(posedge env.vif.clk);
+    drain_load(writes, l1_target, written, l1_open, l1_fetching, open);
+    env.read_root(root_after);
+    $display("MEASURED drain_premise %s on test-top-%s: %0d lines in memory against %0d update credits (%0d of %0d first writes, %0d of %0d missing level 1, %0d of %0d later writes, %0d of %0d counter misses), %0d of %0d miss credits held with the level-1 read refused, root %s, pf_warn_n %0d cycles after the first write",
+             current_test, BuildName, written, Cfg.upd_credits,
+             lines_in_memory(group[0]), group[0].size(), lines_in_memory(group[1]), group[1].size(),
+             lines_in_memory(group[2]), group[2].size(), lines_in_memory(group[3]), group[3].size(),
+             l1_open, Cfg.miss_credits, choose(root_after == root_before, "unchanged", "changed"),
+             cycle - start);
+    met = written >= Cfg.upd_credits && l1_open == Cfg.miss_credits;
+  endtask
+
+  // Every update credit in use and every miss credit held by a chain short of level 1, with
+  // a re-encryption running, when pf_warn_n falls
+  task top_drain_full_credits();
+    bit ok;
+    bit met;
+    bit l1_target[int unsigned];
+    block_idx_t targets[$];
+    block_idx_t hot[$];
+    block_idx_t cold[$];
+    ime_tb_txn writes[$];
+    ime_tb_txn open[$];
+    block_idx_t none[$];
+    int unsigned okay;
+    int unsigned refused;
+    longint unsigned cycles;
+    full_credit_pages(targets, hot, cold, none, ok);
+    if (!ok) return;
+    full_credit_load(targets, hot, cold, writes, open, l1_target, met);
+    if (!met) tb_error("the full-credit load was not reached");
+    drain(cycles, ok);
+    if (!ok) return;
+    env.wait_accepted(20000, ok);
+    if (!ok) return;
+    check_drain_load(writes, open, "full-credit write", okay, refused);
+    tb_info($sformatf("%0d writes got OKAY, %0d SLVERR", okay, refused));
+    check_drain_record();
+  endtask
+
+  // Orderly shutdown over the full-credit load, with every level dirty. The first trial runs
+  // the shutdown to its end and counts its metadata writes. The others let pf_warn_n fall
+  // as SHUTDOWN is written, with the load still live, and once a quarter, a half and three
+  // quarters of those writes have been issued, and the longest drain is the figure.
+  task top_shutdown_pf_worst();
+    logic [63:0] seed = env.rng.next64();
+    longint unsigned total = 0;
+    longint unsigned longest = 0;
+    longint unsigned worst_point = 0;
+    for (int unsigned trial = 0; trial < 5; trial++) begin
+      bit ok;
+      bit met;
+      bit l1_target[int unsigned];
+      block_idx_t targets[$];
+      block_idx_t hot[$];
+      block_idx_t cold[$];
+      block_idx_t spread[$];
+      ime_tb_txn writes[$];
+      ime_tb_txn open[$];
+      longint unsigned meta_before;
+      longint unsigned goal;
+      longint unsigned start;
+      longint unsigned cycles;
+      logic [31:0] status;
+      int unsigned commits;
+      if (trial != 0) env.reset_engine();
+      env.begin_test(seed);
+      env.stop_loss = 8;
+      spread_blocks(spread, 0);
+      full_credit_pages(targets, hot, cold, spread, ok);
+      if (!ok) return;
+
+      // Dirty counter blocks and nodes on every level for the write-back
+      foreach (spread[i]) begin
+        while (env.host.outstanding() >= 48) @(posedge env.vif.clk);
+        env.host.write(env.line_txn(1'b1, {spread[i], 6'd4}));
+      end
+      env.wait_idle(100_000, ok);
+      if (!ok) return;
+      full_credit_load(targets, hot, cold, writes, open, l1_target, met);
+      if (!met) tb_error("the full-credit load was not reached");
+
+      commits = env.nv_store.history.size();
+      meta_before = env.mem.meta_writes;
+      goal = (trial == 0 || trial == 1) ? 0 : total * (trial - 1) / 4;
+      env.write_reg(RegCtrl, CtrlShutdown);
+      if (trial == 0) begin
+        ime_pkg::root_record_t newest;
+        expect_either_in_flight();
+        env.mem.set_stalls(pf_stall, 0);
+        wait_drain_done(400_000, ok);
+        if (!ok) return;
+        env.wait_accepted(20000, ok);
+        if (!ok) return;
+        total = env.mem.meta_writes - meta_before;
+        tb_info($sformatf("the shutdown issued %0d metadata writes", total));
+        void'(env.nv_store.newest(newest));
+        if (newest.state != ime_pkg::RecClean || newest.root != env.model.fold()) begin
+          tb_error($sformatf("record after the shutdown: %s, model root %h",
+                             ime_tb_nv::describe(newest), env.model.fold()));
+        end
+        continue;
+      end
+      if (trial > 1) begin
+        env.mem.set_stalls(pf_stall, 0);
+        start = cycle;
+        while (env.mem.meta_writes - meta_before < goal && !env.vif.drain_done &&
+               cycle - start < 400_000)
+          @(posedge env.vif.clk);
+        env.read_reg(RegStatus, status);
+        if (status[3:0] != StateShuttingDown) begin
+          tb_abort($sformatf("shutdown not in progress at %0d of %0d metadata writes, STATUS %h",
+                             env.mem.meta_writes - meta_before, total, status));
+          return;
+        end
+      end
+      drain(cycles, ok);
+      if (!ok) return;
+      tb_info($sformatf("pf_warn_n at %0d of %0d metadata writes of the shutdown: drain of %0d cycles",
+                        goal, total, cycles));
+      if (cycles > longest) begin
+        longest = cycles;
+        worst_point = goal;
+      end
+      env.wait_accepted(20000, ok);
+      if (!ok) return;
+      for (int i = commits; i < env.nv_store.history.size(); i++) begin
+        if (env.nv_store.history[i].state == ime_pkg::RecClean) begin
+          tb_error("a CLEAN record was committed after pf_warn_n fell in the shutdown");
+        end
+      end
+      check_drain_record();
+      if (test_errors != 0) return;
+    end
+    $display("MEASURED shutdown_pf_worst on test-top-%s: longest drain %0d cycles with pf_warn_n at %0d of %0d metadata writes (bound %0d)",
+             BuildName, longest, worst_point, total, Cfg.drain_bound);
+  endtask
+
+  // Host holds
+
+  // Fails the case if drain_done_o is high while an accepted write burst has no B taken
+  bit drain_watch_stop;
+
+  task watch_drain_done_after_b();
+    while (!drain_watch_stop && !test_abort) begin
+      @(negedge env.vif.clk);
+      #2;
+      if (env.vif.drain_done && (env.host.writes.size() != 0 ||
+                                 (env.host.w_current != null && env.host.w_current.addr_done))) begin
+        tb_error($sformatf("drain_done_o high while %0d accepted write bursts have no B",
+                           env.host.writes.size()));
+        break;
+      end
+    end
+  endtask
+
+  // BREADY held low from before pf_warn_n until well past the drain bound. drain_done_o may
+  // rise only once every B has been taken, and the drain stays within the bound plus the
+  // hold
+  task top_drain_bready_held();
+    bit ok;
+    line_idx_t warm[$];
+    ime_tb_txn writes[$];
+    longint unsigned cycles;
+    longint unsigned hold = Cfg.drain_bound + 1000;
+    longint unsigned released = 0;
+    longint unsigned start;
+    int unsigned waiting = 0;
+    boot_pages(0, 16, ok);
+    if (!ok) return;
+    quiet_knobs();
+    env.id_range = 64;
+    for (int b = 0; b < 16; b++) warm.push_back(line_idx_t'(64 * b + 1));
+    warm_lines(warm, 1'b0);
+
+    env.host.b_stall = 100;
+    for (int i = 0; i < 24; i++) begin
+      writes.push_back(env.line_txn(1'b1, line_idx_t'(64 * (i % 16) + 8 + i / 16)));
+      env.host.write(writes[$]);
+    end
+    for (int i = 0; i < 8; i++) env.host.read(env.line_txn(1'b0, line_idx_t'(64 * i + 30)));
+    start = cycle;
+    while (lines_in_memory(writes) < 12 && cycle - start < 4000) @(posedge env.vif.clk);
+
+    drain_watch_stop = 1'b0;
+    fork
+      watch_drain_done_after_b();
+      begin
+        env.wait_cycles(hold);
+        waiting = env.host.writes.size();
+        released = cycle;
+        env.host.b_stall = 0;
+      end
+    join_none
+    drain(cycles, ok, hold);
+    drain_watch_stop = 1'b1;
+    if (!ok) return;
+    if (waiting == 0) tb_error("no write burst waited for its B when BREADY was released");
+    if (released == 0 || released >= cycle) begin
+      tb_error($sformatf("drain_done_o rose %0d cycles into a %0d-cycle hold of BREADY", cycles,
+                         hold));
+    end
+    $display("MEASURED drain_bready_held on test-top-%s: drain_done %0d cycles after pf_warn_n, BREADY held %0d, %0d bursts waiting, %0d cycles from the last B to drain_done",
+             BuildName, cycles, hold, waiting, cycle - env.host.last_write);
+    env.wait_accepted(20000, ok);
+    if (!ok) return;
+    foreach (writes[i]) check_drain_outcome(writes[i], "write whose B was held");
+    check_drain_record();
+  endtask
+
+  // A one-line full write whose W beats are held back from AW across pf_warn_n. With N = 1
+  // every increment persists its counter block at once, so the stored block shows whether
+  // the line took its increment before the beats came. A line that did completes with OKAY
+  // once its beats arrive, and one that did not gets SLVERR and stays out of memory. Either
+  // way drain_done_o waits for the beats and the B.
+  task top_drain_w_held();
+    int unsigned rounds = BeatsPerLine > 1 ? 2 : 1;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      bit ok;
+      bit incremented;
+      line_idx_t warm[$];
+      ime_tb_txn others[$];
+      ime_tb_txn held;
+      line_idx_t line = 64 * 3 + 9;
+      block_idx_t block = 3;
+      line_t stored;
+      ime_pkg::ctr_block_t stored_block;
+      tag_t user;
+      longint unsigned cycles;
+      longint unsigned hold = Cfg.drain_bound + 1000;
+      longint unsigned start;
+      longint unsigned released = 0;
+      int unsigned sent;
+      if (round != 0) begin
+        env.reset_engine();
+        env.begin_test(env.rng.next64());
+      end
+      env.stop_loss = 1;
+      boot_pages(0, 16, ok);
+      if (!ok) return;
+      quiet_knobs();
+      env.id_range = 64;
+      for (int b = 0; b < 16; b++) warm.push_back(line_idx_t'(64 * b + 1));
+      warm_lines(warm, 1'b0);
+
+      for (int i = 0; i < 12; i++) begin
+        others.push_back(env.line_txn(1'b1, line_idx_t'(64 * (4 + i % 12) + 8 + i / 12)));
+        env.host.write(others[$]);
+      end
+      held = env.line_txn(1'b1, line);
+      held.w_hold_at = round == 0 ? 0 : 32'(env.rng.range(1, BeatsPerLine - 1));
+      env.host.write(held);
+      start = cycle;
+      while (!(held.addr_done && held.w_sent == held.w_hold_at) && cycle - start < 4000)
+        @(posedge env.vif.clk);
+      env.wait_cycles(600);
+      if (!env.mem.idle() || !held.addr_done) env.wait_cycles(400);
+      void'(env.store.read(node_addr(0, 64'(block)), stored, user));
+      stored_block = ime_pkg::ctr_block_t'(stored);
+      incremented = stored_block.minor[9] == env.model.ctr[block].minor[9] + 1;
+      sent = held.w_sent;
+      tb_info($sformatf("line %h accepted with %0d of %0d W beats, increment %s before pf_warn_n",
+                        line, sent, held.beats(), choose(incremented, "persisted", "not seen")));
+
+      drain_watch_stop = 1'b0;
+      fork
+        watch_drain_done_after_b();
+        begin
+          env.wait_cycles(hold);
+          released = cycle;
+          held.w_hold_at = held.beats();
+        end
+      join_none
+      drain(cycles, ok, hold);
+      drain_watch_stop = 1'b1;
+      if (!ok) return;
+      if (released == 0 || released >= cycle) begin
+        tb_error($sformatf("drain_done_o rose %0d cycles into a %0d-cycle hold of W", cycles,
+                           hold));
+      end
+      $display("MEASURED drain_w_held on test-top-%s: %0d of %0d W beats before the hold, drain_done %0d cycles after pf_warn_n, W held %0d, %0d cycles from the last B to drain_done",
+               BuildName, sent, held.beats(), cycles, hold, cycle - env.host.last_write);
+      env.wait_accepted(20000, ok);
+      if (!ok) return;
+      if (incremented) begin
+        if (held.bresp != ime_pkg::AxiOkay || !held.run_write[0].matched) begin
+          tb_error($sformatf("line with its increment: BRESP %s, %s memory", resp_name(held.bresp),
+                             choose(held.run_write[0].matched, "in", "not in")));
+        end
+      end else begin
+        expect_refused_line(held, 0, "line waiting for W data without an increment");
+      end
+      foreach (others[i]) check_drain_outcome(others[i], "write in flight");
+      check_drain_record();
+      if (test_errors != 0) return;
+    end
+  endtask
+
+  // Boot after a locked drain
+
+  // A lock with traffic in flight, pf_warn_n soon after it, a power cut at drain_done and a
+  // boot. A tag flipped on the bus only leaves a CLOSED record, and the boot recovers. A
+  // line still bad in memory leaves one too, and recovery then fails on that line. A node
+  // fault commits nothing, so the OPEN record stays and the boot locks on it.
+  task top_boot_after_locked_drain();
+    for (int unsigned kind = 0; kind < 3; kind++) begin
+      bit ok;
+      if (kind != 0) begin
+        env.reset_engine();
+        env.begin_test(env.rng.next64());
+      end
+      locked_drain_boot(kind, ok);
+      if (!ok || test_errors != 0) return;
+    end
+  endtask
+
+  task locked_drain_boot(int unsigned kind, output bit ok);
+    bit node = kind == 2;
+    line_idx_t bad;
+    block_idx_t block = 200;
+    ime_tb_txn txn;
+    ime_tb_txn writes[$];
+    ime_pkg::root_record_t newest;
+    longint unsigned cycles;
+    longint unsigned start;
+    int unsigned commits;
+    string label = choose(kind == 0, "transient tag fault",
+                          choose(kind == 1, "line bad in memory", "node fault"));
+
+    // No idle commit, so the record stays OPEN from the first write on
+    env.idle_cycles = 200_000;
+    if (node) begin
+      boot_pages(0, 256, ok);
+      bad = {block, 6'd0};
+    end else begin
+      env.region_log2 = 16;
+      boot_pages(0, 16, ok);
+      bad = line_idx_t'(64 * 5 + 17);
+    end
+    if (!ok) return;
+    random_traffic(0, 1024, 30, 80, 10, 16, ok);
+    if (!ok) return;
+    if (!node) read_line(bad, txn);
+
+    case (kind)
+      0: env.mem.flip_tag_once[mem_line_t'(bad)] = 1'b1;
+      1: env.store.flip_data_bit(mem_line_t'(bad), int'(env.rng.below(512)));
+      default: tamper_node(1, block);
+    endcase
+    env.model.line_expect[bad] = ime_pkg::AxiSlverr;
+    env.model.mode = ExpectEither;
+    env.model.skip_limit = 64;
+    env.id_range = 32;
+    for (int i = 0; i < 24; i++) begin
+      line_idx_t line = line_idx_t'(env.rng.below(1024));
+      if (i == 8) env.host.read(env.line_txn(1'b0, bad));
+      if (line == bad) continue;
+      if (env.rng.chance(70)) begin
+        writes.push_back(env.line_txn(1'b1, line));
+        env.host.write(writes[$]);
+      end else begin
+        env.host.read(env.line_txn(1'b0, line));
+      end
+    end
+    start = cycle;
+    while (!env.vif.irq && cycle - start < 20000) @(posedge env.vif.clk);
+    if (node) env.expect_fault(ime_pkg::FaultNode, 1, 40'(block >> 3));
+    else env.expect_fault(ime_pkg::FaultDataTag, 0, 40'(bad));
+    commits = env.nv_store.history.size();
+
+    env.wait_cycles(env.rng.below(40));
+    drain(cycles, ok);
+    if (!ok) return;
+    env.wait_accepted(20000, ok);
+    if (!ok) return;
+    foreach (writes[i]) check_drain_outcome(writes[i], $sformatf("write around a %s", label));
+    void'(env.nv_store.newest(newest));
+    if (node) begin
+      if (env.nv_store.history.size() != commits || newest.state != ime_pkg::RecOpen) begin
+        tb_error($sformatf("drain after a node fault left %s, expected the OPEN record untouched",
+                           ime_tb_nv::describe(newest)));
+      end
+    end else if (newest.state != ime_pkg::RecClosed || newest.root != env.model.fold()) begin
+      tb_error($sformatf("drain after a %s left %s, model root %h", label,
+                         ime_tb_nv::describe(newest), env.model.fold()));
+    end
+    if (test_errors != 0) return;
+
+    env.idle_cycles = 256;
+    power_cycle();
+    env.model.line_expect.delete();
+    case (kind)
+      0: begin
+        boot_recover("boot after a drain locked by a transient tag fault", ok);
+        if (!ok) return;
+        recovered_traffic();
+      end
+      1: expect_recovery_fault(ime_pkg::FaultRecovery, 0, 40'(bad),
+                               "boot after a drain locked by a bad line");
+      default: start_expect_open_lock("boot after a drain locked by a node fault");
+    endcase
+    ok = test_errors == 0;
+  endtask
