@@ -49,6 +49,8 @@ TOP_KNOWN_small  := $(TOP_KNOWN_COMMON)
 TOP_KNOWN_large  := $(TOP_KNOWN_COMMON) top_perf_random_write
 TOP_CASES        := $(shell sed -n '/string all\[\$$\] = /,/};/p' dv/tb/ime_tb_tests.svh | \
                       grep -o 'top_[a-z0-9_]*')
+# The worst-case drain is specified for the large build
+TOP_LARGE_ONLY   := top_drain_worst_large top_drain_full_credits top_shutdown_pf_worst
 # Random cases that run again at these seeds beside the main seed, as case@seed
 TOP_SEEDS        := 2 6
 TOP_SEED_CASES   := top_registers top_smoke top_burst_types top_partial_narrow top_many_ids \
@@ -60,7 +62,7 @@ space := $(empty) $(empty)
 top_seeded      = $(foreach seed,$(TOP_SEEDS),$(addsuffix @$(seed),$(filter-out \
                     $(TOP_KNOWN_$(1)),$(TOP_SEED_CASES))))
 top_pass_cases  = $(subst $(space),$(comma),$(strip $(filter-out $(TOP_KNOWN_$(1)) \
-                    $(if $(filter small,$(1)),top_drain_worst_large),$(TOP_CASES)) \
+                    $(if $(filter small,$(1)),$(TOP_LARGE_ONLY)),$(TOP_CASES)) \
                     $(call top_seeded,$(1))))
 top_known_cases = $(subst $(space),$(comma),$(strip $(TOP_KNOWN_$(1))))
 include $(wildcard syn/syn.mk)

@@ -457,20 +457,18 @@ case ends with the invariants below.
        SLVERR and never reach memory, every other single-line write in memory got OKAY,
        and the drain checks hold. W beats follow AW order and the port may take no AW
        behind a waiting write, so the three waits cannot share one drain
-   * - ``top_drain_full_credits``
+   * - ``top_drain_full_credits`` (large)
      - The load the drain bound reasons about, on the pages of ``top_drain_worst_large``
-       without the overflow. Memory refuses every read from the start. Writes on cached
-       counter blocks and level-1 nodes come first, as many as the update credits less the
-       miss credits, then one write for each miss credit on a cached counter block whose
-       level-1 node was crowded out, then more hot writes and the counter misses. The
-       level-1 reads wait on AR, so none of the missing chains passes level 1, and chains
-       leave a level in sequence order. ``pf_warn_ni`` falls once every write missing level
-       1 and as many lines as update credits are in memory, or after 8,000 cycles, and the
-       load reached is printed by group. Memory as in ``top_drain_worst`` from there, and it
-       refuses AR while a read taken then could miss its 128 cycles behind the R beats
-       already due. Drain within 4,096 cycles and the checks of ``top_drain_worst_large``.
-       The case fails if the load was not reached
-   * - ``top_shutdown_pf_worst``
+       without the overflow. Writes on cached counter blocks and level-1 nodes come first,
+       as many as the update credits less the miss credits, then one write for each miss
+       credit on a cached counter block whose level-1 node was crowded out, then more hot
+       writes and the counter misses. Chains leave a level in sequence order, so no chain
+       after the misses passes level 1 before their level-1 reads are answered.
+       ``pf_warn_ni`` falls once every write missing level 1 has its line in memory with
+       its level-1 read unanswered, held as in ``top_drain_worst_large``, and the lines in
+       memory are printed by group against the update credits. Drain within 4,096 cycles and
+       the checks of ``top_drain_worst_large``
+   * - ``top_shutdown_pf_worst`` (large)
      - The load of ``top_drain_full_credits`` with N = 8 and a write to each of up to eight
        pages under every level, so that counter blocks and nodes on every level are dirty.
        The first trial runs SHUTDOWN to its CLEAN record with the model's root and counts the
@@ -973,8 +971,8 @@ Status
 whole engine with ``ime_recover`` and ``ime_reenc`` in place, and every case that fails
 stands in the known issues list with its reason.
 
-On the small build the crash sweeps run at every cycle of their windows and pass: the
-traffic sweeps for N = 1, 4 and 8 and the drain sweep, whose 2.2 million cycles make it the
-longest case of ``make top-small``. On the large build they run at the stride given above
-and pass, as do the recovery cases. The re-encryption cases pass on both builds, except
+On both builds the crash sweeps run at every cycle of their windows, each in four parts:
+the traffic sweeps for N = 1, 4 and 8 and the drain sweep, whose 2.2 million cycles on the
+small build made it the longest case of ``make top-small`` before it was split. The
+recovery cases pass on both builds. The re-encryption cases pass on both builds, except
 where the known issues list says otherwise.

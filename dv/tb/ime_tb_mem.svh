@@ -71,13 +71,6 @@ class ime_tb_mem;
   bit track_reads;
   longint unsigned first_read[mem_line_t];
   int unsigned reads_open[mem_line_t];
-  // Reads offered on AR and refused, with the cycle of the first offer, once track_reads is set
-  longint unsigned read_offered[mem_line_t];
-  // With a deadline set, AR is refused while a read taken now might not have its last beat
-  // within that many cycles, because the R beats already booked would hold it back. This is
-  // a memory that keeps its promised latency against a burst of reads on a narrow bus.
-  int unsigned read_deadline;
-  longint unsigned r_booked;
   longint unsigned track_from;
   longint unsigned worst_response;
   longint unsigned untracked_done;
@@ -127,7 +120,6 @@ class ime_tb_mem;
     b_current = null;
     r_current = null;
     r_offered = 1'b0;
-    r_booked = 0;
     data_writes_out.delete();
     data_reads_out.delete();
     meta_write_id.delete();
@@ -211,15 +203,6 @@ class ime_tb_mem;
     end
   endtask
 
-  function longint unsigned read_start();
-    longint unsigned start = cycle + 1 + latency + jitter;
-    return r_booked > start ? r_booked : start;
-  endfunction
-
-  function bit read_in_time();
-    return read_deadline == 0 || read_start() + BeatsPerLine <= cycle + 1 + read_deadline;
-  endfunction
-
   // Oldest response of its ID that is due, picked at random across IDs
   function ime_tb_mem_rsp pick(ref ime_tb_mem_rsp list[$]);
     int candidates[$];
@@ -250,7 +233,7 @@ class ime_tb_mem;
     end
     rsp.aw_ready = !rng.chance(aw_stall);
     rsp.w_ready  = !rng.chance(w_stall);
-    rsp.ar_ready = !rng.chance(ar_stall) && read_in_time();
+    rsp.ar_ready = !rng.chance(ar_stall);
 
     if (b_current == null && !rng.chance(b_gap)) b_current = pick(b_list);
     rsp.b_valid = b_current != null;
@@ -277,11 +260,7 @@ class ime_tb_mem;
 
     if (req.aw_valid && !rsp.aw_ready) ime_tb_cover::hit("mem_aw_stalled");
     if (req.w_valid && !rsp.w_ready) ime_tb_cover::hit("mem_w_stalled");
-    if (req.ar_valid && !rsp.ar_ready) begin
-      ime_tb_cover::hit("mem_ar_stalled");
-      if (track_reads && !read_offered.exists(mem_line_t'(req.ar.addr >> 6)))
-        read_offered[mem_line_t'(req.ar.addr >> 6)] = cycle;
-    end
+    if (req.ar_valid && !rsp.ar_ready) ime_tb_cover::hit("mem_ar_stalled");
     // The engine takes every R beat and B response in the cycle memory offers it
     if (rsp.r_valid && !req.r_ready) tb_error("memory R beat offered and RREADY low");
     if (rsp.b_valid && !req.b_ready) tb_error("memory B offered and BREADY low");
@@ -457,7 +436,6 @@ class ime_tb_mem;
       end
       data_reads_out[addr]++;
     end
-    if (read_deadline != 0) r_booked = read_start() + BeatsPerLine;
     entry.write = 1'b0;
     entry.issued = cycle;
     entry.id = ax.id;

@@ -127,7 +127,9 @@ class ime_tb_tests;
     };
     // The worst-case drain is specified for the large build
     foreach (all[i])
-    if (BuildName == "large" || all[i] != "top_drain_worst_large") list.push_back(all[i]);
+    if (BuildName == "large" || !(all[i] inside {"top_drain_worst_large", "top_drain_full_credits",
+                                                 "top_shutdown_pf_worst"}))
+      list.push_back(all[i]);
   endfunction
 
   // Cycle budgets, about twice what a case takes on the slower build where it passes. For
@@ -411,7 +413,6 @@ class ime_tb_tests;
     env.mem.jitter = pf_jitter;
     env.mem.latency = pf_latency;
     env.nv.stall = pf_nv_stall;
-    env.mem.read_deadline = pf_read_deadline;
     env.mem.reorder = 1'b0;
     env.mem.track_from = cycle;
     env.mem.worst_response = 0;

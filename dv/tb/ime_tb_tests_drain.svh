@@ -8,7 +8,6 @@
   int unsigned pf_jitter = 0;
   int unsigned pf_stall = 0;
   int unsigned pf_nv_stall = 20;
-  int unsigned pf_read_deadline = 0;
 
   function void drain_knobs_default();
     drain_longest = 0;
@@ -17,7 +16,6 @@
     pf_jitter = 0;
     pf_stall = 0;
     pf_nv_stall = 20;
-    pf_read_deadline = 0;
   endfunction
 
   function void note_drain(longint unsigned cycles);
