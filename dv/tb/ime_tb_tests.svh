@@ -193,6 +193,10 @@ class ime_tb_tests;
     known = 1'b1;
     drain_knobs_default();
     if (sweep_part_of(name, base, part, parts)) begin
+      logic [63:0] seed = 64'h1e5b_3e60;
+      // Every part sweeps the trials of the whole case, so it starts from that case's seed
+      void'($value$plusargs("seed=%d", seed));
+      env.begin_test(seed ^ name_hash(base));
       case (base)
         "top_sweep_pf_traffic_n1": top_sweep_pf_traffic(1, part, parts);
         "top_sweep_pf_traffic_n4": top_sweep_pf_traffic(4, part, parts);
@@ -311,6 +315,13 @@ class ime_tb_tests;
   endtask
 
   // Helpers
+
+  // The hash tb_top gives each case's stream, so a sweep part can take its whole case's seed
+  static function logic [63:0] name_hash(string name);
+    logic [63:0] hash = 64'hcbf2_9ce4_8422_2325;
+    for (int i = 0; i < name.len(); i++) hash = (hash ^ 64'(name[i])) * 64'h0000_0100_0000_01b3;
+    return hash;
+  endfunction
 
   task boot_pages(block_idx_t first, int unsigned count, output bit ok);
     env.build_pages(first, count);
