@@ -1029,7 +1029,9 @@ once every miss credit is held by a chain that missed level 1. The first two mea
 and 2,101 cycles on the large build and 1,227 and 1,848 on the small one, and the third
 3,795 and 1,038 (``make top-large`` and ``make top-small``). None of them has every
 update credit live beside every miss credit held, so the worst case itself has not been
-measured.
+measured. ``top_drain_full_credits`` tries to build that load from the ports and has not
+reached it. With every other update credit in use first, the level-1 reads of the writes
+missing level 1 were answered before the last of those writes reached memory.
 
 In the other states a falling ``pf_warn_ni`` ends as follows, within the same bound:
 
