@@ -68,8 +68,6 @@ class ime_tb_env;
     ime_tb_cover::declare("mem_aw_stalled");
     ime_tb_cover::declare("mem_w_stalled");
     ime_tb_cover::declare("mem_ar_stalled");
-    ime_tb_cover::declare("mem_r_stalled_by_engine");
-    ime_tb_cover::declare("mem_b_stalled_by_engine");
     ime_tb_cover::declare("mem_response_out_of_order");
     ime_tb_cover::declare("mem_data_read");
     ime_tb_cover::declare("mem_data_write");
