@@ -3,8 +3,9 @@
 // Requests from the pad, re-encryption, recovery and hash ports meet in a weighted arbiter
 // that grants one job a cycle into a short issue queue. The queue spreads Single, Ctr5 and
 // the first pass of Cmac jobs over Cfg.aes_pipes round pipelines, and returning CMAC passes
-// take their pipeline back first. Results go straight to the port that asked, with no
-// backpressure and in any order across requests.
+// take their pipeline back first. During a power-fail drain re-encryption wins two grants in
+// three while it asks. Results go straight to the port that asked, with no backpressure and
+// in any order across requests.
 module ime_aes
   import ime_pkg::*;
 #(
@@ -18,6 +19,8 @@ module ime_aes
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
+    // Power-fail drain in progress
+    input  logic                        drain_i,
     // Key load, key byte 0 in bits [255:248]
     input  logic                        key_valid_i,
     input  key_sel_e                    key_sel_i,
@@ -70,7 +73,9 @@ module ime_aes
   localparam int unsigned IndexWidth = 3;
   localparam int unsigned ChildWidth = LineWidth;
   // Jobs looked at per dispatch, enough for CMAC first passes and Ctr5 jobs to fill 4 pipelines
-  localparam int unsigned IssueWindow = (Pipes > 1) ? 4 : 2;
+  localparam int unsigned IssueWindow = (Pipes > 1) ? 4 : 1;
+  // Re-encryption grants in a row before another class may win, during a drain
+  localparam int unsigned DrainReencRun = 2;
   localparam int unsigned CounterWidth = 32;
   localparam logic [IndexWidth-1:0] CmacLastPass = IndexWidth'(4);
   localparam aes_class_e PadClass[PadPorts] = '{
@@ -111,10 +116,12 @@ module ime_aes
   // Keys
   logic [NumKeys-1:0] key_loaded;
   logic [NumKeys-1:0] key_quiet;
-  logic [NumKeys-1:0] zero_req;
-  logic [NumKeys-1:0] zero_ack;
-  logic [NumKeys-1:0] zero_done;
-  logic [NumKeys-1:0][BlockWidth-1:0] zero_block;
+  logic zero_req;
+  key_sel_e zero_key;
+  logic zero_ack;
+  logic zero_done;
+  key_sel_e zero_done_key;
+  logic [BlockWidth-1:0] zero_block;
   logic [NumKeys-1:0][BlockWidth-1:0] zero_enc;
   // The tree key's E(0) pulse has no user, K1 is taken from the stored value
   /* verilator lint_off UNUSEDSIGNAL */
@@ -141,6 +148,14 @@ module ime_aes
   logic class_req_hash;
   logic accept;
   logic class_ack;
+  logic arb_ack;
+  logic reenc_first;
+  logic [1:0] reenc_run_q;
+  logic [AesClasses-1:0] arb_gnt;
+  logic [ClassIdxWidth-1:0] arb_idx;
+  logic [PadPorts-1:0] pad_pick;
+  logic [NumHashPorts-1:0] hash_pick;
+  logic recover_header;
   aes_kind_e win_kind;
   key_sel_e win_key;
   logic [AesTagWidth-1:0] win_tag;
@@ -184,24 +199,27 @@ module ime_aes
     return {value[BlockWidth-2:0], 1'b0} ^ (value[BlockWidth-1] ? BlockWidth'(8'h87) : '0);
   endfunction
 
-  // Key store
-  for (genvar k = 0; k < NumKeys; k++) begin : g_key
-    ime_aes_keyexp u_keyexp (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .load_i          (key_valid_i && (key_sel_i == key_sel_e'(k))),
-        .key_i           (key_i),
-        .quiet_i         (key_quiet[k]),
-        .zero_req_o      (zero_req[k]),
-        .zero_ack_i      (zero_ack[k]),
-        .zero_done_i     (zero_done[k]),
-        .zero_block_i    (zero_block[k]),
-        .loaded_o        (key_loaded[k]),
-        .round_keys_o    (round_keys[k]),
-        .zero_enc_o      (zero_enc[k]),
-        .zero_enc_valid_o(zero_enc_valid[k])
-    );
+  // Key schedule and round keys
+  ime_aes_keyexp u_keyexp (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .load_i          (key_valid_i),
+      .load_sel_i      (key_sel_i),
+      .key_i           (key_i),
+      .quiet_i         (key_quiet),
+      .zero_req_o      (zero_req),
+      .zero_key_o      (zero_key),
+      .zero_ack_i      (zero_ack),
+      .zero_done_i     (zero_done),
+      .zero_done_key_i (zero_done_key),
+      .zero_block_i    (zero_block),
+      .loaded_o        (key_loaded),
+      .round_keys_o    (round_keys),
+      .zero_enc_o      (zero_enc),
+      .zero_enc_valid_o(zero_enc_valid)
+  );
 
+  for (genvar k = 0; k < NumKeys; k++) begin : g_key
     assign subkey[k] = double_block(zero_enc[k]);
 
     always_comb begin
@@ -249,11 +267,34 @@ module ime_aes
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (class_req),
-      .ack_i    (class_ack),
-      .gnt_o    (class_gnt),
-      .gnt_idx_o(class_idx),
+      .ack_i    (arb_ack),
+      .gnt_o    (arb_gnt),
+      .gnt_idx_o(arb_idx),
       .valid_o  (class_valid)
   );
+
+  // The drain bound gives one page of re-encryption a fixed time, which a weight of one in
+  // fifteen cannot meet on one pipeline, so during a drain re-encryption goes first until it
+  // has won DrainReencRun grants in a row, and then yields one grant to the weighted choice.
+  assign reenc_first = drain_i && class_req[AesClassReenc]
+                       && (reenc_run_q < 2'(DrainReencRun));
+  assign class_gnt = reenc_first ? AesClasses'(1 << AesClassReenc) : arb_gnt;
+  assign class_idx = reenc_first ? ClassIdxWidth'(AesClassReenc) : arb_idx;
+  assign arb_ack = class_ack && !reenc_first;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reenc_run_q <= '0;
+    end else if (!drain_i) begin
+      reenc_run_q <= '0;
+    end else if (class_ack) begin
+      if (class_gnt[AesClassReenc]) begin
+        if (reenc_run_q < 2'(DrainReencRun)) reenc_run_q <= reenc_run_q + 1'b1;
+      end else begin
+        reenc_run_q <= '0;
+      end
+    end
+  end
 
   ime_rr_arb #(
       .N(NumHashPorts)
@@ -269,10 +310,9 @@ module ime_aes
 
   assign class_req_hash = hash_arb_valid;
 
-  // The key setup pass goes ahead of any port, data key first
-  assign zero_ack[KeyData] = issue_ready && zero_req[KeyData];
-  assign zero_ack[KeyTree] = issue_ready && zero_req[KeyTree] && !zero_req[KeyData];
-  assign zero_push = |zero_ack;
+  // The key setup pass goes ahead of any port
+  assign zero_ack  = issue_ready && zero_req;
+  assign zero_push = zero_ack;
 
   assign accept = issue_ready && !zero_push;
   assign class_ack = class_valid && accept;
@@ -287,28 +327,38 @@ module ime_aes
   assign recover_ready_o = pad_ready[3];
   assign hash_ready_o = (accept && class_gnt[AesClassHash]) ? hash_gnt : '0;
 
-  // Granted job
+  // Granted job, an AND-OR of the one-hot grant over the ports. Hash ports carry only Cmac
+  // and the pad and re-encryption ports never do, so only the recovery port chooses between
+  // a header and a plain block.
   always_comb begin
-    // Hash ports carry only Cmac and the pad and re-encryption ports never do, so only the
-    // recovery port chooses between a header and a plain block
-    win_kind  = hash_req_i[hash_idx].kind;
-    win_key   = hash_req_i[hash_idx].key;
-    win_tag   = hash_req_i[hash_idx].tag;
-    win_block = hash_req_i[hash_idx].msg[CmacMsgWidth-1-:BlockWidth];
-    win_child = hash_req_i[hash_idx].msg[ChildWidth-1:0];
+    for (int i = 0; i < PadPorts; i++) pad_pick[i] = class_gnt[PadClass[i]];
+    hash_pick = class_gnt[AesClassHash] ? hash_gnt : '0;
+    recover_header = (recover_req_i.kind == AesCmac);
+
+    win_kind  = aes_kind_e'('0);
+    win_key   = key_sel_e'('0);
+    win_tag   = '0;
+    win_block = '0;
+    win_child = '0;
     for (int i = 0; i < PadPorts; i++) begin
-      if (class_gnt[PadClass[i]]) begin
-        win_kind  = pad_req[i].kind;
-        win_key   = pad_req[i].key;
-        win_tag   = pad_req[i].tag;
-        win_block = pad_req[i].msg[BlockWidth-1:0];
+      win_kind = aes_kind_e'(win_kind | ({$bits(aes_kind_e){pad_pick[i]}} & pad_req[i].kind));
+      win_key = key_sel_e'(win_key | (pad_pick[i] & pad_req[i].key));
+      win_tag |= {AesTagWidth{pad_pick[i]}} & pad_req[i].tag;
+      if (i != PadPorts - 1) begin
+        win_block |= {BlockWidth{pad_pick[i]}} & pad_req[i].msg[BlockWidth-1:0];
       end
     end
-    if (class_gnt[AesClassRecover]) begin
-      win_child = recover_req_i.msg[ChildWidth-1:0];
-      if (recover_req_i.kind == AesCmac) begin
-        win_block = recover_req_i.msg[CmacMsgWidth-1-:BlockWidth];
-      end
+    win_block |= {BlockWidth{pad_pick[PadPorts-1] && !recover_header}}
+                 & recover_req_i.msg[BlockWidth-1:0];
+    win_block |= {BlockWidth{pad_pick[PadPorts-1] && recover_header}}
+                 & recover_req_i.msg[CmacMsgWidth-1-:BlockWidth];
+    win_child |= {ChildWidth{pad_pick[PadPorts-1]}} & recover_req_i.msg[ChildWidth-1:0];
+    for (int h = 0; h < NumHashPorts; h++) begin
+      win_kind = aes_kind_e'(win_kind | ({$bits(aes_kind_e){hash_pick[h]}} & hash_req_i[h].kind));
+      win_key = key_sel_e'(win_key | (hash_pick[h] & hash_req_i[h].key));
+      win_tag |= {AesTagWidth{hash_pick[h]}} & hash_req_i[h].tag;
+      win_block |= {BlockWidth{hash_pick[h]}} & hash_req_i[h].msg[CmacMsgWidth-1-:BlockWidth];
+      win_child |= {ChildWidth{hash_pick[h]}} & hash_req_i[h].msg[ChildWidth-1:0];
     end
 
     win_job.internal = 1'b0;
@@ -324,7 +374,7 @@ module ime_aes
     zero_job = '0;
     zero_job.internal = 1'b1;
     zero_job.kind = AesSingle;
-    zero_job.key = zero_ack[KeyData] ? KeyData : KeyTree;
+    zero_job.key = zero_key;
   end
 
   assign push = zero_push || class_ack;
@@ -451,14 +501,16 @@ module ime_aes
     end
   end
 
-  // Key setup passes
+  // Key setup passes, at most one in flight
   always_comb begin
-    zero_done  = '0;
-    zero_block = '0;
+    zero_done     = 1'b0;
+    zero_done_key = KeyData;
+    zero_block    = '0;
     for (int p = 0; p < Pipes; p++) begin
       if (out_valid[p] && out_ctx[p].internal) begin
-        zero_done[out_key[p]]  = 1'b1;
-        zero_block[out_key[p]] = out_block[p];
+        zero_done     = 1'b1;
+        zero_done_key = out_key[p];
+        zero_block    = out_block[p];
       end
     end
   end
@@ -512,6 +564,12 @@ module ime_aes
       {pad_ready, hash_ready_o, zero_push}
   ))
   else $error("ime_aes more than one job granted in a cycle");
+
+  drain_reenc_share :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drain_i && class_req[AesClassReenc] && reenc_run_q < 2'(DrainReencRun) && class_ack
+      |-> class_gnt[AesClassReenc])
+  else $error("ime_aes re-encryption lost a grant it is owed during a drain");
 
   reentry_and_issue_disjoint :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (reentry_valid & issue_valid) == '0)

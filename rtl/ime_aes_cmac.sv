@@ -1,7 +1,7 @@
 // CMAC sequencer, slot store and chaining of the five passes
 
 // A hash job takes a slot in the bank of one pipeline when it is granted, and the four child
-// blocks go into that bank. Every pass re-enters the same pipeline in the cycle after it
+// blocks go into that bank in the next cycle, from a register. Every pass re-enters the same pipeline in the cycle after it
 // leaves, ahead of any new block, so the chaining value never needs storing and a job ends
 // exactly five pipeline trips after its first pass. The message block for the next pass is
 // read one stage before the pass leaves.
@@ -46,6 +46,9 @@ module ime_aes_cmac #(
   logic [Pipes-1:0][ChildWidth-1:0] read_data;
   logic [Pipes-1:0] leaving;
   logic [ChildWidth-1:0] child_blocks;
+  logic [Pipes-1:0] write_q;
+  logic [SlotIdxWidth-1:0] write_slot_q;
+  logic [ChildWidth-1:0] write_data_q;
 
   // Child in block order, block k at bits [128k +: 128]
   for (genvar k = 0; k < ChildBlocks; k++) begin : g_child
@@ -86,6 +89,20 @@ module ime_aes_cmac #(
     end
   end
 
+  // Store writes leave from flops, the first pass reads its slot at least 14 cycles later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= '0;
+    end else begin
+      write_q <= alloc_i ? bank_gnt : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    write_slot_q <= alloc_slot_o;
+    write_data_q <= child_blocks;
+  end
+
   // Slot store, one bank per pipeline
   for (genvar p = 0; p < Pipes; p++) begin : g_bank
     assign read_en[p] = ahead_valid_i[p] && !ahead_ctx_i[p].internal
@@ -97,9 +114,9 @@ module ime_aes_cmac #(
         .Width(ChildWidth)
     ) u_store (
         .clk_i  (clk_i),
-        .we_i   (alloc_i && bank_gnt[p]),
-        .waddr_i(alloc_slot_o),
-        .wdata_i(child_blocks),
+        .we_i   (write_q[p]),
+        .waddr_i(write_slot_q),
+        .wdata_i(write_data_q),
         .re_i   (read_en[p]),
         .raddr_i(ahead_ctx_i[p].slot),
         .rdata_o(read_data[p])

@@ -803,6 +803,7 @@ module ime_top
   ) u_aes (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
+      .drain_i            (pf_seen_q),
       .key_valid_i        (aes_key.valid),
       .key_sel_i          (aes_key.sel),
       .key_i              (aes_key.key),

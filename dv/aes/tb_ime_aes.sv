@@ -18,6 +18,15 @@ module tb_ime_aes;
   localparam int unsigned WeightSum = 15;
   localparam longint WatchdogCycles = 300000;
   localparam int unsigned MaxMessages = 20;
+  localparam int unsigned Rounds = 14;
+
+  // A page is 64 lines of two five-block jobs. The drain bound gives it 1,024 cycles (large)
+  // or 1,536 (small), of which the first read and the last write with its B take up to 128
+  // cycles each at the memory and about 32 more in the engine. The page's AES work must fit
+  // in the rest while every class asks.
+  localparam int unsigned PageJobs = 128;
+  localparam int unsigned PageAllowance = Small ? 1536 : 1024;
+  localparam int unsigned PageAesBudget = PageAllowance - 2 * 128 - 32;
 
   // Port numbers in this bench, hash port h is HashPort0 + h
   localparam int PortRead = 0;
@@ -58,6 +67,7 @@ module tb_ime_aes;
 
   logic clk;
   logic rst_ni;
+  logic draining;
 
   // DUT ports
   logic key_valid;
@@ -85,6 +95,7 @@ module tb_ime_aes;
   logic [127:0] vec_ctr[KeySets][NumKeys][VecCount][5];
   logic [639:0] vec_msg[KeySets][NumKeys][VecCount];
   logic [127:0] vec_mac[KeySets][NumKeys][VecCount];
+  logic [Rounds:0][127:0] vec_rounds[KeySets][NumKeys];
 
   // Bench state
   spec_t port_q[NumPorts][$];
@@ -119,6 +130,8 @@ module tb_ime_aes;
   longint latency_min[3];
   longint latency_max[3];
   longint last_accept;
+  longint reenc_done_cycle;
+  longint grants_while_reenc[NumPorts];
 
   string vec_dir;
 
@@ -148,6 +161,7 @@ module tb_ime_aes;
   ) dut (
       .clk_i              (clk),
       .rst_ni             (rst_ni),
+      .drain_i            (draining),
       .key_valid_i        (key_valid),
       .key_sel_i          (key_sel),
       .key_i              (key),
@@ -212,6 +226,7 @@ module tb_ime_aes;
     logic [127:0] tmp128[VecCount];
     logic [95:0] tmp96[VecCount];
     logic [639:0] tmp640[VecCount];
+    logic [1919:0] tmp1920[1];
     string base;
     string path;
     for (int s = 0; s < KeySets; s++) begin
@@ -251,6 +266,11 @@ module tb_ime_aes;
         require_file(path);
         $readmemh(path, tmp128);
         vec_mac[s][r] = tmp128;
+        // Round key 0 comes first in the file
+        path = {base, "_schedule_rounds.hex"};
+        require_file(path);
+        $readmemh(path, tmp1920);
+        for (int k = 0; k <= Rounds; k++) vec_rounds[s][r][k] = tmp1920[0][1919-128*k-:128];
         // The key must be the same in every file of a set
         path = {base, "_gcm_key.hex"};
         require_file(path);
@@ -391,6 +411,7 @@ module tb_ime_aes;
       if (latency > latency_max[entry.kind]) latency_max[entry.kind] = latency;
       passed++;
       last_done_port = port;
+      if (port == PortReenc) reenc_done_cycle = cycle;
       if (longint'(entry.seq) < done_max_seq) inversions++;
       else done_max_seq = longint'(entry.seq);
       scoreboard.delete(id);
@@ -437,7 +458,10 @@ module tb_ime_aes;
         end
       end else begin
         for (int p = 0; p < NumPorts; p++) begin
-          if (port_valid[p] && port_ready[p]) accept(p);
+          if (port_valid[p] && port_ready[p]) begin
+            if (port_valid[PortReenc]) grants_while_reenc[p]++;
+            accept(p);
+          end
         end
         for (int p = 0; p < PadPorts; p++) begin
           for (int l = 0; l < Pipes; l++) begin
@@ -512,7 +536,24 @@ module tb_ime_aes;
       waited++;
     end
     check(keys_ready, $sformatf("%s: keys not ready after %0d cycles", what, limit));
+    check_round_keys(what);
     @(negedge clk);
+  endtask
+
+  // Every stored round key of both keys against the reference expansion
+  task automatic check_round_keys(string what);
+    int wrong;
+    wrong = 0;
+    for (int r = 0; r < NumKeys; r++) begin
+      for (int k = 0; k <= Rounds; k++) begin
+        if (dut.u_keyexp.round_keys_q[r][k] != vec_rounds[key_set_now[r]][r][k]) begin
+          wrong++;
+          fail($sformatf("%s: %s round key %0d is %h, expected %h", what, r == 0 ? "data" : "tree",
+                         k, dut.u_keyexp.round_keys_q[r][k], vec_rounds[key_set_now[r]][r][k]));
+        end
+      end
+    end
+    check(wrong == 0, $sformatf("%s: round keys of both keys", what));
   endtask
 
   task automatic start_measure();
@@ -818,6 +859,100 @@ module tb_ime_aes;
     test_kinds(0, 1, 2);
   endtask
 
+  // Both keys replaced back to back while blocks under both old keys are queued and in the
+  // pipelines, and requests under both new keys waiting for them
+  task automatic test_back_to_back_load(int data_set, int tree_set);
+    int pulses_before;
+    for (int i = 0; i < 10; i++) begin
+      push(PortRead, AesCtr5, KeyData, key_set_now[KeyData], i + 20);
+      push(PortWrite, AesCtr5, KeyTree, key_set_now[KeyTree], i + 30);
+      push(PortRecover, AesSingle, KeyData, key_set_now[KeyData], i + 40);
+      for (int h = 0; h < NumHashPorts; h++) begin
+        push(HashPort0 + h, AesCmac, KeyTree, key_set_now[KeyTree], i + h);
+      end
+    end
+    while (!queues_empty()) @(posedge clk);
+    check(scoreboard.size() != 0, "back-to-back load: no old-key job left in flight");
+    pulses_before = h_pulses;
+    load_key(KeyData, data_set);
+    load_key(KeyTree, tree_set);
+    for (int i = 0; i < 4; i++) begin
+      push(PortRead, AesCtr5, KeyData, data_set, i + 50);
+      push(PortRecover, AesCmac, KeyData, data_set, i + 54);
+      push(PortWrite, AesCtr5, KeyTree, tree_set, i + 58);
+      for (int h = 0; h < NumHashPorts; h++) push(HashPort0 + h, AesCmac, KeyTree, tree_set, i + h);
+    end
+    wait_keys("back-to-back data and tree key load", 400);
+    check(h_pulses == pulses_before + 1, "one H pulse for the back-to-back data key");
+    drain($sformatf("back-to-back load of data set %0d and tree set %0d", data_set, tree_set), 4000);
+
+    // The tree key first, then the data key, with the data key's old blocks in flight
+    for (int i = 0; i < 8; i++) push(PortRead, AesCtr5, KeyData, data_set, i + 10);
+    while (!queues_empty()) @(posedge clk);
+    load_key(KeyTree, 1 - tree_set);
+    load_key(KeyData, 1 - data_set);
+    for (int h = 0; h < NumHashPorts; h++) push(HashPort0 + h, AesCmac, KeyTree, 1 - tree_set, h);
+    push(PortRead, AesCtr5, KeyData, 1 - data_set, 3);
+    wait_keys("back-to-back tree and data key load", 400);
+    drain("back-to-back load, tree key first", 4000);
+
+    // The same key twice in a row, the second replaces the first
+    load_key(KeyData, data_set);
+    load_key(KeyData, 1 - data_set);
+    push(PortRead, AesCtr5, KeyData, 1 - data_set, 7);
+    wait_keys("data key loaded twice in a row", 400);
+    drain("data key loaded twice in a row", 400);
+  endtask
+
+  // During a drain every class asks, and one page of re-encryption must finish its AES work
+  // in the page's allowance
+  task automatic test_drain_share();
+    longint start;
+    longint others;
+    longint took;
+    int n;
+    n = 0;
+    for (int p = 0; p < NumPorts; p++) grants_while_reenc[p] = 0;
+    draining = 1'b1;
+    for (int i = 0; i < PageJobs; i++) push(PortReenc, AesCtr5, KeyData, key_set_now[KeyData], i);
+    start = -1;
+    reenc_done_cycle = -1;
+    while (port_q[PortReenc].size() != 0) begin
+      if (start < 0 && port_q[PortReenc].size() < PageJobs) start = cycle;
+      n++;
+      if (port_q[PortRead].size() < 4) push(PortRead, AesCtr5, KeyData, key_set_now[KeyData], n);
+      if (port_q[PortWrite].size() < 2) begin
+        push(PortWrite, AesCtr5, KeyData, key_set_now[KeyData], n + 1);
+      end
+      if (port_q[PortRecover].size() < 2) begin
+        push(PortRecover, AesSingle, KeyTree, key_set_now[KeyTree], n + 2);
+      end
+      for (int h = 0; h < NumHashPorts; h++) begin
+        if (port_q[HashPort0+h].size() < 2) begin
+          push(HashPort0 + h, AesCmac, KeyTree, key_set_now[KeyTree], n + h);
+        end
+      end
+      @(posedge clk);
+    end
+    drain("re-encryption page during a drain", 8000);
+    draining = 1'b0;
+    others = 0;
+    for (int p = 0; p < NumPorts; p++) if (p != PortReenc) others += grants_while_reenc[p];
+    took = reenc_done_cycle - start;
+    $display("MEASURED aes %s drain: a page of %0d jobs won %0d of %0d grants%s",
+             config_name(), PageJobs, grants_while_reenc[PortReenc],
+             grants_while_reenc[PortReenc] + others, $sformatf(
+             " and took %0d cycles from its first grant to its last block, budget %0d of %0d",
+             took, PageAesBudget, PageAllowance));
+    check(grants_while_reenc[PortReenc] == longint'(PageJobs),
+          "drain: re-encryption grants miscounted");
+    check(others <= longint'(PageJobs) / 2 + 1, $sformatf(
+          "drain: other classes won %0d grants beside %0d of re-encryption, more than one in three",
+          others, PageJobs));
+    check(took <= longint'(PageAesBudget), $sformatf(
+          "drain: page AES work took %0d cycles, over %0d", took, PageAesBudget));
+  endtask
+
   task automatic test_reset();
     // Traffic everywhere, then reset in the middle of it
     for (int i = 0; i < 40; i++) begin
@@ -870,6 +1005,7 @@ module tb_ime_aes;
     rst_ni = 1'b1;
     #0.2;
     rst_ni = 1'b0;
+    draining = 1'b0;
     key_valid = 1'b0;
     key_sel = KeyData;
     key = '0;
@@ -913,6 +1049,8 @@ module tb_ime_aes;
     test_saturation();
     test_fairness();
     test_key_reload();
+    test_back_to_back_load(1, 0);
+    test_drain_share();
     test_reset();
 
     $display(

@@ -38,6 +38,7 @@ $(AES_VECTORS)/done: dv/common/crypto_ref.py dv/aes/unit.mk
 	      --out $(AES_VECTORS)/$${name}_$$cmd; \
 	  done; \
 	  $(PYTHON) dv/common/crypto_ref.py subkeys --seed $$seed --out $(AES_VECTORS)/$${name}_subkeys; \
+	  $(PYTHON) dv/common/crypto_ref.py schedule --seed $$seed --out $(AES_VECTORS)/$${name}_schedule; \
 	done
 	@touch $@
 

@@ -11,6 +11,7 @@ Commands, with their input fields and then their output fields:
                                                ghash fulltag tag user
     cmac     key level index child          -> header msg mac entry
     subkeys  key                            -> h k1
+    schedule key                            -> rounds
     powers   key                            -> h h2 h3 h4 h5 lh
 
 Every case draws its inputs from a generator seeded with --seed. The key is drawn first and
@@ -31,6 +32,8 @@ Every value is unsigned hex, zero-padded to its width, in the bit order of the R
     pad1..pad4 ghash
     fulltag header mac
     h k1 h2..h5 lh
+    rounds              1920 bits, the 15 round keys of AES-256, round key 0 in the top
+                        128 bits and each in block order
     iv                  96 bits, {line 40, major 49, minor 7}, the 12 IV bytes big-endian
     line major minor    40, 49 and 7 bits
     plaintext           512 bits, memory byte i in bits [8i+7:8i]
@@ -49,7 +52,9 @@ L H with L = 0x200, and fulltag = S xor mask. CMAC is AES-256-CMAC over the 80-b
 header || child. k1 is the CMAC subkey K1 = dbl(E(0)) and h = E(0).
 
 Values the package does not expose (pads, mask, GHASH, powers, K1) are derived here from
-its AES-ECB and checked against its GCM and CMAC results before anything is written. A
+its AES-ECB and checked against its GCM and CMAC results before anything is written. The
+round keys come from the FIPS 197 key expansion written out here, and a block encrypted with
+them by the rounds written out here must equal the package's AES-ECB. A
 mismatch stops the script with an error and exit status 1.
 """
 
@@ -75,6 +80,7 @@ WIDTHS = {
     "ghash": 128, "fulltag": 128, "tag": 64, "user": 64,
     "level": 8, "index": 64, "header": 128, "msg": 640, "mac": 128, "entry": 64,
     "h": 128, "k1": 128, "h2": 128, "h3": 128, "h4": 128, "h5": 128, "lh": 128,
+    "rounds": 1920,
 }
 
 
@@ -171,6 +177,64 @@ def package_gcm(key, iv_bytes, plaintext):
     return ciphertext, encryptor.tag
 
 
+def gf8_mul(a, b):
+    product = 0
+    while b:
+        if b & 1:
+            product ^= a
+        a = ((a << 1) ^ 0x11B) if a & 0x80 else a << 1
+        b >>= 1
+    return product
+
+
+def sbox_table():
+    table = []
+    for value in range(256):
+        inverse = next((y for y in range(1, 256) if gf8_mul(value, y) == 1), 0)
+        result = 0x63
+        for shift in range(5):
+            result ^= ((inverse << shift) | (inverse >> (8 - shift))) & 0xFF
+        table.append(result)
+    return table
+
+
+SBOX = sbox_table()
+
+
+def expand_key(key):
+    """FIPS 197 key expansion of a 32-byte key into 15 round keys of 16 bytes."""
+    words = [list(key[4 * i:4 * i + 4]) for i in range(8)]
+    rcon = 1
+    for i in range(8, 60):
+        temp = list(words[i - 1])
+        if i % 8 == 0:
+            temp = [SBOX[b] for b in temp[1:] + temp[:1]]
+            temp[0] ^= rcon
+            rcon = gf8_mul(rcon, 2)
+        elif i % 8 == 4:
+            temp = [SBOX[b] for b in temp]
+        words.append([a ^ b for a, b in zip(words[i - 8], temp)])
+    return [bytes(sum(words[4 * r:4 * r + 4], [])) for r in range(15)]
+
+
+def encrypt_with(round_keys, block):
+    """AES encryption of 16 bytes from given round keys, state in FIPS 197 column order."""
+    state = [b ^ k for b, k in zip(block, round_keys[0])]
+    for r in range(1, 15):
+        state = [SBOX[b] for b in state]
+        state = [state[4 * ((c + row) % 4) + row] for c in range(4) for row in range(4)]
+        if r != 14:
+            mixed = []
+            for c in range(4):
+                col = state[4 * c:4 * c + 4]
+                for row in range(4):
+                    mixed.append(gf8_mul(col[row], 2) ^ gf8_mul(col[(row + 1) % 4], 3)
+                                 ^ col[(row + 2) % 4] ^ col[(row + 3) % 4])
+            state = mixed
+        state = [b ^ k for b, k in zip(state, round_keys[r])]
+    return bytes(state)
+
+
 def key_bytes(case):
     return case["key"].to_bytes(32, "big")
 
@@ -226,6 +290,15 @@ def run_cmac(case):
     }
 
 
+def run_schedule(case, rng):
+    key = key_bytes(case)
+    round_keys = expand_key(key)
+    block = rng.getrandbits(128)
+    check(int.from_bytes(encrypt_with(round_keys, block.to_bytes(BLOCK_BYTES, "big")), "big")
+          == aes_ecb(key, block), "rounds over the expanded key differ from the package AES")
+    return {"rounds": int.from_bytes(b"".join(round_keys), "big")}
+
+
 def run_subkeys(case, rng):
     key = key_bytes(case)
     h = aes_ecb(key, 0)
@@ -258,6 +331,7 @@ COMMANDS = {
              "tag", "user"], run_gcm),
     "cmac": (["key", "level", "index", "child"], ["header", "msg", "mac", "entry"], run_cmac),
     "subkeys": (["key"], ["h", "k1"], run_subkeys),
+    "schedule": (["key"], ["rounds"], run_schedule),
     "powers": (["key"], ["h", "h2", "h3", "h4", "h5", "lh"], run_powers),
 }
 
@@ -323,7 +397,7 @@ def main(argv):
     try:
         cases = make_cases(args, inputs, rng)
         for case in cases:
-            if args.command in ("subkeys", "powers"):
+            if args.command in ("subkeys", "powers", "schedule"):
                 case.update(function(case, rng))
             else:
                 case.update(function(case))

@@ -10,6 +10,7 @@ module ime_aes_syn
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
+    input  logic                        drain_i,
     input  logic                        key_valid_i,
     input  key_sel_e                    key_sel_i,
     input  logic     [    KeyWidth-1:0] key_i,
@@ -53,6 +54,7 @@ module ime_aes_syn
   ) u_aes (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .drain_i            (drain_i),
       .key_valid_i        (key_valid_i),
       .key_sel_i          (key_sel_i),
       .key_i              (key_i),
