@@ -502,14 +502,28 @@ passes with the subkey K1, which is derived at key load. The CMAC sequencer keep
 messages of its jobs in one RAM a pipeline. A pass returning from a pipeline re-enters it
 in the next cycle, before new work, so its chaining value travels with it and is never
 stored. Every pipeline has 16 job slots, one more than its 15 stages, so hashing can fill
-a pipeline (64 jobs in the large build, 16 in the small one). A weighted arbiter divides the pipelines between read pads, write pads, hashes,
-re-encryption and recovery, so that no class starves and a sequential read stream gets the
-pipelines it needs.
+a pipeline (64 jobs in the large build, 16 in the small one). A weighted arbiter divides
+the pipelines between read pads, write pads, hashes, re-encryption and recovery, so that no
+class starves and a sequential read stream gets the pipelines it needs. During a power-fail
+drain re-encryption wins two grants in three while it asks, because the drain bound gives
+its page a fixed time (the interface specification, section Re-encryption, has the rule).
+
+The granted job is picked from the ports by an AND-OR over the one-hot grant and goes
+straight into the issue queue, which holds the job being spread over the pipelines and at
+most one more on the small build (four more on the large build). A hash job's 64-byte child
+is registered in the grant cycle and written into its slot in the next, so the message
+RAM's pins are driven from flops.
 
 Each pipeline stage holds one round. The S-boxes use the published depth-16 gate network
 of Boyar and Peralta (34 ANDs and 94 XORs and XNORs), which inverts in GF((2^4)^2) with
-its linear maps merged into shared XORs. Round keys of both keys are stored in flops and
-expanded one round key a cycle when a key is loaded.
+its linear maps merged into shared XORs. Each round stage holds the round key of both keys
+in flops and picks one by the key select that travels with the block. One iterative key
+schedule with four S-boxes serves both keys. A loaded key waits until no block under the
+old key of its role is queued or in a pipeline, and then writes one round key a cycle into
+the registers of its role. A key of the other role that arrives meanwhile is held in a
+256-bit register and expanded next, so both keys can be loaded back to back. After the 15
+round keys, one pass of the zero block gives E(0), which is H for the data key and L, the
+source of K1, for the tree key.
 
 GHASH over four ciphertext blocks and the length block is written as
 C1 H^5 + C2 H^4 + C3 H^3 + C4 H^2 + L H. H^2 to H^5 and L H are computed once when the

@@ -963,8 +963,30 @@ the normal rule.
 With the AES pipelines to itself and a memory latency of 100 cycles, a page takes about 410
 cycles in the large build and 850 in the small build from the hand-off to the end of its
 last write. The drain bound counts at most 1,024 cycles in the large build and 1,536 in
-the small build for one page. This holds while re-encryption wins at least one AES grant in
-four and memory answers within 128 cycles, which ``test-reenc`` measures.
+the small build for one page, with memory answering within 128 cycles.
+
+A page is 128 five-block jobs, 640 AES blocks. The AES arbiter grants one job a cycle, and
+a job takes its pipeline for one cycle a block (a CMAC job for its five passes). Outside a
+drain re-encryption is one of five weighted classes and wins one grant in fifteen when
+every class asks. On the small build's single pipeline even one grant in four, with the
+other grants going to five-block jobs, stretches the page's AES work to 2,560 cycles. So
+during a drain, from the cycle ``pf_warn_ni`` is first sampled low until reset, the arbiter
+follows this rule:
+
+- While re-encryption asks, it wins the grant, unless the last two grants both went to it.
+  Then the grant goes to the class the weighted arbiter picks, which is re-encryption only
+  if no other class asks.
+- A CMAC pass returning from a pipeline still re-enters it ahead of every new job.
+
+Re-encryption therefore wins at least two grants in every three while it asks, and the
+other classes keep at least one grant in three. On the small build the other classes'
+grants take at most 64 jobs of five pipeline cycles each while the page's 128 jobs run, so
+its AES work ends within 960 cycles plus at most 64 cycles of CMAC passes already under
+way. With the first read and the last write and its B at 128 cycles each, the page ends
+within about 1,340 cycles of its first grant, inside its 1,536. On the large build's four
+pipelines the same rule gives about 600 cycles against 1,024. ``test-aes`` runs one page
+during a drain with every class asking and checks both the share and the AES time, and
+``test-reenc`` checks the page times with memory answering within 128 cycles.
 
 Power-fail drain
 ~~~~~~~~~~~~~~~~

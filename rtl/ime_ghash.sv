@@ -142,25 +142,36 @@ module ime_ghash #(
   logic  [BlockWidth-1:0] mul_b         [Mults];
   logic  [     Mults-1:0] mul_out_valid;
   logic  [BlockWidth-1:0] mul_product   [Mults];
-  req_t                   granted_req;
   beat_t                  granted_beat;
+  logic  [     Beats-1:0] beat_pick;
+  logic  [     Ports-1:0][Beats-1:0] block_pick;
 
-  assign granted_req  = req[grant_port];
   assign granted_beat = beat_q[grant_port];
 
+  // Operands are an AND-OR over the one-hot grant and beat, and the power step never meets a
+  // line in the same cycle
   always_comb begin
+    beat_pick = '0;
+    for (int unsigned p = 0; p < Ports; p++) begin
+      for (int unsigned b = 0; b < Beats; b++) begin
+        block_pick[p][b] = grant[p] && (32'(beat_q[p]) == b);
+        beat_pick[b] |= block_pick[p][b];
+      end
+    end
     for (int unsigned m = 0; m < Mults; m++) begin
-      int unsigned block;
-      block = 32'(granted_beat) * Mults + m;
       mul_valid[m] = line_issue;
-      mul_a[m] = granted_req.cipher[block];
-      mul_b[m] = power_q[Powers-1-block];
+      mul_a[m] = '0;
+      mul_b[m] = '0;
+      for (int unsigned b = 0; b < Beats; b++) begin
+        for (int unsigned p = 0; p < Ports; p++) begin
+          mul_a[m] |= {BlockWidth{block_pick[p][b]}} & req[p].cipher[b*Mults+m];
+        end
+        mul_b[m] |= {BlockWidth{beat_pick[b]}} & power_q[Powers-1-(b*Mults+m)];
+      end
     end
-    if (step_issue) begin
-      mul_valid[0] = 1'b1;
-      mul_a[0] = step_operand;
-      mul_b[0] = power_q[0];
-    end
+    mul_valid[0] = line_issue || step_issue;
+    mul_a[0] |= {BlockWidth{step_issue}} & step_operand;
+    mul_b[0] |= {BlockWidth{step_issue}} & power_q[0];
   end
 
   for (genvar m = 0; m < Mults; m++) begin : g_mul
@@ -185,10 +196,16 @@ module ime_ghash #(
     issue_side.port     = grant_port;
     issue_side.first    = (granted_beat == '0);
     issue_side.last     = last_beat[grant_port];
-    issue_side.tag      = granted_req.tag;
-    issue_side.mask     = granted_req.mask;
-    issue_side.check    = granted_req.check;
-    issue_side.expected = granted_req.expected;
+    issue_side.tag      = '0;
+    issue_side.mask     = '0;
+    issue_side.check    = 1'b0;
+    issue_side.expected = '0;
+    for (int unsigned p = 0; p < Ports; p++) begin
+      issue_side.tag |= {GhashTagWidth{grant[p]}} & req[p].tag;
+      issue_side.mask |= {BlockWidth{grant[p]}} & req[p].mask;
+      issue_side.check |= grant[p] & req[p].check;
+      issue_side.expected |= {TagWidth{grant[p]}} & req[p].expected;
+    end
   end
 
   // A new H drops power steps still in the multiplier

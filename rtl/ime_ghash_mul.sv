@@ -1,11 +1,11 @@
 // GF(2^128) multiplier in GCM bit order, three pipeline stages
 //
 // Two levels of Karatsuba turn the product into nine 32x32 carry-less products. Each
-// stage takes a third of the first operand's bits in every one of them, recombines the
-// nine partial products and reduces the result modulo x^128 + x^7 + x^2 + x + 1, which
-// is all linear, so the stages only pass a 128-bit sum on. GCM puts the coefficient of
-// x^0 in bit 127, so operands are bit-reversed on the way in and the product on the way
-// out.
+// stage takes a third of the first operand's bits in every one of them and adds its
+// partial products to the nine sums it passes on. The last stage recombines the nine
+// products and reduces the result modulo x^128 + x^7 + x^2 + x + 1 once. GCM puts the
+// coefficient of x^0 in bit 127, so operands are bit-reversed on the way in and the
+// product on the way out.
 
 module ime_ghash_mul #(
     localparam int unsigned Width = ime_pkg::BlockWidth
@@ -34,6 +34,7 @@ module ime_ghash_mul #(
   typedef logic [Operands-1:0][Quarter-1:0] operands_t;
   typedef logic [SmallWidth-1:0] small_t;
   typedef logic [HalfWidth-1:0] half_t;
+  typedef small_t [Operands-1:0] products_t;
 
   function automatic logic [Width-1:0] bit_reverse(logic [Width-1:0] value);
     return {<<{value}};
@@ -90,18 +91,22 @@ module ime_ghash_mul #(
         (Width'(spill) << 2) ^ (Width'(spill) << 7);
   endfunction
 
-  // Reduced product over bits [hi-1:lo] of every operand of a
-  function automatic logic [Width-1:0] partial_product(quarters_t a, quarters_t b, int unsigned lo,
-                                                       int unsigned hi);
+  // The nine products over bits [hi-1:lo] of every operand of a
+  function automatic products_t partial_products(quarters_t a, quarters_t b, int unsigned lo,
+                                                 int unsigned hi);
     operands_t a_ops;
     operands_t b_ops;
-    small_t [Operands-1:0] products;
-    half_t [2:0] halves;
+    products_t products;
     a_ops = karatsuba_operands(a);
     b_ops = karatsuba_operands(b);
     for (int unsigned k = 0; k < Operands; k++) begin
       products[k] = clmul_range(a_ops[k], b_ops[k], lo, hi);
     end
+    return products;
+  endfunction
+
+  function automatic logic [Width-1:0] reduced_product(products_t products);
+    half_t [2:0] halves;
     for (int unsigned j = 0; j < 3; j++) begin
       halves[j] = combine_small(products[3*j], products[3*j+1], products[3*j+2]);
     end
@@ -125,27 +130,30 @@ module ime_ghash_mul #(
   end
 
   // Stage registers are data, valid_q qualifies them
-  logic [Width-1:0] stage1_sum_q;
+  products_t        stage1_sum_q;
   quarters_t        stage1_a_q;
   quarters_t        stage1_b_q;
-  logic [Width-1:0] stage2_sum_q;
+  products_t        stage2_sum_q;
   quarters_t        stage2_a_q;
   quarters_t        stage2_b_q;
+  products_t        stage3_sum;
   logic [Width-1:0] product_q;
 
   // Operand bits below the cut of a stage are never read again
   always_ff @(posedge clk_i) begin
-    stage1_sum_q <= partial_product(a_poly, b_poly, 0, Cut1);
+    stage1_sum_q <= partial_products(a_poly, b_poly, 0, Cut1);
     stage1_a_q   <= a_poly;
     stage1_b_q   <= b_poly;
-    stage2_sum_q <= stage1_sum_q ^ partial_product(stage1_a_q, stage1_b_q, Cut1, Cut2);
+    stage2_sum_q <= stage1_sum_q ^ partial_products(stage1_a_q, stage1_b_q, Cut1, Cut2);
     stage2_a_q   <= stage1_a_q;
     stage2_b_q   <= stage1_b_q;
   end
 
+  assign stage3_sum = stage2_sum_q ^ partial_products(stage2_a_q, stage2_b_q, Cut2, Quarter);
+
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
-      product_q <= bit_reverse(stage2_sum_q ^ partial_product(stage2_a_q, stage2_b_q, Cut2, Quarter));
+      product_q <= bit_reverse(reduced_product(stage3_sum));
     end
   end
 
