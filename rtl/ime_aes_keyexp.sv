@@ -172,17 +172,16 @@ module ime_aes_keyexp #(
     end
   end
 
-  // Key material and round keys are data, loaded_o qualifies them. A round key is written
-  // from the roll register, not from the S-box, to keep the schedule off the store's inputs.
+  // Key material and round keys are data, loaded_o qualifies them. The round keys of the
+  // role being expanded shift down one register a cycle and enter at round 14, so after 15
+  // steps round key r sits in register r. Each register then loads from its neighbour and
+  // not from one net that fans out to every register of both roles.
   always_ff @(posedge clk_i) begin
     roll_q <= roll_d;
     if (hold_load) held_key_q <= key_i;
     for (int k = 0; k < NumKeys; k++) begin
-      for (int r = 0; r <= Rounds; r++) begin
-        if (state_q == KeyExpand && active_q == ime_pkg::key_sel_e'(k)
-            && step_q == StepWidth'(r)) begin
-          round_keys_q[k][r] <= older;
-        end
+      if (state_q == KeyExpand && active_q == ime_pkg::key_sel_e'(k)) begin
+        round_keys_q[k] <= {older, round_keys_q[k][Rounds:1]};
       end
       if (capture_zero && active_q == ime_pkg::key_sel_e'(k)) zero_enc_q[k] <= zero_block_i;
     end

@@ -38,10 +38,9 @@ module ime_aes_pipe #(
     ime_aes_round #(
         .Last(r == Rounds)
     ) u_round (
-        .state_i     (state_q[r-1]),
-        .key_i       (key_q[r-1]),
-        .round_keys_i({round_keys_i[1][r], round_keys_i[0][r]}),
-        .state_o     (state_d[r])
+        .state_i    (state_q[r-1]),
+        .round_key_i(round_keys_i[key_q[r-1]][r]),
+        .state_o    (state_d[r])
     );
   end
 

@@ -1,14 +1,11 @@
 // One AES encryption round, the last one without MixColumns
 
-// The round key of the block's own key is picked here rather than in the pipeline stage, so
-// that the pick sits beside the S-boxes and is mapped for area, not for speed.
 module ime_aes_round #(
     parameter bit Last = 1'b0
 ) (
-    input  logic                          [ime_pkg::BlockWidth-1:0] state_i,
-    input  ime_pkg::key_sel_e                                       key_i,
-    input  logic [1:0][ime_pkg::BlockWidth-1:0]                     round_keys_i,
-    output logic                          [ime_pkg::BlockWidth-1:0] state_o
+    input  logic [ime_pkg::BlockWidth-1:0] state_i,
+    input  logic [ime_pkg::BlockWidth-1:0] round_key_i,
+    output logic [ime_pkg::BlockWidth-1:0] state_o
 );
 
   localparam int unsigned StateBytes = 16;
@@ -74,6 +71,6 @@ module ime_aes_round #(
       shifted, 3
   );
 
-  assign state_o = (Last ? shifted : mixed) ^ round_keys_i[key_i];
+  assign state_o = (Last ? shifted : mixed) ^ round_key_i;
 
 endmodule
