@@ -519,8 +519,8 @@ of Boyar and Peralta (34 ANDs and 94 XORs and XNORs), which inverts in GF((2^4)^
 its linear maps merged into shared XORs. Each round stage holds the round key of both keys
 in flops and picks one by the key select that travels with the block. One iterative key
 schedule with four S-boxes serves both keys. A loaded key waits until no block under the
-old key of its role is queued or in a pipeline, and then writes one round key a cycle into
-the registers of its role. A key of the other role that arrives meanwhile is held in a
+old key of its role is queued or in a pipeline, and then shifts one round key a cycle into
+the registers of its role, so that each register loads from its neighbour. A key of the other role that arrives meanwhile is held in a
 256-bit register and expanded next, so both keys can be loaded back to back. After the 15
 round keys, one pass of the zero block gives E(0), which is H for the data key and L, the
 source of K1, for the tree key.
@@ -533,9 +533,9 @@ and read products take priority on it to hold the read latency budget.
 
 Each multiplier is cut into three stages and uses two levels of Karatsuba, so a product
 is nine 32 by 32 carry-less products. Each stage takes a third of the first operand's bits
-in all nine of them. Recombining the products and reducing the result are linear, so every
-stage does both for its own share and adds the reduced 128-bit result to the sum it
-passes on.
+in all nine of them and adds its partial products to the nine 63-bit sums it passes on.
+Recombining the products and reducing the result are linear, so the last stage does both
+once, for the whole product.
 
 Tags replace the truncated HMAC-SHA1 of the reference designs, which cost hundreds of
 cycles a line. Tree hashing uses CMAC on the same AES pipelines, and the engine carries no

@@ -55,6 +55,8 @@ module ime_aes_keyexp #(
   logic [NumKeys-1:0][Rounds:0][BlockWidth-1:0] round_keys_q;
   logic [NumKeys-1:0][BlockWidth-1:0] zero_enc_q;
   logic [NumKeys-1:0] zero_enc_valid_q;
+  logic [NumKeys-1:0] shift_q;
+  logic [NumKeys-1:0] keep_q;
 
   logic hold_load;
   logic capture_zero;
@@ -159,6 +161,8 @@ module ime_aes_keyexp #(
       held_q <= 1'b0;
       held_sel_q <= ime_pkg::KeyData;
       zero_enc_valid_q <= '0;
+      shift_q <= '0;
+      keep_q <= '1;
     end else begin
       state_q <= state_d;
       active_q <= active_d;
@@ -168,6 +172,8 @@ module ime_aes_keyexp #(
       if (hold_load) held_sel_q <= load_sel_i;
       for (int k = 0; k < NumKeys; k++) begin
         zero_enc_valid_q[k] <= capture_zero && (active_q == ime_pkg::key_sel_e'(k));
+        shift_q[k] <= (state_d == KeyExpand) && (active_d == ime_pkg::key_sel_e'(k));
+        keep_q[k] <= !((state_d == KeyExpand) && (active_d == ime_pkg::key_sel_e'(k)));
       end
     end
   end
@@ -175,14 +181,15 @@ module ime_aes_keyexp #(
   // Key material and round keys are data, loaded_o qualifies them. The round keys of the
   // role being expanded shift down one register a cycle and enter at round 14, so after 15
   // steps round key r sits in register r. Each register then loads from its neighbour and
-  // not from one net that fans out to every register of both roles.
+  // not from one net that fans out to every register of both roles. The shift and keep
+  // selects come from flops of both polarities, so each round-key bit takes one AND-OR cell.
   always_ff @(posedge clk_i) begin
     roll_q <= roll_d;
     if (hold_load) held_key_q <= key_i;
     for (int k = 0; k < NumKeys; k++) begin
-      if (state_q == KeyExpand && active_q == ime_pkg::key_sel_e'(k)) begin
-        round_keys_q[k] <= {older, round_keys_q[k][Rounds:1]};
-      end
+      round_keys_q[k] <= ({(Rounds + 1) * BlockWidth{shift_q[k]}}
+                          & {older, round_keys_q[k][Rounds:1]})
+                         | ({(Rounds + 1) * BlockWidth{keep_q[k]}} & round_keys_q[k]);
       if (capture_zero && active_q == ime_pkg::key_sel_e'(k)) zero_enc_q[k] <= zero_block_i;
     end
   end
@@ -195,6 +202,12 @@ module ime_aes_keyexp #(
   assign zero_enc_valid_o = zero_enc_valid_q;
 
 `ifndef SYNTHESIS
+  shift_selects_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (shift_q == ~keep_q)
+      && (shift_q == ({NumKeys{state_q == KeyExpand}} & (NumKeys'(1) << active_q))))
+  else $error("ime_aes_keyexp round-key shift select out of step with the schedule");
+
   expand_only_when_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q == KeyExpand) |-> quiet_i[active_q])

@@ -28,21 +28,34 @@ module ime_aes_pipe #(
   logic              [Rounds:0]                 valid_q;
   ime_pkg::key_sel_e                            key_q   [Rounds+1];
   ctx_t                                         ctx_q   [Rounds+1];
+  logic              [Rounds:0][NumKeys-1:0]    key_pick_q;
+  logic              [Rounds:0][BlockWidth-1:0] round_key;
   logic              [Rounds:0][BlockWidth-1:0] state_q;
   logic              [Rounds:0][BlockWidth-1:0] state_d;
 
   // Initial AddRoundKey
-  assign state_d[0] = in_block_i ^ round_keys_i[in_key_i][0];
+  assign state_d[0] = in_block_i ^ round_key[0];
 
+  // Each stage picks its round key with a one-hot key select kept beside the key select, so
+  // the pick is one AND-OR a bit
   for (genvar r = 1; r <= Rounds; r++) begin : g_round
+    always_comb begin
+      round_key[r] = '0;
+      for (int k = 0; k < NumKeys; k++) begin
+        round_key[r] |= {BlockWidth{key_pick_q[r-1][k]}} & round_keys_i[k][r];
+      end
+    end
+
     ime_aes_round #(
         .Last(r == Rounds)
     ) u_round (
         .state_i    (state_q[r-1]),
-        .round_key_i(round_keys_i[key_q[r-1]][r]),
+        .round_key_i(round_key[r]),
         .state_o    (state_d[r])
     );
   end
+
+  assign round_key[0] = round_keys_i[in_key_i][0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -56,9 +69,11 @@ module ime_aes_pipe #(
   always_ff @(posedge clk_i) begin
     state_q  <= state_d;
     key_q[0] <= in_key_i;
+    key_pick_q[0] <= NumKeys'(1) << in_key_i;
     ctx_q[0] <= in_ctx_i;
     for (int r = 1; r <= Rounds; r++) begin
       key_q[r] <= key_q[r-1];
+      key_pick_q[r] <= key_pick_q[r-1];
       ctx_q[r] <= ctx_q[r-1];
     end
   end
