@@ -276,8 +276,7 @@ module ime_aes
   // The drain bound gives one page of re-encryption a fixed time, which a weight of one in
   // fifteen cannot meet on one pipeline, so during a drain re-encryption goes first until it
   // has won DrainReencRun grants in a row, and then yields one grant to the weighted choice.
-  assign reenc_first = drain_i && class_req[AesClassReenc]
-                       && (reenc_run_q < 2'(DrainReencRun));
+  assign reenc_first = drain_i && class_req[AesClassReenc] && (reenc_run_q < 2'(DrainReencRun));
   assign class_gnt = reenc_first ? AesClasses'(1 << AesClassReenc) : arb_gnt;
   assign class_idx = reenc_first ? ClassIdxWidth'(AesClassReenc) : arb_idx;
   assign arb_ack = class_ack && !reenc_first;
@@ -311,7 +310,7 @@ module ime_aes
   assign class_req_hash = hash_arb_valid;
 
   // The key setup pass goes ahead of any port
-  assign zero_ack  = issue_ready && zero_req;
+  assign zero_ack = issue_ready && zero_req;
   assign zero_push = zero_ack;
 
   assign accept = issue_ready && !zero_push;
@@ -335,14 +334,14 @@ module ime_aes
     hash_pick = class_gnt[AesClassHash] ? hash_gnt : '0;
     recover_header = (recover_req_i.kind == AesCmac);
 
-    win_kind  = aes_kind_e'('0);
-    win_key   = key_sel_e'('0);
-    win_tag   = '0;
+    win_kind = aes_kind_e'('0);
+    win_key = key_sel_e'('0);
+    win_tag = '0;
     win_block = '0;
     win_child = '0;
     for (int i = 0; i < PadPorts; i++) begin
-      win_kind = aes_kind_e'(win_kind | ({$bits(aes_kind_e){pad_pick[i]}} & pad_req[i].kind));
-      win_key = key_sel_e'(win_key | (pad_pick[i] & pad_req[i].key));
+      win_kind = aes_kind_e'(win_kind | ({$bits(aes_kind_e) {pad_pick[i]}} & pad_req[i].kind));
+      win_key  = key_sel_e'(win_key | (pad_pick[i] & pad_req[i].key));
       win_tag |= {AesTagWidth{pad_pick[i]}} & pad_req[i].tag;
       if (i != PadPorts - 1) begin
         win_block |= {BlockWidth{pad_pick[i]}} & pad_req[i].msg[BlockWidth-1:0];
@@ -354,8 +353,8 @@ module ime_aes
                  & recover_req_i.msg[CmacMsgWidth-1-:BlockWidth];
     win_child |= {ChildWidth{pad_pick[PadPorts-1]}} & recover_req_i.msg[ChildWidth-1:0];
     for (int h = 0; h < NumHashPorts; h++) begin
-      win_kind = aes_kind_e'(win_kind | ({$bits(aes_kind_e){hash_pick[h]}} & hash_req_i[h].kind));
-      win_key = key_sel_e'(win_key | (hash_pick[h] & hash_req_i[h].key));
+      win_kind = aes_kind_e'(win_kind | ({$bits(aes_kind_e) {hash_pick[h]}} & hash_req_i[h].kind));
+      win_key  = key_sel_e'(win_key | (hash_pick[h] & hash_req_i[h].key));
       win_tag |= {AesTagWidth{hash_pick[h]}} & hash_req_i[h].tag;
       win_block |= {BlockWidth{hash_pick[h]}} & hash_req_i[h].msg[CmacMsgWidth-1-:BlockWidth];
       win_child |= {ChildWidth{hash_pick[h]}} & hash_req_i[h].msg[ChildWidth-1:0];

@@ -12,22 +12,22 @@ module ime_aes_keyexp #(
     localparam int unsigned KeyWidth = ime_pkg::KeyWidth,
     localparam int unsigned StepWidth = 4
 ) (
-    input  logic                                                 clk_i,
-    input  logic                                                 rst_ni,
-    input  logic                                                 load_i,
-    input  ime_pkg::key_sel_e                                    load_sel_i,
-    input  logic              [  KeyWidth-1:0]                   key_i,
-    input  logic              [   NumKeys-1:0]                   quiet_i,
-    output logic                                                 zero_req_o,
-    output ime_pkg::key_sel_e                                    zero_key_o,
-    input  logic                                                 zero_ack_i,
-    input  logic                                                 zero_done_i,
-    input  ime_pkg::key_sel_e                                    zero_done_key_i,
-    input  logic              [BlockWidth-1:0]                   zero_block_i,
-    output logic              [   NumKeys-1:0]                   loaded_o,
-    output logic              [   NumKeys-1:0][Rounds:0][BlockWidth-1:0] round_keys_o,
-    output logic              [   NumKeys-1:0][BlockWidth-1:0]           zero_enc_o,
-    output logic              [   NumKeys-1:0]                   zero_enc_valid_o
+    input  logic                                                               clk_i,
+    input  logic                                                               rst_ni,
+    input  logic                                                               load_i,
+    input  ime_pkg::key_sel_e                                                  load_sel_i,
+    input  logic              [  KeyWidth-1:0]                                 key_i,
+    input  logic              [   NumKeys-1:0]                                 quiet_i,
+    output logic                                                               zero_req_o,
+    output ime_pkg::key_sel_e                                                  zero_key_o,
+    input  logic                                                               zero_ack_i,
+    input  logic                                                               zero_done_i,
+    input  ime_pkg::key_sel_e                                                  zero_done_key_i,
+    input  logic              [BlockWidth-1:0]                                 zero_block_i,
+    output logic              [   NumKeys-1:0]                                 loaded_o,
+    output logic              [   NumKeys-1:0][      Rounds:0][BlockWidth-1:0] round_keys_o,
+    output logic              [   NumKeys-1:0][BlockWidth-1:0]                 zero_enc_o,
+    output logic              [   NumKeys-1:0]                                 zero_enc_valid_o
 );
 
   typedef enum logic [2:0] {
@@ -164,11 +164,11 @@ module ime_aes_keyexp #(
       shift_q <= '0;
       keep_q <= '1;
     end else begin
-      state_q <= state_d;
+      state_q  <= state_d;
       active_q <= active_d;
-      step_q <= step_d;
+      step_q   <= step_d;
       loaded_q <= loaded_d;
-      held_q <= held_d;
+      held_q   <= held_d;
       if (hold_load) held_sel_q <= load_sel_i;
       for (int k = 0; k < NumKeys; k++) begin
         zero_enc_valid_q[k] <= capture_zero && (active_q == ime_pkg::key_sel_e'(k));

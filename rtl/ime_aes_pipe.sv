@@ -26,9 +26,9 @@ module ime_aes_pipe #(
 );
 
   logic              [Rounds:0]                 valid_q;
-  ime_pkg::key_sel_e                            key_q   [Rounds+1];
-  ctx_t                                         ctx_q   [Rounds+1];
-  logic              [Rounds:0][NumKeys-1:0]    key_pick_q;
+  ime_pkg::key_sel_e                            key_q      [Rounds+1];
+  ctx_t                                         ctx_q      [Rounds+1];
+  logic              [Rounds:0][   NumKeys-1:0] key_pick_q;
   logic              [Rounds:0][BlockWidth-1:0] round_key;
   logic              [Rounds:0][BlockWidth-1:0] state_q;
   logic              [Rounds:0][BlockWidth-1:0] state_d;
@@ -67,7 +67,7 @@ module ime_aes_pipe #(
 
   // Data and context shift without enables, valid_q qualifies them
   always_ff @(posedge clk_i) begin
-    state_q  <= state_d;
+    state_q <= state_d;
     key_q[0] <= in_key_i;
     key_pick_q[0] <= NumKeys'(1) << in_key_i;
     ctx_q[0] <= in_ctx_i;

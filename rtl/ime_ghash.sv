@@ -137,13 +137,13 @@ module ime_ghash #(
   end
 
   // Operands, block beat*Mults+m goes to multiplier m against H^(5-block)
-  logic  [     Mults-1:0] mul_valid;
-  logic  [BlockWidth-1:0] mul_a         [Mults];
-  logic  [BlockWidth-1:0] mul_b         [Mults];
-  logic  [     Mults-1:0] mul_out_valid;
-  logic  [BlockWidth-1:0] mul_product   [Mults];
-  beat_t                  granted_beat;
-  logic  [     Beats-1:0] beat_pick;
+  logic  [     Mults-1:0]            mul_valid;
+  logic  [BlockWidth-1:0]            mul_a         [Mults];
+  logic  [BlockWidth-1:0]            mul_b         [Mults];
+  logic  [     Mults-1:0]            mul_out_valid;
+  logic  [BlockWidth-1:0]            mul_product   [Mults];
+  beat_t                             granted_beat;
+  logic  [     Beats-1:0]            beat_pick;
   logic  [     Ports-1:0][Beats-1:0] block_pick;
 
   assign granted_beat = beat_q[grant_port];

@@ -130,14 +130,14 @@ module ime_ghash_mul #(
   end
 
   // Stage registers are data, valid_q qualifies them
-  products_t        stage1_sum_q;
-  quarters_t        stage1_a_q;
-  quarters_t        stage1_b_q;
-  products_t        stage2_sum_q;
-  quarters_t        stage2_a_q;
-  quarters_t        stage2_b_q;
-  products_t        stage3_sum;
-  logic [Width-1:0] product_q;
+  products_t             stage1_sum_q;
+  quarters_t             stage1_a_q;
+  quarters_t             stage1_b_q;
+  products_t             stage2_sum_q;
+  quarters_t             stage2_a_q;
+  quarters_t             stage2_b_q;
+  products_t             stage3_sum;
+  logic      [Width-1:0] product_q;
 
   // Operand bits below the cut of a stage are never read again
   always_ff @(posedge clk_i) begin

@@ -548,8 +548,14 @@ module tb_ime_aes;
       for (int k = 0; k <= Rounds; k++) begin
         if (dut.u_keyexp.round_keys_q[r][k] != vec_rounds[key_set_now[r]][r][k]) begin
           wrong++;
-          fail($sformatf("%s: %s round key %0d is %h, expected %h", what, r == 0 ? "data" : "tree",
-                         k, dut.u_keyexp.round_keys_q[r][k], vec_rounds[key_set_now[r]][r][k]));
+          fail($sformatf(
+               "%s: %s round key %0d is %h, expected %h",
+               what,
+               r == 0 ? "data" : "tree",
+               k,
+               dut.u_keyexp.round_keys_q[r][k],
+               vec_rounds[key_set_now[r]][r][k]
+               ));
         end
       end
     end
@@ -884,7 +890,8 @@ module tb_ime_aes;
     end
     wait_keys("back-to-back data and tree key load", 400);
     check(h_pulses == pulses_before + 1, "one H pulse for the back-to-back data key");
-    drain($sformatf("back-to-back load of data set %0d and tree set %0d", data_set, tree_set), 4000);
+    drain($sformatf("back-to-back load of data set %0d and tree set %0d", data_set, tree_set),
+          4000);
 
     // The tree key first, then the data key, with the data key's old blocks in flight
     for (int i = 0; i < 8; i++) push(PortRead, AesCtr5, KeyData, data_set, i + 10);
@@ -936,19 +943,21 @@ module tb_ime_aes;
     end
     drain("re-encryption page during a drain", 8000);
     draining = 1'b0;
-    others = 0;
+    others   = 0;
     for (int p = 0; p < NumPorts; p++) if (p != PortReenc) others += grants_while_reenc[p];
     took = reenc_done_cycle - start;
-    $display("MEASURED aes %s drain: a page of %0d jobs won %0d of %0d grants%s",
-             config_name(), PageJobs, grants_while_reenc[PortReenc],
-             grants_while_reenc[PortReenc] + others, $sformatf(
-             " and took %0d cycles from its first grant to its last block, budget %0d of %0d",
-             took, PageAesBudget, PageAllowance));
+    $display("MEASURED aes %s drain: a page of %0d jobs won %0d of %0d grants%s", config_name(),
+             PageJobs, grants_while_reenc[PortReenc], grants_while_reenc[PortReenc] + others,
+             $sformatf(
+                 " and took %0d cycles from its first grant to its last block, budget %0d of %0d",
+                 took, PageAesBudget, PageAllowance));
     check(grants_while_reenc[PortReenc] == longint'(PageJobs),
           "drain: re-encryption grants miscounted");
     check(others <= longint'(PageJobs) / 2 + 1, $sformatf(
           "drain: other classes won %0d grants beside %0d of re-encryption, more than one in three",
-          others, PageJobs));
+          others,
+          PageJobs
+          ));
     check(took <= longint'(PageAesBudget), $sformatf(
           "drain: page AES work took %0d cycles, over %0d", took, PageAesBudget));
   endtask
