@@ -8,8 +8,9 @@ YOSYS ?= yosys
 CSR_OUT := $(BUILD)/csr
 CSR_FILES := -f rtl/common.f -f rtl/ime_host.f
 CSR_LINT_FILES := $(CSR_FILES) dv/csr/ime_csr_lint.sv
+CSR_PROPS := dv/formal/ime_csr_props.sv dv/formal/bind_csr.sv
 CSR_SOURCES := rtl/common.f rtl/ime_host.f $(shell cat rtl/common.f rtl/ime_host.f) \
-               dv/csr/tb_ime_csr.sv
+               dv/csr/tb_ime_csr.sv $(CSR_PROPS)
 
 # SYNCASYNCNET: assertions use the asynchronous reset in disable iff
 CSR_TB_FLAGS := --binary --timing --assert -Wall -Wno-SYNCASYNCNET -j $(JOBS) \
@@ -22,7 +23,7 @@ TESTS += test-csr
 
 $(CSR_OUT)/Vtb: $(CSR_SOURCES)
 	@mkdir -p $(CSR_OUT)
-	$(VERILATOR) $(CSR_TB_FLAGS) $(CSR_FILES) dv/csr/tb_ime_csr.sv --top-module tb_ime_csr \
+	$(VERILATOR) $(CSR_TB_FLAGS) $(CSR_FILES) dv/csr/tb_ime_csr.sv $(CSR_PROPS) --top-module tb_ime_csr \
 	  -Mdir $(CSR_OUT) -o Vtb
 
 test-csr: $(CSR_OUT)/Vtb

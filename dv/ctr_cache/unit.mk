@@ -7,7 +7,8 @@ YOSYS ?= yosys
 
 CTR_CACHE_OUT := $(BUILD)/ctr_cache
 CTR_CACHE_RTL := rtl/common.f rtl/ime_meta.f
-CTR_CACHE_BENCH := dv/common/ime_mem_model.sv dv/ctr_cache/tb_ime_ctr_cache.sv
+CTR_CACHE_BENCH := dv/common/ime_mem_model.sv dv/ctr_cache/tb_ime_ctr_cache.sv \
+                   dv/formal/ime_ctr_cache_props.sv dv/formal/bind_ctr_cache.sv
 CTR_CACHE_SOURCES := $(shell cat $(CTR_CACHE_RTL)) $(CTR_CACHE_RTL) $(CTR_CACHE_BENCH) \
                      dv/common/ime_bench_tests.svh
 CTR_CACHE_LINT_FILES := -f rtl/common.f -f rtl/ime_meta.f dv/ctr_cache/ime_ctr_cache_lint.sv

@@ -7,7 +7,13 @@ TOP_LIST ?= $(BUILD)/ime.f
 
 TB_TOP_OUT := $(BUILD)/tb_top
 TB_TOP_BENCH := dv/tb/ime_tb_base_pkg.sv dv/tb/ime_tb_if.sv dv/tb/ime_tb_pkg.sv
-TB_TOP_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh) dv/tb/unit.mk
+# Properties of the formal proofs, bound into the design
+TB_TOP_PROPS := dv/formal/ime_pverify_props.sv dv/formal/ime_tree_lvl_props.sv \
+                dv/formal/ime_tree_lvl_buf_props.sv dv/formal/ime_csr_props.sv \
+                dv/formal/ime_mode_props.sv dv/formal/ime_ctr_cache_props.sv \
+                dv/formal/bind_pverify.sv dv/formal/bind_tree.sv dv/formal/bind_csr.sv \
+                dv/formal/bind_mode.sv dv/formal/bind_ctr_cache.sv
+TB_TOP_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh) dv/tb/unit.mk $(TB_TOP_PROPS)
 TB_TOP_RTL := $(shell cat $(TOP_LIST) 2>/dev/null)
 
 # Test cases (comma separated, or all), seed and extra plusargs, for example
@@ -32,7 +38,7 @@ $(TB_TOP_OUT)/%/tb: $(TOP_LIST) $(TB_TOP_RTL) $(TB_TOP_SOURCES)
 	@mkdir -p $(TB_TOP_OUT)/$*
 	@echo "test-top-$*: build"
 	@$(VERILATOR) $(TB_TOP_FLAGS) $(if $(filter small,$*),+define+IME_TB_SMALL) -f $(TOP_LIST) \
-	  $(TB_TOP_BENCH) dv/tb/ime_tb_perf.sv dv/tb/tb_top.sv --top-module tb_top -Mdir $(TB_TOP_OUT)/$* -o tb \
+	  $(TB_TOP_BENCH) $(TB_TOP_PROPS) dv/tb/ime_tb_perf.sv dv/tb/tb_top.sv --top-module tb_top -Mdir $(TB_TOP_OUT)/$* -o tb \
 	  > $(TB_TOP_OUT)/build_$*.log 2>&1 || { tail -n 40 $(TB_TOP_OUT)/build_$*.log; exit 1; }
 
 test-top-large: $(TB_TOP_OUT)/large/tb
