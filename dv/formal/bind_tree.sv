@@ -1,4 +1,4 @@
-// Properties on every tree level and its speculative buffer
+// Properties on every tree level
 
 bind ime_tree_lvl ime_tree_lvl_props #(
     .Level    (Level),
@@ -27,21 +27,4 @@ bind ime_tree_lvl ime_tree_lvl_props #(
     .release_valid_i(release_valid_i),
     .release_early_i(release_i.early),
     .release_seq_i  (release_i.seq)
-);
-
-bind ime_tree_lvl_buf ime_tree_lvl_buf_props #(
-    .Entries(Entries)
-) u_props (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .alloc_i        (alloc_i),
-    .merge_i        (merge_i),
-    .alloc_seq_i    (alloc_entry_i.seq),
-    .release_valid_i(release_valid_i),
-    .release_seq_i  (release_seq_i),
-    .pop_i          (pop_i),
-    .head_seq_i     (entries_o[head_o].seq),
-    .head_valid_i   (valid_o[head_o]),
-    .head_o         (head_o),
-    .tail_o         (tail_o)
 );

@@ -1,8 +1,15 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 12
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS -f rtl/common.f -f rtl/ime_host.f dv/formal/ime_fv_reset.sv \

@@ -105,6 +105,7 @@ module ime_csr_props
       lock_latched : assert (!locked_by_fault || lock_o);
       first_fault_kept : assert (info_ok && address_ok);
       fault_irq_kept : assert (irq_ok);
+      log_read_reached : cover (read && word_i == WordFaultInfo && first_seen && count > 1);
     end
   end
 `else

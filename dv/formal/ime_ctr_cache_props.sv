@@ -1,5 +1,5 @@
 // Increment properties of ime_ctr_cache seen at its ports, bound into the unit and
-// top-level benches and proved by fv_minor_once
+// top-level benches
 
 // One watched line: a free constant in a proof, and the line of the first write after reset
 // in simulation. Every write answer for it must belong to an accepted write, and a counter
@@ -59,8 +59,9 @@ module ime_ctr_cache_props
   end
 `endif
 
-  assign write_in = watch_set && req_valid_i && req_ready_o && req_write_i &&
-                    req_line_i == watch;
+  // The write that picks the watched line counts for it
+  assign write_in = req_valid_i && req_ready_o && req_write_i &&
+                    (watch_set ? req_line_i == watch : 1'b1);
   assign write_out = watch_set && ctr_valid_o && ctr_ready_i && ctr_write_o &&
                      ctr_line_o == watch;
   assign fetch_out = watch_set && meta_valid_o && meta_ready_i && !meta_write_o &&

@@ -130,6 +130,7 @@ module ime_mode_props
   always_comb begin
     if (rst_ni) begin
       drain_starts : assert (!warned_running || draining);
+      drain_reached : cover (settled_last && drain_done_o);
     end
   end
 `else

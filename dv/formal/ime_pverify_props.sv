@@ -266,6 +266,7 @@ module ime_pverify_props
                                  release_o.seq == next_release);
       nothing_after_lock : assert (!(lock_seen || lock_o) || !release_valid_o);
       lock_latched : assert (!lock_seen || lock_o);
+      release_with_pair_reached : cover (release_watch && seen_due != '0);
     end
   end
 `else

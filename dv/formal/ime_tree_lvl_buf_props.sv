@@ -80,6 +80,7 @@ module ime_tree_lvl_buf_props
       pop_after_release : assert (pop_released);
       pop_in_order : assert (pop_first_in);
       append_in_chain_order : assert (append_ordered);
+      pop_reached : cover (pop_i);
     end
   end
 `else

@@ -1,5 +1,5 @@
 // Properties of one tree level seen at its ports, bound into the unit and top-level benches
-// and proved by fv_cached_after_check
+// and proved by fv_tree_level
 
 // A fetched node is unverified from its read until the verifier releases the chain that
 // fetched it, which the level names in the node's check record. While it is unverified the
@@ -132,6 +132,8 @@ module ime_tree_lvl_props
       no_write_back_unverified : assert (write_ok);
       no_trusted_update_unverified : assert (update_ok);
       no_trusted_end_unverified : assert (end_ok);
+      end_on_unverified_reached : cover (chain_flag && end_valid_o &&
+                                         end_seq_o == watch_chain);
     end
   end
 `else

@@ -7,8 +7,9 @@ YOSYS ?= yosys
 
 ROOT_OUT := $(BUILD)/root
 ROOT_RTL := rtl/common.f rtl/ime_meta.f
+ROOT_PROPS := dv/formal/ime_root_props.sv dv/formal/bind_root.sv
 ROOT_SOURCES := $(shell cat $(ROOT_RTL)) $(ROOT_RTL) dv/root/tb_ime_root.sv \
-                dv/common/ime_bench_tests.svh
+                dv/common/ime_bench_tests.svh $(ROOT_PROPS)
 ROOT_LINT_FILES := -f rtl/common.f -f rtl/ime_meta.f dv/root/ime_root_lint.sv
 
 # SYNCASYNCNET: assertions use the asynchronous reset in disable iff
@@ -26,7 +27,8 @@ TESTS += test-root
 $(ROOT_OUT)/%/Vtb: $(ROOT_SOURCES)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(ROOT_TB_FLAGS) $(if $(filter small,$*),-DSMALL) -f rtl/common.f \
-	  -f rtl/ime_meta.f dv/root/tb_ime_root.sv --top-module tb_ime_root -Mdir $(@D) -o Vtb
+	  -f rtl/ime_meta.f dv/root/tb_ime_root.sv $(ROOT_PROPS) --top-module tb_ime_root -Mdir $(@D) \
+	  -o Vtb
 
 test-root: $(ROOT_OUT)/large/Vtb $(ROOT_OUT)/small/Vtb
 	$(ROOT_OUT)/large/Vtb +verilator+seed+7 +verilator+rand+reset+2

@@ -12,7 +12,8 @@ TREE_FILES   := -f rtl/common.f -f rtl/ime_tree.f
 TREE_LINT_FILES := $(TREE_FILES) dv/tree/ime_tree_lint.sv
 TREE_BENCH   := dv/tree/tb_tree_pkg.sv dv/tree/tb_tree.sv dv/formal/ime_tree_lvl_props.sv \
                 dv/formal/ime_tree_lvl_buf_props.sv dv/formal/ime_pverify_props.sv \
-                dv/formal/bind_tree.sv dv/formal/bind_pverify.sv
+                dv/formal/bind_tree.sv dv/formal/bind_tree_buf.sv \
+                dv/formal/bind_pverify.sv
 TREE_CONFIGS ?= formal small formal_ram small_ram
 TREE_SEEDS   ?= 1 2 3
 
