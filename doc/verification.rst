@@ -915,6 +915,166 @@ bench now has a case, ``recover_meta_stalls``, that puts a one-entry slice openi
 percent of cycles between the sweep and the memory master, fails unless the port refuses
 some requests, and kills the row.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs at the formal configuration
+(``ime_pkg::CfgFormal``: two tree levels, two-entry speculative buffers, 3-bit minors). The
+whole metadata path is too large for the solvers at any useful depth, so each proof takes
+one unit and replaces its neighbours by free inputs held to the protocol of the interface
+specification, section Metadata chains. The AES and GHASH results are free inputs as well.
+Every property below holds for any hash values, and so in particular for a hash that is
+equal for equal inputs and differs otherwise. Because the units only move hashes and
+compare them for equality, each hash, entry and data value in the proof tops carries one
+free bit and zeros above it, which still gives every outcome of every compare.
+
+Each property sits in a checker module ``dv/formal/ime_<unit>_props.sv`` with its small
+auxiliary state. Under ``FORMAL`` the checker states it as an immediate assertion, and
+otherwise as a concurrent assertion. ``dv/formal/bind_<unit>.sv`` binds the checkers into
+every instance of the unit. ``test-tree``, ``test-csr``, ``test-ctr-cache``, ``test-root``
+and both top-level builds compile the binds, so every property also runs in ``make test``.
+A checker watches one node, chain or line. In a proof that is a free constant, so the proof
+covers all of them, and in simulation the checker picks the next one the unit meets. The
+proof tops ``dv/formal/fv_<proof>.sv`` hold the environment assumptions, and the
+SymbiYosys file of the same name chooses the engine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 40 24
+
+   * - Proof
+     - Unit
+     - Property
+     - Engine and depth
+   * - ``fv_release_checked``, task ``order``
+     - ``ime_pverify``
+     - Releases leave in seq order from seq 0. Nothing is released in or after the cycle
+       that shows the lock, and the lock stays until reset
+     - abc pdr, unbounded
+   * - ``fv_release_checked``, task ``checked``
+     - ``ime_pverify``
+     - A chain is released only after its end record, and after a check and an expect
+       record for every announced pair that are equal and not marked bad. An early release
+       also needs a trusted end and a level-0 pair
+     - abc bmc3, 11 cycles
+   * - ``fv_pop_in_order``
+     - ``ime_tree_lvl_buf``
+     - The speculative buffer appends in chain order, pops in append order, and pops an
+       entry only after a release of its seq or a later one
+     - abc bmc3, 20 cycles
+   * - ``fv_tree_level``, tasks ``level1`` and ``level2``
+     - ``ime_tree_lvl``
+     - A fetched node is not written back, not given a trusted update and not hit as cached
+       before the release of the chain that its check record names
+     - abc bmc3, 12 cycles
+   * - ``fv_write_reaches_root``
+     - ``ime_root``
+     - A speculative UPD from level H is not the root before its release, and in the cycle
+       after the release of it or a later chain the root holds it or a newer chain's entry
+     - abc bmc3, 14 cycles
+   * - ``fv_faults_latched``
+     - ``ime_csr``
+     - A locking fault report sets LOCKED until reset. FAULT_INFO and FAULT_ADDR read the
+       first fault after reset and the saturating count of all reports, and
+       IRQ_STATUS.FAULT stays set until it is cleared
+     - abc pdr, unbounded
+   * - ``fv_drain_bound``
+     - ``ime_mode``
+     - A warning in RUNNING or SHUTTING_DOWN starts the drain in the next cycle. Once no
+       write holds a counter without its B, every chain has ended and the host has taken
+       every B, ``drain_done_o`` follows within the commit time and two cycles, and it stays
+       with HALTED until reset
+     - abc pdr, unbounded
+
+Each bounded proof and each unbounded one has a ``cover`` task beside it, which must reach
+the case its properties are about within the same depth: a release of a chain with an
+announced pair, a pop, a chain ending on a node that is still unverified, the release of a
+speculative root update, a drain that completes, and a read of the fault log after two
+reports. A cover that is not reached fails ``make formal`` like a failed proof, so
+assumptions that leave nothing to check cannot pass unnoticed.
+
+Assumptions
+~~~~~~~~~~~
+
+``fv_release_checked`` gives every record a seq within the verifier's window ahead of its
+head, at most one end record and one due, check and expect record of each level per chain,
+no due after the chain's end record, and an end record only once every pair that has a check
+or expect record is announced. ``fv_pop_in_order`` drives the buffer as its level does:
+intake seqs grow, nothing is appended to a full buffer, a merge hits a valid entry whose
+hash job has not been submitted, fetch data and check results come only for entries that
+wait for them, releases grow in seq order up to the newest intake, and a pop comes only when
+the buffer offers one. ``fv_tree_level`` offers chains in seq order inside the verifier's
+window and holds an offered chain until it is taken. Memory and the hash port answer only
+requests that are outstanding, in any order, after any delay and with any data and error
+bit. The next seq is released only when the level has emitted or ended that chain if it took
+it, has sent its check record without the bad mark if it fetched the node, and has sent its
+expect record if it announced a pair. Early releases, which a level ignores, are not
+driven, and probes are not exercised (``probe_valid_i`` and the
+returned pins are zero). ``fv_write_reaches_root`` offers chains from level H in seq order
+inside the window, gives each the entry of its own seq with the top bit set, releases a
+chain taken at the root only after the root's end record for it, and keeps start, root load,
+commits and the record port idle. ``fv_faults_latched`` leaves every input of ``ime_csr``
+free. ``fv_drain_bound`` assumes what ime_root and the rest of the engine give the drain:
+the record commit is answered within 24 cycles, and once the drain has nothing left to wait
+for, no write takes a counter and no chain becomes live again. Its other inputs are free.
+The simulation checkers assert the drain assumptions as well, with 64 cycles for the commit.
+
+Bounded depths
+~~~~~~~~~~~~~~
+
+The depths are those that ``make formal`` can afford, since the solver time grows about
+threefold a cycle beyond them. Each is chosen to reach past the shortest case of its
+property, which the cover task finds.
+
+- The verifier takes end and due records through one register and pair records through
+  two. The first release of a chain with a pair is reached at cycle 5. With a window of
+  four chains, 11 cycles reach the release of a chain whose slot an earlier, released chain
+  has used, which is the shortest case in which one chain's records could let another pass.
+- The buffer reaches its first pop at cycle 3. In 20 cycles its two entries can be appended,
+  merged and popped several times over, which covers every order of those steps on a full
+  buffer.
+- A tree level reaches a chain that ends on a node it fetched for an earlier chain at cycle
+  9, and 12 cycles leave three more for memory, hash and release delays. The bound does not
+  reach a buffer pop inside the whole level, which is why the buffer has its own proof, and
+  it does not cover long memory delays, which the ``test-tree`` cases and the Murphi models
+  do.
+- The root releases a speculative update at cycle 4 at the earliest. In 14 cycles the
+  two-entry root buffer can fill, stall a chain and drain twice.
+
+What is not proved
+~~~~~~~~~~~~~~~~~~
+
+These items of the acceptance list have no proof yet, and the properties that are written
+for them run in simulation only:
+
+- every accepted write raises its minor exactly once. ``ime_ctr_cache_props`` checks that
+  each write answer for a watched line belongs to an accepted write and carries the last
+  counter with the minor one up, or a later major with minor 1 after a re-encryption. It
+  runs in ``test-ctr-cache`` and in the top-level bench, and has no proof top;
+- a write reaches the root through every level. Each proof above covers one step of the
+  path, and no proof joins them;
+- the drain bound of the whole engine. ``fv_drain_bound`` covers only ime_mode's share
+  once the chains and writes have settled, and the worst-case drain cases measure the rest.
+
+Internal signals
+~~~~~~~~~~~~~~~~
+
+``ime_tree_lvl_buf_props`` is bound to the ports of ``ime_tree_lvl_buf``, the speculative
+buffer inside ``ime_tree_lvl``: ``alloc_i``, ``merge_i``, ``alloc_entry_i.seq``,
+``release_valid_i``, ``release_seq_i``, ``pop_i``, ``head_o``, ``tail_o``, ``valid_o`` and
+``entries_o[].seq``, and ``fv_pop_in_order`` drives that module's ports. Every other checker
+and proof top uses only the ports of its unit.
+
+Running
+~~~~~~~
+
+``make formal`` runs the proofs and covers ``FORMAL_JOBS`` at a time (3 by default), each
+with a wall-clock limit of ``FORMAL_TIMEOUT`` seconds (900), and prints each result and its
+time. Anything but PASS, a time-out included, fails the target. The work folders are in
+``build/formal``, with the counterexample trace of a failed proof.
+
+RUN_TIMES_PLACEHOLDER
+
 Status
 ------
 

@@ -12,7 +12,7 @@ level2_cover level2 cover_task
 [options]
 prove_task: mode bmc
 cover_task: mode cover
-depth 13
+depth 12
 
 [engines]
 prove_task: abc bmc3

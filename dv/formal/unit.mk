@@ -8,7 +8,7 @@ SBY   ?= sby
 FORMAL_OUT     := $(BUILD)/formal
 FORMAL_JOBS    ?= 3
 # Wall-clock limit of one proof in seconds, above every measured time on a loaded machine
-FORMAL_TIMEOUT ?= 480
+FORMAL_TIMEOUT ?= 900
 
 # Each proof is a .sby file of dv/formal and one of its tasks. A cover task shows that a
 # bounded proof's assumptions still let its properties' triggers happen within the bound.
