@@ -980,10 +980,10 @@ SymbiYosys file of the same name chooses the engine.
      - abc pdr, unbounded
    * - ``fv_drain_bound``
      - ``ime_mode``
-     - A warning in RUNNING or SHUTTING_DOWN starts the drain in the next cycle. Once no
-       write holds a counter without its B, every chain has ended and the host has taken
-       every B, ``drain_done_o`` follows within the commit time and two cycles, and it stays
-       with HALTED until reset
+     - A warning in RUNNING or SHUTTING_DOWN starts the drain in the next cycle. The drain
+       spends at most the commit time and two cycles in which no write holds a counter
+       without its B, every chain has ended and the host has taken every B. Then
+       ``drain_done_o`` is set, and it stays with HALTED until reset
      - abc pdr, unbounded
 
 Each bounded proof and each unbounded one has a ``cover`` task beside it, which must reach
@@ -1014,10 +1014,12 @@ returned pins are zero). ``fv_write_reaches_root`` offers chains from level H in
 inside the window, gives each the entry of its own seq with the top bit set, releases a
 chain taken at the root only after the root's end record for it, and keeps start, root load,
 commits and the record port idle. ``fv_faults_latched`` leaves every input of ``ime_csr``
-free. ``fv_drain_bound`` assumes what ime_root and the rest of the engine give the drain:
-the record commit is answered within 24 cycles, and once the drain has nothing left to wait
-for, no write takes a counter and no chain becomes live again. Its other inputs are free.
-The simulation checkers assert the drain assumptions as well, with 64 cycles for the commit.
+free. ``fv_drain_bound`` assumes what ime_root and the rest of the engine give the drain: the
+record commit is answered within 24 cycles, and once the drain has nothing left to wait for,
+no write takes a counter. Chains may become live again and ime_root is busy during the
+commit, but the bound counts only the cycles in which the drain has nothing to wait for. The
+other inputs are free. The simulation checkers assert both assumptions, with 64 cycles for
+the commit.
 
 Bounded depths
 ~~~~~~~~~~~~~~
@@ -1071,9 +1073,64 @@ Running
 ``make formal`` runs the proofs and covers ``FORMAL_JOBS`` at a time (3 by default), each
 with a wall-clock limit of ``FORMAL_TIMEOUT`` seconds (900), and prints each result and its
 time. Anything but PASS, a time-out included, fails the target. The work folders are in
-``build/formal``, with the counterexample trace of a failed proof.
+``build/formal``, with the counterexample trace of a failed proof. As a check of the
+checks, two faults were planted in copies of the RTL: an ``ime_pverify`` that passes a chain
+without its end record fails ``release_checked`` at cycle 2, and a buffer that pops its
+head without a release fails ``pop_after_release`` at cycle 2.
 
-RUN_TIMES_PLACEHOLDER
+The last ``make formal`` passed all 14 runs in 289 s of wall time with ``FORMAL_JOBS=3``, on
+a shared 8-core machine at a load average of about 55. Each time below includes reading and
+preparing the design, which takes most of it in the shorter runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 14 14
+
+   * - Run
+     - Result
+     - Time (s)
+   * - ``fv_tree_level.level1``
+     - PASS
+     - 152
+   * - ``fv_tree_level.level2``
+     - PASS
+     - 139
+   * - ``fv_tree_level.level2_cover``
+     - PASS
+     - 169
+   * - ``fv_release_checked.order``
+     - PASS
+     - 125
+   * - ``fv_release_checked.checked``
+     - PASS
+     - 79
+   * - ``fv_release_checked.checked_cover``
+     - PASS
+     - 27
+   * - ``fv_pop_in_order.prove``
+     - PASS
+     - 42
+   * - ``fv_pop_in_order.cover``
+     - PASS
+     - 13
+   * - ``fv_write_reaches_root.prove``
+     - PASS
+     - 39
+   * - ``fv_write_reaches_root.cover``
+     - PASS
+     - 13
+   * - ``fv_faults_latched.prove``
+     - PASS
+     - 23
+   * - ``fv_faults_latched.cover``
+     - PASS
+     - 8
+   * - ``fv_drain_bound.prove``
+     - PASS
+     - 15
+   * - ``fv_drain_bound.cover``
+     - PASS
+     - 7
 
 Status
 ------

@@ -69,8 +69,9 @@ module ime_mode_props
     end
   end
 
-  // Environment of the drain: nothing new holds a counter once it settled, the chains stay
-  // ended, and the record commit answers within CommitWait
+  // Environment of the drain: no write takes a counter once the drain has settled, and the
+  // record commit answers within CommitWait. Chains may come alive again, and ime_root is
+  // busy during the commit, but cycles that are not settled do not count.
   logic [WaitWidth-1:0] commit_cycles;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -93,18 +94,18 @@ module ime_mode_props
     end
   end
 
-  logic stays_settled;
+  logic counter_ok;
   logic commit_answered;
 
-  assign stays_settled = !settled_last || !draining || settled;
+  assign counter_ok = !(settled_last && draining && write_ctr_i);
   assign commit_answered = !commit_valid_o || commit_ready_i ||
                            32'(commit_cycles) < CommitWait - 1;
 
 `ifdef FORMAL
   always_comb begin
     if (rst_ni) begin
-      assume (stays_settled);
       assume (commit_answered);
+      assume (counter_ok);
       assume (!(write_done_i && !write_ctr_i && live == '0));
     end
   end
@@ -134,9 +135,9 @@ module ime_mode_props
     end
   end
 `else
-  drain_stays_settled :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) stays_settled)
-  else $error("ime_mode_props the drain settled and then a write or chain came alive");
+  no_counter_after_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) counter_ok)
+  else $error("ime_mode_props a write took a counter after the drain settled");
 
   drain_starts :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

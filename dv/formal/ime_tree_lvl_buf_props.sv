@@ -72,7 +72,9 @@ module ime_tree_lvl_buf_props
 
   assign pop_released = !pop_i || (head_valid_i && released_any && seq_le(head_seq_i, released_seq));
   assign pop_first_in = !pop_i || (stamp[head_o] == popped && popped != appended);
-  assign append_ordered = !append || !appended_any || seq_le(appended_seq, alloc_seq_i);
+  // Seqs compare only within the live window, so an empty buffer starts afresh
+  assign append_ordered = !append || !appended_any || popped == appended ||
+                          seq_le(appended_seq, alloc_seq_i);
 
 `ifdef FORMAL
   always_comb begin
