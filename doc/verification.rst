@@ -1078,9 +1078,14 @@ checks, two faults were planted in copies of the RTL: an ``ime_pverify`` that pa
 without its end record fails ``release_checked`` at cycle 2, and a buffer that pops its
 head without a release fails ``pop_after_release`` at cycle 2.
 
-The last ``make formal`` passed all 14 runs in 289 s of wall time with ``FORMAL_JOBS=3``, on
-a shared 8-core machine at a load average of about 55. Each time below includes reading and
-preparing the design, which takes most of it in the shorter runs.
+``make formal`` passed all 14 runs in 289 s of wall time with ``FORMAL_JOBS=3``, on a
+shared 8-core machine at a load average of about 55, before the last change to the drain and
+buffer checkers. Each time below includes reading and preparing the design, which takes most
+of it in the shorter runs. The last run, after that change and at a load average of about
+68, passed the other 11 runs, but the three ``fv_tree_level`` runs timed out at 900 s while
+the design was still being converted for abc, so that run failed. The slowest step of those
+steps is the conversion of the levels' 512-bit node stores, which suffers most on a loaded
+machine.
 
 .. list-table::
    :header-rows: 1
