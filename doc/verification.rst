@@ -1084,7 +1084,7 @@ buffer checkers. Each time below includes reading and preparing the design, whic
 of it in the shorter runs. The last run, after that change and at a load average of about
 68, passed the other 11 runs, but the three ``fv_tree_level`` runs timed out at 900 s while
 the design was still being converted for abc, so that run failed. The slowest step of those
-steps is the conversion of the levels' 512-bit node stores, which suffers most on a loaded
+runs is that conversion of the levels' 512-bit node stores, which suffers most on a loaded
 machine.
 
 .. list-table::
