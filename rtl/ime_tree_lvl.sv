@@ -2,10 +2,12 @@
 
 // Chains enter a chain queue in seq order and leave it in the same order, while fetches and
 // hash jobs overlap. One central operation a cycle (buffer pop, check load, job submit,
-// flush step or intake) owns the tags, the buffer and the node store, and a second cycle
-// finishes it when it needs the store's read data. Every node has at most one hash job in
-// ime_aes: updates that arrive meanwhile merge into the newest version, the newest waiting
-// chain takes the next job and the older ones end here.
+// flush step or intake) owns the tags, the buffer table and the node store, and a second
+// cycle finishes it when it needs the store's read data. Cache lines and buffered versions
+// are rows of the one node store, so operations on one node follow each other through it.
+// Every node has at most one hash job in ime_aes: updates that arrive meanwhile merge into
+// the newest version, the newest waiting chain takes the next job and the older ones end
+// here.
 module ime_tree_lvl
   import ime_pkg::*;
   import ime_tree_lvl_pkg::*;
@@ -150,6 +152,7 @@ module ime_tree_lvl
   typedef struct packed {
     finish_e               kind;
     logic                  capture;
+    logic                  update;
     queue_idx_t            chain;
     entry_idx_t            entry;
     offset_t               offset;
@@ -168,7 +171,6 @@ module ime_tree_lvl
   // Speculative buffer, a ring in allocation order
   logic         [   Entries-1:0]                buf_valid;
   buf_entry_t   [   Entries-1:0]                buf_entries;
-  tree_node_t   [   Entries-1:0]                buf_data;
   entry_idx_t                                   buf_head;
   entry_idx_t                                   buf_tail;
   logic                                         buf_full;
@@ -192,7 +194,10 @@ module ime_tree_lvl
   logic                                         probe_cache_hit;
   node_t                                        flush_node;
   logic                                         flush_ready;
+  // The store alone uses the value and update fields of the finish register
+  /* verilator lint_off UNUSEDSIGNAL */
   finish_t                                      finish_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   tree_node_t                                   store_rdata;
   logic                                         write_busy;
   logic                                         mem_busy;
@@ -309,7 +314,6 @@ module ime_tree_lvl
       .take_i           (intake_take),
       .buf_hit_i        (in_buf_hit),
       .buf_entry_i      (buf_entries[in_buf]),
-      .buf_data_i       (buf_data[in_buf]),
       .cache_hit_i      (in_lookup_hit),
       .slot_hit_i       (in_slot_hit),
       .slot_found_i     (in_slot_found),
@@ -382,25 +386,39 @@ module ime_tree_lvl
   // so every other operation is taken from early_op, which keeps the decision off its paths.
   op_e  early_op;
   logic intake_go;
+  logic pop_go;
+  logic check_go;
+  logic submit_go;
+  logic fill_now;
+  logic fill_busy;
+  logic in_store_write;
+  logic in_fill_clash;
+
+  // A pop waits for a free write-back register whether or not it will need it, because its
+  // victim is only known at the end of this cycle. A pop, a check and a copy write the store
+  // in their second cycle, which belongs to a node arriving now, so they wait for it.
+  assign pop_go         = pop_ready && !write_busy && !fill_now;
+  assign check_go       = check_found && !hash_pending && !fill_now;
+  assign submit_go      = submit_found && !hash_pending;
+  assign in_store_write = in_trusted_update || in_merge;
+  assign in_fill_clash  = (in_store_write && fill_busy) || (in_copy && fill_now);
 
   always_comb begin
     early_op = OpNone;
     if (!finish_busy) begin
-      // A pop waits for a free write-back register whether or not it will need it, because
-      // its victim is only known at the end of this cycle
-      if (pop_ready && !write_busy) begin
+      if (pop_go) begin
         early_op = OpPop;
-      end else if (check_found && !hash_pending) begin
+      end else if (check_go) begin
         early_op = OpCheck;
-      end else if (submit_found && !hash_pending) begin
+      end else if (submit_go) begin
         early_op = OpSubmit;
       end else if (flush_ready) begin
         early_op = OpFlush;
       end
     end
-    intake_go = !finish_busy && !(pop_ready && !write_busy) && !(check_found && !hash_pending) &&
-                !(submit_found && !hash_pending) && !flush_ready && intake_valid && !in_stall;
-    op        = intake_go ? OpIntake : early_op;
+    intake_go = !finish_busy && !pop_go && !check_go && !submit_go && !flush_ready &&
+                intake_valid && !in_stall && !in_fill_clash;
+    op = intake_go ? OpIntake : early_op;
   end
 
   assign intake_take = intake_go;
@@ -421,13 +439,12 @@ module ime_tree_lvl
   entry_idx_t                     hash_rsp_entry;
   queue_idx_t                     hash_rsp_chain;
   logic       [   EntryWidth-1:0] hash_rsp_value;
-  logic                           fetch_rsp;
-  entry_idx_t                     fetch_rsp_entry;
+  logic                           fill_valid;
+  entry_idx_t                     fill_buf;
+  logic                           fill_error;
   logic                           finish_expect;
   slot_idx_t                      hash_done_slot;
   logic                           job_valid;
-  node_t                          job_node;
-  tree_node_t                     job_data;
   logic                           job_check;
   logic       [  AesTagWidth-2:0] job_index;
 
@@ -437,14 +454,27 @@ module ime_tree_lvl
   assign hash_rsp_entry = entry_idx_t'(hash_rsp_index);
   assign hash_rsp_chain = queue_idx_t'(hash_rsp_index);
   assign hash_rsp_value = mac_entry(hash_rsp_i.block);
-  assign fetch_rsp = meta_rsp_valid_i && !meta_rsp_i.write;
-  assign fetch_rsp_entry = entry_idx_t'(meta_rsp_i.tag);
   assign finish_expect   = (finish_q.kind == FinExpect) ||
                            (finish_q.kind == FinCopy && finish_q.capture);
 
+  // Expected entry of a fetched node's own child, read with the node for its check
+  // Only the fetch fields of the checked entry are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  buf_entry_t  finish_entry;
+  buf_entry_t  check_buf_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        check_expect_push;
   expect_rec_t check_expect;
   logic        records_pending;
+
+  assign finish_entry = buf_entries[finish_q.entry];
+  assign check_buf_entry = buf_entries[check_entry];
+  assign check_expect_push = (finish_q.kind == FinCheck) && finish_q.capture;
+  assign check_expect = '{
+          seq: finish_entry.fetch_seq,
+          level: LevelWidth'(Level - 1),
+          entry: store_rdata[finish_q.offset]
+      };
 
   ime_tree_lvl_store #(
       .Level        (Level),
@@ -471,18 +501,28 @@ module ime_tree_lvl
       .in_copy_i          (in_copy),
       .in_trusted_update_i(in_trusted_update),
       .in_miss_i          (in_miss),
+      .in_merge_i         (in_merge),
+      .in_source_hit_i    (in_buf_hit),
+      .in_source_i        (in_buf),
       .in_chain_i         (chain_tail),
       .in_buf_i           (new_entry_idx),
       .in_hit_o           (in_lookup_hit),
       .pop_node_i         (pop_entry.node),
       .pop_node_next_i    (pop_node_next),
+      .pop_buf_i          (buf_head),
       .pop_dirty_i        (pop_entry.dirty),
-      .pop_data_i         (buf_data[buf_head]),
       .view_node_o        (view_node),
       .view_pinned_i      (view_pinned),
+      .check_buf_i        (check_entry),
+      .check_node_i       (check_buf_entry.node),
+      .check_expect_i     (check_buf_entry.fetch_expect),
+      .check_update_i     (check_buf_entry.fetch_update),
+      .check_offset_i     (check_buf_entry.fetch_offset),
+      .check_entry_i      (chain_entries[check_buf_entry.fetch_queue].entry),
       .submit_node_i      (submit_node),
       .submit_node_next_i (submit_node_next),
       .submit_buf_hit_i   (submit_buf_hit),
+      .submit_buf_i       (submit_buf),
       .submit_chain_i     (submit_chain),
       .submit_hit_o       (submit_cache_hit),
       .probe_node_i       (pending_probe_node),
@@ -498,6 +538,11 @@ module ime_tree_lvl
       .store_rdata_o      (store_rdata),
       .write_busy_o       (write_busy),
       .busy_o             (mem_busy),
+      .fill_now_o         (fill_now),
+      .fill_busy_o        (fill_busy),
+      .fill_valid_o       (fill_valid),
+      .fill_buf_o         (fill_buf),
+      .fill_error_o       (fill_error),
       .meta_valid_o       (meta_valid_o),
       .meta_req_o         (meta_req_o),
       .meta_ready_i       (meta_ready_i),
@@ -578,8 +623,8 @@ module ime_tree_lvl
       .done_i            (hash_rsp_valid_i),
       .done_slot_i       (hash_done_slot),
       .job_valid_i       (job_valid),
-      .job_node_i        (job_node),
-      .job_data_i        (job_data),
+      .job_node_i        (finish_q.node),
+      .job_data_i        (store_rdata),
       .job_check_i       (job_check),
       .job_index_i       (job_index),
       .pending_o         (hash_pending),
@@ -597,80 +642,54 @@ module ime_tree_lvl
       .Finds      (Finds),
       .buf_entry_t(buf_entry_t)
   ) u_buf (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .find_node_i         (find_node),
-      .find_hit_o          (find_hit),
-      .find_idx_o          (find_idx),
-      .check_found_o       (check_found),
-      .check_idx_o         (check_entry),
-      .fetch_valid_i       (fetch_rsp),
-      .fetch_idx_i         (fetch_rsp_entry),
-      .fetch_error_i       (meta_rsp_i.error),
-      .fetch_data_i        (meta_rsp_i.data),
-      .merge_i             (intake_take && in_merge),
-      .alloc_i             (intake_take && in_need_entry),
-      .alloc_entry_i       (new_entry),
-      .source_hit_i        (in_buf_hit),
-      .source_idx_i        (in_buf),
-      .update_seq_i        (in_msg.seq),
-      .update_offset_i     (in_offset),
-      .update_entry_i      (in_msg.entry),
-      .check_i             (early_op == OpCheck),
-      .check_entry_i       (chain_entries[buf_entries[check_entry].fetch_queue].entry),
-      .seal_i              (early_op == OpSubmit && submit_buf_hit),
-      .seal_idx_i          (submit_buf),
-      .copy_i              (finish_q.kind == FinCopy),
-      .copy_idx_i          (finish_q.entry),
-      .copy_offset_i       (finish_q.offset),
-      .copy_entry_i        (finish_q.value),
-      .copy_data_i         (store_rdata),
-      .release_valid_i     (release_valid_i && !release_i.early),
-      .release_seq_i       (release_i.seq),
-      .pop_ready_o         (pop_ready),
-      .pop_i               (finish_q.kind == FinPop),
-      .check_expect_valid_o(check_expect_push),
-      .check_expect_o      (check_expect),
-      .result_valid_i      (hash_rsp_valid_i && hash_rsp_check),
-      .result_idx_i        (hash_rsp_entry),
-      .result_hash_i       (hash_rsp_value),
-      .check_valid_o       (check_valid_o),
-      .check_o             (check_o),
-      .check_bad_o         (check_bad_o),
-      .valid_o             (buf_valid),
-      .entries_o           (buf_entries),
-      .data_o              (buf_data),
-      .head_o              (buf_head),
-      .head_node_next_o    (pop_node_next),
-      .tail_o              (buf_tail),
-      .full_o              (buf_full)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .find_node_i     (find_node),
+      .find_hit_o      (find_hit),
+      .find_idx_o      (find_idx),
+      .check_found_o   (check_found),
+      .check_idx_o     (check_entry),
+      .fetch_valid_i   (fill_valid),
+      .fetch_idx_i     (fill_buf),
+      .fetch_error_i   (fill_error),
+      .merge_i         (intake_take && in_merge),
+      .alloc_i         (intake_take && in_need_entry),
+      .alloc_entry_i   (new_entry),
+      .source_hit_i    (in_buf_hit),
+      .source_idx_i    (in_buf),
+      .update_seq_i    (in_msg.seq),
+      .check_i         (early_op == OpCheck),
+      .seal_i          (early_op == OpSubmit && submit_buf_hit),
+      .seal_idx_i      (submit_buf),
+      .release_valid_i (release_valid_i && !release_i.early),
+      .release_seq_i   (release_i.seq),
+      .pop_ready_o     (pop_ready),
+      .pop_i           (finish_q.kind == FinPop),
+      .result_valid_i  (hash_rsp_valid_i && hash_rsp_check),
+      .result_idx_i    (hash_rsp_entry),
+      .result_hash_i   (hash_rsp_value),
+      .check_valid_o   (check_valid_o),
+      .check_o         (check_o),
+      .check_bad_o     (check_bad_o),
+      .valid_o         (buf_valid),
+      .entries_o       (buf_entries),
+      .head_o          (buf_head),
+      .head_node_next_o(pop_node_next),
+      .tail_o          (buf_tail),
+      .full_o          (buf_full)
   );
 
   // ---------------------------------------------------------------------------------------
   // Hash jobs
   // ---------------------------------------------------------------------------------------
 
-  always_comb begin
-    hash_done_slot = hash_rsp_check ? buf_entries[hash_rsp_entry].slot :
-                                      chain_entries[hash_rsp_chain].slot;
-    job_valid = 1'b1;
-    job_node = finish_q.node;
-    job_data = store_rdata;
-    job_check = 1'b0;
-    job_index = (AesTagWidth - 1)'(finish_q.chain);
-    if (early_op == OpCheck) begin
-      job_node  = buf_entries[check_entry].node;
-      job_data  = buf_data[check_entry];
-      job_check = 1'b1;
-      job_index = (AesTagWidth - 1)'(check_entry);
-    end else if (early_op == OpSubmit && submit_buf_hit) begin
-      job_node  = submit_node;
-      job_data  = buf_data[submit_buf];
-      job_index = (AesTagWidth - 1)'(submit_chain);
-    end else if (finish_q.kind != FinSubmit) begin
-      job_valid = 1'b0;
-    end
-  end
+  // Every job is loaded from the store's read data, in the second cycle of its operation
+  assign hash_done_slot = hash_rsp_check ? buf_entries[hash_rsp_entry].slot :
+                                           chain_entries[hash_rsp_chain].slot;
+  assign job_valid = (finish_q.kind == FinSubmit) || (finish_q.kind == FinCheck);
+  assign job_check = (finish_q.kind == FinCheck);
+  assign job_index = job_check ? (AesTagWidth - 1)'(finish_q.entry) :
+                                 (AesTagWidth - 1)'(finish_q.chain);
   // ---------------------------------------------------------------------------------------
   // Records
   // ---------------------------------------------------------------------------------------

@@ -1,12 +1,13 @@
 // Speculative buffer of one tree level
 
-// A ring of node versions in allocation order. An entry is allocated at intake, loaded by
-// its fetch, made ready once its check job is out, and popped from the head when the
-// verifier releases its seq. Each entry carries a newest flag, cleared when a later entry
-// of its node is allocated, so a lookup by node is a one-hot OR of matches. An age matrix
-// picks the oldest loaded entry, and the head's release is decided a cycle ahead for every
-// entry, so no lookup depends on the head pointer. The buffer also forms the check and
-// expect records of the fetched nodes it holds.
+// A ring of node versions in allocation order, kept as a table of node, seq and state. Entry
+// i owns buffer row i of the node store, which holds its node. An entry is allocated at
+// intake, loaded when its fetch is written into its row, made ready once its check job is
+// out, and popped from the head when the verifier releases its seq. Each entry carries a
+// newest flag, cleared when a later entry of its node is allocated, so a lookup by node is
+// a one-hot OR of matches. An age matrix picks the oldest loaded entry, and the head's
+// release is decided a cycle ahead for every entry, so no lookup depends on the head
+// pointer. The buffer also forms the check records of the fetched nodes it holds.
 module ime_tree_lvl_buf
   import ime_pkg::*;
   import ime_tree_lvl_pkg::*;
@@ -16,66 +17,52 @@ module ime_tree_lvl_buf
     parameter int unsigned NodeWidth = 8,
     parameter int unsigned Finds = 1,
     parameter type buf_entry_t = logic,
-    localparam int unsigned IdxWidth = $clog2(Entries),
-    localparam int unsigned OffsetWidth = 3
+    localparam int unsigned IdxWidth = $clog2(Entries)
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
     // Newest entry of a node
-    input  logic        [      Finds-1:0][NodeWidth-1:0] find_node_i,
-    output logic        [      Finds-1:0]                find_hit_o,
-    output logic        [      Finds-1:0][ IdxWidth-1:0] find_idx_o,
+    input  logic       [     Finds-1:0][NodeWidth-1:0] find_node_i,
+    output logic       [     Finds-1:0]                find_hit_o,
+    output logic       [     Finds-1:0][ IdxWidth-1:0] find_idx_o,
     // Oldest loaded entry, waiting for its check job
-    output logic                                         check_found_o,
-    output logic        [   IdxWidth-1:0]                check_idx_o,
-    // Node data from memory
-    input  logic                                         fetch_valid_i,
-    input  logic        [   IdxWidth-1:0]                fetch_idx_i,
-    input  logic                                         fetch_error_i,
-    input  tree_node_t                                   fetch_data_i,
+    output logic                                       check_found_o,
+    output logic       [  IdxWidth-1:0]                check_idx_o,
+    // Fetched node written into its row
+    input  logic                                       fetch_valid_i,
+    input  logic       [  IdxWidth-1:0]                fetch_idx_i,
+    input  logic                                       fetch_error_i,
     // Intake: a merge into an entry or a new entry at the tail
-    input  logic                                         merge_i,
-    input  logic                                         alloc_i,
-    input  buf_entry_t                                   alloc_entry_i,
-    input  logic                                         source_hit_i,
-    input  logic        [   IdxWidth-1:0]                source_idx_i,
-    input  logic        [   SeqWidth-1:0]                update_seq_i,
-    input  logic        [OffsetWidth-1:0]                update_offset_i,
-    input  logic        [ EntryWidth-1:0]                update_entry_i,
-    // Check job out, with the fetching chain's own update
-    input  logic                                         check_i,
-    input  logic        [ EntryWidth-1:0]                check_entry_i,
+    input  logic                                       merge_i,
+    input  logic                                       alloc_i,
+    input  buf_entry_t                                 alloc_entry_i,
+    input  logic                                       source_hit_i,
+    input  logic       [  IdxWidth-1:0]                source_idx_i,
+    input  logic       [  SeqWidth-1:0]                update_seq_i,
+    // Check job started
+    input  logic                                       check_i,
     // Job submitted on an entry
-    input  logic                                         seal_i,
-    input  logic        [   IdxWidth-1:0]                seal_idx_i,
-    // Copy of a cached node with one entry replaced
-    input  logic                                         copy_i,
-    input  logic        [   IdxWidth-1:0]                copy_idx_i,
-    input  logic        [OffsetWidth-1:0]                copy_offset_i,
-    input  logic        [ EntryWidth-1:0]                copy_entry_i,
-    input  tree_node_t                                   copy_data_i,
+    input  logic                                       seal_i,
+    input  logic       [  IdxWidth-1:0]                seal_idx_i,
     // Releases from ime_pverify, and the head
-    input  logic                                         release_valid_i,
-    input  logic        [   SeqWidth-1:0]                release_seq_i,
-    output logic                                         pop_ready_o,
-    input  logic                                         pop_i,
-    // Records of fetched nodes
-    output logic                                         check_expect_valid_o,
-    output expect_rec_t                                  check_expect_o,
-    input  logic                                         result_valid_i,
-    input  logic        [   IdxWidth-1:0]                result_idx_i,
-    input  logic        [ EntryWidth-1:0]                result_hash_i,
-    output logic                                         check_valid_o,
-    output check_rec_t                                   check_o,
-    output logic                                         check_bad_o,
+    input  logic                                       release_valid_i,
+    input  logic       [  SeqWidth-1:0]                release_seq_i,
+    output logic                                       pop_ready_o,
+    input  logic                                       pop_i,
+    // Check records of fetched nodes
+    input  logic                                       result_valid_i,
+    input  logic       [  IdxWidth-1:0]                result_idx_i,
+    input  logic       [EntryWidth-1:0]                result_hash_i,
+    output logic                                       check_valid_o,
+    output check_rec_t                                 check_o,
+    output logic                                       check_bad_o,
     // Whole buffer
-    output logic        [    Entries-1:0]                valid_o,
-    output buf_entry_t  [    Entries-1:0]                entries_o,
-    output tree_node_t  [    Entries-1:0]                data_o,
-    output logic        [   IdxWidth-1:0]                head_o,
-    output logic        [  NodeWidth-1:0]                head_node_next_o,
-    output logic        [   IdxWidth-1:0]                tail_o,
-    output logic                                         full_o
+    output logic       [   Entries-1:0]                valid_o,
+    output buf_entry_t [   Entries-1:0]                entries_o,
+    output logic       [  IdxWidth-1:0]                head_o,
+    output logic       [ NodeWidth-1:0]                head_node_next_o,
+    output logic       [  IdxWidth-1:0]                tail_o,
+    output logic                                       full_o
 );
 
   if ((Entries & (Entries - 1)) != 0 || Entries < 2) begin : g_entries_check
@@ -83,23 +70,19 @@ module ime_tree_lvl_buf
   end
 
   localparam logic [LevelWidth-1:0] ThisLevel = LevelWidth'(Level);
-  localparam logic [LevelWidth-1:0] ChildLevel = LevelWidth'(Level - 1);
 
   typedef logic [IdxWidth-1:0] idx_t;
 
   logic       [ Entries-1:0] buf_valid_q;
   buf_entry_t [ Entries-1:0] buf_q;
-  tree_node_t [ Entries-1:0] buf_data_q;
   idx_t                      buf_head_q;
   idx_t                      buf_tail_q;
   logic       [  IdxWidth:0] buf_count_q;
-  tree_node_t                new_entry_data;
   logic                      released_q;
   logic       [SeqWidth-1:0] released_seq_q;
 
   assign valid_o   = buf_valid_q;
   assign entries_o = buf_q;
-  assign data_o    = buf_data_q;
   assign head_o    = buf_head_q;
   assign tail_o    = buf_tail_q;
   assign full_o    = (buf_count_q == (IdxWidth + 1)'(Entries));
@@ -163,7 +146,7 @@ module ime_tree_lvl_buf
     end else begin
       for (int unsigned i = 0; i < Entries; i++) begin
         releasable_q[i] <= buf_valid_q[i] && released_next &&
-                           seq_le(buf_q[i].seq, released_seq_next);
+            seq_le(buf_q[i].seq, released_seq_next);
       end
       if (merge_i) releasable_q[source_idx_i] <= 1'b0;
       else if (alloc_i) releasable_q[buf_tail_q] <= 1'b0;
@@ -171,13 +154,6 @@ module ime_tree_lvl_buf
   end
 
   // Records
-  assign check_expect_valid_o = check_i && buf_q[check_idx_o].fetch_expect;
-  assign check_expect_o = '{
-          seq: buf_q[check_idx_o].fetch_seq,
-          level: ChildLevel,
-          entry: buf_data_q[check_idx_o][buf_q[check_idx_o].fetch_offset]
-      };
-
   assign check_valid_o = result_valid_i;
   assign check_bad_o = buf_q[result_idx_i].error;
   assign check_o = '{
@@ -241,29 +217,6 @@ module ime_tree_lvl_buf
   assign head_kept        = buf_q[head_next].node;
   assign head_filled      = (buf_tail_q == head_next) ? alloc_entry_i.node : head_kept;
   assign head_node_next_o = (alloc_i && !merge_i) ? head_filled : head_kept;
-
-  // Entry data has no reset, every entry is written before it is read
-  always_comb begin
-    new_entry_data                  = buf_data_q[source_idx_i];
-    new_entry_data[update_offset_i] = update_entry_i;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fetch_valid_i) buf_data_q[fetch_idx_i] <= fetch_data_i;
-    if (merge_i) begin
-      buf_data_q[source_idx_i][update_offset_i] <= update_entry_i;
-    end else if (alloc_i && source_hit_i) begin
-      buf_data_q[buf_tail_q] <= new_entry_data;
-    end
-    // The fetching chain's own update goes in once the raw node is on its way to the check
-    if (check_i && buf_q[check_idx_o].fetch_update) begin
-      buf_data_q[check_idx_o][buf_q[check_idx_o].fetch_offset] <= check_entry_i;
-    end
-    if (copy_i) begin
-      buf_data_q[copy_idx_i]                <= copy_data_i;
-      buf_data_q[copy_idx_i][copy_offset_i] <= copy_entry_i;
-    end
-  end
 
 `ifndef SYNTHESIS
   buffer_no_overflow :
@@ -334,7 +287,9 @@ module ime_tree_lvl_buf
     logic match;
     match = 1'b1;
     for (int unsigned f = 0; f < Finds; f++) begin
-      if ({find_hit_o[f], find_hit_o[f] ? find_idx_o[f] : idx_t'(0)} != scan_newest(find_node_i[f])) begin
+      if ({find_hit_o[f], find_hit_o[f] ? find_idx_o[f] : idx_t'(0)} != scan_newest(
+              find_node_i[f]
+          )) begin
         match = 1'b0;
       end
     end
@@ -352,7 +307,9 @@ module ime_tree_lvl_buf
 
   release_matches_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_ready_o == (buf_valid_q[buf_head_q] &&
-                   released_q && seq_le(buf_q[buf_head_q].seq, released_seq_q)))
+                   released_q && seq_le(
+      buf_q[buf_head_q].seq, released_seq_q
+  )))
   else $error("ime_tree_lvl_buf release decided a cycle ahead differs from the head's");
 
   count_matches_valid :

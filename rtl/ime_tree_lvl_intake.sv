@@ -3,7 +3,8 @@
 // Chains from the level below wait in a two-entry FIFO. The head chain is decoded against
 // the buffer, cache and node table lookups of this cycle into what its intake does, and
 // into the chain queue entry and buffer entry it would take. It is taken when the level
-// chooses the intake as its central operation.
+// chooses the intake as its central operation. A buffered node is read from its row like a
+// cached one, so its expected entry and a copy of it both come a cycle later.
 module ime_tree_lvl_intake
   import ime_pkg::*;
   import ime_tree_lvl_pkg::*;
@@ -41,7 +42,6 @@ module ime_tree_lvl_intake
     /* verilator lint_off UNUSEDSIGNAL */
     input  buf_entry_t                       buf_entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  tree_node_t                       buf_data_i,
     input  logic                             cache_hit_i,
     input  logic                             slot_hit_i,
     input  logic         [ SlotIdxWidth-1:0] slot_found_i,
@@ -142,11 +142,11 @@ module ime_tree_lvl_intake
     // A node whose fetch has not been loaded for its check yet takes no other chain
     pending = buf_hit_i && (buf_entry_i.state != BufReady);
     merge_o = update_o && buf_hit_i && !buf_entry_i.sealed;
-    copy_o = update_o && cache_hit && msg.spec;
+    copy_o = update_o && ((cache_hit && msg.spec) || (buf_hit_i && buf_entry_i.sealed));
     trusted_update_o = update_o && cache_hit && !msg.spec;
-    need_entry_o = miss_o || (update_o && buf_hit_i && buf_entry_i.sealed) || copy_o;
+    need_entry_o = miss_o || copy_o;
     need_slot_o = update_o || miss_o;
-    read_o = cache_hit && (msg.child_fetched || copy_o);
+    read_o = !miss_o && (msg.child_fetched || copy_o);
     stall_o           = chain_full_i || pending || (need_entry_o && buf_full_i) ||
                         (need_slot_o && !slot_hit_i && !slot_free_i);
   end
@@ -171,9 +171,8 @@ module ime_tree_lvl_intake
     end else begin
       new_chain_o.state = ChainEnd;
     end
-    // A buffered node gives its expect at once, a cached one after the store read
-    new_chain_o.expect_ready = !msg.child_fetched || buf_hit_i;
-    new_chain_o.expected     = buf_data_i[offset_o];
+    // A fetched child's expect comes from the store read
+    new_chain_o.expect_ready = !msg.child_fetched;
 
     new_entry_o              = '0;
     new_entry_o.state        = miss_o ? BufFetch : BufReady;

@@ -31,7 +31,8 @@ package ime_tree_lvl_pkg;
     FinCopy      = 3'd2,
     FinSubmit    = 3'd3,
     FinWriteBack = 3'd4,
-    FinPop       = 3'd5
+    FinPop       = 3'd5,
+    FinCheck     = 3'd6
   } finish_e;
 
   // Widest one-hot search the level needs (chain queue, node table, buffer)

@@ -1,11 +1,14 @@
 // Cache tags, node store and write-backs of one tree level
 
-// The level's central operation drives the tags and the one-read one-write node store.
-// An operation that reads the store leaves its work in the finish register for the next
-// cycle, when the read data is there. A pop chooses its way in its own cycle and registers
-// it, and writes the tags and the store in the next, so the victim choice never reaches the
-// store's addresses. Dirty victims and flushed lines go to memory through ime_tree_lvl_mem,
-// which also issues the node fetches.
+// The level's central operation drives the tags and the one-read one-write node store,
+// whose rows hold the cache lines and, past them, one row a speculative buffer entry. An
+// operation that reads the store leaves its work in the finish register for the next cycle,
+// when the read data is there. A pop reads its buffer row and chooses its way in its own
+// cycle, and writes the tags and the cache line in the next, so the victim choice never
+// reaches the store's addresses. A fetched node waits one cycle in the fill register and is
+// then written into its row, and the level starts no store write that would meet it. Dirty
+// victims and flushed lines go to memory through ime_tree_lvl_mem, which also issues the
+// node fetches.
 module ime_tree_lvl_store
   import ime_pkg::*;
   import ime_tree_lvl_pkg::*;
@@ -41,20 +44,31 @@ module ime_tree_lvl_store
     input  logic                                          in_copy_i,
     input  logic                                          in_trusted_update_i,
     input  logic                                          in_miss_i,
+    input  logic                                          in_merge_i,
+    input  logic                                          in_source_hit_i,
+    input  logic       [EntryIdxWidth-1:0]                in_source_i,
     input  logic       [   QueueWidth-1:0]                in_chain_i,
     input  logic       [EntryIdxWidth-1:0]                in_buf_i,
     output logic                                          in_hit_o,
     // Buffer head
     input  logic       [    NodeWidth-1:0]                pop_node_i,
     input  logic       [    NodeWidth-1:0]                pop_node_next_i,
+    input  logic       [EntryIdxWidth-1:0]                pop_buf_i,
     input  logic                                          pop_dirty_i,
-    input  tree_node_t                                    pop_data_i,
     output logic       [         Ways-1:0][NodeWidth-1:0] view_node_o,
     input  logic       [         Ways-1:0]                view_pinned_i,
-    // Job submission on a cached node
+    // Check job on the oldest loaded entry, with the fetching chain's own update
+    input  logic       [EntryIdxWidth-1:0]                check_buf_i,
+    input  logic       [    NodeWidth-1:0]                check_node_i,
+    input  logic                                          check_expect_i,
+    input  logic                                          check_update_i,
+    input  logic       [  OffsetWidth-1:0]                check_offset_i,
+    input  logic       [   EntryWidth-1:0]                check_entry_i,
+    // Job submission on a buffered or cached node
     input  logic       [    NodeWidth-1:0]                submit_node_i,
     input  logic       [    NodeWidth-1:0]                submit_node_next_i,
     input  logic                                          submit_buf_hit_i,
+    input  logic       [EntryIdxWidth-1:0]                submit_buf_i,
     input  logic       [   QueueWidth-1:0]                submit_chain_i,
     output logic                                          submit_hit_o,
     // Counter-cache probe
@@ -73,6 +87,12 @@ module ime_tree_lvl_store
     output tree_node_t                                    store_rdata_o,
     output logic                                          write_busy_o,
     output logic                                          busy_o,
+    // Fetched node into its buffer row
+    output logic                                          fill_now_o,
+    output logic                                          fill_busy_o,
+    output logic                                          fill_valid_o,
+    output logic       [EntryIdxWidth-1:0]                fill_buf_o,
+    output logic                                          fill_error_o,
     // Node reads and write-backs
     output logic                                          meta_valid_o,
     output meta_req_t                                     meta_req_o,
@@ -87,6 +107,8 @@ module ime_tree_lvl_store
   localparam int unsigned SetBits = $clog2(Sets);
   localparam int unsigned SetWidth = (SetBits > 0) ? SetBits : 1;
   localparam int unsigned LineAddrWidth = (Lines > 1) ? $clog2(Lines) : 1;
+  localparam int unsigned StoreRows = Lines + Entries;
+  localparam int unsigned RowAddrWidth = $clog2(StoreRows);
   localparam int unsigned Lookups = 4;
   localparam int unsigned LookIntake = 0;
   localparam int unsigned LookPop = 1;
@@ -97,13 +119,19 @@ module ime_tree_lvl_store
   typedef logic [SetWidth-1:0] set_t;
   typedef logic [WayWidth-1:0] way_t;
   typedef logic [LineAddrWidth-1:0] line_t;
+  typedef logic [RowAddrWidth-1:0] row_t;
+  typedef logic [EntryIdxWidth-1:0] entry_idx_t;
 
   function automatic set_t set_of(node_t node);
     return set_t'(node & node_t'(Sets - 1));
   endfunction
 
-  function automatic line_t line_of(node_t node, way_t way);
-    return line_t'(((32'(node) & (Sets - 1)) << WayBits) | (32'(way) & (Ways - 1)));
+  function automatic row_t line_of(node_t node, way_t way);
+    return row_t'(((32'(node) & (Sets - 1)) << WayBits) | (32'(way) & (Ways - 1)));
+  endfunction
+
+  function automatic row_t buf_row(entry_idx_t entry);
+    return row_t'(Lines + 32'(entry));
   endfunction
 
   function automatic way_t way_after(way_t way, int unsigned step);
@@ -140,9 +168,9 @@ module ime_tree_lvl_store
   logic                                           tag_dirty;
   way_t                                           new_way;
   logic                                           store_re;
-  line_t                                          store_raddr;
+  row_t                                           store_raddr;
   logic       [EntriesPerNode-1:0]                store_we;
-  line_t                                          store_waddr;
+  row_t                                           store_waddr;
   tree_node_t                                     store_wdata;
   tree_node_t                                     store_rdata;
 
@@ -168,7 +196,8 @@ module ime_tree_lvl_store
       .Lookups    (Lookups),
       .ViewLookup (LookPop),
       .LookupsUsed((Level == 1) ? {Lookups{1'b1}} : ~(Lookups'(1) << LookProbe)),
-      .RamMinBits (TagRamMinBits)
+      .RamMinBits (TagRamMinBits),
+      .StoreRows  (StoreRows)
   ) u_tags (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -256,13 +285,12 @@ module ime_tree_lvl_store
     if (!rst_ni) begin
       pop_plan_q <= '0;
     end else if (op_i == OpPop) begin
-      pop_plan_q.hit          <= pop_hit;
-      pop_plan_q.to_memory    <= pop_to_memory;
-      pop_plan_q.way          <= pop_hit ? lookup_way[LookPop] : pop_victim;
+      pop_plan_q.hit <= pop_hit;
+      pop_plan_q.to_memory <= pop_to_memory;
+      pop_plan_q.way <= pop_hit ? lookup_way[LookPop] : pop_victim;
       pop_plan_q.victim_dirty <= !pop_hit && !pop_to_memory && pop_victim_dirty;
-      pop_plan_q.victim_node  <= view_node[pop_victim];
-      pop_plan_q.dirty        <= pop_hit ? (view_dirty[lookup_way[LookPop]] || pop_dirty_i) :
-                                           pop_dirty_i;
+      pop_plan_q.victim_node <= view_node[pop_victim];
+      pop_plan_q.dirty <= pop_hit ? (view_dirty[lookup_way[LookPop]] || pop_dirty_i) : pop_dirty_i;
     end
   end
 
@@ -275,33 +303,87 @@ module ime_tree_lvl_store
   end
 
   // ---------------------------------------------------------------------------------------
+  // Fill register
+  // ---------------------------------------------------------------------------------------
+
+  // A fetched node is written into its row one cycle after it arrives. An operation whose
+  // finish writes the store is not started in the cycle a node arrives, and an intake that
+  // writes the store waits while the fill register is full, so the fill never meets another
+  // write.
+  logic       fill_q;
+  entry_idx_t fill_buf_q;
+  logic       fill_error_q;
+  tree_node_t fill_data_q;
+
+  assign fill_now_o   = meta_rsp_valid_i && !meta_rsp_i.write;
+  assign fill_busy_o  = fill_q;
+  assign fill_valid_o = fill_q;
+  assign fill_buf_o   = fill_buf_q;
+  assign fill_error_o = fill_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q       <= 1'b0;
+      fill_buf_q   <= '0;
+      fill_error_q <= 1'b0;
+    end else begin
+      fill_q <= fill_now_o;
+      if (fill_now_o) begin
+        fill_buf_q   <= entry_idx_t'(meta_rsp_i.tag);
+        fill_error_q <= meta_rsp_i.error;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_now_o) fill_data_q <= meta_rsp_i.data;
+  end
+
+  // ---------------------------------------------------------------------------------------
   // Tag writes and store port use
   // ---------------------------------------------------------------------------------------
 
   // The intake's addresses and data are driven whenever no other operation uses the store,
   // and only its write enables follow the intake decision, which settles last. Its read is
   // harmless when the intake is not taken, because the read data is only used through the
-  // finish register.
+  // finish register. A buffered node is read and written in the row of its newest entry.
+  row_t in_row;
+
+  assign in_row = in_source_hit_i ? buf_row(
+      in_source_i
+  ) : line_of(
+      in_node_i, lookup_way[LookIntake]
+  );
+
   always_comb begin
-    tag_we      = 1'b0;
-    tag_new     = 1'b0;
-    tag_set     = set_of(in_node_i);
-    tag_way     = lookup_way[LookIntake];
-    tag_node    = in_node_i;
-    tag_dirty   = 1'b1;
-    store_re    = in_read_i;
-    store_raddr = line_of(in_node_i, lookup_way[LookIntake]);
-    store_we    = '0;
-    store_waddr = line_of(in_node_i, lookup_way[LookIntake]);
-    store_wdata = '0;
+    tag_we                   = 1'b0;
+    tag_new                  = 1'b0;
+    tag_set                  = set_of(in_node_i);
+    tag_way                  = lookup_way[LookIntake];
+    tag_node                 = in_node_i;
+    tag_dirty                = 1'b1;
+    store_re                 = in_read_i;
+    store_raddr              = in_row;
+    store_we                 = '0;
+    store_waddr              = in_row;
+    store_wdata              = '0;
     store_wdata[in_offset_i] = in_entry_i;
     unique case (op_i)
+      OpPop: begin
+        store_raddr = buf_row(pop_buf_i);
+        store_re    = 1'b1;
+      end
+      OpCheck: begin
+        store_raddr = buf_row(check_buf_i);
+        store_re    = 1'b1;
+      end
       OpSubmit: begin
-        store_raddr = line_of(submit_node_i, lookup_way[LookSubmit]);
-        store_re    = !submit_buf_hit_i;
+        store_raddr = submit_buf_hit_i ? buf_row(submit_buf_i) :
+            line_of(submit_node_i, lookup_way[LookSubmit]);
+        store_re = 1'b1;
       end
       OpFlush: begin
-        store_raddr = flush_line_q[LineAddrWidth-1:0];
+        store_raddr = row_t'(flush_line_q[LineAddrWidth-1:0]);
         store_re    = line_dirty;
         tag_we      = line_dirty;
         tag_set     = set_of(line_node);
@@ -316,8 +398,33 @@ module ime_tree_lvl_store
       store_we[in_offset_i] = 1'b1;
       tag_we                = 1'b1;
     end
+    if (intake_i && in_merge_i) store_we[in_offset_i] = 1'b1;
 
-    // Second cycle of a pop, while no operation runs
+    if (fill_q) begin
+      store_we    = '1;
+      store_waddr = buf_row(fill_buf_q);
+      store_wdata = fill_data_q;
+    end
+
+    // Second cycle of an operation, while no other runs. A copy writes the new entry's row
+    // from the source row read in the first cycle, with one entry replaced.
+    unique case (finish_q.kind)
+      FinCopy: begin
+        store_we                     = '1;
+        store_waddr                  = buf_row(finish_q.entry);
+        store_wdata                  = store_rdata;
+        store_wdata[finish_q.offset] = finish_q.value;
+      end
+      FinCheck: begin
+        // The fetching chain's own update goes in once the raw node is on its way to the check
+        store_we[finish_q.offset]    = finish_q.update;
+        store_waddr                  = buf_row(finish_q.entry);
+        store_wdata                  = '0;
+        store_wdata[finish_q.offset] = finish_q.value;
+      end
+      default: ;
+    endcase
+
     if (pop_commit && !pop_plan_q.to_memory) begin
       tag_we      = 1'b1;
       tag_new     = !pop_plan_q.hit;
@@ -327,7 +434,7 @@ module ime_tree_lvl_store
       tag_dirty   = pop_plan_q.dirty;
       store_we    = '1;
       store_waddr = line_of(pop_node_i, pop_plan_q.way);
-      store_wdata = pop_data_i;
+      store_wdata = store_rdata;
       // The victim is read in the cycle it is overwritten, which returns the old line
       store_raddr = line_of(pop_node_i, pop_plan_q.way);
       store_re    = pop_plan_q.victim_dirty;
@@ -343,12 +450,19 @@ module ime_tree_lvl_store
         OpPop: begin
           finish_q.kind <= FinPop;
         end
+        OpCheck: begin
+          finish_q.kind    <= FinCheck;
+          finish_q.capture <= check_expect_i;
+          finish_q.update  <= check_update_i;
+          finish_q.entry   <= check_buf_i;
+          finish_q.offset  <= check_offset_i;
+          finish_q.value   <= check_entry_i;
+          finish_q.node    <= check_node_i;
+        end
         OpSubmit: begin
-          if (!submit_buf_hit_i) begin
-            finish_q.kind  <= FinSubmit;
-            finish_q.chain <= submit_chain_i;
-            finish_q.node  <= submit_node_i;
-          end
+          finish_q.kind  <= FinSubmit;
+          finish_q.chain <= submit_chain_i;
+          finish_q.node  <= submit_node_i;
         end
         OpFlush: begin
           if (line_dirty) begin
@@ -386,7 +500,7 @@ module ime_tree_lvl_store
   logic       flush_blocked;
 
   assign write_busy_o = write_busy;
-  assign busy_o       = mem_busy;
+  assign busy_o       = mem_busy || fill_q;
 
   always_comb begin
     write_valid = 1'b0;
@@ -395,7 +509,6 @@ module ime_tree_lvl_store
     if (pop_commit && pop_plan_q.to_memory && pop_plan_q.dirty) begin
       write_valid = 1'b1;
       write_node  = pop_node_i;
-      write_data  = pop_data_i;
     end else if (finish_q.kind == FinWriteBack) begin
       write_valid = 1'b1;
     end
@@ -502,6 +615,13 @@ module ime_tree_lvl_store
                    (op_i == OpPop) && !pop_hit && !pop_to_memory |->
                    !(view_valid[pop_victim] && view_pinned_i[pop_victim]))
   else $error("ime_tree_lvl_store pinned line chosen as victim");
+
+  fill_meets_no_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fill_q |-> !(intake_i && (in_trusted_update_i || in_merge_i)) &&
+                              !(pop_commit && !pop_plan_q.to_memory) &&
+                              (finish_q.kind != FinCopy) && (finish_q.kind != FinCheck))
+  else $error("ime_tree_lvl_store fill met another store write");
 
   intake_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) intake_i |-> (op_i == OpNone))

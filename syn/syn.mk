@@ -22,6 +22,11 @@ SYN_BUILDS ?= small large
 SYN_LIST_ime_aes     := rtl/ime_aes.f
 SYN_LIST_ime_ghash   := rtl/ime_ghash.f
 SYN_LIST_ime_line_dp := rtl/ime_line_dp.f
+SYN_LIST_ime_tree_lvl := rtl/ime_tree.f
+
+# A tree level run takes its level from LEVEL (1 unless set), and the level goes into its name
+SYN_PARAMS_ime_tree_lvl = Level $(or $(LEVEL),1)
+SYN_NAME_ime_tree_lvl = _l$(or $(LEVEL),1)
 
 # Absolute paths of the sources in some .f lists
 syn_sources = $(abspath $(shell sed -e 's://.*::' -e 's:#.*::' $(1)))
@@ -146,8 +151,8 @@ synth-block:
 	@test "$(CFG)" = large || test "$(CFG)" = small || \
 	  { echo "synth-block: CFG must be large or small"; exit 1; }
 	@test -f syn/wrappers/$(BLOCK)_syn.sv || { echo "synth-block: no syn/wrappers/$(BLOCK)_syn.sv"; exit 1; }
-	$(call syn_run,$(BLOCK)_$(CFG)$(SYN_SUFFIX),$(BLOCK)_syn,$(call syn_sources,rtl/common.f $(SYN_LIST_$(BLOCK))) \
-	  $(abspath syn/wrappers/$(BLOCK)_syn.sv),Small $(if $(filter small,$(CFG)),1,0),$(SYN_HIERARCHY))
+	$(call syn_run,$(BLOCK)_$(CFG)$(SYN_NAME_$(BLOCK))$(SYN_SUFFIX),$(BLOCK)_syn,$(call syn_sources,rtl/common.f $(SYN_LIST_$(BLOCK))) \
+	  $(abspath syn/wrappers/$(BLOCK)_syn.sv),Small $(if $(filter small,$(CFG)),1,0) $(SYN_PARAMS_$(BLOCK)),$(SYN_HIERARCHY))
 
 # RAM wrappers mapped onto the macro models, checked against an array model
 .PHONY: ram-macros
