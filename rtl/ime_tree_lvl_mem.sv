@@ -2,7 +2,9 @@
 
 // Reads leave in the order the level issued them. A write-back waits in a one-node register
 // and goes out ahead of every read, so that no read of a node can overtake its write-back
-// inside the level, and the memory master keeps the order from there on.
+// inside the level, and the memory master keeps the order from there on. The request
+// register holds only the address, and a write's data is driven from the write-back
+// register, which takes no other node until the memory master has taken the write.
 module ime_tree_lvl_mem
   import ime_pkg::*;
 #(
@@ -102,9 +104,13 @@ module ime_tree_lvl_mem
   assign load_read    = out_free && !wb_valid_q && read_pending;
   assign read_take    = load_read;
   assign meta_valid_o = out_valid_q;
-  assign meta_req_o   = out_q;
-  assign write_busy_o = wb_valid_q;
-  assign busy_o       = read_pending || wb_valid_q || out_valid_q || (write_busy_q != '0);
+  assign write_busy_o = wb_valid_q || (out_valid_q && out_q.write);
+
+  always_comb begin
+    meta_req_o      = out_q;
+    meta_req_o.data = wb_data_q;
+  end
+  assign busy_o = read_pending || wb_valid_q || out_valid_q || (write_busy_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -123,7 +129,6 @@ module ime_tree_lvl_mem
         out_q.tag          <= MemTagWidth'(slot);
         out_q.level        <= LevelWidth'(Level);
         out_q.index        <= BlockIdxWidth'(wb_node_q);
-        out_q.data         <= wb_data_q;
         write_busy_q[slot] <= 1'b1;
         wb_valid_q         <= 1'b0;
       end else if (load_read) begin

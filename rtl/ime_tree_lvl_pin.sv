@@ -29,19 +29,19 @@ module ime_tree_lvl_pin
     output logic [     Slots-1:0][NodeWidth-1:0] pin_node_o
 );
 
-  logic [      Slots-1:0]                 valid_q;
-  logic [      Slots-1:0][ NodeWidth-1:0] node_q;
-  logic [      Slots-1:0][CountWidth-1:0] count_q;
-  logic                                   hit;
-  logic                                   free;
-  logic                                   accept;
-  logic                                   probe_pending_q;
-  logic [  NodeWidth-1:0]                 probe_node_q;
+  logic [    Slots-1:0]                 valid_q;
+  logic [    Slots-1:0][ NodeWidth-1:0] node_q;
+  logic [    Slots-1:0][CountWidth-1:0] count_q;
+  logic                                 hit;
+  logic                                 free;
+  logic                                 accept;
+  logic                                 probe_pending_q;
+  logic [NodeWidth-1:0]                 probe_node_q;
 
   // A node has at most one slot, so the hit is one-hot. Both searches are parallel.
-  logic [Slots-1:0] hit_match;
-  logic [Slots-1:0] slot_idle;
-  logic [Slots-1:0] hit_full;
+  logic [    Slots-1:0]                 hit_match;
+  logic [    Slots-1:0]                 slot_idle;
+  logic [    Slots-1:0]                 hit_full;
 
   always_comb begin
     for (int unsigned p = 0; p < Slots; p++) begin
@@ -52,14 +52,14 @@ module ime_tree_lvl_pin
     hit       = |hit_match;
     free      = |slot_idle;
     // A full table or a full count answers off chip, so the increment takes a miss credit
-    accept = probe_pending_q && probe_on_chip_i && (hit ? !(|hit_full) : free);
+    accept    = probe_pending_q && probe_on_chip_i && (hit ? !(|hit_full) : free);
   end
 
   logic [Slots-1:0]                 valid_d;
   logic [Slots-1:0][ NodeWidth-1:0] node_d;
   logic [Slots-1:0][CountWidth-1:0] count_d;
 
-  logic [Slots-1:0] free_pick;
+  logic [Slots-1:0]                 free_pick;
 
   assign free_pick = Slots'(first_one(pick_t'(slot_idle)));
 
