@@ -128,7 +128,6 @@ module ime_tree_lvl
     chain_state_e          state;
     seq_t                  seq;
     logic                  update;
-    logic                  child_fetched;
     logic                  fetched;
     logic                  spec;
     logic                  trusted;
@@ -136,8 +135,6 @@ module ime_tree_lvl
     node_t                 node;
     offset_t               offset;
     logic [EntryWidth-1:0] entry;
-    logic [EntryWidth-1:0] expected;
-    logic                  expect_ready;
   } chain_entry_t;
 
   // Hash job state of one node
@@ -153,6 +150,7 @@ module ime_tree_lvl
     finish_e               kind;
     logic                  capture;
     logic                  update;
+    seq_t                  seq;
     queue_idx_t            chain;
     entry_idx_t            entry;
     offset_t               offset;
@@ -457,21 +455,19 @@ module ime_tree_lvl
   assign finish_expect   = (finish_q.kind == FinExpect) ||
                            (finish_q.kind == FinCopy && finish_q.capture);
 
-  // Expected entry of a fetched node's own child, read with the node for its check
   // Only the fetch fields of the checked entry are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  buf_entry_t  finish_entry;
-  buf_entry_t  check_buf_entry;
+  buf_entry_t check_buf_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        check_expect_push;
-  expect_rec_t check_expect;
-  logic        records_pending;
 
-  assign finish_entry = buf_entries[finish_q.entry];
   assign check_buf_entry = buf_entries[check_entry];
-  assign check_expect_push = (finish_q.kind == FinCheck) && finish_q.capture;
-  assign check_expect = '{
-          seq: finish_entry.fetch_seq,
+
+  // A fetched child's expected entry is sent as soon as the store read that finds it
+  // returns, from a node hit by the intake or from a fetched node read for its check. Both
+  // finish an operation, so at most one is sent a cycle.
+  assign expect_valid_o = finish_expect || ((finish_q.kind == FinCheck) && finish_q.capture);
+  assign expect_o = '{
+          seq: finish_q.seq,
           level: LevelWidth'(Level - 1),
           entry: store_rdata[finish_q.offset]
       };
@@ -497,6 +493,7 @@ module ime_tree_lvl
       .in_offset_i        (in_offset),
       .in_entry_i         (in_msg.entry),
       .in_child_fetched_i (in_msg.child_fetched),
+      .in_seq_i           (in_msg.seq),
       .in_read_i          (intake_valid && in_read),
       .in_copy_i          (in_copy),
       .in_trusted_update_i(in_trusted_update),
@@ -516,6 +513,7 @@ module ime_tree_lvl
       .check_buf_i        (check_entry),
       .check_node_i       (check_buf_entry.node),
       .check_expect_i     (check_buf_entry.fetch_expect),
+      .check_seq_i        (check_buf_entry.fetch_seq),
       .check_update_i     (check_buf_entry.fetch_update),
       .check_offset_i     (check_buf_entry.fetch_offset),
       .check_entry_i      (chain_entries[check_buf_entry.fetch_queue].entry),
@@ -555,38 +553,29 @@ module ime_tree_lvl
   ime_tree_lvl_chain #(
       .Level        (Level),
       .Depth        (QueueDepth),
-      .ExpectDepth  (Entries),
       .chain_t      (chain_t),
       .chain_entry_t(chain_entry_t)
   ) u_chain (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .push_i              (intake_take),
-      .push_entry_i        (new_chain),
-      .merge_i             (merge_previous),
-      .merge_chain_i       (previous_waiter),
-      .tail_o              (chain_tail),
-      .full_o              (chain_full),
-      .hash_valid_i        (hash_rsp_valid_i && !hash_rsp_check),
-      .hash_chain_i        (hash_rsp_chain),
-      .hash_entry_i        (hash_rsp_value),
-      .submit_i            (early_op == OpSubmit),
-      .submit_chain_i      (submit_chain),
-      .expect_valid_i      (finish_expect),
-      .expect_chain_i      (finish_q.chain),
-      .expect_entry_i      (store_rdata[finish_q.offset]),
-      .chain_valid_o       (chain_valid_o),
-      .chain_o             (chain_o),
-      .chain_ready_i       (chain_ready_i),
-      .check_expect_valid_i(check_expect_push),
-      .check_expect_i      (check_expect),
-      .expect_valid_o      (expect_valid_o),
-      .expect_o            (expect_o),
-      .end_valid_o         (end_valid_o),
-      .end_o               (end_o),
-      .records_pending_o   (records_pending),
-      .valid_o             (chain_valid),
-      .entries_o           (chain_entries)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (intake_take),
+      .push_entry_i  (new_chain),
+      .merge_i       (merge_previous),
+      .merge_chain_i (previous_waiter),
+      .tail_o        (chain_tail),
+      .full_o        (chain_full),
+      .hash_valid_i  (hash_rsp_valid_i && !hash_rsp_check),
+      .hash_chain_i  (hash_rsp_chain),
+      .hash_entry_i  (hash_rsp_value),
+      .submit_i      (early_op == OpSubmit),
+      .submit_chain_i(submit_chain),
+      .chain_valid_o (chain_valid_o),
+      .chain_o       (chain_o),
+      .chain_ready_i (chain_ready_i),
+      .end_valid_o   (end_valid_o),
+      .end_o         (end_o),
+      .valid_o       (chain_valid),
+      .entries_o     (chain_entries)
   );
 
   ime_tree_lvl_jobs #(
@@ -698,8 +687,7 @@ module ime_tree_lvl
   assign due_seq_o = in_msg.seq;
 
   assign idle_o = !intake_valid && (chain_valid == '0) && (slot_active == '0) &&
-                  !hash_pending && !finish_busy && !mem_busy && !check_found &&
-                  !records_pending;
+                  !hash_pending && !finish_busy && !mem_busy && !check_found;
 
   // ---------------------------------------------------------------------------------------
   // Probe pins

@@ -1,16 +1,14 @@
 // Chain queue and chain records of one tree level
 
 // Chains are taken in at the tail in seq order and leave from the head in the same order,
-// once their state is final and a fetched child's expect is known. Hash results, merges
-// and store reads update entries anywhere in the queue. The head sends its end or expect
-// record to ime_pverify as it leaves.
+// once their state is final. Hash results and merges update entries anywhere in the queue.
+// The head sends its end record to ime_pverify as it leaves.
 module ime_tree_lvl_chain
   import ime_pkg::*;
   import ime_tree_lvl_pkg::*;
 #(
     parameter int unsigned Level = 1,
     parameter int unsigned Depth = 4,
-    parameter int unsigned ExpectDepth = 2,
     parameter type chain_t = chain_msg_t,
     parameter type chain_entry_t = logic,
     localparam int unsigned IdxWidth = $clog2(Depth)
@@ -30,25 +28,17 @@ module ime_tree_lvl_chain
     input  logic         [EntryWidth-1:0] hash_entry_i,
     input  logic                          submit_i,
     input  logic         [  IdxWidth-1:0] submit_chain_i,
-    // Expected parent entry read from the store
-    input  logic                          expect_valid_i,
-    input  logic         [  IdxWidth-1:0] expect_chain_i,
-    input  logic         [EntryWidth-1:0] expect_entry_i,
+
     // Emission to the level above
-    output logic                          chain_valid_o,
-    output chain_t                        chain_o,
-    input  logic                          chain_ready_i,
-    // Expects of fetching chains, and the records to ime_pverify
-    input  logic                          check_expect_valid_i,
-    input  expect_rec_t                   check_expect_i,
-    output logic                          expect_valid_o,
-    output expect_rec_t                   expect_o,
-    output logic                          end_valid_o,
-    output end_rec_t                      end_o,
-    output logic                          records_pending_o,
+    output logic                     chain_valid_o,
+    output chain_t                   chain_o,
+    input  logic                     chain_ready_i,
+    // End records to ime_pverify
+    output logic                     end_valid_o,
+    output end_rec_t                 end_o,
     // Whole queue
-    output logic         [     Depth-1:0] valid_o,
-    output chain_entry_t [     Depth-1:0] entries_o
+    output logic         [Depth-1:0] valid_o,
+    output chain_entry_t [Depth-1:0] entries_o
 );
 
   if ((Depth & (Depth - 1)) != 0 || Depth < 2) begin : g_depth_check
@@ -56,7 +46,6 @@ module ime_tree_lvl_chain
   end
 
   localparam logic [LevelWidth-1:0] ThisLevel = LevelWidth'(Level);
-  localparam logic [LevelWidth-1:0] ChildLevel = LevelWidth'(Level - 1);
 
   typedef logic [IdxWidth-1:0] idx_t;
 
@@ -76,7 +65,6 @@ module ime_tree_lvl_chain
   chain_entry_t head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         head_final;
-  logic         head_needs_expect;
   logic         head_sends_chain;
   logic         head_ready;
   logic         emit;
@@ -84,10 +72,9 @@ module ime_tree_lvl_chain
   assign head = chain_q[chain_head_q];
   assign head_final        = (head.state == ChainEnd) || (head.state == ChainForward) ||
                              (head.state == ChainHashed);
-  assign head_needs_expect = head.child_fetched && !head.fetched;
+
   assign head_sends_chain = (head.state == ChainForward) || (head.state == ChainHashed);
-  assign head_ready        = chain_valid_q[chain_head_q] && head_final &&
-                             (!head_needs_expect || head.expect_ready);
+  assign head_ready = chain_valid_q[chain_head_q] && head_final;
   assign emit = head_ready && (!head_sends_chain || chain_ready_i);
 
 
@@ -102,40 +89,8 @@ module ime_tree_lvl_chain
     chain_o.entry         = (head.state == ChainHashed) ? head.entry : '0;
   end
 
-  // Expects of fetching chains wait in a queue, so that the head's own expect never holds
-  // them up. At most one a buffer entry is queued.
-  logic                                    expect_room;
-  logic                                    queued_expect_valid;
-  expect_rec_t                             queued_expect;
-  logic                                    head_expect;
-  logic        [$clog2(ExpectDepth+1)-1:0] unused_expect_count;
-
-  assign head_expect = emit && head_needs_expect;
-
-  ime_fifo #(
-      .T    (expect_rec_t),
-      .Depth(ExpectDepth)
-  ) u_expect_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (check_expect_valid_i),
-      .in_ready_o (expect_room),
-      .in_data_i  (check_expect_i),
-      .out_valid_o(queued_expect_valid),
-      .out_ready_i(!head_expect),
-      .out_data_o (queued_expect),
-      .count_o    (unused_expect_count)
-  );
-
-  assign expect_valid_o = head_expect || queued_expect_valid;
-  assign expect_o = head_expect ?
-      '{seq: head.seq, level: ChildLevel, entry: head.expected}
-      : queued_expect;
-
   assign end_valid_o = emit && (head.state == ChainEnd);
   assign end_o = '{seq: head.seq, level: ThisLevel, trusted: head.trusted};
-  assign records_pending_o = queued_expect_valid;
 
   // Queue update
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -167,10 +122,6 @@ module ime_tree_lvl_chain
 
       if (submit_i) chain_q[submit_chain_i].state <= ChainHashing;
 
-      if (expect_valid_i) begin
-        chain_q[expect_chain_i].expected     <= expect_entry_i;
-        chain_q[expect_chain_i].expect_ready <= 1'b1;
-      end
     end
   end
 
@@ -181,17 +132,6 @@ module ime_tree_lvl_chain
       chain_o
   ))
   else $error("ime_tree_lvl chain output changed while stalled");
-
-  expect_queue_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) check_expect_valid_i |-> expect_room)
-  else $error("ime_tree_lvl expect queue overflow");
-
-  queued_expect_waits_for_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   queued_expect_valid && head_expect |=> queued_expect_valid && $stable(
-      queued_expect
-  ))
-  else $error("ime_tree_lvl_chain queued expect lost while the head sent its own");
 
   chain_queue_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !full_o)
@@ -213,11 +153,6 @@ module ime_tree_lvl_chain
                    submit_i |->
                    chain_valid_q[submit_chain_i] && chain_q[submit_chain_i].state == ChainWait)
   else $error("ime_tree_lvl_chain job submitted for a chain that is not waiting");
-
-  expect_for_live_chain :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   expect_valid_i |-> chain_valid_q[expect_chain_i])
-  else $error("ime_tree_lvl_chain expect for a chain that is not queued");
 
   occupied_between_head_and_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -153,17 +153,16 @@ module ime_tree_lvl_intake
 
   // Chain queue entry and buffer entry of the intake
   always_comb begin
-    new_chain_o               = '0;
-    new_chain_o.seq           = msg.seq;
-    new_chain_o.update        = update_o;
-    new_chain_o.child_fetched = msg.child_fetched;
-    new_chain_o.fetched       = miss_o;
-    new_chain_o.spec          = !cache_hit || msg.spec;
-    new_chain_o.trusted       = cache_hit && !update_o;
-    new_chain_o.slot          = slot_o;
-    new_chain_o.node          = node_o;
-    new_chain_o.offset        = offset_o;
-    new_chain_o.entry         = msg.entry;
+    new_chain_o         = '0;
+    new_chain_o.seq     = msg.seq;
+    new_chain_o.update  = update_o;
+    new_chain_o.fetched = miss_o;
+    new_chain_o.spec    = !cache_hit || msg.spec;
+    new_chain_o.trusted = cache_hit && !update_o;
+    new_chain_o.slot    = slot_o;
+    new_chain_o.node    = node_o;
+    new_chain_o.offset  = offset_o;
+    new_chain_o.entry   = msg.entry;
     if (update_o) begin
       new_chain_o.state = ChainWait;
     end else if (miss_o) begin
@@ -171,8 +170,6 @@ module ime_tree_lvl_intake
     end else begin
       new_chain_o.state = ChainEnd;
     end
-    // A fetched child's expect comes from the store read
-    new_chain_o.expect_ready = !msg.child_fetched;
 
     new_entry_o              = '0;
     new_entry_o.state        = miss_o ? BufFetch : BufReady;

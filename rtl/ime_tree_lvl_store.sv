@@ -40,6 +40,7 @@ module ime_tree_lvl_store
     input  logic       [  OffsetWidth-1:0]                in_offset_i,
     input  logic       [   EntryWidth-1:0]                in_entry_i,
     input  logic                                          in_child_fetched_i,
+    input  logic       [     SeqWidth-1:0]                in_seq_i,
     input  logic                                          in_read_i,
     input  logic                                          in_copy_i,
     input  logic                                          in_trusted_update_i,
@@ -61,6 +62,7 @@ module ime_tree_lvl_store
     input  logic       [EntryIdxWidth-1:0]                check_buf_i,
     input  logic       [    NodeWidth-1:0]                check_node_i,
     input  logic                                          check_expect_i,
+    input  logic       [     SeqWidth-1:0]                check_seq_i,
     input  logic                                          check_update_i,
     input  logic       [  OffsetWidth-1:0]                check_offset_i,
     input  logic       [   EntryWidth-1:0]                check_entry_i,
@@ -453,6 +455,7 @@ module ime_tree_lvl_store
         OpCheck: begin
           finish_q.kind    <= FinCheck;
           finish_q.capture <= check_expect_i;
+          finish_q.seq     <= check_seq_i;
           finish_q.update  <= check_update_i;
           finish_q.entry   <= check_buf_i;
           finish_q.offset  <= check_offset_i;
@@ -475,6 +478,7 @@ module ime_tree_lvl_store
       if (intake_i && in_read_i) begin
         finish_q.kind    <= in_copy_i ? FinCopy : FinExpect;
         finish_q.capture <= in_child_fetched_i;
+        finish_q.seq     <= in_seq_i;
         finish_q.chain   <= in_chain_i;
         finish_q.entry   <= in_buf_i;
         finish_q.offset  <= in_offset_i;
