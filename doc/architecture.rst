@@ -75,7 +75,8 @@ Units
 RAMs sit behind the ``ime_ram_1p`` and ``ime_ram_1r1w`` wrappers, which become SRAM
 macros above 4,096 bits. The counter cache, the lower tree caches, the read reorder data
 and the pad storage are RAMs. Speculative buffer tags, MSHRs and the hazard table are
-flops so they can be compared in parallel.
+flops so they can be compared in parallel, while the buffered nodes are rows of their
+level's node store.
 
 The tag array of a tree level's node cache is a RAM as well once it passes 4,096 bits
 (levels 1 to 3 of the large build), with valid and dirty bits left in flops. Each lookup
@@ -86,14 +87,35 @@ Because the probe node from the counter cache is not known a cycle early, level 
 registers the probe and answers it in the next cycle from the tags of that cycle, which is
 when the answer was due anyway.
 
+A tree level keeps its cache lines and its speculative versions in one node store, eight
+``ime_ram_1r1w`` banks of one 64-bit entry each. The rows past the cache lines are the
+buffer rows, one for each buffer entry, and the speculative buffer itself is a table in
+flops of node, sequence number and state for each entry. Because the store is banked by
+entry, an update that merges into a buffered version or updates a cached line writes one
+entry of its row. A version made from a cached line or from a sealed buffer entry is a
+copy, read from the source row in one cycle and written with the new entry in place in the
+next. A release reads the entry's row and writes it into the chosen cache line in the
+next cycle, the cycle in which a dirty victim is read out for its write-back. Hash jobs
+and the expected entries of fetched children are taken from the store's read data in the
+second cycle of the operation that read them, and an expected entry goes to ime_pverify
+at once instead of waiting in the chain queue.
+
+Every store operation is a central operation, and the next one starts only after the last
+has written, so two operations on one node never overlap in the store. A fetched node
+arrives without backpressure. It waits one cycle in a fill register and is then written
+into its row, and the level starts no copy, check or release in the cycle a node arrives,
+and no intake that writes the store while the fill register is full, so the fill never
+meets another write. An update to a node whose fetch has not been checked yet waits, so a
+filling row is never merged into or copied.
+
 A level's central operation has to fit one cycle at 480 MHz, so nothing in it depends on
 the speculative buffer's head pointer. Each buffer entry keeps a newest flag, cleared when
 a later entry of the same node is allocated, and a lookup by node is a one-hot OR of the
 matching newest entries. An age matrix picks the oldest fetched entry for its check, and
 whether each entry's seq has been released is registered a cycle ahead. A pop takes two
-cycles. The first chooses the way (the node's own way on a hit, otherwise an invalid or
-unpinned victim) and registers it, and the second writes the tags and the node store and
-pops the buffer. Nothing else runs in between, so the tags and pins that the choice saw
+cycles. The first reads the entry's row and chooses the way (the node's own way on a hit,
+otherwise an invalid or unpinned victim) and registers it, and the second writes the tags
+and the cache line and pops the buffer. Nothing else runs in between, so the tags and pins that the choice saw
 still hold. A pop waits for the write-back register to be free even when it turns out not
 to need it.
 

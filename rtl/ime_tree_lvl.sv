@@ -163,7 +163,6 @@ module ime_tree_lvl
   // ---------------------------------------------------------------------------------------
 
   logic                                         alive_q;
-  logic                                         probe_pending;
   node_t                                        pending_probe_node;
 
   // Speculative buffer, a ring in allocation order
@@ -222,62 +221,52 @@ module ime_tree_lvl
   localparam int unsigned QueryView = 2;
   localparam int unsigned Queries = QueryView + Ways;
 
-  logic [   Finds-1:0][    NodeWidth-1:0] find_node;
-  logic [   Finds-1:0]                    find_hit;
-  logic [   Finds-1:0][EntryIdxWidth-1:0] find_idx;
-  logic [ Queries-1:0][    NodeWidth-1:0] query_node;
-  logic [ Queries-1:0]                    query_hit;
+  logic [  Finds-1:0][    NodeWidth-1:0] find_node;
+  logic [  Finds-1:0]                    find_hit;
+  logic [  Finds-1:0][EntryIdxWidth-1:0] find_idx;
+  logic [Queries-1:0][    NodeWidth-1:0] query_node;
+  logic [Queries-1:0]                    query_hit;
 
-  // Probe pins on level 1. The probed node itself is pinned in the cycle of the probe and
-  // in the cycle of its answer.
-  logic [PinSlots-1:0]                    pin_valid;
-  logic [PinSlots-1:0][    NodeWidth-1:0] pin_node;
+  // Probe pins of the viewed ways and of the flush line, level 1 only
+  localparam int unsigned PinFlush = Ways;
 
-  function automatic logic probe_pinned(node_t node);
-    logic is_pinned;
-    is_pinned = 1'b0;
-    for (int unsigned p = 0; p < PinSlots; p++) begin
-      if (pin_valid[p] && pin_node[p] == node) is_pinned = 1'b1;
-    end
-    if (Level == 1 && probe_valid_i && alive_q && probe_node_i == node) is_pinned = 1'b1;
-    if (probe_pending && pending_probe_node == node) is_pinned = 1'b1;
-    return is_pinned;
-  endfunction
+  logic         [           Ways:0][NodeWidth-1:0] pin_query_node;
+  logic         [           Ways:0]                pin_query_hit;
 
   // ---------------------------------------------------------------------------------------
   // Intake
   // ---------------------------------------------------------------------------------------
 
-  logic                             intake_valid;
-  logic                             intake_take;
-  logic         [PinCountWidth-1:0] intake_pins;
+  logic                                            intake_valid;
+  logic                                            intake_take;
+  logic         [PinCountWidth-1:0]                intake_pins;
   // Only some fields of the message are used after the intake decision
   /* verilator lint_off UNUSEDSIGNAL */
-  chain_t                           in_msg;
+  chain_t                                          in_msg;
   /* verilator lint_on UNUSEDSIGNAL */
-  node_t                            in_node;
-  node_t                            in_node_next;
-  offset_t                          in_offset;
-  logic                             in_update;
-  logic                             in_buf_hit;
-  entry_idx_t                       in_buf;
-  logic                             in_miss;
-  logic                             in_slot_hit;
-  slot_idx_t                        in_slot_found;
-  logic                             in_slot_free;
-  slot_idx_t                        in_slot_new;
-  slot_idx_t                        in_slot;
-  logic                             in_need_entry;
-  logic                             in_need_slot;
-  logic                             in_merge;
-  logic                             in_copy;
-  logic                             in_trusted_update;
-  logic                             in_read;
-  logic                             in_stall;
-  chain_entry_t                     new_chain;
-  buf_entry_t                       new_entry;
-  logic                             merge_previous;
-  queue_idx_t                       previous_waiter;
+  node_t                                           in_node;
+  node_t                                           in_node_next;
+  offset_t                                         in_offset;
+  logic                                            in_update;
+  logic                                            in_buf_hit;
+  entry_idx_t                                      in_buf;
+  logic                                            in_miss;
+  logic                                            in_slot_hit;
+  slot_idx_t                                       in_slot_found;
+  logic                                            in_slot_free;
+  slot_idx_t                                       in_slot_new;
+  slot_idx_t                                       in_slot;
+  logic                                            in_need_entry;
+  logic                                            in_need_slot;
+  logic                                            in_merge;
+  logic                                            in_copy;
+  logic                                            in_trusted_update;
+  logic                                            in_read;
+  logic                                            in_stall;
+  chain_entry_t                                    new_chain;
+  buf_entry_t                                      new_entry;
+  logic                                            merge_previous;
+  queue_idx_t                                      previous_waiter;
 
   assign in_buf_hit              = find_hit[FindIntake];
   assign in_buf                  = find_idx[FindIntake];
@@ -352,7 +341,8 @@ module ime_tree_lvl
 
   for (genvar w = 0; w < Ways; w++) begin : g_view_query
     assign query_node[QueryView+w] = view_node[w];
-    assign view_pinned[w]          = query_hit[QueryView+w] || probe_pinned(view_node[w]);
+    assign pin_query_node[w]       = view_node[w];
+    assign view_pinned[w]          = query_hit[QueryView+w] || pin_query_hit[w];
   end
 
   logic       check_found;
@@ -528,7 +518,7 @@ module ime_tree_lvl
       .probe_hit_o        (probe_cache_hit),
       .flush_i            (flush_i),
       .flush_node_o       (flush_node),
-      .flush_pinned_i     (query_hit[QueryFlush] || probe_pinned(flush_node)),
+      .flush_pinned_i     (query_hit[QueryFlush] || pin_query_hit[PinFlush]),
       .flush_probe_i      (Level == 1 && probe_valid_i && alive_q && probe_node_i == flush_node),
       .flush_ready_o      (flush_ready),
       .flush_busy_o       (flush_busy_o),
@@ -694,6 +684,7 @@ module ime_tree_lvl
   // ---------------------------------------------------------------------------------------
 
   assign find_node[FindProbe] = pending_probe_node;
+  assign pin_query_node[PinFlush] = flush_node;
 
   if (Level == 1) begin : g_probe
     logic probe_on_chip;
@@ -703,13 +694,13 @@ module ime_tree_lvl
     ime_tree_lvl_pin #(
         .Slots     (PinSlots),
         .NodeWidth (NodeWidth),
-        .CountWidth(PinCountWidth)
+        .CountWidth(PinCountWidth),
+        .Queries   (Ways + 1)
     ) u_pin (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .probe_valid_i  (probe_valid_i && alive_q),
         .probe_node_i   (probe_node_i),
-        .probe_pending_o(probe_pending),
         .probe_node_o   (pending_probe_node),
         .probe_on_chip_i(probe_on_chip),
         .probe_valid_o  (probe_valid_o),
@@ -717,22 +708,21 @@ module ime_tree_lvl
         .unpin_valid_i  (intake_take && intake_pins != '0),
         .unpin_node_i   (in_node),
         .unpin_count_i  (intake_pins),
-        .pin_valid_o    (pin_valid),
-        .pin_node_o     (pin_node)
+        .query_node_i   (pin_query_node),
+        .query_pinned_o (pin_query_hit)
     );
 
     assign probe_ready_o = alive_q;
   end else begin : g_no_probe
     logic unused_probe;
     assign unused_probe    = probe_valid_i ^ (^probe_node_i) ^ (^intake_pins) ^
-                             find_hit[FindProbe] ^ (^find_idx[FindProbe]) ^ probe_cache_hit;
+                             find_hit[FindProbe] ^ (^find_idx[FindProbe]) ^ probe_cache_hit ^
+                             (^pin_query_node);
     assign probe_ready_o = 1'b0;
     assign probe_valid_o = 1'b0;
     assign probe_on_chip_o = 1'b0;
-    assign probe_pending = 1'b0;
     assign pending_probe_node = '0;
-    assign pin_valid = '0;
-    assign pin_node = '0;
+    assign pin_query_hit = '0;
   end
 
   // ---------------------------------------------------------------------------------------

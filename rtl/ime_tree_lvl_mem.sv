@@ -108,7 +108,8 @@ module ime_tree_lvl_mem
 
   always_comb begin
     meta_req_o      = out_q;
-    meta_req_o.data = wb_data_q;
+    // A read carries zero data, so the whole request stays stable while it waits
+    meta_req_o.data = out_q.write ? wb_data_q : '0;
   end
   assign busy_o = read_pending || wb_valid_q || out_valid_q || (write_busy_q != '0);
 

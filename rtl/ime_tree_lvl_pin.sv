@@ -10,13 +10,13 @@ module ime_tree_lvl_pin
 #(
     parameter int unsigned Slots = 4,
     parameter int unsigned NodeWidth = 8,
-    parameter int unsigned CountWidth = 4
+    parameter int unsigned CountWidth = 4,
+    parameter int unsigned Queries = 1
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  logic                                 probe_valid_i,
     input  logic [ NodeWidth-1:0]                probe_node_i,
-    output logic                                 probe_pending_o,
     output logic [ NodeWidth-1:0]                probe_node_o,
     input  logic                                 probe_on_chip_i,
     output logic                                 probe_valid_o,
@@ -25,8 +25,9 @@ module ime_tree_lvl_pin
     input  logic                                 unpin_valid_i,
     input  logic [ NodeWidth-1:0]                unpin_node_i,
     input  logic [CountWidth-1:0]                unpin_count_i,
-    output logic [     Slots-1:0]                pin_valid_o,
-    output logic [     Slots-1:0][NodeWidth-1:0] pin_node_o
+    // Nodes the level may evict, pinned while a slot holds them or a probe names them
+    input  logic [   Queries-1:0][NodeWidth-1:0] query_node_i,
+    output logic [   Queries-1:0]                query_pinned_o
 );
 
   logic [    Slots-1:0]                 valid_q;
@@ -99,13 +100,19 @@ module ime_tree_lvl_pin
       probe_node_q    <= probe_node_i;
     end
   end
-
-  assign probe_pending_o = probe_pending_q;
   assign probe_node_o    = probe_node_q;
   assign probe_valid_o   = probe_pending_q;
   assign probe_on_chip_o = accept;
-  assign pin_valid_o     = valid_q;
-  assign pin_node_o      = node_q;
+  // The probed node itself is pinned in the cycle of the probe and in the cycle of its answer
+  always_comb begin
+    for (int unsigned q = 0; q < Queries; q++) begin
+      logic [Slots-1:0] held;
+      for (int unsigned p = 0; p < Slots; p++)
+      held[p] = valid_q[p] && (node_q[p] == query_node_i[q]);
+      query_pinned_o[q] = (|held) || (probe_valid_i && probe_node_i == query_node_i[q]) ||
+                          (probe_pending_q && probe_node_q == query_node_i[q]);
+    end
+  end
 
 `ifndef SYNTHESIS
   one_slot_per_node :

@@ -331,6 +331,11 @@ module tb_tree;
   int unsigned                    cover_merge;
   int unsigned                    cover_fill_merge;
   int unsigned                    cover_pop_merge;
+  int unsigned                    cover_copy_merge;
+  int unsigned                    cover_pop_victim;
+  int unsigned                    cover_write_held;
+  int unsigned                    cover_refetch;
+  int unsigned                    cover_probe_refused;
 
   // ---------------------------------------------------------------------------------------
   // Tree model, folded from the counters
@@ -741,12 +746,45 @@ module tb_tree;
     longint unsigned trusted_at;
     longint unsigned trusted_node;
     longint unsigned fetch_at;
+    longint unsigned copy_at;
+    int unsigned     copy_entry;
+    longint unsigned written_at;
+    longint unsigned written_node;
 
     always @(posedge clk) begin
       if (!rst_n) begin
         trusted_at = 0;
         fetch_at   = 0;
+        copy_at    = 0;
+        written_at = 0;
       end else begin
+        // Buffer rows: a merge into a row right behind the copy that made it, a release
+        // whose line had a dirty victim, a write-back held by the memory, and a read of a
+        // node whose write-back went out shortly before
+        if (g_lvl[k].u_lvl.op == 3'd5 && g_lvl[k].u_lvl.in_merge && copy_at != 0 &&
+            cycle - copy_at <= 3 && 32'(g_lvl[k].u_lvl.in_buf) == copy_entry) begin
+          cover_copy_merge++;
+        end
+        if (g_lvl[k].u_lvl.finish_q.kind == 3'd2) begin
+          copy_at    = cycle;
+          copy_entry = 32'(g_lvl[k].u_lvl.finish_q.entry);
+        end
+        if (g_lvl[k].u_lvl.u_store.pop_commit && g_lvl[k].u_lvl.u_store.pop_plan_q.victim_dirty) begin
+          cover_pop_victim++;
+        end
+        if (meta_valid[k] && meta_req[k].write && !meta_ready[k]) cover_write_held++;
+        if (meta_valid[k] && meta_ready[k] && meta_req[k].write) begin
+          written_at   = cycle;
+          written_node = meta_req[k].index;
+        end
+        if (meta_valid[k] && meta_ready[k] && !meta_req[k].write && written_at != 0 &&
+            cycle - written_at <= 400 && meta_req[k].index == written_node) begin
+          cover_refetch++;
+        end
+        if (k == 1 && probe_rsp_valid[1] && !probe_on_chip[1] &&
+            g_lvl[1].u_lvl.g_probe.u_pin.probe_on_chip_i) begin
+          cover_probe_refused++;
+        end
         // Pipeline cases of the level model: a read of the store right behind a trusted
         // write to the same line, merges close to a fill, and a merge into an entry whose
         // chain has ended and waits for its release
@@ -2076,6 +2114,132 @@ module tb_tree;
     end_test("pipe_pop_merge");
   endtask
 
+  // Buffer rows, review row R1: updates to every entry of one uncached node, back to back,
+  // while its hash job waits. Each new version is a copy of the sealed row, and the next
+  // update merges into the copy in the cycles right after it lands.
+  task automatic test_rows_consecutive_updates();
+    int unsigned copy_merge_before;
+    begin_test("rows_consecutive_updates");
+    relax_credits();
+    copy_merge_before = cover_copy_merge;
+    hash_serial       = 1'b1;
+    hash_ready_pct    = 20;
+    hash_lat_min      = 100;
+    hash_lat_max      = 150;
+    for (int o = 0; o < 8; o++) preload(block_at(7, o));
+    for (int round = 0; round < 6 && !abort; round++) begin
+      for (int o = 0; o < 8; o++) upd(block_at(7, o));
+    end
+    final_check();
+    if (cover_copy_merge == copy_merge_before) begin
+      $display("ERROR: no update merged into a row right behind its copy");
+      errors++;
+    end
+    end_test("rows_consecutive_updates");
+  endtask
+
+  // Buffer rows, review row R3: releases into full level-1 sets with dirty victims while
+  // the memory holds off most requests, so write-backs wait with their data in the level
+  // while later fetches and releases go on
+  task automatic test_rows_writeback_backpressure();
+    int unsigned victim_before;
+    int unsigned held_before;
+    longint unsigned nodes[$];
+    begin_test("rows_writeback_backpressure");
+    relax_credits();
+    victim_before = cover_pop_victim;
+    held_before   = cover_write_held;
+    mem_ready_pct = 15;
+    mem_lat_min   = 60;
+    mem_lat_max   = 150;
+    for (int i = 0; i < Cfg.node_ways[0] + 3; i++) nodes.push_back(i * L1Sets);
+    foreach (nodes[i]) begin
+      for (int o = 1; o < 4; o++) preload(block_at(nodes[i], o));
+    end
+    for (int round = 0; round < 8 && !abort; round++) begin
+      foreach (nodes[i]) begin
+        veri(block_at(nodes[i], 0));
+        upd(block_at(nodes[i], 1 + (round % 3)));
+      end
+      foreach (nodes[i]) evict(block_at(nodes[i], 0));
+    end
+    final_check();
+    if (cover_pop_victim == victim_before || cover_write_held == held_before) begin
+      $display("ERROR: no release wrote back a dirty victim while the memory held writes off");
+      errors++;
+    end
+    end_test("rows_writeback_backpressure");
+  endtask
+
+  // A dirty level-1 node is evicted by releases into its set and is read again right
+  // behind its own write-back, swept over the delay between the two, with the memory slow
+  // to take requests. The refetch must return the node that was written back.
+  task automatic test_release_writeback_same_node();
+    int unsigned refetch_before;
+    begin_test("release_writeback_same_node");
+    relax_credits();
+    refetch_before = cover_refetch;
+    mem_ready_pct  = 30;
+    mem_lat_min    = 40;
+    mem_lat_max    = 80;
+    veri(block_at(0, 0));
+    quiesce();
+    for (int delay = 0; delay < 6 && !abort; delay++) begin
+      upd(block_at(0, 0));
+      upd(block_at(0, 0));
+      quiesce();
+      for (int i = 1; i <= Cfg.node_ways[0]; i++) veri(block_at(i * L1Sets, delay % 8));
+      step(20 * delay);
+      upd(block_at(0, 0));
+      veri(block_at(0, 1 + (delay % 7)));
+      quiesce();
+      for (int i = 1; i <= Cfg.node_ways[0]; i++) evict(block_at(i * L1Sets, delay % 8));
+      evict(block_at(0, 1 + (delay % 7)));
+    end
+    final_check();
+    if (cover_refetch == refetch_before) begin
+      $display("ERROR: no node was read again right behind its write-back");
+      errors++;
+    end
+    end_test("release_writeback_same_node");
+  endtask
+
+  // Many probes of the cached nodes of one level-1 set, while fetches of other nodes of that
+  // set keep releasing into it. A pinned line is never the victim, and every chain passes.
+  // Probes that found their node on chip but got no pin are counted and printed.
+  task automatic test_pins_many_probes();
+    int unsigned memory_before;
+    begin_test("pins_many_probes");
+    relax_credits();
+    memory_before  = cover_pop_memory;
+    hash_serial    = 1'b1;
+    hash_ready_pct = 30;
+    hash_lat_min   = 80;
+    hash_lat_max   = 140;
+    for (int n = 0; n < Cfg.node_ways[0]; n++) begin
+      veri(block_at(n * L1Sets, 0));
+      for (int o = 1; o < 8; o++) preload(block_at(n * L1Sets, o));
+    end
+    quiesce();
+    for (int round = 0; round < 12 && !abort; round++) begin
+      for (int n = 0; n < Cfg.node_ways[0]; n++) begin
+        upd(block_at(n * L1Sets, 1 + (round % 7)));
+        upd(block_at(n * L1Sets, 1 + ((round + 3) % 7)));
+      end
+      veri(block_at((Cfg.node_ways[0] + (round % 3)) * L1Sets, round % 8));
+    end
+    quiesce();
+    for (int r = 0; r < 3; r++) begin
+      for (int o = 0; o < 8; o++) evict(block_at((Cfg.node_ways[0] + r) * L1Sets, o));
+    end
+    final_check();
+    if (cover_pop_memory == memory_before) begin
+      $display("ERROR: no release met a set with every way pinned");
+      errors++;
+    end
+    end_test("pins_many_probes");
+  endtask
+
   // Reset in mid-traffic, then a message in the first cycle after reset
   task automatic test_reset_mid_traffic();
     begin_test("reset_mid_traffic");
@@ -2155,6 +2319,10 @@ module tb_tree;
     if (wanted("pipe_grant_yields")) test_pipe_grant_yields();
     if (wanted("pipe_fill_merge")) test_pipe_fill_merge();
     if (wanted("pipe_pop_merge")) test_pipe_pop_merge();
+    if (wanted("rows_consecutive_updates")) test_rows_consecutive_updates();
+    if (wanted("rows_writeback_backpressure")) test_rows_writeback_backpressure();
+    if (wanted("release_writeback_same_node")) test_release_writeback_same_node();
+    if (wanted("pins_many_probes")) test_pins_many_probes();
     if (wanted("random")) begin
       for (int s = 0; s < 4; s++) test_random(seed_base * 100 + s, 150);
     end
@@ -2166,6 +2334,9 @@ module tb_tree;
     $display(
         "coverage: store re-read %0d, merge %0d, merge after fill %0d, merge before release %0d",
         cover_store_reread, cover_merge, cover_fill_merge, cover_pop_merge);
+    $display(
+        "coverage: merge behind copy %0d, release with dirty victim %0d, write held %0d, read behind write-back %0d, probe on chip without pin %0d",
+        cover_copy_merge, cover_pop_victim, cover_write_held, cover_refetch, cover_probe_refused);
     if (skipped_tests != 0) $display("%0d skipped", skipped_tests);
     $display("%0d passed, %0d failed", passed_tests, failed_tests);
     if (failed_tests != 0) $fatal(1, "tree bench failed");
