@@ -78,8 +78,9 @@ and the pad storage are RAMs. Speculative buffer tags, MSHRs and the hazard tabl
 flops so they can be compared in parallel, while the buffered nodes are rows of their
 level's node store.
 
-The tag array of a tree level's node cache is a RAM as well once it passes 4,096 bits
-(levels 1 to 3 of the large build), with valid and dirty bits left in flops. Each lookup
+The tag array of a tree level's node cache is a RAM as well once it passes 256 bits
+(levels 1 to 3 of the small build and 1 to 6 of the large one), where the RAM wrapper
+builds it from macros, with valid and dirty bits left in flops. Each lookup
 gets its own copy, read a cycle ahead from the node it will look up next, so the level
 still does one lookup of each kind a cycle. A smaller tag array stays in flops but is read
 the same way, into a row register a lookup, to keep the set decode off the lookup paths.

@@ -511,3 +511,10 @@ The level pipeline model:
 - At most one fetch response or hash result a cycle, and cache tags and buffer
   contents in flops. Where buffer data or tags sit in a RAM, as in the small
   build, ``STORE_REREAD`` applies to those reads too.
+- The buffered versions as entry data. The design keeps them in buffer rows of
+  the node store, makes a new version by a copy over two cycles, writes a
+  fetched node through a fill register and sends a child's expected entry when
+  the store read returns. The model does not follow those steps yet, and the
+  tree bench cases ``rows_consecutive_updates``,
+  ``rows_writeback_backpressure`` and ``release_writeback_same_node`` cover
+  them in simulation only.

@@ -19,7 +19,7 @@ module ime_tree_lvl
     parameter type meta_rsp_t = ime_pkg::meta_rsp_t,
     parameter type hash_req_t = aes_req_t,
     parameter type hash_rsp_t = aes_rsp_t,
-    parameter int unsigned TagRamMinBits = 4096,
+    parameter int unsigned TagRamMinBits = 256,
     localparam int unsigned PinCountWidth = $clog2(Cfg.upd_credits + 1),
     localparam int unsigned NodeBits = Cfg.region_log2_max - 12 - 3 * Level,
     localparam int unsigned NodeWidth = (NodeBits > 0) ? NodeBits : 1

@@ -19,7 +19,7 @@ module ime_tree_lvl_store
     parameter int unsigned Entries = 4,
     parameter int unsigned QueueDepth = 8,
     parameter int unsigned NodeWidth = 8,
-    parameter int unsigned TagRamMinBits = 4096,
+    parameter int unsigned TagRamMinBits = 256,
     parameter type finish_t = logic,
     parameter type meta_req_t = ime_pkg::meta_req_t,
     parameter type meta_rsp_t = ime_pkg::meta_rsp_t,
