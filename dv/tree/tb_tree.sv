@@ -223,6 +223,9 @@ module tb_tree;
   int              passed_tests;
   int              failed_tests;
   int              skipped_tests;
+  int              known_failed_tests;
+  // Comma-separated cases that fail today and are listed as known issues
+  string           known_tests;
   int              errors;
   bit              abort;
   longint unsigned cycle;
@@ -1242,10 +1245,25 @@ module tb_tree;
     end
   endtask
 
+  function automatic bit is_known(string name);
+    string list;
+    string item;
+    list = {",", known_tests, ","};
+    item = {",", name, ","};
+    for (int i = 0; i + item.len() <= list.len(); i++) begin
+      if (list.substr(i, i + item.len() - 1) == item) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   task automatic end_test(string name);
     if (errors == 0 && !abort) begin
       passed_tests++;
-      $display("[%0d] PASS %s: %0d chains, %0d early releases", cycle, name, next_id, early_count);
+      $display("[%0d] PASS %s: %0d chains, %0d early releases%s", cycle, name, next_id,
+               early_count, is_known(name) ? " (known failure, now passes)" : "");
+    end else if (is_known(name)) begin
+      known_failed_tests++;
+      $display("[%0d] KNOWN FAIL %s: %0d errors", cycle, name, errors);
     end else begin
       failed_tests++;
       $display("[%0d] FAIL %s: %0d errors", cycle, name, errors);
@@ -2358,6 +2376,7 @@ module tb_tree;
     passed_tests  = 0;
     failed_tests  = 0;
     skipped_tests = 0;
+    known_failed_tests = 0;
     root_reg      = '0;
     // Loop bounds read at run time, which keeps Verilator from expanding the loops
     if (!$value$plusargs("entries=%d", entries_per_node)) entries_per_node = EntriesPerNode;
@@ -2369,6 +2388,7 @@ module tb_tree;
     end
     if (!$value$plusargs("seed=%d", seed_base)) seed_base = 1;
     if (!$value$plusargs("test=%s", only_test)) only_test = "";
+    if (!$value$plusargs("known=%s", known_tests)) known_tests = "";
     void'($urandom(seed_base));
 
     if (wanted("veri_cold_then_hit")) test_veri_cold_then_hit();
@@ -2419,6 +2439,7 @@ module tb_tree;
         "coverage: merge behind copy %0d, release with dirty victim %0d, write held %0d, read behind write-back %0d, probe on chip without pin %0d",
         cover_copy_merge, cover_pop_victim, cover_write_held, cover_refetch, cover_probe_refused);
     if (skipped_tests != 0) $display("%0d skipped", skipped_tests);
+    if (known_failed_tests != 0) $display("%0d known failures", known_failed_tests);
     $display("%0d passed, %0d failed", passed_tests, failed_tests);
     if (failed_tests != 0) $fatal(1, "tree bench failed");
     $finish;

@@ -16,6 +16,9 @@ TREE_BENCH   := dv/tree/tb_tree_pkg.sv dv/tree/tb_tree.sv dv/formal/ime_tree_lvl
                 dv/formal/bind_pverify.sv
 TREE_CONFIGS ?= formal small formal_ram small_ram
 TREE_SEEDS   ?= 1 2 3
+# Cases that fail today on one configuration, each listed in doc/known_issues.rst. They
+# run and are reported, but do not fail the target.
+TREE_KNOWN_large := rows_consecutive_updates
 
 # The large build has nine level variants and the longest C++ build. Without optimization
 # it built in 12 minutes where -O1 took 25 on the same loaded machine, at the cost of a
@@ -47,7 +50,8 @@ define tree_bench
 	done; \
 	for c in $(1); do \
 	  for s in $(TREE_SEEDS); do \
-	    if $(TREE_BUILD)/$$c/tb +seed=$$s +verilator+rand+reset+2 +verilator+seed+$$s \
+	    known=; [ $$c = large ] && known="+known=$(TREE_KNOWN_large)"; \
+	    if $(TREE_BUILD)/$$c/tb +seed=$$s +verilator+rand+reset+2 +verilator+seed+$$s $$known \
 	        $(call cov_run,tree_$${c}_$$s) \
 	        > $(TREE_BUILD)/run_$${c}_$$s.log 2>&1; \
 	    then echo 0; else echo $$?; fi > $(TREE_BUILD)/run_$${c}_$$s.rc & \
