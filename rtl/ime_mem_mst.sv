@@ -1,12 +1,13 @@
 // Memory AXI4 master shared by the data path and the metadata levels
 
 // Every request is one line. Reads take an ID from a free pool per class, so responses may
-// return in any order, and the beats of a line are gathered per ID in lane RAMs. Each metadata
-// port has a two-entry buffer whose ready is a register, so the ports never see each other's
-// requests combinationally. Metadata writes wait in a small table in which a later write
-// replaces a queued one or waits for the B of the one in flight, and a metadata read waits
-// while its address is in the table. Metadata reads go first, and data writes go ahead of
-// metadata writes until one of those has waited WriteBackAgeLimit cycles.
+// return in any order, and the beats of a line are gathered per ID in lane RAMs. Metadata
+// ports are granted one at a time by a registered ready, and taken requests pass in order
+// through one short queue, while a write's line goes straight into its row of the write
+// table. In that table a later write replaces a queued one or waits for the B of the one in
+// flight, and a metadata read waits while its address is in the table. Metadata reads go
+// first, and data writes go ahead of metadata writes until one of those has waited
+// WriteBackAgeLimit cycles.
 module ime_mem_mst
   import ime_pkg::*;
 #(
@@ -20,6 +21,7 @@ module ime_mem_mst
     parameter int unsigned MetaReadIds = Cfg.ctr_mshrs + Cfg.tree_levels * Cfg.spec_entries,
     parameter int unsigned MetaWriteEntries = 16,
     parameter int unsigned WriteBackAgeLimit = 256,
+    parameter int unsigned IntakeDepth = 4,
     localparam int unsigned DataPortWidth = (NumDataPorts > 1) ? $clog2(NumDataPorts) : 1,
     localparam int unsigned MetaPortWidth = (NumMetaPorts > 1) ? $clog2(NumMetaPorts) : 1
 ) (
@@ -101,6 +103,16 @@ module ime_mem_mst
     logic [LineIdxWidth-1:0]  line;
   } ar_stage_t;
 
+  // A metadata request taken from its port, with the write table row of a write's line
+  typedef struct packed {
+    logic                     write;
+    logic [MetaPortWidth-1:0] port;
+    logic [MemTagWidth-1:0]   tag;
+    logic [LevelWidth-1:0]    level;
+    logic [BlockIdxWidth-1:0] index;
+    logic [EntryIdxWidth-1:0] row;
+  } meta_head_t;
+
   typedef struct packed {
     logic                     meta;
     logic [IdLowWidth-1:0]    id;
@@ -110,6 +122,14 @@ module ime_mem_mst
     logic [LineWidth-1:0]     data;
     logic [TagWidth-1:0]      user;
   } w_stage_t;
+
+  typedef struct packed {
+    logic                     meta;
+    logic [IdLowWidth-1:0]    id;
+    logic [LevelWidth-1:0]    level;
+    logic [BlockIdxWidth-1:0] index;
+    logic [LineIdxWidth-1:0]  line;
+  } w_head_t;
 
   // Out of reset, so no port takes a transfer while in reset
   logic active_q;
@@ -124,64 +144,52 @@ module ime_mem_mst
   end
 
   // ---------------------------------------------------------------------------------------
-  // Metadata port buffers
+  // Metadata intake
   // ---------------------------------------------------------------------------------------
 
-  // Requests are arbitrated from the head register only. The spare register takes a request
-  // that arrives while the head waits, and ready drops while the spare is full.
-  logic      [NumMetaPorts-1:0] head_valid_q;
-  meta_req_t [NumMetaPorts-1:0] head_q;
-  logic      [NumMetaPorts-1:0] spare_valid_q;
-  meta_req_t [NumMetaPorts-1:0] spare_q;
-  logic      [NumMetaPorts-1:0] head_pop;
-  logic      [NumMetaPorts-1:0] meta_push;
-  logic      [NumMetaPorts-1:0] buffered_write;
+  logic                     row_free;
+  logic                     row_spare;
+  logic [EntryIdxWidth-1:0] row_next;
+  logic                     row_take;
+  logic                     row_we;
+  logic [EntryIdxWidth-1:0] row_waddr;
+  logic [    LineWidth-1:0] row_wdata;
+  logic                     head_valid;
+  meta_head_t               head;
+  logic                     head_pop;
+  logic                     intake_idle;
 
-  always_comb begin
-    for (int p = 0; p < NumMetaPorts; p++) begin
-      meta_ready_o[p] = active_q && !spare_valid_q[p];
-      meta_push[p] = meta_valid_i[p] && meta_ready_o[p];
-      buffered_write[p] = (head_valid_q[p] && head_q[p].write) ||
-                          (spare_valid_q[p] && spare_q[p].write);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_valid_q  <= '0;
-      spare_valid_q <= '0;
-    end else begin
-      for (int p = 0; p < NumMetaPorts; p++) begin
-        if (spare_valid_q[p]) begin
-          if (head_pop[p]) spare_valid_q[p] <= 1'b0;
-        end else if (meta_push[p]) begin
-          if (!head_valid_q[p] || head_pop[p]) head_valid_q[p] <= 1'b1;
-          else spare_valid_q[p] <= 1'b1;
-        end else if (head_pop[p]) begin
-          head_valid_q[p] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Request payloads, qualified by the flags above
-  always_ff @(posedge clk_i) begin
-    for (int p = 0; p < NumMetaPorts; p++) begin
-      if (spare_valid_q[p]) begin
-        if (head_pop[p]) head_q[p] <= spare_q[p];
-      end else if (meta_push[p]) begin
-        if (!head_valid_q[p] || head_pop[p]) head_q[p] <= meta_req_i[p];
-        else spare_q[p] <= meta_req_i[p];
-      end
-    end
-  end
+  ime_mem_mst_intake #(
+      .NumMetaPorts(NumMetaPorts),
+      .Entries     (MetaWriteEntries),
+      .QueueDepth  (IntakeDepth),
+      .head_t      (meta_head_t)
+  ) u_intake (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .active_i    (active_q),
+      .meta_valid_i(meta_valid_i),
+      .meta_req_i  (meta_req_i),
+      .meta_ready_o(meta_ready_o),
+      .row_free_i  (row_free),
+      .row_spare_i (row_spare),
+      .row_i       (row_next),
+      .row_take_o  (row_take),
+      .row_we_o    (row_we),
+      .row_waddr_o (row_waddr),
+      .row_wdata_o (row_wdata),
+      .head_valid_o(head_valid),
+      .head_o      (head),
+      .head_pop_i  (head_pop),
+      .idle_o      (intake_idle)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Metadata write table
   // ---------------------------------------------------------------------------------------
 
-  logic [ NumMetaPorts-1:0]                    meta_rd_blocked;
-  logic [ NumMetaPorts-1:0]                    meta_wr_pop;
+  logic                                        head_blocked;
+  logic                                        head_take_write;
   logic                                        w_stage_free;
   logic                                        data_wr_first;
   logic                                        w_take_meta;
@@ -189,6 +197,7 @@ module ime_mem_mst
   logic [   LevelWidth-1:0]                    w_issue_level;
   logic [BlockIdxWidth-1:0]                    w_issue_index;
   logic [    LineWidth-1:0]                    meta_wdata;
+  logic                                        meta_wdata_valid;
   logic                                        b_fifo_out_valid;
   logic                                        b_meta;
   logic [EntryIdxWidth-1:0]                    b_entry;
@@ -209,36 +218,45 @@ module ime_mem_mst
       .NumMetaPorts     (NumMetaPorts),
       .Entries          (MetaWriteEntries),
       .Reads            (MetaReadIds),
-      .WriteBackAgeLimit(WriteBackAgeLimit)
+      .WriteBackAgeLimit(WriteBackAgeLimit),
+      .head_t           (meta_head_t)
   ) u_wtab (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .active_i     (active_q),
-      .meta_valid_i (head_valid_q),
-      .meta_req_i   (head_q),
-      .rd_blocked_o (meta_rd_blocked),
-      .wr_pop_o     (meta_wr_pop),
-      .read_valid_i (open_read_valid),
-      .read_level_i (open_read_level),
-      .read_index_i (open_read_index),
-      .stage_free_i (w_stage_free),
-      .data_ready_i (data_wr_first),
-      .issue_o      (w_take_meta),
-      .issue_entry_o(w_issue_entry),
-      .issue_level_o(w_issue_level),
-      .issue_index_o(w_issue_index),
-      .issue_data_o (meta_wdata),
-      .b_valid_i    (b_fifo_out_valid && b_meta),
-      .b_entry_i    (b_entry),
-      .b_error_i    (b_error),
-      .b_room_o     (b_room),
-      .b_pop_i      (b_pop && b_meta),
-      .ack_valid_o  (ack_out_valid),
-      .ack_tag_o    (ack_out_tag),
-      .ack_error_o  (ack_out_error),
-      .ack_index_o  (ack_out_index),
-      .ack_pop_i    (ack_pop),
-      .idle_o       (table_idle)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .active_i         (active_q),
+      .row_free_o       (row_free),
+      .row_spare_o      (row_spare),
+      .row_o            (row_next),
+      .row_take_i       (row_take),
+      .row_we_i         (row_we),
+      .row_waddr_i      (row_waddr),
+      .row_wdata_i      (row_wdata),
+      .head_valid_i     (head_valid),
+      .head_i           (head),
+      .head_blocked_o   (head_blocked),
+      .head_take_o      (head_take_write),
+      .read_valid_i     (open_read_valid),
+      .read_level_i     (open_read_level),
+      .read_index_i     (open_read_index),
+      .stage_free_i     (w_stage_free),
+      .data_ready_i     (data_wr_first),
+      .issue_o          (w_take_meta),
+      .issue_entry_o    (w_issue_entry),
+      .issue_level_o    (w_issue_level),
+      .issue_index_o    (w_issue_index),
+      .issue_data_o     (meta_wdata),
+      .issue_data_valid_o(meta_wdata_valid),
+      .b_valid_i        (b_fifo_out_valid && b_meta),
+      .b_entry_i        (b_entry),
+      .b_error_i        (b_error),
+      .b_room_o         (b_room),
+      .b_pop_i          (b_pop && b_meta),
+      .ack_valid_o      (ack_out_valid),
+      .ack_tag_o        (ack_out_tag),
+      .ack_error_o      (ack_out_error),
+      .ack_index_o      (ack_out_index),
+      .ack_pop_i        (ack_pop),
+      .idle_o           (table_idle)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -249,10 +267,7 @@ module ime_mem_mst
   logic      [    ReadSlots-1:0][  PortWidth-1:0] rd_port_q;
   logic      [    ReadSlots-1:0][MemTagWidth-1:0] rd_tag_q;
 
-  logic      [ NumMetaPorts-1:0]                  meta_rd_req;
-  logic      [ NumMetaPorts-1:0]                  meta_rd_gnt;
-  logic      [MetaPortWidth-1:0]                  meta_rd_idx;
-  logic                                           meta_rd_any;
+  logic                                           head_read;
   logic      [ NumDataPorts-1:0]                  data_rd_gnt;
   logic      [DataPortWidth-1:0]                  data_rd_idx;
   logic                                           data_rd_any;
@@ -270,23 +285,7 @@ module ime_mem_mst
   logic                                           ar_stage_free;
   logic                                           ar_fifo_in_ready;
 
-  always_comb begin
-    for (int p = 0; p < NumMetaPorts; p++) begin
-      meta_rd_req[p] = head_valid_q[p] && !head_q[p].write && !meta_rd_blocked[p];
-    end
-  end
-
-  ime_rr_arb #(
-      .N(NumMetaPorts)
-  ) u_meta_rd_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (meta_rd_req),
-      .ack_i    (ar_take_meta),
-      .gnt_o    (meta_rd_gnt),
-      .gnt_idx_o(meta_rd_idx),
-      .valid_o  (meta_rd_any)
-  );
+  assign head_read = head_valid && !head.write && !head_blocked;
 
   // One data port needs no arbiter
   if (NumDataPorts > 1) begin : g_data_rd_arb
@@ -316,7 +315,7 @@ module ime_mem_mst
   assign ar_stage_free  = !ar_stage_valid_q || ar_fifo_in_ready;
 
   // Metadata reads first, then data reads
-  assign ar_take_meta   = active_q && ar_stage_free && meta_rd_any && meta_rd_free;
+  assign ar_take_meta   = active_q && ar_stage_free && head_read && meta_rd_free;
   assign ar_take_data   = active_q && ar_stage_free && !ar_take_meta && data_rd_any && data_rd_free;
 
   always_comb begin
@@ -325,12 +324,8 @@ module ime_mem_mst
     end
   end
 
-  // A port buffer's head leaves on a read grant or into the write intake
-  always_comb begin
-    for (int p = 0; p < NumMetaPorts; p++) begin
-      head_pop[p] = (ar_take_meta && meta_rd_gnt[p]) || meta_wr_pop[p];
-    end
-  end
+  // The queue head leaves as a read or into the write table
+  assign head_pop = ar_take_meta || head_take_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -340,8 +335,8 @@ module ime_mem_mst
       ar_stage_valid_q <= 1'b1;
       ar_stage_q.meta  <= 1'b1;
       ar_stage_q.id    <= IdLowWidth'(meta_rd_id);
-      ar_stage_q.level <= head_q[meta_rd_idx].level;
-      ar_stage_q.index <= head_q[meta_rd_idx].index;
+      ar_stage_q.level <= head.level;
+      ar_stage_q.index <= head.index;
       ar_stage_q.line  <= '0;
     end else if (ar_take_data) begin
       ar_stage_valid_q <= 1'b1;
@@ -369,9 +364,12 @@ module ime_mem_mst
   logic                                           data_wr_any;
   logic                                           w_take_data;
   logic                                           w_stage_valid_q;
-  w_stage_t                                       w_stage_q;
-  logic                                           w_stage_push;
-  logic                                           w_bus_ready;
+  w_head_t                                        w_stage_q;
+  w_stage_t                                       w_stage;
+  logic     [     LineWidth-1:0]                  w_data_q;
+  logic     [      TagWidth-1:0]                  w_user_q;
+  logic                                           w_stage_done;
+  logic                                           w_stage_data_valid;
 
   always_comb begin
     data_wr_free = 1'b0;
@@ -402,7 +400,7 @@ module ime_mem_mst
     assign data_wr_any = data_wr_valid_i[0];
   end
 
-  assign w_stage_free  = !w_stage_valid_q || w_stage_push;
+  assign w_stage_free  = !w_stage_valid_q || w_stage_done;
   assign data_wr_first = data_wr_any && data_wr_free;
   assign w_take_data   = active_q && w_stage_free && !w_take_meta && data_wr_any && data_wr_free;
 
@@ -412,10 +410,16 @@ module ime_mem_mst
     end
   end
 
+  // The write stage holds one line until its last beat is taken. A metadata line is not
+  // copied here, its beats come from the write table's RAM output.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_stage_valid_q <= 1'b0;
-      w_stage_q       <= '0;
+      w_stage_q.meta  <= 1'b0;
+      w_stage_q.id    <= '0;
+      w_stage_q.level <= '0;
+      w_stage_q.index <= '0;
+      w_stage_q.line  <= '0;
     end else if (w_take_meta) begin
       w_stage_valid_q <= 1'b1;
       w_stage_q.meta  <= 1'b1;
@@ -423,8 +427,6 @@ module ime_mem_mst
       w_stage_q.level <= w_issue_level;
       w_stage_q.index <= w_issue_index;
       w_stage_q.line  <= '0;
-      w_stage_q.data  <= '0;
-      w_stage_q.user  <= '0;
     end else if (w_take_data) begin
       w_stage_valid_q <= 1'b1;
       w_stage_q.meta  <= 1'b0;
@@ -432,14 +434,26 @@ module ime_mem_mst
       w_stage_q.level <= '0;
       w_stage_q.index <= '0;
       w_stage_q.line  <= data_wr_req_i[data_wr_idx].line;
-      w_stage_q.data  <= data_wr_req_i[data_wr_idx].data;
-      w_stage_q.user  <= data_wr_req_i[data_wr_idx].user;
-    end else if (w_stage_push) begin
+    end else if (w_stage_done) begin
       w_stage_valid_q <= 1'b0;
     end
   end
 
-  assign w_stage_push = w_stage_valid_q && w_bus_ready;
+  always_ff @(posedge clk_i) begin
+    if (w_take_data) begin
+      w_data_q <= data_wr_req_i[data_wr_idx].data;
+      w_user_q <= data_wr_req_i[data_wr_idx].user;
+    end
+  end
+
+  assign w_stage.meta       = w_stage_q.meta;
+  assign w_stage.id         = w_stage_q.id;
+  assign w_stage.level      = w_stage_q.level;
+  assign w_stage.index      = w_stage_q.index;
+  assign w_stage.line       = w_stage_q.line;
+  assign w_stage.data       = w_data_q;
+  assign w_stage.user       = w_user_q;
+  assign w_stage_data_valid = !w_stage_q.meta || meta_wdata_valid;
 
   // ---------------------------------------------------------------------------------------
   // Request channels
@@ -463,9 +477,10 @@ module ime_mem_mst
       .ar_i         (ar_stage_q),
       .ar_ready_o   (ar_fifo_in_ready),
       .w_valid_i    (w_stage_valid_q),
-      .w_i          (w_stage_q),
+      .w_data_valid_i(w_stage_data_valid),
+      .w_i          (w_stage),
       .w_meta_data_i(meta_wdata),
-      .w_ready_o    (w_bus_ready),
+      .w_done_o     (w_stage_done),
       .mem_req_o    (mem_req_o),
       .ar_ready_i   (mem_rsp_i.ar_ready),
       .aw_ready_i   (mem_rsp_i.aw_ready),
@@ -485,8 +500,10 @@ module ime_mem_mst
   logic                     resp_error;
   logic [    LineWidth-1:0] resp_data;
   logic [     TagWidth-1:0] resp_user;
-  logic                     resp_meta;
-  logic [    PortWidth-1:0] resp_port;
+  logic                     last_valid;
+  logic [ReadSlotWidth-1:0] last_slot;
+  logic                     last_meta;
+  logic [    PortWidth-1:0] last_port;
   logic [  MemTagWidth-1:0] resp_tag;
 
   // Ready from the register after reset, responses to clients have no backpressure
@@ -507,6 +524,8 @@ module ime_mem_mst
       .r_last_i    (mem_rsp_i.r.last),
       .r_user_i    (mem_rsp_i.r.user),
       .slot_busy_i (rd_busy_q),
+      .last_valid_o(last_valid),
+      .last_slot_o (last_slot),
       .resp_valid_o(resp_valid),
       .resp_slot_o (resp_slot),
       .resp_data_o (resp_data),
@@ -514,13 +533,36 @@ module ime_mem_mst
       .resp_error_o(resp_error)
   );
 
-  assign resp_meta = (32'(resp_slot) >= DataReadIds);
-  assign resp_port = rd_port_q[resp_slot];
-  assign resp_tag  = rd_tag_q[resp_slot];
+  // The line's port and tag are looked up at its last beat, so each port's valid leaves
+  // from a register of its own
+  logic [NumDataPorts-1:0] data_rd_rsp_q;
+  logic [NumMetaPorts-1:0] meta_rd_rsp_q;
+  logic [ MemTagWidth-1:0] resp_tag_q;
+
+  assign last_meta = (32'(last_slot) >= DataReadIds);
+  assign last_port = rd_port_q[last_slot];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_rd_rsp_q <= '0;
+      meta_rd_rsp_q <= '0;
+      resp_tag_q    <= '0;
+    end else begin
+      for (int p = 0; p < NumDataPorts; p++) begin
+        data_rd_rsp_q[p] <= last_valid && !last_meta && (last_port == PortWidth'(p));
+      end
+      for (int p = 0; p < NumMetaPorts; p++) begin
+        meta_rd_rsp_q[p] <= last_valid && last_meta && (last_port == PortWidth'(p));
+      end
+      if (last_valid) resp_tag_q <= rd_tag_q[last_slot];
+    end
+  end
+
+  assign resp_tag = resp_tag_q;
 
   always_comb begin
     for (int p = 0; p < NumDataPorts; p++) begin
-      data_rd_rsp_valid_o[p] = resp_valid && !resp_meta && (resp_port == PortWidth'(p));
+      data_rd_rsp_valid_o[p] = data_rd_rsp_q[p];
       data_rd_rsp_o[p].tag   = resp_tag;
       data_rd_rsp_o[p].data  = resp_data;
       data_rd_rsp_o[p].user  = resp_user;
@@ -539,8 +581,8 @@ module ime_mem_mst
     end else begin
       for (int m = 0; m < MetaReadIds; m++) begin
         if (ar_take_meta && meta_slot_pick[DataReadIds+m]) begin
-          rd_level_q[m] <= head_q[meta_rd_idx].level;
-          rd_index_q[m] <= head_q[meta_rd_idx].index;
+          rd_level_q[m] <= head.level;
+          rd_index_q[m] <= head.index;
         end
       end
     end
@@ -563,8 +605,8 @@ module ime_mem_mst
       for (int i = 0; i < ReadSlots; i++) begin
         if (ar_take_meta && meta_slot_pick[i]) begin
           rd_busy_q[i] <= 1'b1;
-          rd_port_q[i] <= PortWidth'(meta_rd_idx);
-          rd_tag_q[i]  <= head_q[meta_rd_idx].tag;
+          rd_port_q[i] <= PortWidth'(head.port);
+          rd_tag_q[i]  <= head.tag;
         end
         if (ar_take_data && data_slot_pick[i]) begin
           rd_busy_q[i] <= 1'b1;
@@ -643,17 +685,18 @@ module ime_mem_mst
   // Metadata answers, read data first
   // ---------------------------------------------------------------------------------------
 
-  logic [NumMetaPorts-1:0] meta_rd_rsp;
-
+  // A write answer names its block or node in the low data bits for the fault log. Its
+  // other data bits are those of the shared read line, so the wide part is not muxed per port.
   always_comb begin
     for (int p = 0; p < NumMetaPorts; p++) begin
-      meta_rd_rsp[p] = resp_valid && resp_meta && (resp_port == PortWidth'(p));
-      ack_pop[p] = ack_out_valid[p] && !meta_rd_rsp[p];
-      meta_rsp_valid_o[p] = meta_rd_rsp[p] || ack_out_valid[p];
-      meta_rsp_o[p].write = !meta_rd_rsp[p];
-      meta_rsp_o[p].tag   = meta_rd_rsp[p] ? resp_tag : ack_out_tag[p];      // A write answer names its block or node in the low data bits for the fault log
-      meta_rsp_o[p].data = meta_rd_rsp[p] ? resp_data : LineWidth'(ack_out_index[p]);
-      meta_rsp_o[p].error = meta_rd_rsp[p] ? resp_error : ack_out_error[p];
+      ack_pop[p] = ack_out_valid[p] && !meta_rd_rsp_q[p];
+      meta_rsp_valid_o[p] = meta_rd_rsp_q[p] || ack_out_valid[p];
+      meta_rsp_o[p].write = !meta_rd_rsp_q[p];
+      meta_rsp_o[p].tag = meta_rd_rsp_q[p] ? resp_tag : ack_out_tag[p];
+      meta_rsp_o[p].data[LineWidth-1:BlockIdxWidth] = resp_data[LineWidth-1:BlockIdxWidth];
+      meta_rsp_o[p].data[BlockIdxWidth-1:0] = meta_rd_rsp_q[p] ? resp_data[BlockIdxWidth-1:0]
+                                                                : ack_out_index[p];
+      meta_rsp_o[p].error = meta_rd_rsp_q[p] ? resp_error : ack_out_error[p];
     end
   end
 
@@ -661,9 +704,9 @@ module ime_mem_mst
   // Status
   // ---------------------------------------------------------------------------------------
 
-  assign writes_idle_o = (buffered_write == '0) && table_idle && (wr_busy_q == '0) &&
-                         !w_stage_valid_q && !w_bus_busy;
-  assign idle_o        = writes_idle_o && (head_valid_q == '0) && (rd_busy_q == '0) &&
+  assign writes_idle_o = intake_idle && table_idle && (wr_busy_q == '0) && !w_stage_valid_q &&
+                         !w_bus_busy;
+  assign idle_o        = writes_idle_o && (rd_busy_q == '0) &&
                          !ar_stage_valid_q && !ar_bus_busy && !b_fifo_out_valid &&
                          (ack_out_valid == '0);
 
@@ -688,15 +731,23 @@ module ime_mem_mst
     ))
     else $error("metadata request changed before it was taken");
 
-    spare_behind_head :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) spare_valid_q[p] |-> head_valid_q[p])
-    else $error("ime_mem_mst port buffer spare full with an empty head");
-
-    read_grant_unblocked :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     ar_take_meta && meta_rd_gnt[p] |-> !meta_rd_blocked[p] && !head_q[p].write)
-    else $error("ime_mem_mst metadata read granted over a write to its address");
   end
+
+  read_issue_unblocked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ar_take_meta |-> head_valid && !head.write && !head_blocked)
+  else $error("ime_mem_mst metadata read issued over a write to its address");
+
+  head_leaves_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ar_take_meta && head_take_write))
+  else $error("ime_mem_mst queue head issued as a read and a write at once");
+
+  // Each port's answer follows its read slot's port
+  line_answer_one_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   $onehot0({data_rd_rsp_q, meta_rd_rsp_q}) &&
+                   (resp_valid == ({data_rd_rsp_q, meta_rd_rsp_q} != '0)))
+  else $error("ime_mem_mst read line answered on no port or on several");
 
   for (genvar p = 0; p < NumDataPorts; p++) begin : g_data_stable
     data_rd_stable :

@@ -1,8 +1,9 @@
 // Request channels of the memory master: AR, AW and W queues and the W beats
 
-// The read and write issue stages hand over one line each. Its address is formed here from
-// the line index or from the metadata level and index, and waits in a two-entry queue per
-// channel. A write line leaves as beats with its tag on the first beat.
+// The read issue stage hands over one line at a time. Its address is formed here from the
+// line index or from the metadata level and index, and waits in a two-entry queue per
+// channel. The write stage stays in place until its line has left as beats, with the tag on
+// the first beat, and its address has gone into the AW queue.
 module ime_mem_mst_bus
   import ime_pkg::*;
 #(
@@ -19,9 +20,10 @@ module ime_mem_mst_bus
     input  ar_stage_t                    ar_i,
     output logic                         ar_ready_o,
     input  logic                         w_valid_i,
+    input  logic                         w_data_valid_i,
     input  w_stage_t                     w_i,
     input  logic      [   LineWidth-1:0] w_meta_data_i,
-    output logic                         w_ready_o,
+    output logic                         w_done_o,
     // Memory
     output mem_req_t                     mem_req_o,
     input  logic                         ar_ready_i,
@@ -71,11 +73,6 @@ module ime_mem_mst_bus
     logic [3:0]            qos;
   } ax_entry_t;
 
-  typedef struct packed {
-    logic [LineWidth-1:0] data;
-    logic [TagWidth-1:0]  user;
-  } wline_t;
-
   // ---------------------------------------------------------------------------------------
   // Read addresses
   // ---------------------------------------------------------------------------------------
@@ -116,38 +113,32 @@ module ime_mem_mst_bus
   // Write addresses and lines
   // ---------------------------------------------------------------------------------------
 
-  logic                      w_push;
   logic                      aw_fifo_in_ready;
   ax_entry_t                 aw_fifo_in;
   logic                      aw_fifo_out_valid;
   ax_entry_t                 aw_fifo_out;
   logic      [          1:0] unused_aw_count;
-  logic      [          1:0] unused_wline_count;
-  logic                      wl_fifo_in_ready;
-  wline_t                    wl_fifo_in;
-  logic                      wl_fifo_out_valid;
-  wline_t                    wl_fifo_out;
-  logic                      wl_fifo_pop;
+  logic                      aw_sent_q;
+  logic                      aw_push;
+  logic                      w_sent_q;
+  logic                      w_valid;
+  logic                      w_beat_take;
   logic      [BeatWidth-1:0] w_beat_q;
   logic                      w_last_beat;
-
-  assign w_ready_o = aw_fifo_in_ready && wl_fifo_in_ready;
-  assign w_push    = w_valid_i && w_ready_o;
+  logic      [LineWidth-1:0] w_line;
 
   always_comb begin
     aw_fifo_in.id = {w_i.meta, w_i.id};
     if (w_i.meta) begin
       aw_fifo_in.addr = meta_address(meta_base_i, w_i.level, w_i.index);
       aw_fifo_in.qos  = QosMetaWrite;
-      wl_fifo_in.data = w_meta_data_i;
-      wl_fifo_in.user = '0;
     end else begin
       aw_fifo_in.addr = addr_t'({w_i.line, 6'b0});
       aw_fifo_in.qos  = QosData;
-      wl_fifo_in.data = w_i.data;
-      wl_fifo_in.user = w_i.user;
     end
   end
+
+  assign aw_push = w_valid_i && !aw_sent_q && aw_fifo_in_ready;
 
   ime_fifo #(
       .T    (ax_entry_t),
@@ -156,7 +147,7 @@ module ime_mem_mst_bus
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (w_push),
+      .in_valid_i (aw_push),
       .in_ready_o (aw_fifo_in_ready),
       .in_data_i  (aw_fifo_in),
       .out_valid_o(aw_fifo_out_valid),
@@ -165,36 +156,34 @@ module ime_mem_mst_bus
       .count_o    (unused_aw_count)
   );
 
-  ime_fifo #(
-      .T    (wline_t),
-      .Depth(2)
-  ) u_wline_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (w_push),
-      .in_ready_o (wl_fifo_in_ready),
-      .in_data_i  (wl_fifo_in),
-      .out_valid_o(wl_fifo_out_valid),
-      .out_ready_i(wl_fifo_pop),
-      .out_data_o (wl_fifo_out),
-      .count_o    (unused_wline_count)
-  );
-
-  // W beats of the head line, the tag rides on the first beat
+  // W beats of the stage line, which may run ahead of its address
+  assign w_valid     = w_valid_i && w_data_valid_i && !w_sent_q;
+  assign w_beat_take = w_valid && w_ready_i;
   assign w_last_beat = (w_beat_q == BeatWidth'(Beats - 1));
-  assign wl_fifo_pop = wl_fifo_out_valid && w_ready_i && w_last_beat;
+  assign w_line      = w_i.meta ? w_meta_data_i : w_i.data;
+  assign w_done_o    = (aw_sent_q || aw_push) && (w_sent_q || (w_beat_take && w_last_beat));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_beat_q <= '0;
-    end else if (wl_fifo_out_valid && w_ready_i) begin
-      w_beat_q <= w_last_beat ? '0 : w_beat_q + 1'b1;
+      w_beat_q  <= '0;
+      aw_sent_q <= 1'b0;
+      w_sent_q  <= 1'b0;
+    end else begin
+      if (w_beat_take) begin
+        w_beat_q <= w_last_beat ? '0 : w_beat_q + 1'b1;
+      end
+      if (w_done_o) begin
+        aw_sent_q <= 1'b0;
+        w_sent_q  <= 1'b0;
+      end else begin
+        if (aw_push) aw_sent_q <= 1'b1;
+        if (w_beat_take && w_last_beat) w_sent_q <= 1'b1;
+      end
     end
   end
 
   assign ar_busy_o = ar_fifo_out_valid;
-  assign w_busy_o  = aw_fifo_out_valid || wl_fifo_out_valid;
+  assign w_busy_o  = aw_fifo_out_valid;
 
   // ---------------------------------------------------------------------------------------
   // AXI request channels
@@ -218,11 +207,11 @@ module ime_mem_mst_bus
     mem_req_o.aw.burst = AxiBurstIncr;
     mem_req_o.aw.cache = AxCache;
     mem_req_o.aw.qos   = aw_fifo_out.qos;
-    mem_req_o.w_valid  = wl_fifo_out_valid;
-    mem_req_o.w.data   = wl_fifo_out.data[32'(w_beat_q)*DataWidth+:DataWidth];
+    mem_req_o.w_valid  = w_valid;
+    mem_req_o.w.data   = w_line[32'(w_beat_q)*DataWidth+:DataWidth];
     mem_req_o.w.strb   = '1;
     mem_req_o.w.last   = w_last_beat;
-    mem_req_o.w.user   = (w_beat_q == '0) ? wl_fifo_out.user : '0;
+    mem_req_o.w.user   = (w_beat_q == '0 && !w_i.meta) ? w_i.user : '0;
     mem_req_o.r_ready  = r_ready_i;
     mem_req_o.b_ready  = b_ready_i;
   end
@@ -258,8 +247,15 @@ module ime_mem_mst_bus
   else $error("ime_mem_mst_bus W beat count past the end of a line");
 
   no_beat_without_line :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !wl_fifo_out_valid |-> w_beat_q == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !w_valid_i |-> w_beat_q == '0 && !aw_sent_q && !w_sent_q)
   else $error("ime_mem_mst_bus W beats counted without a line");
+
+  stage_held_until_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   w_valid_i && !w_done_o |=> w_valid_i && $stable(
+      w_i
+  ))
+  else $error("ime_mem_mst_bus write stage changed before its line left");
 
   bus_width_matches :
   assert property (@(posedge clk_i) $bits(mem_req_o.w.data) == DataWidth)

@@ -24,6 +24,9 @@ module ime_mem_mst_rdata
     input  logic      [     TagWidth-1:0] r_user_i,
     // Read slots in use
     input  logic      [    ReadSlots-1:0] slot_busy_i,
+    // Last beat of a line, one cycle ahead of the line
+    output logic                          last_valid_o,
+    output logic      [ReadSlotWidth-1:0] last_slot_o,
     // Whole lines
     output logic                          resp_valid_o,
     output logic      [ReadSlotWidth-1:0] resp_slot_o,
@@ -73,6 +76,8 @@ module ime_mem_mst_rdata
       end
     end
   end
+
+  assign last_slot_o = r_slot;
 
   assign r_slot = r_id_q[MemIdWidth-1] ? ReadSlotWidth'(32'(r_id_q[IdLowWidth-1:0]) + DataReadIds)
                                        : ReadSlotWidth'(r_id_q[IdLowWidth-1:0]);
@@ -139,8 +144,9 @@ module ime_mem_mst_rdata
       end
     end
 
-    assign resp_data_o = {resp_last_q, lane_rdata};
-    assign resp_user_o = lane_user;
+    assign resp_data_o  = {resp_last_q, lane_rdata};
+    assign resp_user_o  = lane_user;
+    assign last_valid_o = r_valid_q && r_last_q;
 
 `ifndef SYNTHESIS
     last_on_final_beat :
@@ -172,8 +178,9 @@ module ime_mem_mst_rdata
       end
     end
 
-    assign resp_data_o = resp_last_q;
-    assign resp_user_o = resp_user_q;
+    assign resp_data_o  = resp_last_q;
+    assign resp_user_o  = resp_user_q;
+    assign last_valid_o = r_valid_q;
   end
 
 `ifndef SYNTHESIS

@@ -1,12 +1,12 @@
 // Metadata write table of the memory master
 
-// Writes from the port buffers pass one at a time through an intake register, and from there
-// every write takes an entry and its data goes into a small RAM. A write to an address that
-// is still queued replaces the queued one and answers it at once. A write behind one already
-// on the bus waits for that one's B, so two writes to one address keep their order. Reads of
-// an address in the intake register or the table are held off, and the intake register holds
-// its write while a read of that address is in flight. The oldest ready entries go to the
-// bus after data writes, or ahead of them once one has waited WriteBackAgeLimit.
+// A write enters the table from the head of the intake queue into the row that the intake
+// set aside for it, where its line already is. A write to an address that is still queued
+// replaces the queued one and answers it at once. A write behind one already on the bus waits
+// for that one's B, so two writes to one address keep their order. A read at the queue head
+// is held off while its address is in the table, and a write at the head waits while a read
+// of its address is in flight. The oldest ready entries go to the bus after data writes, or
+// ahead of them once one has waited WriteBackAgeLimit.
 module ime_mem_mst_wtab
   import ime_pkg::*;
 #(
@@ -14,43 +14,52 @@ module ime_mem_mst_wtab
     parameter int unsigned Entries = 16,
     parameter int unsigned Reads = 8,
     parameter int unsigned WriteBackAgeLimit = 256,
+    parameter type head_t = logic,
     localparam int unsigned MetaPortWidth = (NumMetaPorts > 1) ? $clog2(NumMetaPorts) : 1,
     localparam int unsigned EntryIdxWidth = (Entries > 1) ? $clog2(Entries) : 1
 ) (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
-    input  logic                                             active_i,
-    // Heads of the port buffers
-    input  logic      [ NumMetaPorts-1:0]                    meta_valid_i,
-    input  meta_req_t [ NumMetaPorts-1:0]                    meta_req_i,
-    output logic      [ NumMetaPorts-1:0]                    rd_blocked_o,
-    // Write moved from a port buffer into the intake register
-    output logic      [ NumMetaPorts-1:0]                    wr_pop_o,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        active_i,
+    // Rows for the intake, the lowest free one and whether one or two are free
+    output logic                                        row_free_o,
+    output logic                                        row_spare_o,
+    output logic     [EntryIdxWidth-1:0]                row_o,
+    input  logic                                        row_take_i,
+    input  logic                                        row_we_i,
+    input  logic     [EntryIdxWidth-1:0]                row_waddr_i,
+    input  logic     [    LineWidth-1:0]                row_wdata_i,
+    // Head of the intake queue
+    input  logic                                        head_valid_i,
+    input  head_t                                       head_i,
+    output logic                                        head_blocked_o,
+    output logic                                        head_take_o,
     // Metadata reads in flight, from their grant until their line has returned
-    input  logic      [        Reads-1:0]                    read_valid_i,
-    input  logic      [        Reads-1:0][   LevelWidth-1:0] read_level_i,
-    input  logic      [        Reads-1:0][BlockIdxWidth-1:0] read_index_i,
-    // Issue to the write stage
-    input  logic                                             stage_free_i,
-    input  logic                                             data_ready_i,
-    output logic                                             issue_o,
-    output logic      [EntryIdxWidth-1:0]                    issue_entry_o,
-    output logic      [   LevelWidth-1:0]                    issue_level_o,
-    output logic      [BlockIdxWidth-1:0]                    issue_index_o,
-    output logic      [    LineWidth-1:0]                    issue_data_o,
+    input  logic     [        Reads-1:0]                read_valid_i,
+    input  logic     [        Reads-1:0][ LevelWidth-1:0] read_level_i,
+    input  logic     [        Reads-1:0][BlockIdxWidth-1:0] read_index_i,
+    // Issue to the write stage, the line follows from the RAM one cycle after the stage
+    input  logic                                        stage_free_i,
+    input  logic                                        data_ready_i,
+    output logic                                        issue_o,
+    output logic     [EntryIdxWidth-1:0]                issue_entry_o,
+    output logic     [   LevelWidth-1:0]                issue_level_o,
+    output logic     [BlockIdxWidth-1:0]                issue_index_o,
+    output logic     [    LineWidth-1:0]                issue_data_o,
+    output logic                                        issue_data_valid_o,
     // B of a metadata write
-    input  logic                                             b_valid_i,
-    input  logic      [EntryIdxWidth-1:0]                    b_entry_i,
-    input  logic                                             b_error_i,
-    output logic                                             b_room_o,
-    input  logic                                             b_pop_i,
+    input  logic                                        b_valid_i,
+    input  logic     [EntryIdxWidth-1:0]                b_entry_i,
+    input  logic                                        b_error_i,
+    output logic                                        b_room_o,
+    input  logic                                        b_pop_i,
     // Answers to the ports
-    output logic      [ NumMetaPorts-1:0]                    ack_valid_o,
-    output logic      [ NumMetaPorts-1:0][  MemTagWidth-1:0] ack_tag_o,
-    output logic      [ NumMetaPorts-1:0]                    ack_error_o,
-    output logic      [ NumMetaPorts-1:0][BlockIdxWidth-1:0] ack_index_o,
-    input  logic      [ NumMetaPorts-1:0]                    ack_pop_i,
-    output logic                                             idle_o
+    output logic     [ NumMetaPorts-1:0]                ack_valid_o,
+    output logic     [ NumMetaPorts-1:0][MemTagWidth-1:0] ack_tag_o,
+    output logic     [ NumMetaPorts-1:0]                ack_error_o,
+    output logic     [ NumMetaPorts-1:0][BlockIdxWidth-1:0] ack_index_o,
+    input  logic     [ NumMetaPorts-1:0]                ack_pop_i,
+    output logic                                        idle_o
 );
 
   localparam int unsigned AgeWidth = $clog2(WriteBackAgeLimit + 1);
@@ -81,143 +90,85 @@ module ime_mem_mst_wtab
     return vector & ~(below << 1);
   endfunction
 
-  logic      [      Entries-1:0]                    entry_valid_q;
-  logic      [      Entries-1:0]                    entry_issued_q;
-  logic      [      Entries-1:0]                    entry_wait_q;
-  logic      [      Entries-1:0][EntryIdxWidth-1:0] entry_pred_q;
-  logic      [      Entries-1:0][   LevelWidth-1:0] entry_level_q;
-  logic      [      Entries-1:0][BlockIdxWidth-1:0] entry_index_q;
-  logic      [      Entries-1:0][MetaPortWidth-1:0] entry_port_q;
-  logic      [      Entries-1:0][  MemTagWidth-1:0] entry_tag_q;
-  logic      [      Entries-1:0][     AgeWidth-1:0] entry_age_q;
-
-  logic                                             intake_valid_q;
-  meta_req_t                                        intake_q;
-  logic      [MetaPortWidth-1:0]                    intake_port_q;
-
-  // Head of each port buffer against the intake register and the table
-  logic      [ NumMetaPorts-1:0][      Entries-1:0] meta_match;
-  logic      [ NumMetaPorts-1:0]                    intake_match;
-
-  always_comb begin
-    for (int p = 0; p < NumMetaPorts; p++) begin
-      for (int e = 0; e < Entries; e++) begin
-        meta_match[p][e] = entry_valid_q[e] && (entry_level_q[e] == meta_req_i[p].level) &&
-                           (entry_index_q[e] == meta_req_i[p].index);
-      end
-      intake_match[p] = intake_valid_q && (intake_q.level == meta_req_i[p].level) &&
-                        (intake_q.index == meta_req_i[p].index);
-      rd_blocked_o[p] = (meta_match[p] != '0) || intake_match[p];
-    end
-  end
+  // A row is used from the cycle its write is taken at a port, an entry is valid once that
+  // write has entered the table
+  logic [Entries-1:0]                    entry_used_q;
+  logic [Entries-1:0]                    entry_valid_q;
+  logic [Entries-1:0]                    entry_issued_q;
+  logic [Entries-1:0]                    entry_wait_q;
+  logic [Entries-1:0][EntryIdxWidth-1:0] entry_pred_q;
+  logic [Entries-1:0][   LevelWidth-1:0] entry_level_q;
+  logic [Entries-1:0][BlockIdxWidth-1:0] entry_index_q;
+  logic [Entries-1:0][MetaPortWidth-1:0] entry_port_q;
+  logic [Entries-1:0][  MemTagWidth-1:0] entry_tag_q;
+  logic [Entries-1:0][     AgeWidth-1:0] entry_age_q;
 
   // ---------------------------------------------------------------------------------------
-  // Intake
+  // Free rows
   // ---------------------------------------------------------------------------------------
 
-  logic      [ NumMetaPorts-1:0] meta_wr_req;
-  logic      [ NumMetaPorts-1:0] meta_wr_gnt;
-  logic      [MetaPortWidth-1:0] meta_wr_idx;
-  logic                          meta_wr_any;
-  logic                          intake_load;
-  meta_req_t                     wr_in;
-  logic      [MetaPortWidth-1:0] wr_in_port;
-  logic                          unused_wr_in_write;
-  logic      [      Entries-1:0] wr_in_match;
-  logic      [      Entries-1:0] wr_in_queued;
-  logic      [      Entries-1:0] wr_in_flight;
-  logic                          wr_replace;
-  logic      [EntryIdxWidth-1:0] wr_replace_idx;
-  logic      [EntryIdxWidth-1:0] wr_flight_idx;
-  logic                          wr_free_any;
-  logic      [EntryIdxWidth-1:0] wr_free_idx;
-  logic                          wr_take;
-  logic                          wr_alloc;
-  logic      [ NumMetaPorts-1:0] ack_in_ready;
-  logic      [ NumMetaPorts-1:0] ack_push_b;
-  logic                          replace_ack_ok;
-  logic                          wr_read_open;
-  logic                          w_take_meta;
-  logic      [EntryIdxWidth-1:0] w_issue_entry;
+  logic [Entries-1:0] row_free;
+  logic [Entries-1:0] row_lowest;
 
-  always_comb begin
-    for (int p = 0; p < NumMetaPorts; p++) begin
-      meta_wr_req[p] = meta_valid_i[p] && meta_req_i[p].write;
-    end
-  end
+  assign row_free    = ~entry_used_q;
+  assign row_lowest  = lowest(row_free);
+  assign row_free_o  = (row_free != '0);
+  assign row_spare_o = ((row_free & ~row_lowest) != '0);
+  assign row_o       = entry_of(row_lowest);
 
-  ime_rr_arb #(
-      .N(NumMetaPorts)
-  ) u_meta_wr_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (meta_wr_req),
-      .ack_i    (intake_load),
-      .gnt_o    (meta_wr_gnt),
-      .gnt_idx_o(meta_wr_idx),
-      .valid_o  (meta_wr_any)
-  );
+  // ---------------------------------------------------------------------------------------
+  // Queue head against the table
+  // ---------------------------------------------------------------------------------------
 
-  // Intake register, refilled in the cycle its write goes into the table
-  assign intake_load = active_i && meta_wr_any && (!intake_valid_q || wr_take);
-  assign wr_pop_o    = intake_load ? meta_wr_gnt : '0;
+  logic                     head_write;
+  logic [      Entries-1:0] head_match;
+  logic [      Entries-1:0] head_queued;
+  logic [      Entries-1:0] head_flight;
+  logic                     head_replace;
+  logic [EntryIdxWidth-1:0] head_replace_idx;
+  logic [EntryIdxWidth-1:0] head_flight_idx;
+  logic                     head_read_open;
+  logic [        Reads-1:0] read_hit;
+  logic [ NumMetaPorts-1:0] ack_in_ready;
+  logic [ NumMetaPorts-1:0] ack_push_b;
+  logic                     replace_ack_ok;
+  logic                     w_take_meta;
+  logic [EntryIdxWidth-1:0] w_issue_entry;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      intake_valid_q <= 1'b0;
-      intake_port_q  <= '0;
-    end else if (intake_load) begin
-      intake_valid_q <= 1'b1;
-      intake_port_q  <= meta_wr_idx;
-    end else if (wr_take) begin
-      intake_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (intake_load) intake_q <= meta_req_i[meta_wr_idx];
-  end
-
-  assign wr_in              = intake_q;
-  assign wr_in_port         = intake_port_q;
-  assign unused_wr_in_write = wr_in.write;
+  assign head_write = head_valid_i && head_i.write;
 
   // An address has at most one queued and one issued entry, so both matches are one-hot
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      wr_in_match[e] = entry_valid_q[e] && (entry_level_q[e] == wr_in.level) &&
-                       (entry_index_q[e] == wr_in.index);
-      wr_in_queued[e] = wr_in_match[e] && !entry_issued_q[e];
-      wr_in_flight[e] = wr_in_match[e] && entry_issued_q[e];
+      head_match[e] = entry_valid_q[e] && (entry_level_q[e] == head_i.level) &&
+                      (entry_index_q[e] == head_i.index);
+      head_queued[e] = head_match[e] && !entry_issued_q[e];
+      head_flight[e] = head_match[e] && entry_issued_q[e];
     end
-    wr_replace_idx = entry_of(wr_in_queued);
-    wr_flight_idx  = entry_of(wr_in_flight);
-    wr_free_idx    = entry_of(lowest(~entry_valid_q));
-    wr_free_any    = (entry_valid_q != '1);
+    head_replace_idx = entry_of(head_queued);
+    head_flight_idx  = entry_of(head_flight);
   end
 
-  // The intake write waits while a read of its address is in flight. Memory may order a read
-  // and a write on different IDs either way, so only this keeps the read from returning the
-  // new content. A read granted in the cycle the write is loaded shows up here one cycle later,
-  // before the write can leave, and from then on reads of that address are held off.
-  logic [Reads-1:0] read_hit;
+  assign head_blocked_o = (head_match != '0);
 
+  // The head write waits while a read of its address is in flight. Memory may order a read
+  // and a write on different IDs either way, so only this keeps the read from returning the
+  // new content. A read issued from the head in the cycle before shows up here already.
   always_comb begin
     for (int r = 0; r < Reads; r++) begin
-      read_hit[r] = read_valid_i[r] && (read_level_i[r] == wr_in.level) &&
-                    (read_index_i[r] == wr_in.index);
+      read_hit[r] = read_valid_i[r] && (read_level_i[r] == head_i.level) &&
+                    (read_index_i[r] == head_i.index);
     end
   end
 
-  assign wr_read_open = (read_hit != '0);
+  assign head_read_open = (read_hit != '0);
 
   // A replaced write is answered at once, its data can no longer reach memory
-  assign wr_replace = (wr_in_queued != '0);
-  assign replace_ack_ok = ack_in_ready[entry_port_q[wr_replace_idx]] &&
-                          !ack_push_b[entry_port_q[wr_replace_idx]];
-  assign wr_take = active_i && intake_valid_q && !wr_read_open &&
-                   (wr_replace ? replace_ack_ok : wr_free_any);
-  assign wr_alloc = wr_take && !wr_replace;
+  assign head_replace = (head_queued != '0);
+  assign replace_ack_ok = ack_in_ready[entry_port_q[head_replace_idx]] &&
+                          !ack_push_b[entry_port_q[head_replace_idx]];
+  assign head_take_o = active_i && head_write && !head_read_open &&
+                       (!head_replace || replace_ack_ok);
 
   // ---------------------------------------------------------------------------------------
   // Issue
@@ -232,12 +183,12 @@ module ime_mem_mst_wtab
   logic [EntryIdxWidth-1:0] unused_entry_gnt_idx;
   logic                     entry_any;
 
-  // A queued entry of the intake write's address is not issued, so the replace decision
-  // never waits for the issue choice of the same cycle
+  // A queued entry of the head write's address is not issued, so the replace decision never
+  // waits for the issue choice of the same cycle
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       entry_ready[e] = entry_valid_q[e] && !entry_issued_q[e] && !entry_wait_q[e] &&
-                       !(intake_valid_q && wr_in_match[e]);
+                       !(head_write && head_match[e]);
       entry_aged[e] = entry_ready[e] && (entry_age_q[e] == AgeWidth'(WriteBackAgeLimit));
     end
   end
@@ -267,18 +218,32 @@ module ime_mem_mst_wtab
   assign issue_level_o = entry_level_q[w_issue_entry];
   assign issue_index_o = entry_index_q[w_issue_entry];
 
-  // Write data, written at intake and read at issue. The RAM output holds until the next
-  // read, which waits for the write stage to move on.
+  // The read is registered first, so the RAM pins come straight from flops. Its output holds
+  // until the next read, which waits for the write stage to move on.
+  logic                     ram_re_q;
+  logic [EntryIdxWidth-1:0] ram_raddr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ram_re_q <= 1'b0;
+    else ram_re_q <= w_take_meta;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_take_meta) ram_raddr_q <= w_issue_entry;
+  end
+
+  assign issue_data_valid_o = !ram_re_q;
+
   ime_ram_1r1w #(
       .Depth(Entries),
       .Width(LineWidth)
   ) u_meta_wdata (
       .clk_i  (clk_i),
-      .we_i   (wr_take),
-      .waddr_i(wr_replace ? wr_replace_idx : wr_free_idx),
-      .wdata_i(wr_in.data),
-      .re_i   (w_take_meta),
-      .raddr_i(w_issue_entry),
+      .we_i   (row_we_i),
+      .waddr_i(row_waddr_i),
+      .wdata_i(row_wdata_i),
+      .re_i   (ram_re_q),
+      .raddr_i(ram_raddr_q),
       .rdata_o(issue_data_o)
   );
 
@@ -291,6 +256,7 @@ module ime_mem_mst_wtab
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      entry_used_q   <= '0;
       entry_valid_q  <= '0;
       entry_issued_q <= '0;
       entry_wait_q   <= '0;
@@ -312,7 +278,12 @@ module ime_mem_mst_wtab
         end
       end
 
+      if (row_take_i) begin
+        entry_used_q[row_o] <= 1'b1;
+      end
+
       if (b_pop_i) begin
+        entry_used_q[b_entry_i]   <= 1'b0;
         entry_valid_q[b_entry_i]  <= 1'b0;
         entry_issued_q[b_entry_i] <= 1'b0;
       end
@@ -321,23 +292,26 @@ module ime_mem_mst_wtab
         entry_issued_q[w_issue_entry] <= 1'b1;
       end
 
-      if (wr_take && wr_replace) begin
-        entry_port_q[wr_replace_idx] <= wr_in_port;
-        entry_tag_q[wr_replace_idx]  <= wr_in.tag;
+      // The replaced entry leaves, and the new one keeps its age so that a write-back
+      // rewritten again and again still reaches memory within the age limit
+      if (head_take_o && head_replace) begin
+        entry_used_q[head_replace_idx]  <= 1'b0;
+        entry_valid_q[head_replace_idx] <= 1'b0;
+        entry_wait_q[head_replace_idx]  <= 1'b0;
       end
 
-      if (wr_alloc) begin
-        entry_valid_q[wr_free_idx] <= 1'b1;
-        entry_issued_q[wr_free_idx] <= 1'b0;
-        entry_level_q[wr_free_idx] <= wr_in.level;
-        entry_index_q[wr_free_idx] <= wr_in.index;
-        entry_port_q[wr_free_idx] <= wr_in_port;
-        entry_tag_q[wr_free_idx] <= wr_in.tag;
-        entry_age_q[wr_free_idx] <= '0;
+      if (head_take_o) begin
+        entry_valid_q[head_i.row] <= 1'b1;
+        entry_issued_q[head_i.row] <= 1'b0;
+        entry_level_q[head_i.row] <= head_i.level;
+        entry_index_q[head_i.row] <= head_i.index;
+        entry_port_q[head_i.row] <= head_i.port;
+        entry_tag_q[head_i.row] <= head_i.tag;
+        entry_age_q[head_i.row] <= head_replace ? entry_age_q[head_replace_idx] : '0;
         // Behind a write already on the bus, unless its B arrives now
-        entry_wait_q[wr_free_idx]   <= (wr_in_flight != '0) &&
-                                       !(b_pop_i && (b_entry_i == wr_flight_idx));
-        entry_pred_q[wr_free_idx] <= wr_flight_idx;
+        entry_wait_q[head_i.row]    <= (head_flight != '0) &&
+                                       !(b_pop_i && (b_entry_i == head_flight_idx));
+        entry_pred_q[head_i.row] <= head_flight_idx;
       end
     end
   end
@@ -359,8 +333,8 @@ module ime_mem_mst_wtab
         ack_in.index = entry_index_q[b_entry_i];
         ack_in.error = b_error_i;
       end else begin
-        ack_in.tag   = entry_tag_q[wr_replace_idx];
-        ack_in.index = entry_index_q[wr_replace_idx];
+        ack_in.tag   = entry_tag_q[head_replace_idx];
+        ack_in.index = entry_index_q[head_replace_idx];
         ack_in.error = 1'b0;
       end
     end
@@ -372,8 +346,8 @@ module ime_mem_mst_wtab
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .flush_i(1'b0),
-        .in_valid_i (ack_push_b[p] || (wr_take && wr_replace &&
-                                       (entry_port_q[wr_replace_idx] == MetaPortWidth'(p)))),
+        .in_valid_i (ack_push_b[p] || (head_take_o && head_replace &&
+                                       (entry_port_q[head_replace_idx] == MetaPortWidth'(p)))),
         .in_ready_o(ack_in_ready[p]),
         .in_data_i(ack_in),
         .out_valid_o(ack_valid_o[p]),
@@ -387,7 +361,7 @@ module ime_mem_mst_wtab
     assign ack_index_o[p] = ack_out.index;
   end
 
-  assign idle_o = !intake_valid_q && (entry_valid_q == '0);
+  assign idle_o = (entry_used_q == '0) && !ram_re_q;
 
 `ifndef SYNTHESIS
   b_entry_in_use :
@@ -398,30 +372,36 @@ module ime_mem_mst_wtab
   b_pop_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_pop_i |-> b_valid_i && b_room_o)
   else $error("ime_mem_mst_wtab B taken while its answer queue was full");
+
   no_write_over_open_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_take |-> !wr_read_open)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_take_o |-> !head_read_open)
   else $error("ime_mem_mst_wtab write taken while a read of its address is in flight");
 
-  intake_held_until_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   intake_valid_q && !wr_take |=> intake_valid_q && $stable(
-      intake_q
-  ))
-  else $error("ime_mem_mst_wtab intake write changed before it went into the table");
+  row_taken_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_take_i |-> !entry_used_q[row_o])
+  else $error("ime_mem_mst_wtab row set aside twice");
 
-  alloc_into_free_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_alloc |-> !entry_valid_q[wr_free_idx])
-  else $error("ime_mem_mst_wtab write allocated over a live entry");
+  head_row_set_aside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   head_take_o |-> entry_used_q[head_i.row] && !entry_valid_q[head_i.row])
+  else $error("ime_mem_mst_wtab write entered a row not set aside for it");
 
   issue_ready_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    w_take_meta |-> entry_ready[w_issue_entry])
   else $error("ime_mem_mst_wtab entry issued while waiting or already issued");
 
-  issued_entries_valid :
+  flags_on_used_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (entry_issued_q & ~entry_valid_q) == '0 && (entry_wait_q & ~entry_valid_q) == '0)
-  else $error("ime_mem_mst_wtab issued or waiting flag on a free entry");
+                   (entry_valid_q & ~entry_used_q) == '0 &&
+                   (entry_issued_q & ~entry_valid_q) == '0 &&
+                   (entry_wait_q & ~entry_valid_q) == '0)
+  else $error("ime_mem_mst_wtab valid, issued or waiting flag on a free row");
+
+  no_row_write_after_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   row_we_i |-> entry_used_q[row_waddr_i] && !entry_issued_q[row_waddr_i])
+  else $error("ime_mem_mst_wtab line written into a row that is free or on the bus");
 
   // At most one write per address on the bus and one queued behind it
   for (genvar e = 0; e < Entries; e++) begin : g_entry_check

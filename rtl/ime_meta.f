@@ -1,3 +1,4 @@
+rtl/ime_mem_mst_intake.sv
 rtl/ime_mem_mst_wtab.sv
 rtl/ime_mem_mst_bus.sv
 rtl/ime_mem_mst_rdata.sv

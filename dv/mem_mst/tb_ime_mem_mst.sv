@@ -201,13 +201,9 @@ module tb_ime_mem_mst;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_dut.u_wtab.wr_take && u_dut.u_wtab.wr_replace) cov_replace++;
-      if (u_dut.u_wtab.wr_alloc && u_dut.u_wtab.wr_in_flight != '0) cov_wait++;
-      for (int p = 0; p < NumMeta; p++) begin
-        if (u_dut.head_valid_q[p] && !u_dut.head_q[p].write && u_dut.meta_rd_blocked[p]) begin
-          cov_read_blocked++;
-        end
-      end
+      if (u_dut.u_wtab.head_take_o && u_dut.u_wtab.head_replace) cov_replace++;
+      if (u_dut.u_wtab.head_take_o && u_dut.u_wtab.head_flight != '0) cov_wait++;
+      if (u_dut.head_valid && !u_dut.head.write && u_dut.head_blocked) cov_read_blocked++;
     end
   end
 
@@ -276,8 +272,9 @@ module tb_ime_mem_mst;
               if (meta_rsp[p].error && !u_mem.is_error_addr(pend.addr)) begin
                 fail($sformatf("metadata write %h answered with an error", pend.addr));
               end
-              // The answer names the whole block or node index, for the fault log
-              if (meta_rsp[p].data != line_t'(pend.index)) begin
+              // The answer names the whole block or node index in its low bits, for the fault
+              // log, and the other bits are not defined
+              if (meta_rsp[p].data[BlockIdxWidth-1:0] != BlockIdxWidth'(pend.index)) begin
                 fail($sformatf("metadata write %h answered for index %0h, expected %0h",
                                pend.addr, meta_rsp[p].data[BlockIdxWidth-1:0], pend.index));
               end
