@@ -665,6 +665,70 @@ module tb_ime_mem_mst;
     finish_test("qos_and_age_limit", e0, m0);
   endtask
 
+  // A lone port streams one request a cycle, and ports that stream together share the cycles
+  int unsigned meta_taken[NumMeta];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NumMeta; p++) begin
+        if (meta_valid[p] && meta_ready[p]) meta_taken[p]++;
+      end
+    end
+  end
+
+  task automatic stream(int p, bit write, int unsigned count, longint unsigned first);
+    for (int unsigned i = 0; i < count; i++) meta_access(p, write, 1, first + i);
+  endtask
+
+  task automatic test_stream_rate();
+    int unsigned     e0;
+    int unsigned     m0;
+    longint unsigned start;
+    int unsigned     taken[NumMeta];
+    int unsigned     count;
+    e0 = errors;
+    m0 = u_mem.errors;
+    u_mem.ready_pct   = 100;
+    u_mem.rsp_pct     = 100;
+    u_mem.min_latency = 10;
+    u_mem.max_latency = 20;
+
+    // Reads, then writes into rows the table has free, each on a port that was not the last
+    for (int kind = 0; kind < 2; kind++) begin
+      int p;
+      p     = kind + 1;
+      count = kind ? 6 : 24;
+      taken = meta_taken;
+      start = cycle;
+      stream(p, kind != 0, count, 500 + 100 * kind);
+      $display("  lone port %0d %s: %0d in %0d cycles", p, kind ? "writes" : "reads", count,
+               cycle - start);
+      if (meta_taken[p] - taken[p] != count || cycle - start > count + 3) begin
+        fail($sformatf("lone port %0d took %0d cycles for %0d requests", p, cycle - start, count));
+      end
+      wait_idle(2000);
+    end
+
+    // Three ports at once, within the read IDs so that the small build's beats do not limit
+    count = (Cfg.data_width == 512) ? 20 : 10;
+    taken = meta_taken;
+    start = cycle;
+    fork
+      stream(0, 1'b0, count, 800);
+      stream(1, 1'b0, count, 900);
+      stream(2, 1'b0, count, 1000);
+    join
+    $display("  three ports: %0d reads in %0d cycles", 3 * count, cycle - start);
+    if (cycle - start > 3 * count + 6) begin
+      fail($sformatf("three ports took %0d cycles for %0d reads", cycle - start, 3 * count));
+    end
+    for (int p = 0; p < NumMeta; p++) begin
+      if (meta_taken[p] - taken[p] != count) fail($sformatf("port %0d not served in full", p));
+    end
+    wait_idle(2000);
+    finish_test("meta_stream_rate", e0, m0);
+  endtask
+
   // Error responses reach the requester
   task automatic test_errors();
     int unsigned e0;
@@ -749,6 +813,7 @@ module tb_ime_mem_mst;
     for (int p = 0; p < NumMeta; p++) begin
       meta_writes_made[p] = 0;
       meta_acks[p] = 0;
+      meta_taken[p] = 0;
     end
     reset_dut(1'b1);
     @(negedge clk);
@@ -758,6 +823,7 @@ module tb_ime_mem_mst;
     test_meta_order();
     test_meta_read_then_write();
     test_qos();
+    test_stream_rate();
     test_errors();
     test_reset();
 
