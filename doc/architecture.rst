@@ -540,23 +540,41 @@ an earlier read has its data, and two writes to one address stay on one ID or th
 replaces the queued one. Without this, two persists of one counter block on different IDs
 could land out of order and a later fetch would fail its check, and a read issued just
 ahead of a write (re-encryption and recovery make such pairs) could return the new
-content. The write waits at the master's intake, so a write held there also holds the
-other ports' writes for at most one read latency. WUSER carries the tag, on the first beat
-of a line on the 128-bit bus.
+content. WUSER carries the tag, on the first beat of a line on the 128-bit bus.
 
-Every metadata port enters the master through a two-entry buffer whose ready is a
-register. Arbitration and the same-address checks look only at the buffer heads, the write
-intake register and the write table, so the ready a requester sees never depends on another
-requester's request in the same cycle. Without the buffers such a ready ran from one unit's
-request queue through the arbitration and the table compares to the hold logic of every
-other unit, and those paths failed 480 MHz in synthesis. The buffer adds one cycle to every
-metadata read and write. A read is ordered against writes to its address when it is
-granted, and a write when it enters the intake register. Requests of one port keep their
-order, while a request still waiting in its port buffer has no order against another
-port's requests.
+The master keeps no metadata line per port. The ready of every metadata port is one bit
+of a register in which at most one bit is set, so a ready never depends on any request of
+the same cycle. Every owner holds a refused request, valid and unchanged, until it is
+taken, and an assertion at the master checks this. A port whose request was refused in
+the last cycle is therefore granted for the next cycle, and its request is read through a
+one-hot AND-OR of the ports when it is taken. The port granted last stays ready while no
+other port waits, so a lone port streams one request a cycle, and ports that stream
+together take the cycles in turn. The first request of a port that was not the last one
+granted waits two cycles for its grant.
 
-A write answer carries the written block or node index in the low bits of its data. The
-answer's tag has only 8 bits, and a client logs a failed write with the whole index.
+A taken request goes into a four-entry queue with its kind, port, tag, level and index.
+A write also takes a free row of the write table when it is taken, and its line passes
+one register into that row of the table's RAM in the next cycle. A port is granted only while the queue and the free rows have room
+both for a request taken in this cycle and for one taken in the next. The head of the queue
+leaves as a read once no write of its address is in the table, or it enters the table as a
+write once no read of its address is in flight. Metadata requests are therefore ordered by
+the cycle in which the master takes them, whatever their port. A head that waits holds the
+requests behind it, for at most one read latency behind a read in flight and until a B
+behind a write in the table. Both cases need two requests to one address close together,
+which is rare.
+
+The write table keeps the address, port, tag and state of each row in flops and the lines
+in the RAM. A write that replaces a queued one frees that row and keeps its age. A metadata
+line leaves for the bus from the RAM output, whose read address and enable are registered,
+one beat at a time as W takes it. The write stage holds a data line in its own register
+until the last beat has gone and the address is in the AW queue, so a W beat can lead its
+address by a cycle, which AXI4 allows.
+
+A read line's port and tag are looked up at its last beat, so the answer valid of every
+port comes straight from a register. A write answer carries the written block or node
+index in the low 34 bits of its data, and its other data bits are those of whatever read
+line is answered in that cycle and mean nothing. The answer's tag has only 8 bits, and a
+client logs a failed write with the whole index.
 
 Budgets
 -------
