@@ -557,11 +557,12 @@ A write also takes a free row of the write table when it is taken, and its line 
 one register into that row of the table's RAM in the next cycle. A port is granted only while the queue and the free rows have room
 both for a request taken in this cycle and for one taken in the next. The head of the queue
 leaves as a read once no write of its address is in the table, or it enters the table as a
-write once no read of its address is in flight. Metadata requests are therefore ordered by
-the cycle in which the master takes them, whatever their port. A head that waits holds the
-requests behind it, for at most one read latency behind a read in flight and until a B
-behind a write in the table. Both cases need two requests to one address close together,
-which is rare.
+write. Metadata requests are therefore ordered by the cycle in which the master takes them,
+whatever their port. A write whose address has a read in flight enters the table all the
+same and is not issued until that read's line has returned. A read whose address has a
+write in the table waits at the head until that write's B, and holds the requests behind
+it. So does a write with two reads of its address in flight, for one read latency. Both
+cases need requests to one address close together, which is rare.
 
 The write table keeps the address, port, tag and state of each row in flops and the lines
 in the RAM. A write that replaces a queued one frees that row and keeps its age. A metadata

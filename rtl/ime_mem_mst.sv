@@ -59,6 +59,7 @@ module ime_mem_mst
   localparam int unsigned ReadSlotWidth = $clog2(ReadSlots);
   localparam int unsigned WriteSlotWidth = (DataWriteIds > 1) ? $clog2(DataWriteIds) : 1;
   localparam int unsigned EntryIdxWidth = (MetaWriteEntries > 1) ? $clog2(MetaWriteEntries) : 1;
+  localparam int unsigned MetaReadIdxWidth = (MetaReadIds > 1) ? $clog2(MetaReadIds) : 1;
   localparam int unsigned PortWidth = (DataPortWidth > MetaPortWidth) ? DataPortWidth
                                                                        : MetaPortWidth;
 
@@ -213,6 +214,8 @@ module ime_mem_mst
   logic [  MetaReadIds-1:0]                    open_read_valid;
   logic [  MetaReadIds-1:0][   LevelWidth-1:0] open_read_level;
   logic [  MetaReadIds-1:0][BlockIdxWidth-1:0] open_read_index;
+  logic                                        resp_slot_meta;
+  logic [MetaReadIdxWidth-1:0]                 resp_meta_idx;
 
   ime_mem_mst_wtab #(
       .NumMetaPorts     (NumMetaPorts),
@@ -238,6 +241,8 @@ module ime_mem_mst
       .read_valid_i     (open_read_valid),
       .read_level_i     (open_read_level),
       .read_index_i     (open_read_index),
+      .read_done_i      (resp_valid && resp_slot_meta),
+      .read_done_idx_i  (resp_meta_idx),
       .stage_free_i     (w_stage_free),
       .data_ready_i     (data_wr_first),
       .issue_o          (w_take_meta),
@@ -569,6 +574,10 @@ module ime_mem_mst
       data_rd_rsp_o[p].error = resp_error;
     end
   end
+
+  // A metadata line's return releases a write that waits for it
+  assign resp_slot_meta = (32'(resp_slot) >= DataReadIds);
+  assign resp_meta_idx  = MetaReadIdxWidth'(32'(resp_slot) - DataReadIds);
 
   // Addresses of metadata reads in flight, for the write table
   logic [MetaReadIds-1:0][   LevelWidth-1:0] rd_level_q;

@@ -3,10 +3,10 @@
 // A write enters the table from the head of the intake queue into the row that the intake
 // set aside for it, where its line already is. A write to an address that is still queued
 // replaces the queued one and answers it at once. A write behind one already on the bus waits
-// for that one's B, so two writes to one address keep their order. A read at the queue head
-// is held off while its address is in the table, and a write at the head waits while a read
-// of its address is in flight. The oldest ready entries go to the bus after data writes, or
-// ahead of them once one has waited WriteBackAgeLimit.
+// for that one's B, and a write behind a read in flight waits for that read's line, so the
+// order of one address holds without holding the queue. A read at the queue head is held off
+// while its address is in the table. The oldest ready entries go to the bus after data
+// writes, or ahead of them once one has waited WriteBackAgeLimit.
 module ime_mem_mst_wtab
   import ime_pkg::*;
 #(
@@ -16,7 +16,8 @@ module ime_mem_mst_wtab
     parameter int unsigned WriteBackAgeLimit = 256,
     parameter type head_t = logic,
     localparam int unsigned MetaPortWidth = (NumMetaPorts > 1) ? $clog2(NumMetaPorts) : 1,
-    localparam int unsigned EntryIdxWidth = (Entries > 1) ? $clog2(Entries) : 1
+    localparam int unsigned EntryIdxWidth = (Entries > 1) ? $clog2(Entries) : 1,
+    localparam int unsigned ReadIdxWidth = (Reads > 1) ? $clog2(Reads) : 1
 ) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
@@ -38,6 +39,8 @@ module ime_mem_mst_wtab
     input  logic     [        Reads-1:0]                read_valid_i,
     input  logic     [        Reads-1:0][ LevelWidth-1:0] read_level_i,
     input  logic     [        Reads-1:0][BlockIdxWidth-1:0] read_index_i,
+    input  logic                                        read_done_i,
+    input  logic     [ ReadIdxWidth-1:0]                read_done_idx_i,
     // Issue to the write stage, the line follows from the RAM one cycle after the stage
     input  logic                                        stage_free_i,
     input  logic                                        data_ready_i,
@@ -97,6 +100,8 @@ module ime_mem_mst_wtab
   logic [Entries-1:0]                    entry_issued_q;
   logic [Entries-1:0]                    entry_wait_q;
   logic [Entries-1:0][EntryIdxWidth-1:0] entry_pred_q;
+  logic [Entries-1:0]                    entry_read_wait_q;
+  logic [Entries-1:0][ ReadIdxWidth-1:0] entry_read_q;
   logic [Entries-1:0][   LevelWidth-1:0] entry_level_q;
   logic [Entries-1:0][BlockIdxWidth-1:0] entry_index_q;
   logic [Entries-1:0][MetaPortWidth-1:0] entry_port_q;
@@ -128,6 +133,8 @@ module ime_mem_mst_wtab
   logic [EntryIdxWidth-1:0] head_replace_idx;
   logic [EntryIdxWidth-1:0] head_flight_idx;
   logic                     head_read_open;
+  logic                     head_reads_two;
+  logic [ ReadIdxWidth-1:0] head_read_idx;
   logic [        Reads-1:0] read_hit;
   logic [ NumMetaPorts-1:0] ack_in_ready;
   logic [ NumMetaPorts-1:0] ack_push_b;
@@ -151,23 +158,32 @@ module ime_mem_mst_wtab
 
   assign head_blocked_o = (head_match != '0);
 
-  // The head write waits while a read of its address is in flight. Memory may order a read
+  // A write is not issued while a read of its address is in flight. Memory may order a read
   // and a write on different IDs either way, so only this keeps the read from returning the
-  // new content. A read issued from the head in the cycle before shows up here already.
+  // new content. The entry waits for the one read in flight, and with two such reads, which
+  // takes two ports fetching one address, the head waits instead. A read issued from the
+  // head in the cycle before shows up here already.
   always_comb begin
     for (int r = 0; r < Reads; r++) begin
       read_hit[r] = read_valid_i[r] && (read_level_i[r] == head_i.level) &&
                     (read_index_i[r] == head_i.index);
     end
+    head_read_idx = '0;
+    for (int b = 0; b < ReadIdxWidth; b++) begin
+      for (int r = 0; r < Reads; r++) begin
+        if (((r >> b) & 1) != 0) head_read_idx[b] = head_read_idx[b] | read_hit[r];
+      end
+    end
   end
 
   assign head_read_open = (read_hit != '0);
+  assign head_reads_two = ((read_hit & (read_hit - 1'b1)) != '0);
 
   // A replaced write is answered at once, its data can no longer reach memory
   assign head_replace = (head_queued != '0);
   assign replace_ack_ok = ack_in_ready[entry_port_q[head_replace_idx]] &&
                           !ack_push_b[entry_port_q[head_replace_idx]];
-  assign head_take_o = active_i && head_write && !head_read_open &&
+  assign head_take_o = active_i && head_write && !head_reads_two &&
                        (!head_replace || replace_ack_ok);
 
   // ---------------------------------------------------------------------------------------
@@ -188,7 +204,7 @@ module ime_mem_mst_wtab
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       entry_ready[e] = entry_valid_q[e] && !entry_issued_q[e] && !entry_wait_q[e] &&
-                       !(head_write && head_match[e]);
+                       !entry_read_wait_q[e] && !(head_write && head_match[e]);
       entry_aged[e] = entry_ready[e] && (entry_age_q[e] == AgeWidth'(WriteBackAgeLimit));
     end
   end
@@ -261,6 +277,8 @@ module ime_mem_mst_wtab
       entry_issued_q <= '0;
       entry_wait_q   <= '0;
       entry_pred_q   <= '0;
+      entry_read_wait_q <= '0;
+      entry_read_q   <= '0;
       entry_level_q  <= '0;
       entry_index_q  <= '0;
       entry_port_q   <= '0;
@@ -275,6 +293,10 @@ module ime_mem_mst_wtab
         // The B of the write ahead releases the one waiting on it
         if (b_pop_i && entry_wait_q[e] && (entry_pred_q[e] == b_entry_i)) begin
           entry_wait_q[e] <= 1'b0;
+        end
+        // And the line of the read ahead
+        if (read_done_i && entry_read_wait_q[e] && (entry_read_q[e] == read_done_idx_i)) begin
+          entry_read_wait_q[e] <= 1'b0;
         end
       end
 
@@ -298,6 +320,7 @@ module ime_mem_mst_wtab
         entry_used_q[head_replace_idx]  <= 1'b0;
         entry_valid_q[head_replace_idx] <= 1'b0;
         entry_wait_q[head_replace_idx]  <= 1'b0;
+        entry_read_wait_q[head_replace_idx] <= 1'b0;
       end
 
       if (head_take_o) begin
@@ -312,6 +335,9 @@ module ime_mem_mst_wtab
         entry_wait_q[head_i.row]    <= (head_flight != '0) &&
                                        !(b_pop_i && (b_entry_i == head_flight_idx));
         entry_pred_q[head_i.row] <= head_flight_idx;
+        entry_read_wait_q[head_i.row] <= head_read_open &&
+                                         !(read_done_i && (read_done_idx_i == head_read_idx));
+        entry_read_q[head_i.row] <= head_read_idx;
       end
     end
   end
@@ -373,9 +399,19 @@ module ime_mem_mst_wtab
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_pop_i |-> b_valid_i && b_room_o)
   else $error("ime_mem_mst_wtab B taken while its answer queue was full");
 
+  // The issued address against every read in flight, which the table itself never compares
+  function automatic logic read_open_at(logic [LevelWidth-1:0] level,
+                                        logic [BlockIdxWidth-1:0] index);
+    for (int r = 0; r < Reads; r++) begin
+      if (read_valid_i[r] && read_level_i[r] == level && read_index_i[r] == index) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   no_write_over_open_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) head_take_o |-> !head_read_open)
-  else $error("ime_mem_mst_wtab write taken while a read of its address is in flight");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   w_take_meta |-> !read_open_at(issue_level_o, issue_index_o))
+  else $error("ime_mem_mst_wtab write issued while a read of its address is in flight");
 
   row_taken_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_take_i |-> !entry_used_q[row_o])
@@ -395,7 +431,8 @@ module ime_mem_mst_wtab
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (entry_valid_q & ~entry_used_q) == '0 &&
                    (entry_issued_q & ~entry_valid_q) == '0 &&
-                   (entry_wait_q & ~entry_valid_q) == '0)
+                   (entry_wait_q & ~entry_valid_q) == '0 &&
+                   (entry_read_wait_q & ~entry_valid_q) == '0)
   else $error("ime_mem_mst_wtab valid, issued or waiting flag on a free row");
 
   no_row_write_after_entry :

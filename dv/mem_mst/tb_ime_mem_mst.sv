@@ -192,8 +192,10 @@ module tb_ime_mem_mst;
   int unsigned cov_replace;
   int unsigned cov_wait;
   int unsigned cov_read_blocked;
+  int unsigned cov_behind_read;
 
   initial begin
+    cov_behind_read = 0;
     cov_replace = 0;
     cov_wait = 0;
     cov_read_blocked = 0;
@@ -204,6 +206,7 @@ module tb_ime_mem_mst;
       if (u_dut.u_wtab.head_take_o && u_dut.u_wtab.head_replace) cov_replace++;
       if (u_dut.u_wtab.head_take_o && u_dut.u_wtab.head_flight != '0) cov_wait++;
       if (u_dut.head_valid && !u_dut.head.write && u_dut.head_blocked) cov_read_blocked++;
+      if (u_dut.u_wtab.head_take_o && u_dut.u_wtab.head_read_open) cov_behind_read++;
     end
   end
 
@@ -596,6 +599,8 @@ module tb_ime_mem_mst;
       end
     end
     if (u_mem.meta_write_after_read != 0) fail("metadata write issued behind an open read");
+    $display("  writes taken behind a read in flight %0d", cov_behind_read);
+    if (cov_behind_read == 0) fail("no write taken behind a read of its address");
     finish_test("meta_read_then_write", e0, m0);
   endtask
 
