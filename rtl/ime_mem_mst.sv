@@ -214,6 +214,8 @@ module ime_mem_mst
   logic [  MetaReadIds-1:0]                    open_read_valid;
   logic [  MetaReadIds-1:0][   LevelWidth-1:0] open_read_level;
   logic [  MetaReadIds-1:0][BlockIdxWidth-1:0] open_read_index;
+  logic                                        resp_valid;
+  logic [ReadSlotWidth-1:0]                    resp_slot;
   logic                                        resp_slot_meta;
   logic [MetaReadIdxWidth-1:0]                 resp_meta_idx;
 
@@ -500,8 +502,6 @@ module ime_mem_mst
   // Read data
   // ---------------------------------------------------------------------------------------
 
-  logic                     resp_valid;
-  logic [ReadSlotWidth-1:0] resp_slot;
   logic                     resp_error;
   logic [    LineWidth-1:0] resp_data;
   logic [     TagWidth-1:0] resp_user;
