@@ -416,7 +416,8 @@ The memory must store the 64 user bits with each line and return them on RUSER. 
 engine reads the tag from RUSER of the first beat of a data line and ignores RUSER on later
 beats and on metadata reads. The memory must send a write's B only once the write is
 persistent, and may reorder responses across IDs while keeping AXI4 order within one ID.
-The engine relies on no other ordering.
+The engine relies on no other ordering. The W beats of a line can be offered a cycle or more
+before its AW, as AXI4 allows, and always in the order of the AWs.
 
 The engine issues ready requests in this order of priority: metadata reads, then data
 reads and writes, then metadata writes (counter persists and write-backs). A metadata
