@@ -32,6 +32,7 @@ SYN_LIST_ime_tree_lvl := rtl/ime_tree.f
 # A tree level run takes its level from LEVEL (1 unless set), and the level goes into its name
 SYN_PARAMS_ime_tree_lvl = Level $(or $(LEVEL),1)
 SYN_NAME_ime_tree_lvl = _l$(or $(LEVEL),1)
+SYN_LIST_ime_mem_mst := rtl/ime_meta.f
 
 # Absolute paths of the sources in some .f lists
 syn_sources = $(abspath $(shell sed -e 's://.*::' -e 's:#.*::' $(1)))
