@@ -1,7 +1,8 @@
 // The speculative buffer of a formal-size tree level, driven by free inputs held to the
-// level's use of it: intake in chain order without overflow, fetch data and check results
-// only for entries that wait for them, releases in seq order, and a pop only when the buffer
-// offers one. Node data and entries are zero, since no decision of the buffer reads them.
+// level's use of it: intake in chain order without overflow, fills and check results only
+// for entries that wait for them, releases in seq order, and a pop only when the buffer
+// offers one. The buffer holds no node data, and check hashes are zero, since no decision
+// of the buffer reads them.
 
 module fv_pop_in_order
   import ime_pkg::*;
@@ -31,13 +32,9 @@ module fv_pop_in_order
     input logic                        source_hit_i,
     input logic        [ IdxWidth-1:0] source_idx_i,
     input logic        [          1:0] seq_step_i,
-    input logic        [          2:0] update_offset_i,
     input logic                        check_i,
     input logic                        seal_i,
     input logic        [ IdxWidth-1:0] seal_idx_i,
-    input logic                        copy_i,
-    input logic        [ IdxWidth-1:0] copy_idx_i,
-    input logic        [          2:0] copy_offset_i,
     input logic                        release_valid_i,
     input logic        [          1:0] release_step_i,
     input logic                        pop_i,
@@ -105,14 +102,11 @@ module fv_pop_in_order
   logic                        check_found;
   logic       [ IdxWidth-1:0]  check_idx;
   logic                        pop_ready;
-  logic                        check_expect_valid;
-  expect_rec_t                 check_expect;
   logic                        check_valid;
   check_rec_t                  check;
   logic                        check_bad;
   logic       [  Entries-1:0]  valid;
   buf_entry_t [  Entries-1:0]  entries;
-  tree_node_t [  Entries-1:0]  data;
   logic       [ IdxWidth-1:0]  head;
   logic       [NodeWidth-1:0]  head_node_next;
   logic       [ IdxWidth-1:0]  tail;
@@ -135,30 +129,19 @@ module fv_pop_in_order
       .fetch_valid_i       (fetch_valid_i),
       .fetch_idx_i         (fetch_idx_i),
       .fetch_error_i       (fetch_error_i),
-      .fetch_data_i        ('0),
       .merge_i             (merge_i),
       .alloc_i             (alloc_i),
       .alloc_entry_i       (alloc_entry),
       .source_hit_i        (source_hit_i),
       .source_idx_i        (source_idx_i),
       .update_seq_i        (next_intake),
-      .update_offset_i     (update_offset_i),
-      .update_entry_i      ('0),
       .check_i             (check_i),
-      .check_entry_i       ('0),
       .seal_i              (seal_i),
       .seal_idx_i          (seal_idx_i),
-      .copy_i              (copy_i),
-      .copy_idx_i          (copy_idx_i),
-      .copy_offset_i       (copy_offset_i),
-      .copy_entry_i        ('0),
-      .copy_data_i         ('0),
       .release_valid_i     (release_valid_i),
       .release_seq_i       (next_release),
       .pop_ready_o         (pop_ready),
       .pop_i               (pop_i),
-      .check_expect_valid_o(check_expect_valid),
-      .check_expect_o      (check_expect),
       .result_valid_i      (result_valid_i),
       .result_idx_i        (result_idx_i),
       .result_hash_i       ('0),
@@ -167,7 +150,6 @@ module fv_pop_in_order
       .check_bad_o         (check_bad),
       .valid_o             (valid),
       .entries_o           (entries),
-      .data_o              (data),
       .head_o              (head),
       .head_node_next_o    (head_node_next),
       .tail_o              (tail),
@@ -184,7 +166,6 @@ module fv_pop_in_order
                                   entries[result_idx_i].state == BufReady));
       assume (!check_i || check_found);
       assume (!seal_i || valid[seal_idx_i]);
-      assume (!copy_i || valid[copy_idx_i]);
       assume (!pop_i || pop_ready);
       assume (!release_valid_i || seq_le(next_release, intake_seq));
     end
