@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by working concrete cases through it:
 requests that meet on the same state, full queues, errors and resets in mid-operation,
 and the budgets recomputed. Rows 1 to 13 are the faults found in the plan. Rows S1 to S6
-come from a second review of the fixed plan. Each row gives the fix as it is built and the
+come from a second review of the fixed plan, and rows R1 to R5 from the review of its
+revision on storage, widths and clock. Each row gives the fix as it is built and the
 tests and runs that check it. Where a fix is built only in part, or a check that it needs
 is missing or fails, the row says so, and the known issues list carries the item.
 
@@ -14,7 +15,7 @@ A ``top_`` case runs in the top-level testbench under ``make test-top-small`` an
 the stimulus and checks of every case. Unit testbench cases are named by their make
 target, and every one of those targets is part of ``make test``. ``make model`` runs the
 two Murphi models of Protocol models and is not part of ``make test``. The ``fv_`` names
-are the proofs listed at the end, none of which is built. A state is the result of the
+are the proofs listed at the end, which ``make formal`` runs. A state is the result of the
 last run of its target at seed 1, and every failing case is in the known issues list.
 
 .. list-table::
@@ -47,8 +48,9 @@ last run of its target at seed 1, and every failing case is in the known issues 
        - ``test-tree`` case ``row2_upd_misses_level1_only`` passes. Case
          ``end_record_write_hit`` passes in the small configurations and is skipped in
          the formal and large ones, where no level-2 set can overflow
-       - ``fv_pop_in_order`` and ``fv_write_reaches_root`` are not built, so the proof that
-         this row needs is missing
+       - ``fv_pop_in_order`` passes in ``make formal`` (bounded) for the buffer's order, and
+         ``fv_write_reaches_root`` for ``ime_root`` alone. No proof joins the levels to the
+         root
    * - 3
      - A merge decided while a hash waits in the AES arbiter uses a message copy without
        the merged entry, and the root loses a write that already has its B
@@ -121,7 +123,7 @@ last run of its target at seed 1, and every failing case is in the known issues 
          ``make test-top-small``
        - ``test-ctr-cache`` cases ``drain_refuses_credit_waiters``,
          ``drain_refuses_fill_waiters`` and ``drain_refuses_overflow_waiters`` pass
-       - ``fv_drain_bound`` is not built, so the proof that this row needs is missing
+       - ``fv_drain_bound`` passes in ``make formal`` for the share of ``ime_mode`` only
        - The bound counts one re-encryption while it wins one AES grant in four, which
          the class arbiter does not guarantee (Known issues)
    * - 8
@@ -219,7 +221,7 @@ last run of its target at seed 1, and every failing case is in the known issues 
        released one
      - - ``top_merge_aba_release`` passes on both builds
        - ``test-tree`` cases ``case3_aba`` and ``pop_bab`` pass
-       - ``fv_pop_in_order`` is not built
+       - ``fv_pop_in_order`` passes in ``make formal``, bounded at 20 cycles
    * - S4
      - 64 chains missing level 1 under different level-7 nodes hold 8 buffer entries about
        695 cycles each, and the drain exceeds 4,096 cycles
@@ -252,22 +254,80 @@ last run of its target at seed 1, and every failing case is in the known issues 
        - ``test-tree`` cases ``early_release`` and ``early_two_reads`` pass
        - ``test-ctr-cache`` case ``releases_early_and_in_order`` passes
 
+   * - R1
+     - Two speculative chains reach one node a cycle apart. The first makes a new version by
+       copying a row over three cycles, and the second merges its entry into that row
+       before the copy lands, so the copy erases it and the root misses a write
+     - high
+     - Every store operation of a tree level is one central operation, and the next starts
+       only after the last has written. A new version is a copy of the sealed row, written
+       a cycle after its read with the new entry in place
+     - - ``test-tree`` case ``rows_consecutive_updates`` passes on the formal and small
+         configurations. On the large configuration its root and memory checks pass, but
+         no update merged into a row right behind its copy, so it fails its cover check
+         and is a known issue
+       - The ``ime_level_pipe`` model does not follow the buffer rows yet, so it does not
+         cover the copy in flight
+   * - R2
+     - An UPD finds the newest version of its node in a row still being filled by a fetch.
+       A copy of that row carries stale entries, or a fill beat overwrites the merged entry
+     - high
+     - Built differently from the plan. A fetched node waits one cycle in a fill register
+       and is written into its row whole, no copy, check or release starts in the cycle a
+       node arrives, and an update to a row that is still being filled waits until the fill
+       has landed. There is no entry mask, because metadata still moves one node per
+       request
+     - - ``test-tree`` cases ``pipe_fill_merge`` and ``two_updates_merge`` pass, and an
+         assertion in the level checks that no store-writing intake runs while the fill
+         register is full
+       - The four-beat fetch of the small build is not built, so no case has an update
+         landing between its beats
+   * - R3
+     - A popped node whose set is full goes to memory behind data writes. Its row is given
+       to the next fetch, whose beats fill it before the write-back's W beats are read, so
+       memory gets the wrong node
+     - high
+     - The write-back data is copied into the level's write-back register when the node is
+       released, so a row is free again before its write-back leaves. The write-pending mark
+       and spare rows of the plan are not needed while that register holds the data
+     - - ``test-tree`` cases ``rows_writeback_backpressure`` and
+         ``release_writeback_same_node`` pass on every configuration
+   * - R4
+     - ``ime_aes`` and ``ime_ghash`` cannot reach 52,000 and 26,000 cells, which leaves the
+       small build near 200,000
+     - high
+     - Budgets of 56,000 and 30,000 with the other units cut
+     - - ``make synth-block`` gives ``ime_aes`` 92,421 and ``ime_ghash`` 34,700 cells on
+         the small build, both above their budgets, and the whole small build has not been
+         synthesized since the rework. The known issues list carries the misses
+   * - R5
+     - At 0.07 random writes a cycle 7 of 8 writes miss the counter cache, so 16 MSHRs
+       allow at most 261 cycles a miss, and registered store reads eat the margin
+     - high
+     - MSHR hold budget of at most 230 cycles mean
+     - - MSHR_HOLD
+
 Proofs
 ------
 
-The proofs below are named here so that the formal setup can take them. Each is meant to
-run in SymbiYosys at the formal size and, written as concurrent assertions, in simulation.
-None of them is built yet.
+The proofs that the rows name are built and run in ``make formal``. Formal proofs, in the
+verification document, gives each property, the unit it is proved on, its engine and depth.
+They are proved unit by unit with the neighbours held to their protocol, and no proof spans
+the metadata path from level 0 to the root.
 
 .. list-table::
    :header-rows: 1
    :widths: 36 64
 
    * - Proof
-     - Property
+     - Property and state
    * - ``fv_pop_in_order``
-     - Speculative buffers pop only in order
+     - Speculative buffers append in chain order and pop only in order, on
+       ``ime_tree_lvl_buf``, bounded at 20 cycles
    * - ``fv_write_reaches_root``
-     - Every accepted write raises its minor exactly once and reaches the root
+     - A speculative root update is held until its release and then applied, on
+       ``ime_root`` alone, bounded at 14 cycles. That every accepted write raises its minor
+       exactly once is checked in simulation only
    * - ``fv_drain_bound``
-     - The drain finishes within its bound
+     - The drain's own share in ``ime_mode`` ends within its bound once nothing is left to
+       wait for, unbounded. The rest of the bound is measured by the worst-case drain cases

@@ -25,8 +25,14 @@ Running
        summary.
    * - ``make synth-block BLOCK=ime_aes CFG=small``
      - Synthesizes one unit in the large or small build through its top in
-       ``syn/wrappers/<BLOCK>_syn.sv``. BLOCK is ``ime_aes``, ``ime_ghash`` or
-       ``ime_line_dp``.
+       ``syn/wrappers/<BLOCK>_syn.sv``. BLOCK is ``ime_aes``, ``ime_ghash``,
+       ``ime_line_dp``, ``ime_ctr_cache``, ``ime_tree_lvl`` (the level in ``LEVEL``, 1 by
+       default), ``ime_pverify``, ``ime_root``, ``ime_mem_mst``, ``ime_recover`` or
+       ``ime_reenc``.
+   * - ``make synth-report-small``, ``make synth-report-large``
+     - Times a whole build's netlist from its last ``make synth-small`` or
+       ``make synth-large`` again and writes its reports anew, after a change to the report
+       script.
    * - ``make ram-macros``
      - Simulates the RAM wrappers mapped onto the macro models against an array model.
        It is part of ``make test``.
@@ -76,7 +82,10 @@ Every run writes to ``build/syn/<name>/``, where the name is ``ime_top_small``,
    * - ``timing.rpt``
      - Cell and macro counts, the unit table, setup summary at the slow corner, the ten
        worst endpoints with slack, logic levels, start and end, hold summary at the fast
-       corner, and the worst path in full
+       corner, every failing setup endpoint and every failing hold endpoint counted by
+       unit (with flop and macro endpoints apart, the worst slack and the start of the
+       worst path of each unit), the worst setup path of each failing unit in full, and
+       the worst path in full
    * - ``synth_stat.txt``
      - Yosys statistics by cell type and the chip area
    * - ``cell_usage.json``
@@ -362,6 +371,228 @@ hierarchy kept, most of them its 40-way read mux, and the four-line plaintext ar
 about 13,300. The twelve ``fakeregfile_32x46`` macros of the plaintext queue have 989 um2
 of library area against about 1,920 um2 for the flops they replace, and a 2,516 um2
 footprint with their placement halos.
+
+Storage rework of the units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units below were rebuilt so that wide values live in RAMs and are referred to by row,
+as the architecture's section on storage, widths and clock describes. Each row was measured
+with ``make synth-block BLOCK=<unit> CFG=<build>``, with ``SYN_HIERARCHY=1`` where the
+last column says so, on a machine loaded by other builds. The "before" rows were run on the
+sources before the rework through the same unit top. Slack is at the slow corner before
+placement, and hold at the fast corner before clock tree synthesis.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 12 12 10 8 12 10 14
+
+   * - Unit
+     - Build
+     - Sources
+     - Standard cells
+     - Flip-flops
+     - Macros
+     - Setup slack (ps)
+     - Hold slack (ps)
+     - Budget, small
+   * - ``ime_tree_lvl`` level 1
+     - small
+     - before
+     - 117,081
+     - 10,259
+     - 16
+     - +325.2
+     - +10.0
+     - 10,000
+   * - ``ime_tree_lvl`` level 1
+     - small
+     - after
+     - 35,554
+     - 4,096
+     - 29
+     - +103.5
+     - -30.0
+     - 10,000
+   * - ``ime_tree_lvl`` level 4
+     - small
+     - after
+     - 24,799
+     - 3,451
+     - 8
+     - +415.6
+     - +15.6
+     - 50,000 for seven levels
+   * - ``ime_mem_mst``
+     - small
+     - before
+     - 121,173
+     - 17,496
+     - 19
+     - +404.7
+     - -1.9
+     - 5,000
+   * - ``ime_mem_mst``
+     - small
+     - after
+     - 52,480
+     - 6,607
+     - 19
+     - +430.2
+     - -2.0
+     - 5,000
+   * - ``ime_mem_mst``
+     - large
+     - after
+     - 86,552
+     - 12,912
+     - 12
+     - +305.6
+     - -1.9
+     -
+   * - ``ime_aes``, hierarchy kept
+     - small
+     - before
+     - 104,030
+     - 7,517
+     - 12
+     - +292.0
+     - -14.1
+     - 56,000
+   * - ``ime_aes``, hierarchy kept
+     - small
+     - after
+     - 92,421
+     - 7,892
+     - 12
+     - +192.2
+     - -2.3
+     - 56,000
+   * - ``ime_ghash``, hierarchy kept
+     - small
+     - after
+     - 34,700
+     - 3,179
+     - 0
+     - +642.9
+     - +27.0
+     - 30,000
+   * - ``ime_recover``
+     - small
+     - before
+     - 69,647
+     - 8,879
+     - 15
+     - +320.4
+     - not taken
+     - 7,000
+   * - ``ime_recover``
+     - small
+     - after
+     - 16,800
+     - 1,675
+     - 27
+     - +194.5
+     - not taken
+     - 7,000
+   * - ``ime_reenc``
+     - small
+     - before
+     - 24,366
+     - 3,856
+     - 30
+     - +734.9
+     - not taken
+     - 4,000
+   * - ``ime_reenc``
+     - small
+     - after
+     - 7,175
+     - 525
+     - 31
+     - +342.3
+     - not taken
+     - 4,000
+   * - ``ime_pverify``
+     - small
+     - after
+     - 11,725
+     - 2,427
+     - 24
+     - +1,302.3
+     - not taken
+     - 4,000
+   * - ``ime_pverify``
+     - large
+     - after
+     - 37,172
+     - 5,480
+     - 30
+     - +935.5
+     - not taken
+     -
+   * - ``ime_root``
+     - small
+     - before
+     - 10,766
+     - 1,448
+     - 0
+     - not taken
+     - not taken
+     - 3,000
+   * - ``ime_root``
+     - small
+     - after
+     - 8,813
+     - 1,128
+     - 0
+     - +733.9
+     - not taken
+     - 3,000
+   * - ``ime_root``
+     - large
+     - after
+     - 11,340
+     - 1,426
+     - 0
+     - +717.4
+     - not taken
+     -
+CTR_CACHE_ROWS
+Every reworked unit meets 480 MHz on its own, and every one still misses its cell budget.
+The large builds of ``ime_tree_lvl``, ``ime_aes``, ``ime_recover`` and ``ime_reenc`` were
+not synthesized, so their clock on the large build is not checked. What each unit changed:
+
+- ``ime_tree_lvl`` keeps its speculative versions in buffer rows of the node store, so the
+  buffer is a table of node, seq and state in flops. A fetched child's expected entry is
+  read from the store rather than kept in the chain queue, and tag arrays over 256 bits are
+  RAMs. The remaining node-wide registers are the hash request, fill and write-back
+  registers, and the chain queue's new entries are still flops. Level 1's worst path runs
+  from ``meta_rsp_valid_i`` through the operation decision to a store macro's read
+  address, so a macro pin is still driven by logic.
+- ``ime_mem_mst`` has no payload buffer per metadata port. A port's ready is one bit of a
+  registered one-hot, taken requests go through one queue of addresses, and a write's line
+  passes one register into a RAM row of the write table. What remains above its budget is
+  the 9:1 request mux, the line register, the read-address compare and the read-data lane
+  RAMs, which need the owner-side interface that the architecture describes.
+- ``ime_aes`` expands both keys with one iterative schedule of four S-boxes into the
+  round-key registers (key store and schedule 19,834 to 13,478 cells), picks each stage's
+  round key by a one-hot select carried down the pipeline, and picks the granted job by an
+  AND-OR over the one-hot grant. Its S-boxes map to 216 to 286 cells each, against the 128
+  gates of the network, because the flow's ABC area script maps without a delay target.
+  The S-box alone with ``map -D 2083`` maps to 130 cells. Across four runs of unchanged
+  S-box sources one round's 16 S-boxes gave 3,458 to 4,000 cells.
+- ``ime_ghash`` carries the nine Karatsuba partial products through its stages and reduces
+  once. Its multiplier is 23,678 cells, close to its gate count, and the rest is registers
+  with enable muxes.
+- ``ime_recover`` moves lines through slot rings in line order, keeps GHASH answers in a
+  ring RAM, and shares one node store between counter blocks and tree nodes. ``ime_reenc``
+  keeps its lines and both pad sets in ``ime_reenc_store``, whose interface the read side of
+  ``ime_line_dp`` could use.
+- ``ime_pverify`` keeps check and expect values in RAMs indexed by the chain's slot, and its
+  early-release search is two log-depth trees (27 levels, 55 before). ``ime_root`` keeps two
+  copies of the record slots instead of separate record, root and state registers. Its root
+  buffer stays in flops, because one release pops several entries into the root register in
+  one cycle.
 
 Whole builds
 ------------
@@ -780,6 +1011,9 @@ reads. The third run and the parallel run of the same sources differ by 3,505 ce
 What was not run
 ----------------
 
-``make pnr`` is outside this work for now. Nothing has been placed or routed, the reset
-tree has not been built or timed, and no gate-level simulation of a synthesized netlist
-has been run. Units other than those above have no synthesis top yet.
+``make pnr`` is not built. Nothing has been placed or routed, the reset tree has not been
+built or timed, and no gate-level simulation of a synthesized netlist has been run. The
+whole builds have not been synthesized since the storage rework of the units, so the
+whole-build figures above are those of the sources before it, and the new per-unit endpoint
+sections of ``timing.rpt`` have been checked on a unit run only. ``ime_axi_slv``,
+``ime_csr`` and ``ime_mode`` have no synthesis top of their own.

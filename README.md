@@ -57,73 +57,82 @@ All twelve units are built and wired into `ime_top` on both builds: `ime_axi_slv
 `ime_root`, `ime_mem_mst`, `ime_recover` and `ime_reenc`, with the mode block `ime_mode`.
 The engine formats a region, recovers from a CLOSED record by trial decryption, starts from
 a CLEAN record, re-encrypts a page on minor overflow while other pages keep flowing, and
-drains on `pf_warn_n`, waiting for the B of every accepted write burst. Both whole builds
-have been synthesized and timed. The small build misses the cell target by about a factor
-of six and meets 480 MHz before placement by 15.5 ps. The large build misses 480 MHz by
-3,490.3 ps, and its worst paths end in one unbuffered gate that drives many SRAM macro
-pins. SymbiYosys proofs, the coverage target and `make pnr` are not built. Everything that is not finished or fails is listed in
-`doc/known_issues.rst`.
+drains on `pf_warn_n`, waiting for the B of every accepted write burst.
+
+The metadata, crypto and sweep units have been rebuilt so that wide values live in RAMs
+and are referred to by row. Each reworked unit meets 480 MHz on its own in `make
+synth-block`, and each still misses its cell budget. The whole builds have not been
+synthesized since that rework. The last whole small build had 1,209,809 cells against the
+target of under 200,000, and the last whole large build missed 480 MHz by 3,490.3 ps.
+SymbiYosys proofs run unit by unit in `make formal`, and `make coverage` measures line and
+branch coverage on both builds. `make pnr` is not built. Everything that is not finished
+or fails is listed in `doc/known_issues.rst`.
 
 ## Measured results
 
 Measured by the top-level testbench with a 100-cycle memory model, `make top-large` and
 `make top-small` (both run in `make test`), case names in parentheses.
 
-| Figure | Target | Large | Small | Case |
-|---|---|---|---|---|
-| Sequential 64-byte reads, warm counter cache (lines a cycle) | at least 0.75, large | 0.800 | 0.200 | top_perf_seq_read |
-| Last memory beat to first host beat, counter hit (cycles) | at most 16 | 13 | 16 | top_read_latency |
-| The same with the AES pipelines saturated (cycles) | at most 16 | 13 | 16 | top_read_latency_saturated |
-| Random full-line writes, 512 GiB region, window whose nodes fit every level's cache (lines a cycle) | at least 0.07, large | 0.0557, missed | 0.0161 | top_perf_random_write |
-| Random writes over a 16 MiB window (lines a cycle) | none | 0.0688 | 0.0088 | top_perf_random_write_16mib |
-| Uniform random writes over the whole region (lines a cycle) | none | 0.0099 | 0.0050 | top_perf_random_write_uniform |
-| Read and write lines in flight, host always ready and with RREADY and BREADY held low | 128 and 64 large, 32 and 8 small | 128, 64 | 32, 8 | top_limit_reads, top_limit_writes, top_limit_host_backpressure |
-| Longest drain in the worst-case drain cases (cycles) | at most 4,096 | 3,795 | 1,848 | top_drain_worst, top_drain_worst_reenc, top_drain_worst_large, top_drain_l1_miss_worst |
-| Drain of a power failure during an orderly shutdown (cycles) | at most 4,096 | 3,717 | 1,825 | top_shutdown_pf |
-| Format of a 256 KiB region (lines a cycle) | none | 0.456 | 0.070 | top_sweep_speed |
-| Recovery of a 256 KiB region, N = 4, key load included (lines a cycle) | none | 0.432 | 0.209 | top_sweep_speed |
+RESULTS_TABLE
 
-Re-encryption of one page takes 407 cycles on the large build and 851 on the small one with
-the AES pipelines to itself, and 797 and 1,316 cycles when it wins one AES grant in four
-against a 128-cycle memory (`make test-reenc`). Every page of that bench run under those
-conditions, backpressure included, stays within the drain bound's allowance of 1,024 and
-1,536 cycles.
+Re-encryption of one page takes REENC_FULL cycles on the large build and REENC_FULL_SMALL on
+the small one with the AES pipelines to itself, and REENC_SHARE and REENC_SHARE_SMALL cycles
+when it wins one AES grant in four against a 128-cycle memory (`make test-reenc`). Every
+page of that bench run under those conditions, backpressure included, stays within the
+drain bound's allowance of 1,024 and 1,536 cycles.
 
-Whole builds through the ASAP7 flow's synthesis, timed at the slow corner at 480 MHz
-(2,083 ps) before placement, measured by `make synth-small` and `make synth-large` (the two
-halves of `make synth`):
+Coverage of `rtl/` from every unit and top-level run of `make test`, measured by
+`make coverage`, against a target of 90 percent of lines and of branches on each build:
+
+COVERAGE_TABLE
+
+Units of the small build after the storage rework, through `make synth-block
+BLOCK=<unit> CFG=small`, timed at the slow corner at 480 MHz (2,083 ps) before placement:
+
+| Unit | Standard cells | Budget | Setup slack (ps) |
+|---|---|---|---|
+| `ime_tree_lvl`, level 1 | 35,554 | 10,000 | +103.5 |
+| `ime_tree_lvl`, level 4 | 24,799 | 50,000 for seven levels | +415.6 |
+| `ime_aes` (hierarchy kept) | 92,421 | 56,000 | +192.2 |
+| `ime_mem_mst` | 52,480 | 5,000 | +430.2 |
+| `ime_ghash` (hierarchy kept) | 34,700 | 30,000 | +642.9 |
+| `ime_recover` | 16,800 | 7,000 | +194.5 |
+| `ime_pverify` | 11,725 | 4,000 | +1,302.3 |
+| `ime_root` | 8,813 | 3,000 | +733.9 |
+| `ime_reenc` | 7,175 | 4,000 | +342.3 |
+CTR_CACHE_README
+
+The last whole builds, through `make synth-small` and `make synth-large` (the two halves of
+`make synth`), on the sources before the rework:
 
 | Figure | Target | Small | Large |
 |---|---|---|---|
 | Standard cells, SRAM macros excluded | under 200,000, small | 1,209,809, missed | 2,989,420 |
-| Flip-flops | none | 119,035 | 241,355 |
-| SRAM macros | none | 213 | 621 |
 | Worst setup slack, slow corner | at least 0 | +15.5 ps | -3,490.3 ps, missed |
 | Worst hold slack, fast corner, before clock tree synthesis | none before layout | -1.9 ps | -1.9 ps |
 
-The seven tree levels take about 635,000 of the small build's cells, `ime_mem_mst` 123,000
-and `ime_aes` 106,000. The small build's worst path runs from the memory master's read-data
-slot into the recovery line sweep. The large build was run on the sources before the last
-changes to `ime_tree_lvl` and `ime_axi_slv`, and its worst path ends in one unbuffered gate
-that drives the read address of 128 node-store macros of tree level 1. Unit figures and the history of the runs are in `doc/synthesis.rst`.
+Unit figures and the history of the runs are in `doc/synthesis.rst`.
 
 ## Running
 
 ```
-.ci/run                       # the CI command: make lint and make elab beside make test, then make mutants
+.ci/run                       # the CI command: lint, elab, formal and test, then coverage and mutants
 make test-top-small TB_TOP_TEST=top_smoke   # one top-level case
 make top-large TOP_PROCESSES=3              # every top-level case of one build, in parallel
+make coverage                 # line and branch coverage of the last make test
+make formal                   # SymbiYosys proofs at the formal size
 make eqy-ctr-cache eqy-root-ring            # equivalence proofs of surviving mutants
 make model                    # Murphi protocol models (needs Debian's rumur package)
 make synth-block BLOCK=ime_aes CFG=small    # ASAP7 synthesis of one unit
 make synth                    # ASAP7 synthesis of both whole builds
 ```
 
-`make test` runs every unit testbench and the top-level bench on both builds and prints
-each target's wall time. The top-level cases that fail today run beside the passing ones
-and are reported without failing the run; each is named in `doc/known_issues.rst`. The
-tools are Verilator 5, slang, Yosys with its slang frontend, eqy, and Python 3 with the
-`cryptography` package, which provides the independent AES, GCM and CMAC values.
+`make test` runs every unit testbench and the top-level bench on both builds, with line and
+branch coverage counted, and prints each target's wall time. The cases that fail today run
+beside the passing ones and are reported without failing the run; each is named in
+`doc/known_issues.rst`. The tools are Verilator 5 with `verilator_coverage`, slang, Yosys
+with its slang frontend, SymbiYosys, eqy, lcov, and Python 3 with the `cryptography`
+package, which provides the independent AES, GCM and CMAC values.
 
 ## Layout
 
