@@ -79,6 +79,9 @@ Failing cases and missed targets
   configuration at every seed. No update merged into a row right behind its copy within the
   case, so the case does not show what review row R1 asks for on that configuration. Its
   root and memory checks pass, and it passes on the formal and small configurations.
+- ``test-tree-large`` case ``release_writeback_same_node`` fails its cover check on the large
+  configuration at seed 1 and passes at seeds 2 and 3. No node was read again right behind
+  its write-back within the case at that seed. Its root and memory checks pass.
 - The small build's read latency is 16 cycles from the last memory beat to the first host
   beat, exactly the limit (``top_read_latency`` and ``top_read_latency_saturated`` in
   ``make top-small``).

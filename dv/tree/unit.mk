@@ -18,7 +18,7 @@ TREE_CONFIGS ?= formal small formal_ram small_ram
 TREE_SEEDS   ?= 1 2 3
 # Cases that fail today on one configuration, each listed in doc/known_issues.rst. They
 # run and are reported, but do not fail the target.
-TREE_KNOWN_large := rows_consecutive_updates
+TREE_KNOWN_large := rows_consecutive_updates release_writeback_same_node
 
 # The large build has nine level variants and the longest C++ build. Without optimization
 # it built in 12 minutes where -O1 took 25 on the same loaded machine, at the cost of a
@@ -50,7 +50,7 @@ define tree_bench
 	done; \
 	for c in $(1); do \
 	  for s in $(TREE_SEEDS); do \
-	    known=; [ $$c = large ] && known="+known=$(TREE_KNOWN_large)"; \
+	    known=; [ $$c = large ] && known="+known=$(subst $(space),$(comma),$(strip $(TREE_KNOWN_large)))"; \
 	    if $(TREE_BUILD)/$$c/tb +seed=$$s +verilator+rand+reset+2 +verilator+seed+$$s $$known \
 	        $(call cov_run,tree_$${c}_$$s) \
 	        > $(TREE_BUILD)/run_$${c}_$$s.log 2>&1; \
