@@ -557,7 +557,7 @@ placement, and hold at the fast corner before clock tree synthesis.
      - +717.4
      - not taken
      -
-CTR_CACHE_ROWS
+
 Every reworked unit meets 480 MHz on its own, and every one still misses its cell budget.
 The large builds of ``ime_tree_lvl``, ``ime_aes``, ``ime_recover`` and ``ime_reenc`` were
 not synthesized, so their clock on the large build is not checked. What each unit changed:
