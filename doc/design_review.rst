@@ -103,15 +103,16 @@ last run of its target at seed 1, and every failing case is in the known issues 
        a credit, a counter fill or an overflow
      - - ``top_drain_worst`` and ``top_drain_worst_reenc`` pass on both builds. They let
          ``pf_warn_ni`` fall once a quarter, a half, three quarters and all of the update
-         credits' worth of lines are in memory. The longest drain in any case is 3,795
-         cycles, in ``top_drain_l1_miss_worst`` on the large build, and the next is 3,717
+         credits' worth of lines are in memory. The longest drain in any case is 3,892
+         cycles, in ``top_drain_l1_miss_worst`` on the large build, and the next is 3,703
          cycles in ``top_shutdown_pf`` (``make top-large``)
        - ``top_drain_l1_miss_worst`` passes on both builds at seeds 1 to 3. When
          ``pf_warn_ni`` falls, every miss credit is held by a write whose line is in memory
          and whose level-1 read memory has not answered yet (16 of 16 large, 4 of 4 small).
-         Its drains take 3,795, 3,226 and 3,043 cycles on the large build and 1,038, 1,441
-         and 1,449 on the small one (``make test-top-large`` and ``make test-top-small``
-         with ``TB_TOP_SEED`` 1 to 3)
+         At seed 1 its drains take 3,892 cycles on the large build and 1,064 on the small
+         one (``make top-large`` and ``make top-small``). Seeds 2 and 3 gave 3,226 and 3,043
+         cycles large and 1,441 and 1,449 small on the sources before the storage rework of
+         the units, and have not been run since
        - ``top_drain_worst_large`` (large build only) passes at seeds 1 to 3. When
          ``pf_warn_ni`` falls, a re-encryption is running and every miss credit is held by
          a write whose level-1 read memory has not answered yet (16 of 16), but only 23
@@ -228,10 +229,10 @@ last run of its target at seed 1, and every failing case is in the known issues 
      - high
      - Separate miss credits (16 large, 4 small) for chains whose level-1 node is not on
        chip
-     - - ``top_drain_l1_miss_worst`` passes on both builds at seeds 1 to 3 with every miss
-         credit held by a chain that has not passed level 1 when ``pf_warn_ni`` falls, and
+     - - ``top_drain_l1_miss_worst`` passes on both builds at seed 1, and passed at seeds 2
+         and 3 before the storage rework of the units, with every miss credit held by a chain that has not passed level 1 when ``pf_warn_ni`` falls, and
          never more writes fetching their level-1 node at once than there are miss credits.
-         Its longest drain is 3,795 cycles on the large build and 1,449 on the small one
+         Its drain at seed 1 is 3,892 cycles on the large build and 1,064 on the small one
          (``make test-top-large`` and ``make test-top-small``), within 4,096 but closer to
          it than any other worst-case drain case
        - ``top_drain_worst`` passes on both builds with as many writes that miss the tree
@@ -305,7 +306,9 @@ last run of its target at seed 1, and every failing case is in the known issues 
        allow at most 261 cycles a miss, and registered store reads eat the margin
      - high
      - MSHR hold budget of at most 230 cycles mean
-     - - MSHR_HOLD
+     - - ``top_perf_random_write`` gives a mean counter-miss hold of 198.5 cycles (peak 299)
+         on the large build at 0.0569 writes a cycle, within the budget but at a rate
+         below the 0.07 target, which is a known issue
 
 Proofs
 ------

@@ -1057,9 +1057,9 @@ allowance of 1,024 cycles (large) or 1,536 (small) running beside them, the last
 responses and the commit. The cases ``top_drain_worst`` and ``top_drain_worst_reenc`` let
 ``pf_warn_ni`` fall at four points of the traffic, once a quarter, a half, three quarters
 and all of the update credits' worth of lines are in memory, and ``top_drain_l1_miss_worst``
-once every miss credit is held by a chain that missed level 1. The first two measure 1,786
-and 2,101 cycles on the large build and 1,227 and 1,848 on the small one, and the third
-3,795 and 1,038 (``make top-large`` and ``make top-small``). None of them has every
+once every miss credit is held by a chain that missed level 1. The first two measure 1,844
+and 2,115 cycles on the large build and 1,273 and 1,892 on the small one, and the third
+3,892 and 1,064 (``make top-large`` and ``make top-small``). None of them has every
 update credit live beside every miss credit held, so the worst case itself has not been
 measured. ``top_drain_full_credits`` tries to build that load from the ports and has not
 reached it. With every other update credit in use first, the level-1 reads of the writes

@@ -44,7 +44,16 @@ Failing cases and missed targets
   ``ime_ghash`` 34,700 against 30,000, ``ime_recover`` 16,800 against 7,000,
   ``ime_pverify`` 11,725 against 4,000, ``ime_root`` 8,813 against 3,000 and
   ``ime_reenc`` 7,175 against 4,000. The synthesis document gives the figures before and
-  after. ``ime_axi_slv`` and ``ime_line_dp`` were not reworked.
+  after. ``ime_axi_slv``, ``ime_line_dp`` and ``ime_ctr_cache`` were not reworked.
+- ``ime_ctr_cache`` still keeps fill data, hash messages and the overflow block in flops
+  (70,688 cells in the last whole small build, budget 10,000), and the large build's data
+  RAM read address is driven by logic. A version that keeps fetched blocks in a fetch store
+  and reads write-backs and hash messages from the data store as they leave reached 54,663
+  cells (``make synth-block``, small, hierarchy kept), but it was not taken, because
+  ``top_shutdown_pf`` then drained in 4,110 cycles against the bound of 4,096 on the large
+  build. Its write-backs leave one every three cycles, and the shutdown's flush is still
+  running when the drain starts. Its mean MSHR hold at the random-write load rose from 197.8
+  to 218.1 cycles.
 - The 14 S-box sets of ``ime_aes`` take about 50,800 of its cells, 216 to 286 cells an S-box
   against the 128 gates of the network. The flow's ABC area script maps with no delay
   target, so ABC maps every module for its shortest delay. The same script with a delay
@@ -62,7 +71,7 @@ Failing cases and missed targets
   build has not been timed again. Hold slack of the reworked units is down to -30 ps before
   clock tree synthesis (tree level 1), which matches a flop that drives a macro pin
   directly against the macro's 50 ps hold requirement.
-- Random writes on the large build reach RANDOM_WRITE_LARGE lines a cycle against the target
+- Random writes on the large build reach 0.0569 lines a cycle against the target
   of 0.07 (``top_perf_random_write`` in ``make top-large``). The bench counters showed the
   16 miss credits exhausted in 55 percent of cycles, because the level-1 pin slots are full
   and refuse probes for nodes that are cached. The pin count beside the cache tag, which is
@@ -73,7 +82,7 @@ Failing cases and missed targets
   the 16 writes never had their reads outstanding at once. The second fails on the same
   load, and its only trial that ran (``pf_warn_ni`` as SHUTDOWN is written) drained in 2,263
   cycles. The drain that the bound reasons about is therefore still unmeasured. The longest
-  drains measured are 3,795 cycles (``top_drain_l1_miss_worst``) and 3,717
+  drains measured are 3,892 cycles (``top_drain_l1_miss_worst``) and 3,703
   (``top_shutdown_pf``), both on the large build and within 4,096.
 - ``test-tree-large`` case ``rows_consecutive_updates`` fails its cover check on the large
   configuration at every seed. No update merged into a row right behind its copy within the
@@ -85,13 +94,16 @@ Failing cases and missed targets
 - The small build's read latency is 16 cycles from the last memory beat to the first host
   beat, exactly the limit (``top_read_latency`` and ``top_read_latency_saturated`` in
   ``make top-small``).
-- The reworked recovery is slower on the large build. The unit bench gives 0.168 lines a
-  cycle at N = 4 and 0.101 at N = 8 (0.398 and 0.385 before), because all trials of a line
-  go out back to back through one AES request port. Format is slower too, RECOVERY_RATES,
-  because GHASH and the write reads share the line-bank port. No limit applies to either.
-- The large build's format rate fell from 0.456 to 0.443 lines a cycle in
-  ``top_sweep_speed`` when the memory master lost its per-port buffers. The removed write
-  line queue is the suspected cause, which has not been confirmed.
+- The reworked recovery and format are slower on the large build. ``top_sweep_speed`` in
+  ``make top-large`` gives 0.189 lines a cycle for recovery at N = 4 and 0.245 for format,
+  against 0.432 and 0.456 before. All trials of a line go out back to back through one AES
+  request port, and GHASH and the write reads share the line-bank port. The small build is
+  about level (0.187 and 0.075, against 0.209 and 0.070). No limit applies to either.
+- Random writes on the small build fell over the 16 MiB window and over the whole region,
+  from 0.0088 to 0.0070 and from 0.0050 to 0.0035 lines a cycle
+  (``top_perf_random_write_16mib`` and ``top_perf_random_write_uniform`` in
+  ``make top-small``), with a mean counter-miss hold of 595 cycles over 16 MiB. No limit
+  applies to either, and the cause has not been looked into.
 
 Specification gaps
 ------------------

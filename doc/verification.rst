@@ -955,7 +955,23 @@ under ``dv/`` and the macro models under ``syn/``, so every line of ``rtl/`` cou
 no case hits fails the target unless ``dv/coverage/unhit_cover.tsv`` lists it with its
 reason.
 
-COVERAGE_FIGURES
+The last ``.ci/run`` measured these figures with ``make coverage``. Every cover point of the
+top-level bench was hit on both builds (101 on the large build and 85 on the small one), so
+``dv/coverage/unhit_cover.tsv`` is empty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Build
+     - Lines
+     - Branches
+   * - Large
+     - 98.0 percent, 4,415 of 4,504
+     - 96.1 percent, 27,961 of 29,096
+   * - Small
+     - 97.9 percent, 4,410 of 4,506
+     - 95.8 percent, 24,740 of 25,812
 
 Mutants
 -------
@@ -1153,14 +1169,11 @@ checks, two faults were planted in copies of the RTL: an ``ime_pverify`` that pa
 without its end record fails ``release_checked`` at cycle 2, and a buffer that pops its
 head without a release fails ``pop_after_release`` at cycle 2.
 
-``make formal`` passed all 14 runs in 289 s of wall time with ``FORMAL_JOBS=3``, on a
-shared 8-core machine at a load average of about 55, before the last change to the drain and
-buffer checkers. Each time below includes reading and preparing the design, which takes most
-of it in the shorter runs. The last run, after that change and at a load average of about
-68, passed the other 11 runs, but the three ``fv_tree_level`` runs timed out at 900 s while
-the design was still being converted for abc, so that run failed. The slowest step of those
-runs is that conversion of the levels' 512-bit node stores, which suffers most on a loaded
-machine.
+``make formal`` passed all 14 runs in 85 s of wall time with ``FORMAL_JOBS=2`` in the last
+``.ci/run``, beside ``make test``. Each time below includes reading and preparing the
+design, which takes most of it in the shorter runs. On a machine loaded far beyond its
+cores the conversion of a tree level for abc has taken more than 900 s, so ``make formal``
+can time out there.
 
 .. list-table::
    :header-rows: 1
@@ -1171,46 +1184,46 @@ machine.
      - Time (s)
    * - ``fv_tree_level.level1``
      - PASS
-     - 152
+     - 11
    * - ``fv_tree_level.level2``
      - PASS
-     - 139
+     - 9
    * - ``fv_tree_level.level2_cover``
      - PASS
-     - 169
+     - 41
    * - ``fv_release_checked.order``
      - PASS
-     - 125
+     - 48
    * - ``fv_release_checked.checked``
      - PASS
-     - 79
+     - 13
    * - ``fv_release_checked.checked_cover``
      - PASS
-     - 27
+     - 5
    * - ``fv_pop_in_order.prove``
      - PASS
-     - 42
+     - 10
    * - ``fv_pop_in_order.cover``
      - PASS
-     - 13
+     - 3
    * - ``fv_write_reaches_root.prove``
      - PASS
-     - 39
+     - 15
    * - ``fv_write_reaches_root.cover``
      - PASS
-     - 13
+     - 3
    * - ``fv_faults_latched.prove``
      - PASS
-     - 23
+     - 5
    * - ``fv_faults_latched.cover``
      - PASS
-     - 8
+     - 2
    * - ``fv_drain_bound.prove``
      - PASS
-     - 15
+     - 3
    * - ``fv_drain_bound.cover``
      - PASS
-     - 7
+     - 2
 
 Status
 ------

@@ -73,18 +73,35 @@ or fails is listed in `doc/known_issues.rst`.
 Measured by the top-level testbench with a 100-cycle memory model, `make top-large` and
 `make top-small` (both run in `make test`), case names in parentheses.
 
-RESULTS_TABLE
+| Figure | Target | Large | Small | Case |
+|---|---|---|---|---|
+| Sequential 64-byte reads, warm counter cache (lines a cycle) | at least 0.75, large | 0.800 | 0.200 | top_perf_seq_read |
+| Last memory beat to first host beat, counter hit (cycles) | at most 16 | 13 | 16 | top_read_latency |
+| The same with the AES pipelines saturated (cycles) | at most 16 | 13 | 16 | top_read_latency_saturated |
+| Random full-line writes, 512 GiB region, window whose nodes fit every level's cache (lines a cycle) | at least 0.07, large | 0.0569, missed | 0.0163 | top_perf_random_write |
+| Mean counter-miss hold at that load (cycles) | at most 230 mean | 198.5 | 201.7 | top_perf_random_write |
+| Random writes over a 16 MiB window (lines a cycle) | none | 0.0684 | 0.0070 | top_perf_random_write_16mib |
+| Uniform random writes over the whole region (lines a cycle) | none | 0.0098 | 0.0035 | top_perf_random_write_uniform |
+| Read and write lines in flight, host always ready and with RREADY and BREADY held low | 128 and 64 large, 32 and 8 small | 128, 64 | 32, 8 | top_limit_reads, top_limit_writes, top_limit_host_backpressure |
+| Longest drain in the worst-case drain cases (cycles) | at most 4,096 | 3,892 | 1,892 | top_drain_worst, top_drain_worst_reenc, top_drain_worst_large, top_drain_l1_miss_worst |
+| Drain of a power failure during an orderly shutdown (cycles) | at most 4,096 | 3,703 | 1,944 | top_shutdown_pf |
+| Reads of other pages during a re-encryption, share of the undisturbed rate | at least three quarters | 0.909 | 0.880 | top_reenc_throughput |
+| Format of a 256 KiB region (lines a cycle) | none | 0.245 | 0.075 | top_sweep_speed |
+| Recovery of a 256 KiB region, N = 4, key load included (lines a cycle) | none | 0.189 | 0.187 | top_sweep_speed |
 
-Re-encryption of one page takes REENC_FULL cycles on the large build and REENC_FULL_SMALL on
-the small one with the AES pipelines to itself, and REENC_SHARE and REENC_SHARE_SMALL cycles
-when it wins one AES grant in four against a 128-cycle memory (`make test-reenc`). Every
+Re-encryption of one page takes 532 cycles on the large build and 853 on the small one with
+the AES pipelines to itself, and 708 and 1,237 cycles when it wins one AES grant in four
+against a 128-cycle memory (`make test-reenc`). Every
 page of that bench run under those conditions, backpressure included, stays within the
 drain bound's allowance of 1,024 and 1,536 cycles.
 
 Coverage of `rtl/` from every unit and top-level run of `make test`, measured by
 `make coverage`, against a target of 90 percent of lines and of branches on each build:
 
-COVERAGE_TABLE
+| Build | Lines | Branches |
+|---|---|---|
+| Large | 98.0% (4,415 of 4,504) | 96.1% (27,961 of 29,096) |
+| Small | 97.9% (4,410 of 4,506) | 95.8% (24,740 of 25,812) |
 
 Units of the small build after the storage rework, through `make synth-block
 BLOCK=<unit> CFG=small`, timed at the slow corner at 480 MHz (2,083 ps) before placement:
@@ -100,7 +117,6 @@ BLOCK=<unit> CFG=small`, timed at the slow corner at 480 MHz (2,083 ps) before p
 | `ime_pverify` | 11,725 | 4,000 | +1,302.3 |
 | `ime_root` | 8,813 | 3,000 | +733.9 |
 | `ime_reenc` | 7,175 | 4,000 | +342.3 |
-CTR_CACHE_README
 
 The last whole builds, through `make synth-small` and `make synth-large` (the two halves of
 `make synth`), on the sources before the rework:
