@@ -11,7 +11,7 @@ RECOVER_BENCH := dv/tb/ime_tb_base_pkg.sv dv/tb/ime_tb_if.sv dv/tb/ime_tb_pkg.sv
                  dv/common/ime_mem_model.sv dv/recover/tb_ime_recover.sv
 RECOVER_SOURCES := $(shell cat $(RECOVER_RTL)) $(RECOVER_RTL) $(RECOVER_BENCH) \
                    $(wildcard dv/tb/*.svh) dv/recover/unit.mk
-RECOVER_LINT_FILES := -f rtl/common.f -f rtl/ime_recover.f dv/recover/ime_recover_lint.sv
+RECOVER_LINT_FILES := -f rtl/common.f -f rtl/ime_recover.f syn/wrappers/ime_recover_syn.sv
 
 # SYNCASYNCNET: assertions use the asynchronous reset in disable iff
 RECOVER_WAIVE := -Wno-SYNCASYNCNET
@@ -39,7 +39,7 @@ test-recover: $(RECOVER_OUT)/large/Vtb $(RECOVER_OUT)/small/Vtb
 	  $(call cov_run,recover_small)
 
 lint-recover:
-	$(call unit_lint,$(RECOVER_LINT_FILES),ime_recover_lint,$(RECOVER_WAIVE),$(SMALL_PARAM))
+	$(call unit_lint,$(RECOVER_LINT_FILES),ime_recover_syn,$(RECOVER_WAIVE),$(SMALL_PARAM))
 
 elab-recover:
-	$(call unit_elab,$(RECOVER_LINT_FILES),ime_recover_lint,$(SMALL_PARAM))
+	$(call unit_elab,$(RECOVER_LINT_FILES),ime_recover_syn,$(SMALL_PARAM))

@@ -8,7 +8,7 @@ VERILATOR_TB_FLAGS ?= --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-fa
 
 REENC_BUILD := $(BUILD)/reenc
 REENC_FILES := -f rtl/common.f -f rtl/ime_reenc.f
-REENC_LINT_FILES := $(REENC_FILES) dv/reenc/ime_reenc_lint.sv
+REENC_LINT_FILES := $(REENC_FILES) syn/wrappers/ime_reenc_syn.sv
 REENC_BENCH := -Idv/tb -Idv/common dv/tb/ime_tb_base_pkg.sv dv/reenc/tb_ime_reenc.sv
 REENC_SRC   := rtl/common.f rtl/ime_reenc.f $(shell cat rtl/common.f rtl/ime_reenc.f) \
                dv/tb/ime_tb_base_pkg.sv dv/tb/ime_tb_crypto.svh dv/reenc/tb_ime_reenc.sv \
@@ -35,5 +35,5 @@ test-reenc:
 
 # Verilator and slang lint and Yosys elaboration of both builds
 lint-reenc:
-	$(call unit_lint,$(REENC_LINT_FILES),ime_reenc_lint,-Wno-SYNCASYNCNET,$(SMALL_PARAM))
-	$(call unit_elab,$(REENC_LINT_FILES),ime_reenc_lint,$(SMALL_PARAM))
+	$(call unit_lint,$(REENC_LINT_FILES),ime_reenc_syn,-Wno-SYNCASYNCNET,$(SMALL_PARAM))
+	$(call unit_elab,$(REENC_LINT_FILES),ime_reenc_syn,$(SMALL_PARAM))

@@ -10,7 +10,7 @@ ROOT_RTL := rtl/common.f rtl/ime_meta.f
 ROOT_PROPS := dv/formal/ime_root_props.sv dv/formal/bind_root.sv
 ROOT_SOURCES := $(shell cat $(ROOT_RTL)) $(ROOT_RTL) dv/root/tb_ime_root.sv \
                 dv/common/ime_bench_tests.svh $(ROOT_PROPS)
-ROOT_LINT_FILES := -f rtl/common.f -f rtl/ime_meta.f dv/root/ime_root_lint.sv
+ROOT_LINT_FILES := -f rtl/common.f -f rtl/ime_meta.f syn/wrappers/ime_root_syn.sv
 
 # SYNCASYNCNET: assertions use the asynchronous reset in disable iff
 ROOT_WAIVE := -Wno-SYNCASYNCNET
@@ -37,10 +37,10 @@ test-root: $(ROOT_OUT)/large/Vtb $(ROOT_OUT)/small/Vtb
 	  $(call cov_run,root_small)
 
 lint-root:
-	$(call unit_lint,$(ROOT_LINT_FILES),ime_root_lint,$(ROOT_WAIVE),$(SMALL_PARAM))
+	$(call unit_lint,$(ROOT_LINT_FILES),ime_root_syn,$(ROOT_WAIVE),$(SMALL_PARAM))
 
 elab-root:
-	$(call unit_elab,$(ROOT_LINT_FILES),ime_root_lint,$(SMALL_PARAM))
+	$(call unit_elab,$(ROOT_LINT_FILES),ime_root_syn,$(SMALL_PARAM))
 
 # Mutant row 21 runs the root buffer's ring the other way round. Entries then sit in other
 # slots but every access goes through the same index function, so the outputs cannot

@@ -1,4 +1,4 @@
-// Synthesis, lint and elaboration top for ime_mem_mst in either shipped build, with the ports of ime_top
+// Synthesis top for ime_mem_mst in either shipped build, with the ports of ime_top
 
 module ime_mem_mst_syn
   import ime_pkg::*;

@@ -1,4 +1,4 @@
-// Synthesis top for ime_recover in either shipped build
+// Synthesis, lint and elaboration top for ime_recover in either shipped build
 
 module ime_recover_syn
   import ime_pkg::*;
