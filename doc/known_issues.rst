@@ -54,6 +54,11 @@ Failing cases and missed targets
   build. Its write-backs leave one every three cycles, and the shutdown's flush is still
   running when the drain starts. Its mean MSHR hold at the random-write load rose from 197.8
   to 218.1 cycles.
+- The small build's AES issue window stays at two jobs. With one job the dispatch loop's
+  mutant (row 7) can no longer be caught by ``test-aes``, because its extra pass then reads
+  past a one-entry queue, and no proof of it has been built. The ``ime_aes`` figure of
+  92,421 cells was measured with the one-job window, and the two-job window has not been
+  synthesized.
 - The 14 S-box sets of ``ime_aes`` take about 50,800 of its cells, 216 to 286 cells an S-box
   against the 128 gates of the network. The flow's ABC area script maps with no delay
   target, so ABC maps every module for its shortest delay. The same script with a delay

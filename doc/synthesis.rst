@@ -579,7 +579,8 @@ not synthesized, so their clock on the large build is not checked. What each uni
   round key by a one-hot select carried down the pipeline, and picks the granted job by an
   AND-OR over the one-hot grant. Its S-boxes map to 216 to 286 cells each, against the 128
   gates of the network, because the flow's ABC area script maps without a delay target.
-  The S-box alone with ``map -D 2083`` maps to 130 cells. Across four runs of unchanged
+  The S-box alone with ``map -D 2083`` maps to 130 cells. The figure was measured with the
+  small build's issue window at one job, and the window is back at two. Across four runs of unchanged
   S-box sources one round's 16 S-boxes gave 3,458 to 4,000 cells.
 - ``ime_ghash`` carries the nine Karatsuba partial products through its stages and reduces
   once. Its multiplier is 23,678 cells, close to its gate count, and the rest is registers

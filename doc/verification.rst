@@ -999,7 +999,15 @@ targets with the rows and reads a target's result for every survivor it names: r
 waived with a written reason instead, and rows 10 and 23 are. A proved row counts as passed
 and a waived one as skipped in the closing line.
 
-Row 31 turns the sweep's metadata handshake in ``ime_recover`` into valid or ready. It
+After the storage rework of the units, rows 14, 19, 28 and 31 lost their lines and moved to
+``dv/mutants/removed.tsv``, and rows 33 to 36 were drawn for their units. Row 35 makes the
+recovery tree's store read wait for a metadata read, which hangs the sweep. It first ran out
+of wall-clock time, because every later case of ``test-recover`` waited out its own cycle
+budget, so a sweep that runs past its budget now ends the run. The proof of row 21 now
+leaves the per-slot age compare of the reworked root buffer out of the matching, since its
+slots differ between the two rings.
+
+Row 31 turned the sweep's metadata handshake in ``ime_recover`` into valid or ready. It
 survived ``test-recover`` once the memory master registered its metadata ports behind
 two-entry buffers, because the sweep's port was then never refused in that bench. The
 bench now has a case, ``recover_meta_stalls``, that puts a one-entry slice opening in 30

@@ -73,7 +73,7 @@ module ime_aes
   localparam int unsigned IndexWidth = 3;
   localparam int unsigned ChildWidth = LineWidth;
   // Jobs looked at per dispatch, enough for CMAC first passes and Ctr5 jobs to fill 4 pipelines
-  localparam int unsigned IssueWindow = (Pipes > 1) ? 4 : 1;
+  localparam int unsigned IssueWindow = (Pipes > 1) ? 4 : 2;
   // Re-encryption grants in a row before another class may win, during a drain
   localparam int unsigned DrainReencRun = 2;
   localparam int unsigned CounterWidth = 32;

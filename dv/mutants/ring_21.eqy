@@ -3,13 +3,13 @@
 [options]
 
 [gold]
-read_slang @ROOT@/rtl/ime_pkg.sv @ROOT@/rtl/ime_fifo.sv @GOLD@ @ROOT@/dv/root/ime_root_lint.sv --top ime_root_lint -G Small=@SMALL@
-prep -top ime_root_lint
+read_slang @ROOT@/rtl/ime_pkg.sv @ROOT@/rtl/ime_fifo.sv @GOLD@ @ROOT@/syn/wrappers/ime_root_syn.sv --top ime_root_syn -G Small=@SMALL@
+prep -top ime_root_syn
 setundef -zero -init
 
 [gate]
-read_slang @ROOT@/rtl/ime_pkg.sv @ROOT@/rtl/ime_fifo.sv @GATE@ @ROOT@/dv/root/ime_root_lint.sv --top ime_root_lint -G Small=@SMALL@
-prep -top ime_root_lint
+read_slang @ROOT@/rtl/ime_pkg.sv @ROOT@/rtl/ime_fifo.sv @GATE@ @ROOT@/syn/wrappers/ime_root_syn.sv --top ime_root_syn -G Small=@SMALL@
+prep -top ime_root_syn
 setundef -zero -init
 
 # The ring runs the other way round in the mutant, so its registers and indices are
@@ -20,20 +20,23 @@ gold-nomatch *buf_root_q*
 gold-nomatch *head_q*
 gold-nomatch *tail_idx*
 gold-nomatch *last_idx*
+gold-nomatch *older*
 gate-nomatch *buf_seq_q*
 gate-nomatch *buf_root_q*
 gate-nomatch *head_q*
 gate-nomatch *tail_idx*
 gate-nomatch *last_idx*
+gate-nomatch *older*
 
-# Most partitions hold no ring state and fall to induction at once. The three that read
+# Most partitions hold no ring state and fall to induction at once. The four that read
 # the ring go straight to PDR, which finds the slot mapping between the two rings.
 [strategy sat]
 use sat
 depth 5
-noapply ime_root_lint.u_dut.newest_root
-noapply ime_root_lint.u_dut.pop_root
-noapply ime_root_lint.u_dut.pop_count
+noapply ime_root_syn.u_dut.newest_root
+noapply ime_root_syn.u_dut.pop_root
+noapply ime_root_syn.u_dut.pop_count
+noapply ime_root_syn.u_dut.releasable
 
 [strategy pdr]
 use sby

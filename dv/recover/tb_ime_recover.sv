@@ -397,10 +397,11 @@ module tb_ime_recover;
     begin_cycle = cycle;
     while (!done) begin
       if (halt_at != 0 && cycle - begin_cycle == halt_at) halt = 1'b1;
+      // A hung sweep ends the run, since every later case would wait out its own budget
       if (cycle - begin_cycle > timeout) begin
         error("sweep did not finish");
         dump_state();
-        break;
+        $fatal(1, "tb_ime_recover: sweep hung, run stopped");
       end
       @(negedge clk);
     end
