@@ -218,8 +218,10 @@ targets with 4 compile jobs each, 5 processes a top-level build and 4 mutant row
 builds go through ccache where it is installed, with the cache in the build folder, so a
 mutant's copy recompiles only the C++ files that its change touches.
 
-The last full run of ``.ci/run`` on an 8-core machine passed in 1,522 s, with an OpenROAD
-timing run beside it for part of that time (a load average of about 13).
+The last full run of ``.ci/run`` on an 8-core machine took 2,174 s. Every step passed but
+``make mutants``, in which rows 7 and 21 survived and row 35 ran out of wall-clock time. The
+fixes to those three rows followed (see Mutants), and the rows were run again on their own,
+not in a whole ``.ci/run``.
 
 .. list-table::
    :header-rows: 1
@@ -228,17 +230,22 @@ timing run beside it for part of that time (a load average of about 13).
    * - Step
      - Wall time (s)
    * - ``make lint``, beside ``make test``
-     - 384
+     - 183
    * - ``make elab``, beside ``make test``
-     - 388
+     - 131
+   * - ``make formal``, beside ``make test``
+     - 85
    * - ``make test``
-     - 830
-   * - ``make mutants``, after ``make test``
-     - 692
+     - 1,221
+   * - ``make coverage``, after ``make test``
+     - 34
+   * - ``make mutants``, after ``make coverage``
+     - 919
 
-Inside ``make test`` the two top-level builds took longest (``top-large`` 829 s, of
-which its cases took 383 s in five processes, and ``top-small`` 520 s). The ten-minute aim
-is not met.
+Inside ``make test`` the two top-level builds took longest (``top-large`` 1,221 s, of
+which its cases took 663 s in five processes, and ``top-small`` 544 s). The crash sweeps at
+every cycle of the large build and the coverage counters lengthened it from 830 s. The
+half-hour aim is not met.
 
 Test cases
 ----------
