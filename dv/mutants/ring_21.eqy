@@ -28,15 +28,23 @@ gate-nomatch *tail_idx*
 gate-nomatch *last_idx*
 gate-nomatch *older*
 
-# Most partitions hold no ring state and fall to induction at once. The four that read
-# the ring go straight to PDR, which finds the slot mapping between the two rings.
+# Most partitions hold no ring state and fall to induction at once. Those that read the
+# ring go straight to PDR, which finds the slot mapping between the two rings. The small
+# build has four of the eight releasable bits.
 [strategy sat]
 use sat
 depth 5
 noapply ime_root_syn.u_dut.newest_root
 noapply ime_root_syn.u_dut.pop_root
 noapply ime_root_syn.u_dut.pop_count
-noapply ime_root_syn.u_dut.releasable
+noapply ime_root_syn.u_dut.releasable.0
+noapply ime_root_syn.u_dut.releasable.1
+noapply ime_root_syn.u_dut.releasable.2
+noapply ime_root_syn.u_dut.releasable.3
+noapply ime_root_syn.u_dut.releasable.4
+noapply ime_root_syn.u_dut.releasable.5
+noapply ime_root_syn.u_dut.releasable.6
+noapply ime_root_syn.u_dut.releasable.7
 
 [strategy pdr]
 use sby
