@@ -155,9 +155,9 @@ package, which provides the independent AES, GCM and CMAC values.
 | Folder | Contents |
 |---|---|
 | `rtl/` | SystemVerilog sources and their `.f` file lists (`common.f` first) |
-| `dv/` | Unit testbenches, the top-level bench in `dv/tb/`, the crypto reference generator and the code the unit benches share in `dv/common/`, and the mutant table in `dv/mutants/` |
+| `dv/` | Unit testbenches, the top-level bench in `dv/tb/`, the crypto reference generator and the code the unit benches share in `dv/common/`, the SymbiYosys proofs in `dv/formal/`, the coverage exclusions in `dv/coverage/`, and the mutant table in `dv/mutants/` |
 | `doc/` | Interface specification, architecture, design review, protocol models, verification plan, synthesis and known issues |
 | `model/` | Murphi models of the chain protocol |
 | `syn/` | ASAP7 flow configuration, constraints and synthesis tops |
 | `sw/` | C register header `ime_regs.h` |
-| `scripts/` | The mutant draw, run and proof scripts |
+| `scripts/` | The mutant draw, run and proof scripts, and the coverage summary |
