@@ -1058,7 +1058,7 @@ responses and the commit. The cases ``top_drain_worst`` and ``top_drain_worst_re
 ``pf_warn_ni`` fall at four points of the traffic, once a quarter, a half, three quarters
 and all of the update credits' worth of lines are in memory, and ``top_drain_l1_miss_worst``
 once every miss credit is held by a chain that missed level 1. The first two measure 1,844
-and 2,115 cycles on the large build and 1,273 and 1,892 on the small one, and the third
+and 2,115 cycles on the large build and 1,234 and 1,886 on the small one, and the third
 3,892 and 1,064 (``make top-large`` and ``make top-small``). None of them has every
 update credit live beside every miss credit held, so the worst case itself has not been
 measured. ``top_drain_full_credits`` tries to build that load from the ports and has not

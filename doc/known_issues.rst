@@ -105,7 +105,7 @@ Failing cases and missed targets
   request port, and GHASH and the write reads share the line-bank port. The small build is
   about level (0.187 and 0.075, against 0.209 and 0.070). No limit applies to either.
 - Random writes on the small build fell over the 16 MiB window and over the whole region,
-  from 0.0088 to 0.0070 and from 0.0050 to 0.0035 lines a cycle
+  from 0.0088 to 0.0073 and from 0.0050 to 0.0035 lines a cycle
   (``top_perf_random_write_16mib`` and ``top_perf_random_write_uniform`` in
   ``make top-small``), with a mean counter-miss hold of 595 cycles over 16 MiB. No limit
   applies to either, and the cause has not been looked into.
