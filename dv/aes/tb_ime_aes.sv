@@ -116,6 +116,7 @@ module tb_ime_aes;
   int unsigned failed;
   int unsigned messages;
   int unsigned h_pulses;
+  int unsigned key_window_cycles;
 
   // Measurements
   logic measuring;
@@ -471,6 +472,7 @@ module tb_ime_aes;
         for (int h = 0; h < NumHashPorts; h++) begin
           if (hash_rsp_valid[h]) take_result(HashPort0 + h, hash_rsp[h]);
         end
+        check_loaded_round_keys();
         if (h_valid) begin
           h_pulses++;
           check(h_value == vec_zero[key_set_now[KeyData]][KeyData], "H differs from E_data(0)");
@@ -561,6 +563,32 @@ module tb_ime_aes;
     end
     check(wrong == 0, $sformatf("%s: round keys of both keys", what));
   endtask
+
+  // A loaded key's round keys must match the reference in every cycle, also while the other
+  // key waits or expands with blocks under the loaded key in the pipelines
+  function automatic void check_loaded_round_keys();
+    logic [NumKeys-1:0] loaded;
+    logic busy;
+    loaded = {tree_key_loaded, data_key_loaded};
+    for (int r = 0; r < NumKeys; r++) begin
+      if (loaded[r]) begin
+        for (int k = 0; k <= Rounds; k++) begin
+          if (dut.u_keyexp.round_keys_q[r][k] != vec_rounds[key_set_now[r]][r][k]) begin
+            fail($sformatf(
+                 "loaded %s round key %0d is %h, expected %h",
+                 r == 0 ? "data" : "tree",
+                 k,
+                 dut.u_keyexp.round_keys_q[r][k],
+                 vec_rounds[key_set_now[r]][r][k]
+                 ));
+          end
+        end
+        busy = 1'b0;
+        for (int p = 0; p < Pipes; p++) busy |= dut.pipe_key_busy[p][r];
+        if (!loaded[1-r] && busy) key_window_cycles++;
+      end
+    end
+  endfunction
 
   task automatic start_measure();
     @(negedge clk);
@@ -1033,6 +1061,7 @@ module tb_ime_aes;
     failed = 0;
     messages = 0;
     h_pulses = 0;
+    key_window_cycles = 0;
     key_set_now = '{0, 0};
     key_set_driven = 0;
     for (int p = 0; p < NumPorts; p++) begin
@@ -1066,6 +1095,10 @@ module tb_ime_aes;
         "MEASURED aes %s grant to last result: Single %0d..%0d, Ctr5 %0d..%0d, Cmac %0d..%0d cycles",
         config_name(), latency_min[AesSingle], latency_max[AesSingle], latency_min[AesCtr5],
         latency_max[AesCtr5], latency_min[AesCmac], latency_max[AesCmac]);
+    $display(
+        "MEASURED aes %s cycles with one key loading and blocks under the other in flight: %0d",
+        config_name(), key_window_cycles);
+    check(key_window_cycles != 0, "no cycle loaded one key with blocks under the other in flight");
     check(scoreboard.size() == 0, $sformatf("%0d requests never answered", scoreboard.size()));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_ime_aes failed");
