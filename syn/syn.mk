@@ -22,6 +22,7 @@ SYN_BUILDS ?= small large
 SYN_LIST_ime_aes     := rtl/ime_aes.f
 SYN_LIST_ime_ghash   := rtl/ime_ghash.f
 SYN_LIST_ime_line_dp := rtl/ime_line_dp.f
+SYN_LIST_ime_ctr_cache := rtl/ime_meta.f
 
 # Absolute paths of the sources in some .f lists
 syn_sources = $(abspath $(shell sed -e 's://.*::' -e 's:#.*::' $(1)))
