@@ -179,6 +179,41 @@ learns this with a probe of level 1, which pins the node until the chain has pas
 level. A credit comes back when its chain ends. The credits bound the work that a drain
 must finish, and the miss credits bound the slow part of it (see Budgets).
 
+Counter cache
+-------------
+
+The counter cache is a pipeline of an entry and four stages. The entry admits one
+operation (a fill, a page commit, a replayed or new request, or a sweep step), the first
+stage reads the tag set, the second compares it and picks a way, the third reads the data
+row, and the fourth answers, increments, persists and starts chains. Every pin of its stores is driven from a
+register that the stage before decided. The tags sit in one RAM a way, so a change writes
+only its own way. The data store of the large build is cut into eight banks of 256 rows, 16
+macros each, and every bank has its own address and enable registers.
+
+The pipeline does not forward. Instead an operation waits at the entry while an older one
+that may change its set (a write, a fill, a commit or a sweep step) is still in one of the
+four stages, so every tag and data read sees the stores as they will stand. Reads of
+one block after another never wait, and a read after a write to its set waits at most
+four cycles.
+
+Wide values never sit in queues. A fetched block lands in the fetch store, one row an
+MSHR, and is hashed from there. When its VERI chain has passed, the fill reads that row
+and the victim's row in the same cycle, copies the block into the victim's way and hands
+a dirty victim to the metadata request register. Persists and sweep write-backs queue as
+descriptors that name a data row, and the row is read when the request leaves, so a
+later increment only makes the persisted block newer. A fill waits until no such write
+is queued, so no descriptor ever reads a row that a fill has replaced. UPD hash jobs
+queue the same way, and a write or commit to a set with a queued job waits until that
+job has read its row, so every UPD chain carries the hash of the block as its own
+increment left it. The hash request register and the metadata request register are the
+only block-wide registers, and both are loaded from the stores. The side readers (the
+hash loader and the metadata loader) use the data store's read port when the pipeline
+leaves it free, and the entry leaves out one operation when a side reader has waited.
+
+Both builds move a counter block between the cache and the memory master as one 512-bit
+transfer, because the memory master's ports carry whole blocks. The small build's
+four 128-bit beats need a beat-wise metadata port and are not built yet.
+
 Metadata path
 -------------
 

@@ -896,8 +896,10 @@ In RUNNING the engine serves host reads and writes. Each write increments its li
 exactly once, which changes its counter block and starts an update chain that carries the
 block's new hash up the tree to the root. Counter blocks are persisted every N updates:
 each cached block counts its increments since it was last written to memory, and when the
-count reaches N (STOP_LOSS) the block is written. A block in memory therefore lags its
-lines by at most N-1 increments once that write has its B, and by at most N before.
+count reaches N (STOP_LOSS) the block is written. The write carries the block as it
+stands when the write leaves the engine, which may include increments made after the one
+that triggered it. A block in memory therefore lags its lines by at most N-1 increments
+once that write has its B, and by at most N before.
 
 Update chains are limited by credits so that the drain stays within its bound. An
 increment takes an update credit (64 large, 16 small, 2 formal). If the level-1 node of

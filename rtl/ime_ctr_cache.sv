@@ -1,10 +1,12 @@
 // Counter cache, level 0 of the integrity tree
 
-// A three-stage pipeline looks up counter blocks in a set-associative cache. It reads the tag
-// set, then compares and reads the line, then increments a minor, persists and hashes the
-// block and starts chains. Every operation reserves its room in the output queues before it
-// enters, so the pipeline never stalls. A miss takes an MSHR and starts a VERI chain, and its
-// requests replay once the verified block has been filled.
+// A pipeline of an entry and four stages looks up counter blocks in a set-associative cache.
+// It admits an operation, reads the tag set, compares it and picks a way, reads the data row,
+// and then increments a minor, answers, persists and starts chains. Every store pin is driven from a
+// register. Every operation reserves its room in the output queues before it enters, so the
+// pipeline never stalls, and an operation waits at the entry while an older one changes its
+// set. A miss takes an MSHR and starts a VERI chain, and its requests replay once the
+// verified block has been copied in from the fetch store.
 module ime_ctr_cache
   import ime_pkg::*;
   import ime_ctr_cache_pkg::*;
@@ -99,12 +101,13 @@ module ime_ctr_cache
   localparam int unsigned MshrIdxWidth = (Mshrs > 1) ? $clog2(Mshrs) : 1;
   localparam int unsigned Lists = Mshrs + 1;
   localparam int unsigned ListIdxWidth = $clog2(Lists);
-  localparam int unsigned ChainSlots = 1 << $clog2(Cfg.upd_credits + Cfg.ctr_mshrs + 4);
+  localparam int unsigned Stages = 4;
+  localparam int unsigned ChainSlots = 1 << $clog2(Cfg.upd_credits + Cfg.ctr_mshrs + Stages + 1);
   localparam int unsigned SlotIdxWidth = $clog2(ChainSlots);
   localparam int unsigned CreditWidth = $clog2(Cfg.upd_credits + 1);
-  localparam int unsigned OutDepth = 4;
-  localparam int unsigned MetaDepth = 4;
-  localparam int unsigned HashDepth = 4;
+  localparam int unsigned OutDepth = Stages + 2;
+  localparam int unsigned MetaDepth = Stages + 2;
+  localparam int unsigned HashDepth = Stages + 2;
   localparam int unsigned GateDepth = 4;
   localparam int unsigned ReplayDepth = 4;
 
@@ -114,21 +117,26 @@ module ime_ctr_cache
     logic [PersistCountWidth-1:0] count;
   } way_state_t;
 
-  typedef way_state_t [Ways-1:0] set_state_t;
-
   typedef struct packed {
-    op_kind_e                 kind;
-    line_req_t                req;
-    logic                     replay;
-    logic [ListIdxWidth-1:0]  list;
-    logic                     credit;
-    logic                     miss_credit;
-    logic                     pin;
-    logic [MshrIdxWidth-1:0]  mshr;
-    logic [BlockIdxWidth-1:0] block;
-    logic [SetIdxWidth-1:0]   set;
-    logic [WayIdxWidth-1:0]   way;
+    op_kind_e                kind;
+    line_req_t               req;
+    logic                    replay;
+    logic [ListIdxWidth-1:0] list;
+    logic                    credit;
+    logic                    miss_credit;
+    logic                    pin;
+    logic [MshrIdxWidth-1:0] mshr;
+    logic [SetIdxWidth-1:0]  set;
+    logic [WayIdxWidth-1:0]  way;
   } op_t;
+
+  // A queued metadata request, a write names the data row it is read from
+  typedef struct packed {
+    logic                     write;
+    logic [MemTagWidth-1:0]   tag;
+    logic [BlockIdxWidth-1:0] index;
+    logic [LineAddrWidth-1:0] row;
+  } desc_t;
 
   // These take whole indices and use part of them
   /* verilator lint_off UNUSEDSIGNAL */
@@ -139,62 +147,57 @@ module ime_ctr_cache
   function automatic logic [SetIdxWidth-1:0] set_of(logic [BlockIdxWidth-1:0] block);
     return (Sets > 1) ? SetIdxWidth'(block) : '0;
   endfunction
+
+  function automatic logic [SetIdxWidth-1:0] set_of_row(logic [LineAddrWidth-1:0] row);
+    return (Sets > 1) ? SetIdxWidth'(row >> WayIdxWidth) : '0;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Only the stop-loss interval is used here
   logic unused_ctl;
   assign unused_ctl = ^{ctl_i.region_log2, ctl_i.meta_base, ctl_i.idle_cycles};
 
-  // Pipeline
+  // Pipeline: entry, tag read, compare, data read, update
   logic init;
-  logic s1_valid_q;
-  op_t s1_q;
-  logic s2_valid_q;
+  logic [Stages-1:0] stage_valid;
+  // Whole operations, each user takes its own fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  op_t [Stages-1:0] stage_op;
   op_t s2_q;
-  action_e s2_act_q;
-  set_state_t s2_tags_q;
-  logic s0_take;
-  op_t s0_op;
-  set_state_t s1_tags;
-  action_e s1_act;
-  logic [WayIdxWidth-1:0] s1_hit_way;
-  logic [WayIdxWidth-1:0] s1_victim;
+  op_t s3_q;
+  op_t s4_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  action_e s2_act;
+  action_e s3_act;
+  action_e s4_act;
+  logic [Stages-1:0] busy_valid;
+  logic [Stages-1:0][SetIdxWidth-1:0] busy_set;
+  logic [CreditWidth-1:0] inflight_credit;
 
-  // RAMs and forwarding
-  set_state_t tag_rdata;
-  logic tag_we;
-  logic [SetIdxWidth-1:0] tag_waddr;
-  set_state_t tag_wdata;
-  logic last_tag_valid;
-  logic [SetIdxWidth-1:0] last_tag_set;
-  set_state_t last_tag;
-  logic data_re;
-  logic [LineAddrWidth-1:0] data_raddr;
+  // Stores
+  logic hash_want;
+  logic [LineAddrWidth-1:0] hash_row;
+  logic hash_grant;
+  logic side_starved;
   logic [LineWidth-1:0] data_rdata;
-  logic data_we;
-  logic [LineAddrWidth-1:0] data_waddr;
-  logic [LineWidth-1:0] data_wdata;
+  logic veri_want;
+  logic [MshrIdxWidth-1:0] veri_want_idx;
+  logic veri_grant;
+  logic [LineWidth-1:0] fetch_rdata;
 
   // Queues toward other units
-  logic out_push;
-  line_ctr_t out_in;
-  logic out_in_ready;
-  logic [$clog2(OutDepth+1)-1:0] out_count;
-  logic meta_push;
-  meta_req_t meta_in;
-  logic meta_in_ready;
-  logic [$clog2(MetaDepth+1)-1:0] meta_count;
   logic [$clog2(HashDepth+1)-1:0] hash_count;
+  logic sweep_in_flight;
+  logic fill_room;
+  logic meta_idle;
 
   // Admission
-  logic [1:0] inflight_any;
-  logic [1:0] inflight_req;
-  logic [1:0] inflight_credit;
-  logic [1:0] inflight_miss;
-  logic room_out;
   logic room_meta;
+  // Also watched by the performance bench
+  /* verilator lint_off UNUSEDSIGNAL */
   logic room_hash;
   logic room_upd;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic room_miss;
   logic room_req;
   logic room_write;
@@ -204,10 +207,8 @@ module ime_ctr_cache
   logic commit_valid;
   logic [BlockIdxWidth-1:0] commit_block;
   logic hold_valid;
-  logic [BlockIdxWidth-1:0] hold_block;
   logic take_sweep;
   logic ovf_offer;
-  logic [$clog2(OutDepth+1)-1:0] old_answers_q;
   logic take_request;
   line_req_t take_req;
   logic take_replay;
@@ -234,19 +235,16 @@ module ime_ctr_cache
   logic [MshrIdxWidth-1:0] mshr_hit_idx;
   logic mshr_alloc;
   logic [MshrIdxWidth-1:0] mshr_alloc_idx;
-  logic mshr_free_any;
-  logic mshr_free_two;
+  logic [$clog2(Mshrs+1)-1:0] mshr_free_count;
   logic mshr_hash_valid;
   logic [MshrIdxWidth-1:0] mshr_hash_idx;
   logic [BlockIdxWidth-1:0] mshr_hash_block;
-  logic [LineWidth-1:0] mshr_hash_data;
   logic mshr_hash_take;
   logic [SeqWidth-1:0] mshr_done_seq;
   logic [BlockIdxWidth-1:0] mshr_done_block;
   logic mshr_fill_valid;
   logic [MshrIdxWidth-1:0] mshr_fill_idx;
   logic [BlockIdxWidth-1:0] mshr_fill_block;
-  logic [LineWidth-1:0] mshr_data;
   logic [Ways-1:0] protect_ways;
   logic [Mshrs-1:0] mshr_free_ok;
   logic [Mshrs-1:0] mshr_valid;
@@ -259,6 +257,9 @@ module ime_ctr_cache
   logic hash_veri_done;
   logic [MshrIdxWidth-1:0] hash_veri_idx;
   logic hash_idle;
+  logic [HashDepth-1:0] job_valid;
+  logic [HashDepth-1:0][LineAddrWidth-1:0] job_row;
+  logic [HashDepth-1:0][SetIdxWidth-1:0] job_set;
 
   // Chains
   logic chain_start;
@@ -281,38 +282,26 @@ module ime_ctr_cache
   logic [WayIdxWidth-1:0] sweep_way;
   logic sweep_active;
 
-  // Third stage
-  logic s2_fill_commit;
-  set_state_t s2_fill_tags;
-  logic s2_touch;
-  logic s2_increment;
-  logic [LineWidth-1:0] s2_new_block;
+  // Fourth stage
+  logic s4_increment;
+  logic [LineAddrWidth-1:0] s4_row;
 
-  // Admission: replays, the write gate and the probe, with the room each operation needs
+  // ---------------------------------------------------------------------------------------
+  // Admission
+  // ---------------------------------------------------------------------------------------
+
   always_comb begin
-    inflight_any = 2'(s1_valid_q) + 2'(s2_valid_q);
-    inflight_req    = 2'(s1_valid_q && s1_q.kind == OpRequest) +
-                      2'(s2_valid_q && s2_q.kind == OpRequest);
-    inflight_credit = 2'(s1_valid_q && s1_q.credit) + 2'(s2_valid_q && s2_q.credit);
-    inflight_miss = 2'(s1_valid_q && s1_q.miss_credit) + 2'(s2_valid_q && s2_q.miss_credit);
+    for (int j = 0; j < HashDepth; j++) job_set[j] = set_of_row(job_row[j]);
   end
-
-  assign room_out = (32'(out_count) + 32'(inflight_req) + 1 <= OutDepth);
-  assign room_meta = (32'(meta_count) + 32'(inflight_any) + 1 <= MetaDepth);
-  assign room_hash = (32'(hash_count) + 32'(inflight_credit) + 1 <= HashDepth);
-  assign room_upd = (32'(upd_used) + 32'(inflight_credit) + 1 <= Cfg.upd_credits);
-  assign room_miss = (32'(miss_used) + 32'(inflight_miss) + 1 <= Cfg.miss_credits);
-  assign room_req = room_out && room_meta && chain_room;
-  assign room_write = writes_open_i && room_hash && room_upd;
-
-  // The second stage may allocate the last free MSHR in this cycle
-  assign room_mshr = (s1_valid_q && s1_q.kind == OpRequest && !s1_q.replay) ? mshr_free_two
-                                                                             : mshr_free_any;
 
   ime_ctr_cache_issue #(
       .ListIdxWidth(ListIdxWidth),
       .ReplayDepth (ReplayDepth),
-      .GateDepth   (GateDepth)
+      .GateDepth   (GateDepth),
+      .Sets        (Sets),
+      .SetIdxWidth (SetIdxWidth),
+      .Busy        (Stages),
+      .Jobs        (HashDepth)
   ) u_issue (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -341,6 +330,15 @@ module ime_ctr_cache
       .commit_valid_i    (commit_valid),
       .sweep_want_i      (sweep_want),
       .sweep_turn_i      (sweep_turn),
+      .busy_valid_i      (busy_valid),
+      .busy_set_i        (busy_set),
+      .job_valid_i       (job_valid),
+      .job_set_i         (job_set),
+      .fill_set_i        (set_of(mshr_fill_block)),
+      .commit_set_i      (set_of(commit_block)),
+      .sweep_set_i       (sweep_set),
+      .fill_room_i       (fill_room),
+      .bubble_i          (side_starved),
       .take_fill_o       (take_fill),
       .take_commit_o     (take_commit),
       .take_sweep_o      (take_sweep),
@@ -354,268 +352,148 @@ module ime_ctr_cache
       .idle_o            (issue_idle)
   );
 
-  assign s0_take = take_fill || take_commit || take_request || take_sweep;
-
-  always_comb begin
-    s0_op = '0;
-    if (take_fill) begin
-      s0_op.kind  = OpFill;
-      s0_op.mshr  = mshr_fill_idx;
-      s0_op.block = mshr_fill_block;
-      s0_op.set   = set_of(mshr_fill_block);
-    end else if (take_commit) begin
-      s0_op.kind        = OpCommit;
-      s0_op.req.op      = LineRead;
-      s0_op.req.line    = {commit_block, PageOffsetWidth'(0)};
-      s0_op.credit      = 1'b1;
-      s0_op.miss_credit = 1'b1;
-      s0_op.block       = commit_block;
-      s0_op.set         = set_of(commit_block);
-    end else if (take_request) begin
-      s0_op.kind        = OpRequest;
-      s0_op.req         = take_req;
-      s0_op.replay      = take_replay;
-      s0_op.list        = take_list;
-      s0_op.credit      = take_credit;
-      s0_op.miss_credit = take_miss_credit;
-      s0_op.pin         = take_pin;
-      s0_op.block       = block_of(take_req.line);
-      s0_op.set         = set_of(block_of(take_req.line));
-    end else if (take_sweep) begin
-      s0_op.kind = OpSweep;
-      s0_op.set  = sweep_set;
-      s0_op.way  = sweep_way;
-    end
-  end
-
   // ---------------------------------------------------------------------------------------
-  // Tag and data RAMs, and the pipeline
+  // Pipeline and stores
   // ---------------------------------------------------------------------------------------
 
-  ime_ram_1r1w #(
-      .Depth(Sets),
-      .Width($bits(set_state_t))
-  ) u_tags (
-      .clk_i  (clk_i),
-      .we_i   (tag_we),
-      .waddr_i(tag_waddr),
-      .wdata_i(tag_wdata),
-      .re_i   (s0_take),
-      .raddr_i(s0_op.set),
-      .rdata_o(tag_rdata)
-  );
-
-  ime_ram_1r1w #(
-      .Depth(Lines),
-      .Width(LineWidth)
-  ) u_data (
-      .clk_i  (clk_i),
-      .we_i   (data_we),
-      .waddr_i(data_waddr),
-      .wdata_i(data_wdata),
-      .re_i   (data_re),
-      .raddr_i(data_raddr),
-      .rdata_o(data_rdata)
-  );
-
-  // Second stage
-  ime_ctr_cache_lookup #(
-      .Cfg        (Cfg),
-      .op_t       (op_t),
-      .set_state_t(set_state_t)
-  ) u_lookup (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .lock_i          (lock_i),
-      .drain_i         (drain_i),
-      .valid_i         (s1_valid_q),
-      .op_i            (s1_q),
-      .tag_rdata_i     (tag_rdata),
-      .last_tag_valid_i(last_tag_valid),
-      .last_tag_set_i  (last_tag_set),
-      .last_tag_i      (last_tag),
-      .fill_commit_i   (s2_fill_commit),
-      .fill_set_i      (s2_q.set),
-      .fill_tags_i     (s2_fill_tags),
-      .touch_i         (s2_touch),
-      .touch_set_i     (s2_q.set),
-      .touch_way_i     (s2_q.way),
-      .pin_ways_i      (pin_ways),
-      .protect_ways_i  (protect_ways),
-      .hold_valid_i    (hold_valid),
-      .hold_block_i    (hold_block),
-      .mshr_hit_i      (mshr_hit),
-      .mshr_hit_idx_i  (mshr_hit_idx),
-      .tags_o          (s1_tags),
-      .act_o           (s1_act),
-      .hit_way_o       (s1_hit_way),
-      .victim_o        (s1_victim),
-      .data_re_o       (data_re),
-      .data_raddr_o    (data_raddr)
-  );
-
-  assign mshr_alloc = (s1_act == ActAllocate);
-
-  // Pipeline registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s1_q       <= '0;
-      s2_valid_q <= 1'b0;
-      s2_q       <= '0;
-      s2_act_q   <= ActNone;
-      s2_tags_q  <= '0;
-    end else begin
-      s1_valid_q <= s0_take;
-      if (s0_take) s1_q <= s0_op;
-      s2_valid_q <= s1_valid_q;
-      if (s1_valid_q) begin
-        s2_q      <= s1_q;
-        s2_act_q  <= s1_act;
-        s2_tags_q <= s1_tags;
-        unique case (s1_act)
-          ActHit:      s2_q.way <= s1_hit_way;
-          ActFill:     s2_q.way <= s1_victim;
-          ActAppend:   s2_q.mshr <= mshr_hit_idx;
-          ActAllocate: s2_q.mshr <= mshr_alloc_idx;
-          default:     ;
-        endcase
-      end
-    end
-  end
-
-  // Third stage
-  ime_ctr_cache_update #(
+  ime_ctr_cache_pipe #(
       .Cfg              (Cfg),
       .op_t             (op_t),
       .way_state_t      (way_state_t),
-      .set_state_t      (set_state_t),
+      .desc_t           (desc_t),
+      .Stages           (Stages),
+      .OutDepth         (OutDepth),
+      .MetaDepth        (MetaDepth),
+      .HashDepth        (HashDepth),
       .PersistCountWidth(PersistCountWidth)
-  ) u_update (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .init_o            (init),
-      .drain_i           (drain_i),
-      .valid_i           (s2_valid_q),
-      .op_i              (s2_q),
-      .act_i             (s2_act_q),
-      .tags_i            (s2_tags_q),
-      .data_rdata_i      (data_rdata),
-      .n_i               (n_use),
-      .fill_data_i       (mshr_data),
-      .tag_we_o          (tag_we),
-      .tag_waddr_o       (tag_waddr),
-      .tag_wdata_o       (tag_wdata),
-      .data_we_o         (data_we),
-      .data_waddr_o      (data_waddr),
-      .data_wdata_o      (data_wdata),
-      .last_tag_valid_o  (last_tag_valid),
-      .last_tag_set_o    (last_tag_set),
-      .last_tag_o        (last_tag),
-      .fill_commit_o     (s2_fill_commit),
-      .fill_tags_o       (s2_fill_tags),
-      .touch_o           (s2_touch),
-      .out_push_o        (out_push),
-      .out_o             (out_in),
-      .meta_push_o       (meta_push),
-      .meta_o            (meta_in),
-      .increment_o       (s2_increment),
-      .new_block_o       (s2_new_block),
-      .chain_start_o     (chain_start),
-      .chain_start_op_o  (chain_start_op),
-      .wait_append_o     (wait_append),
-      .wait_append_list_o(wait_append_list),
-      .overflow_valid_o  (ovf_offer),
-      .overflow_block_o  (overflow_block_o),
-      .overflow_major_o  (overflow_major_o),
-      .overflow_ctr_o    (overflow_ctr_o),
-      .overflow_ready_i  (overflow_ready_i && old_answers_q == 0),
-      .reenc_done_valid_i(reenc_done_valid_i),
-      .reenc_done_ready_o(reenc_done_ready_o),
-      .reenc_done_ok_i   (reenc_done_ok_i),
-      .commit_valid_o    (commit_valid),
-      .commit_block_o    (commit_block),
-      .commit_take_i     (take_commit),
-      .hold_valid_o      (hold_valid),
-      .hold_block_o      (hold_block)
+  ) u_pipe (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .lock_i              (lock_i),
+      .drain_i             (drain_i),
+      .writes_open_i       (writes_open_i),
+      .init_o              (init),
+      .take_fill_i         (take_fill),
+      .take_commit_i       (take_commit),
+      .take_request_i      (take_request),
+      .take_sweep_i        (take_sweep),
+      .take_req_i          (take_req),
+      .take_replay_i       (take_replay),
+      .take_list_i         (take_list),
+      .take_credit_i       (take_credit),
+      .take_miss_credit_i  (take_miss_credit),
+      .take_pin_i          (take_pin),
+      .fill_idx_i          (mshr_fill_idx),
+      .fill_block_i        (mshr_fill_block),
+      .commit_block_i      (commit_block),
+      .sweep_set_i         (sweep_set),
+      .sweep_way_i         (sweep_way),
+      .hash_count_i        (hash_count),
+      .upd_used_i          (upd_used),
+      .miss_used_i         (miss_used),
+      .mshr_free_count_i   (mshr_free_count),
+      .chain_room_i        (chain_room),
+      .room_req_o          (room_req),
+      .room_meta_o         (room_meta),
+      .room_hash_o         (room_hash),
+      .room_upd_o          (room_upd),
+      .room_miss_o         (room_miss),
+      .room_write_o        (room_write),
+      .room_mshr_o         (room_mshr),
+      .inflight_credit_o   (inflight_credit),
+      .stage_valid_o       (stage_valid),
+      .stage_op_o          (stage_op),
+      .busy_valid_o        (busy_valid),
+      .busy_set_o          (busy_set),
+      .s2_act_o            (s2_act),
+      .s3_act_o            (s3_act),
+      .s4_act_o            (s4_act),
+      .pin_ways_i          (pin_ways),
+      .protect_ways_i      (protect_ways),
+      .mshr_hit_i          (mshr_hit),
+      .mshr_hit_idx_i      (mshr_hit_idx),
+      .mshr_alloc_idx_i    (mshr_alloc_idx),
+      .n_i                 (n_use),
+      .hash_want_i         (hash_want),
+      .hash_row_i          (hash_row),
+      .hash_grant_o        (hash_grant),
+      .side_starved_o      (side_starved),
+      .data_rdata_o        (data_rdata),
+      .fetch_we_i          (fetch_valid),
+      .fetch_waddr_i       (MshrIdxWidth'(meta_rsp_i.tag)),
+      .fetch_wdata_i       (meta_rsp_i.data),
+      .veri_want_i         (veri_want),
+      .veri_idx_i          (veri_want_idx),
+      .veri_grant_o        (veri_grant),
+      .fetch_rdata_o       (fetch_rdata),
+      .fill_room_o         (fill_room),
+      .sweep_in_flight_o   (sweep_in_flight),
+      .meta_valid_o        (meta_valid_o),
+      .meta_req_o          (meta_req_o),
+      .meta_ready_i        (meta_ready_i),
+      .meta_idle_o         (meta_idle),
+      .increment_o         (s4_increment),
+      .row_o               (s4_row),
+      .chain_start_o       (chain_start),
+      .chain_start_op_o    (chain_start_op),
+      .wait_append_o       (wait_append),
+      .wait_append_list_o  (wait_append_list),
+      .ctr_valid_o         (ctr_valid_o),
+      .ctr_o               (ctr_o),
+      .ctr_ready_i         (ctr_ready_i),
+      .write_answer_valid_o(write_answer_valid_o),
+      .write_answer_slot_o (write_answer_slot_o),
+      .ovf_offer_o         (ovf_offer),
+      .overflow_valid_o    (overflow_valid_o),
+      .overflow_block_o    (overflow_block_o),
+      .overflow_major_o    (overflow_major_o),
+      .overflow_ctr_o      (overflow_ctr_o),
+      .overflow_ready_i    (overflow_ready_i),
+      .reenc_done_valid_i  (reenc_done_valid_i),
+      .reenc_done_ready_o  (reenc_done_ready_o),
+      .reenc_done_ok_i     (reenc_done_ok_i),
+      .commit_valid_o      (commit_valid),
+      .commit_block_o      (commit_block),
+      .hold_valid_o        (hold_valid)
   );
 
-  // Answers taken from a page's block before its commit name the old major, and the line
-  // data path maps them by the page's moved bitmap. The next page is handed over only once
-  // those answers have left, because its hand-off replaces the bitmap.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      old_answers_q <= '0;
-    end else if (s2_valid_q && s2_act_q == ActHit && s2_q.kind == OpCommit) begin
-      old_answers_q <= out_count - $bits(out_count)'(ctr_valid_o && ctr_ready_i);
-    end else if (old_answers_q != '0 && ctr_valid_o && ctr_ready_i) begin
-      old_answers_q <= old_answers_q - 1'b1;
-    end
-  end
-
-  assign overflow_valid_o = ovf_offer && (old_answers_q == '0);
-
-  assign write_answer_valid_o = out_push && (out_in.op == LineWrite);
-  assign write_answer_slot_o = out_in.slot;
-
-  // ---------------------------------------------------------------------------------------
-  // Output queues
-  // ---------------------------------------------------------------------------------------
-
-  ime_fifo #(
-      .T    (line_ctr_t),
-      .Depth(OutDepth)
-  ) u_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (out_push),
-      .in_ready_o (out_in_ready),
-      .in_data_i  (out_in),
-      .out_valid_o(ctr_valid_o),
-      .out_ready_i(ctr_ready_i),
-      .out_data_o (ctr_o),
-      .count_o    (out_count)
-  );
-
-  ime_fifo #(
-      .T    (meta_req_t),
-      .Depth(MetaDepth)
-  ) u_meta (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (meta_push),
-      .in_ready_o (meta_in_ready),
-      .in_data_i  (meta_in),
-      .out_valid_o(meta_valid_o),
-      .out_ready_i(meta_ready_i),
-      .out_data_o (meta_req_o),
-      .count_o    (meta_count)
-  );
+  assign s2_q       = stage_op[1];
+  assign s3_q       = stage_op[2];
+  assign s4_q       = stage_op[3];
+  assign mshr_alloc = (s2_act == ActAllocate);
 
   // ---------------------------------------------------------------------------------------
   // Hashes of incremented and fetched blocks
   // ---------------------------------------------------------------------------------------
 
   ime_ctr_cache_hash #(
-      .SlotIdxWidth(SlotIdxWidth),
-      .MshrIdxWidth(MshrIdxWidth),
-      .Mshrs       (Mshrs),
-      .JobDepth    (HashDepth)
+      .SlotIdxWidth (SlotIdxWidth),
+      .MshrIdxWidth (MshrIdxWidth),
+      .Mshrs        (Mshrs),
+      .JobDepth     (HashDepth),
+      .LineAddrWidth(LineAddrWidth)
   ) u_hash (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .upd_push_i       (s2_increment),
+      .upd_push_i       (s4_increment),
       .upd_slot_i       (next_seq[SlotIdxWidth-1:0]),
-      .upd_block_i      (s2_q.block),
-      .upd_data_i       (s2_new_block),
+      .upd_block_i      (block_of(s4_q.req.line)),
+      .upd_row_i        (s4_row),
       .upd_count_o      (hash_count),
+      .job_valid_o      (job_valid),
+      .job_row_o        (job_row),
       .veri_valid_i     (mshr_hash_valid),
       .veri_idx_i       (mshr_hash_idx),
       .veri_block_i     (mshr_hash_block),
-      .veri_data_i      (mshr_hash_data),
       .veri_take_o      (mshr_hash_take),
+      .data_want_o      (hash_want),
+      .data_row_o       (hash_row),
+      .data_grant_i     (hash_grant),
+      .data_rdata_i     (data_rdata),
+      .fetch_want_o     (veri_want),
+      .fetch_idx_o      (veri_want_idx),
+      .fetch_grant_i    (veri_grant),
+      .fetch_rdata_i    (fetch_rdata),
       .hash_valid_o     (hash_valid_o),
       .hash_req_o       (hash_req_o),
       .hash_ready_i     (hash_ready_i),
@@ -646,24 +524,21 @@ module ime_ctr_cache
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .lock_i           (lock_i),
-      .lookup_block_i   (s1_q.block),
+      .lookup_block_i   (block_of(s2_q.req.line)),
       .lookup_hit_o     (mshr_hit),
       .lookup_idx_o     (mshr_hit_idx),
       .alloc_i          (mshr_alloc),
       .alloc_idx_o      (mshr_alloc_idx),
-      .free_any_o       (mshr_free_any),
-      .free_two_o       (mshr_free_two),
-      .start_i          (s2_valid_q && s2_act_q == ActAllocate),
-      .start_idx_i      (s2_q.mshr),
+      .free_count_o     (mshr_free_count),
+      .start_i          (stage_valid[3] && s4_act == ActAllocate),
+      .start_idx_i      (s4_q.mshr),
       .start_seq_i      (next_seq),
       .fetch_valid_i    (fetch_valid),
       .fetch_idx_i      (MshrIdxWidth'(meta_rsp_i.tag)),
-      .fetch_data_i     (meta_rsp_i.data),
       .fetch_block_o    (fetch_block),
       .hash_valid_o     (mshr_hash_valid),
       .hash_idx_o       (mshr_hash_idx),
       .hash_block_o     (mshr_hash_block),
-      .hash_data_o      (mshr_hash_data),
       .hash_take_i      (mshr_hash_take),
       .hash_done_i      (hash_veri_done),
       .hash_done_idx_i  (hash_veri_idx),
@@ -675,14 +550,12 @@ module ime_ctr_cache
       .fill_idx_o       (mshr_fill_idx),
       .fill_block_o     (mshr_fill_block),
       .fill_take_i      (take_fill),
-      .data_idx_i       (s2_q.mshr),
-      .data_o           (mshr_data),
-      .fill_done_i      (s2_fill_commit),
-      .fill_retry_i     (s2_valid_q && s2_act_q == ActFillRetry),
-      .fill_result_idx_i(s2_q.mshr),
-      .fill_set_i       (s2_q.set),
-      .fill_way_i       (s2_q.way),
-      .protect_set_i    (s1_q.set),
+      .fill_done_i      (stage_valid[3] && s4_act == ActFill),
+      .fill_retry_i     (stage_valid[3] && s4_act == ActFillRetry),
+      .fill_result_idx_i(s4_q.mshr),
+      .fill_set_i       (s4_q.set),
+      .fill_way_i       (s4_q.way),
+      .protect_set_i    (s2_q.set),
       .protect_ways_o   (protect_ways),
       .free_ok_i        (mshr_free_ok),
       .valid_o          (mshr_valid),
@@ -702,7 +575,7 @@ module ime_ctr_cache
       .rst_ni        (rst_ni),
       .append_i      (wait_append),
       .append_list_i (wait_append_list),
-      .append_req_i  ('{req: s2_q.req, pin: s2_q.pin}),
+      .append_req_i  ('{req: s4_q.req, pin: s4_q.pin}),
       .pop_i         (wait_pop),
       .pop_list_i    (wait_pop_list),
       .replay_valid_o(replay_valid),
@@ -728,12 +601,13 @@ module ime_ctr_cache
       .replay_room_i     (replay_room),
       .pop_o             (wait_pop),
       .pop_list_o        (wait_pop_list),
-      .join_i            (s1_valid_q && s1_q.kind == OpRequest && mshr_hit),
-      .join_idx_i        (mshr_hit_idx),
+      .join_i            ({stage_valid[2] && s3_act == ActAppend,
+                           stage_valid[1] && s2_q.kind == OpRequest && mshr_hit}),
+      .join_idx_i        ({s3_q.mshr, mshr_hit_idx}),
       .append_i          (wait_append),
       .append_list_i     (wait_append_list),
-      .done_i            (s2_valid_q && s2_q.kind == OpRequest && s2_q.replay),
-      .done_list_i       (s2_q.list)
+      .done_i            (stage_valid[3] && s4_q.kind == OpRequest && s4_q.replay),
+      .done_list_i       (s4_q.list)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -743,17 +617,18 @@ module ime_ctr_cache
   ime_ctr_cache_chain #(
       .Cfg    (Cfg),
       .Slots  (ChainSlots),
-      .NumEnds(NumEnds)
+      .NumEnds(NumEnds),
+      .Ahead  (Stages + 1)
   ) u_chain (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (chain_start),
       .start_op_i   (chain_start_op),
-      .start_block_i(s2_q.block),
-      .start_miss_i (s2_q.miss_credit),
-      .start_pin_i  (s2_q.pin),
-      .start_set_i  (s2_q.set),
-      .start_way_i  (s2_q.way),
+      .start_block_i(block_of(s4_q.req.line)),
+      .start_miss_i (s4_q.miss_credit),
+      .start_pin_i  (s4_q.pin),
+      .start_set_i  (s4_q.set),
+      .start_way_i  (s4_q.way),
       .next_seq_o   (next_seq),
       .room_o       (chain_room),
       .hash_valid_i (chain_hash_valid),
@@ -767,7 +642,7 @@ module ime_ctr_cache
       .end_i        (end_i),
       .upd_used_o   (upd_used),
       .miss_used_o  (miss_used),
-      .pin_set_i    (s1_q.set),
+      .pin_set_i    (s2_q.set),
       .pin_ways_o   (pin_ways),
       .live_o       (chains_live_o),
       .idle_o       (chain_idle)
@@ -787,7 +662,7 @@ module ime_ctr_cache
       .stop_loss_i (ctl_i.stop_loss),
       .flush_i     (flush_i),
       .take_i      (take_sweep),
-      .in_flight_i ((s1_valid_q && s1_q.kind == OpSweep) || (s2_valid_q && s2_q.kind == OpSweep)),
+      .in_flight_i (sweep_in_flight),
       .n_o         (n_use),
       .bound_o     (stop_loss_bound_o),
       .want_o      (sweep_want),
@@ -817,38 +692,15 @@ module ime_ctr_cache
 
   // A page still offered when a drain begins is never taken, because no page starts in a
   // drain, so the drain does not wait for it
-  assign idle_o = !init && !s1_valid_q && !s2_valid_q && issue_idle && !replay_valid &&
+  assign idle_o = !init && (stage_valid == '0) && issue_idle && !replay_valid &&
                   !(ovf_offer && !drain_i) && !commit_valid &&
-                  (list_empty == '1) && mshr_idle && chain_idle && hash_idle && !meta_valid_o &&
+                  (list_empty == '1) && mshr_idle && chain_idle && hash_idle && meta_idle &&
                   !ctr_valid_o && !sweep_active;
 
 `ifndef SYNTHESIS
-  // Reservations keep every queue from overflowing
-  out_never_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_push |-> out_in_ready)
-  else $error("counter answer queue overflow");
-
-  meta_never_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) meta_push |-> meta_in_ready)
-  else $error("metadata request queue overflow");
-
   wait_never_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_append |-> !wait_full)
   else $error("more waiting requests than line slots");
-
-  counter_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ctr_valid_o && !ctr_ready_i |=> ctr_valid_o && $stable(
-      ctr_o
-  ))
-  else $error("counter answer changed before it was taken");
-
-  meta_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   meta_valid_o && !meta_ready_i |=> meta_valid_o && $stable(
-      meta_req_o
-  ))
-  else $error("metadata request changed before it was taken");
 
   // Credits in use never exceed the configuration, with the ones reserved in the pipeline
   credits_with_reservations :
@@ -861,7 +713,7 @@ module ime_ctr_cache
   else $error("idle while a chain is live");
 
   allocate_has_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mshr_alloc |-> mshr_free_any)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mshr_alloc |-> mshr_free_count != '0)
   else $error("allocation without a free MSHR");
 `endif
 

@@ -11,6 +11,8 @@ module ime_ctr_cache_chain
     parameter ime_cfg_t Cfg = CfgLarge,
     parameter int unsigned Slots = 128,
     parameter int unsigned NumEnds = Cfg.tree_levels + 1,
+    // Chains that operations already in the cache pipeline may start
+    parameter int unsigned Ahead = 5,
     localparam int unsigned Sets = Cfg.ctr_lines / Cfg.ctr_ways,
     localparam int unsigned Ways = Cfg.ctr_ways,
     localparam int unsigned SetIdxWidth = (Sets > 1) ? $clog2(Sets) : 1,
@@ -114,14 +116,13 @@ module ime_ctr_cache_chain
   assign emit_slot = slot_of(emit_seq_q);
   assign next_seq_o = next_seq_q;
 
-  // Three slots ahead, one for each operation that can be in the cache pipeline
-  assign room_o = !live_q[slot_of(
-      next_seq_q
-  )] && !live_q[slot_of(
-      next_seq_q+SeqWidth'(1)
-  )] && !live_q[slot_of(
-      next_seq_q+SeqWidth'(2)
-  )];
+  // One slot for each operation that can be in the cache pipeline, and one for the next
+  always_comb begin
+    room_o = 1'b1;
+    for (int i = 0; i < Ahead; i++) begin
+      if (live_q[slot_of(next_seq_q + SeqWidth'(i))]) room_o = 1'b0;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------
   // Emission in sequence order

@@ -6,14 +6,20 @@
 // probe answer, because an answer on chip pins the node at level 1 and only the chain of
 // that write gives the pin back. Reads from the host slave go straight to the pipeline. The
 // commit of a re-encrypted page needs the same credits as a write, and it is taken in a
-// drain too, because the page must complete there.
+// drain too, because the page must complete there. An operation waits while an older one
+// that changes its set is still in the pipeline, and a write or commit waits while its set
+// has a queued UPD hash job, because that job reads the row later.
 module ime_ctr_cache_issue
   import ime_pkg::*;
   import ime_ctr_cache_pkg::*;
 #(
     parameter int unsigned ListIdxWidth = 3,
     parameter int unsigned ReplayDepth = 4,
-    parameter int unsigned GateDepth = 4
+    parameter int unsigned GateDepth = 4,
+    parameter int unsigned Sets = 64,
+    parameter int unsigned SetIdxWidth = 6,
+    parameter int unsigned Busy = 4,
+    parameter int unsigned Jobs = 6
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -47,6 +53,16 @@ module ime_ctr_cache_issue
     input  logic                          commit_valid_i,
     input  logic                          sweep_want_i,
     input  logic                          sweep_turn_i,
+    // Sets that older operations and queued hash jobs still use
+    input  logic      [         Busy-1:0] busy_valid_i,
+    input  logic      [Busy-1:0][SetIdxWidth-1:0] busy_set_i,
+    input  logic      [         Jobs-1:0] job_valid_i,
+    input  logic      [Jobs-1:0][SetIdxWidth-1:0] job_set_i,
+    input  logic      [  SetIdxWidth-1:0] fill_set_i,
+    input  logic      [  SetIdxWidth-1:0] commit_set_i,
+    input  logic      [  SetIdxWidth-1:0] sweep_set_i,
+    input  logic                          fill_room_i,
+    input  logic                          bubble_i,
     // Admission
     output logic                          take_fill_o,
     output logic                          take_commit_o,
@@ -71,6 +87,30 @@ module ime_ctr_cache_issue
 
   function automatic logic [BlockIdxWidth-1:0] node_of(logic [LineIdxWidth-1:0] line);
     return BlockIdxWidth'(line >> (PageOffsetWidth + 3));
+  endfunction
+
+  function automatic logic [SetIdxWidth-1:0] set_of_line(logic [LineIdxWidth-1:0] line);
+    return (Sets > 1) ? SetIdxWidth'(line >> PageOffsetWidth) : '0;
+  endfunction
+
+  // Free of older operations that change the set
+  function automatic logic set_clear(logic [SetIdxWidth-1:0] set);
+    logic clear;
+    clear = 1'b1;
+    for (int i = 0; i < Busy; i++) begin
+      if (busy_valid_i[i] && busy_set_i[i] == set) clear = 1'b0;
+    end
+    return clear;
+  endfunction
+
+  // Also free of queued UPD jobs, for an operation that changes a row
+  function automatic logic row_clear(logic [SetIdxWidth-1:0] set);
+    logic clear;
+    clear = set_clear(set);
+    for (int i = 0; i < Jobs; i++) begin
+      if (job_valid_i[i] && job_set_i[i] == set) clear = 1'b0;
+    end
+    return clear;
   endfunction
 
   logic                                      input_read;
@@ -110,6 +150,11 @@ module ime_ctr_cache_issue
   logic                                      take_replay;
   logic                                      take_gate;
   logic                                      take_read;
+  logic                                      open_turn;
+  logic                                      fill_go;
+  logic                                      fill_waits;
+  logic                                      replay_clear;
+  logic                                      gate_clear;
 
   assign input_read = (req_i.op != LineWrite);
 
@@ -243,18 +288,29 @@ module ime_ctr_cache_issue
                      (closed || (gt_done && room_write_i && (gt_on_chip || room_miss_i)));
 
   // Fills first, then commits, replays, new writes, reads and sweeps, a sweep gets every
-  // other turn
-  assign take_fill_o = !init_i && fill_valid_i && room_meta_i;
-  assign take_commit_o = !init_i && !take_fill_o && commit_valid_i && !lock_i && room_req_i &&
-                         room_write_i && room_miss_i;
-  assign take_replay = !init_i && !take_fill_o && !take_commit_o && rq_valid && replay_ok;
-  assign take_gate = !init_i && !take_fill_o && !take_commit_o && !take_replay && gate_valid &&
-                     gate_ok;
-  assign take_read    = !init_i && !take_fill_o && !take_commit_o && !take_replay && !take_gate &&
+  // other turn. A fill that waits for the write-back register holds back every operation
+  // that may queue a write, so the queued writes drain. A bubble leaves the data store's read
+  // port to the side readers.
+  assign open_turn  = !init_i && !bubble_i;
+  assign fill_go    = fill_valid_i && room_meta_i && fill_room_i && set_clear(fill_set_i);
+  assign fill_waits = fill_valid_i && !fill_go;
+  assign replay_clear = rq_write ? row_clear(set_of_line(rq_head.req.req.line)) :
+                                   set_clear(set_of_line(rq_head.req.req.line));
+  assign gate_clear = row_clear(set_of_line(gate_head.line));
+
+  assign take_fill_o = open_turn && fill_go;
+  assign take_commit_o = open_turn && !take_fill_o && !fill_waits && commit_valid_i && !lock_i &&
+                         room_req_i && room_write_i && room_miss_i && row_clear(commit_set_i);
+  assign take_replay = open_turn && !take_fill_o && !take_commit_o && rq_valid && replay_ok &&
+                       replay_clear && !(fill_waits && rq_write);
+  assign take_gate = open_turn && !take_fill_o && !take_commit_o && !take_replay && gate_valid &&
+                     gate_ok && gate_clear && !fill_waits;
+  assign take_read    = open_turn && !take_fill_o && !take_commit_o && !take_replay && !take_gate &&
                         req_valid_i && input_read && room_req_i && room_mshr_i &&
-                        !(sweep_want_i && sweep_turn_i);
-  assign take_sweep_o = !init_i && sweep_want_i && room_meta_i && !take_fill_o && !take_commit_o &&
-                        !take_replay && !take_gate && !take_read;
+                        set_clear(set_of_line(req_i.line)) && !(sweep_want_i && sweep_turn_i);
+  assign take_sweep_o = open_turn && sweep_want_i && room_meta_i && !take_fill_o &&
+                        !take_commit_o && !take_replay && !take_gate && !take_read &&
+                        !fill_waits && set_clear(sweep_set_i);
 
   assign take_request_o = take_replay || take_gate || take_read;
   assign take_replay_o = take_replay;

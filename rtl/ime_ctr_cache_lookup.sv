@@ -1,23 +1,23 @@
-// Second stage of the counter cache: tag compare, MSHR match, victim choice and data read
+// Second stage of the counter cache: tag compare, MSHR match and victim choice
 
-// The tag set read in the first stage is compared with the block, bypassing the set that
-// the third stage writes. A request hits, joins the waiting list of its MSHR or allocates
-// one. In a drain every request that would wait, and every write without a credit, is
-// refused. A fill picks a way that is neither pinned, protected nor touched by the third stage,
-// an empty one first, otherwise by a rotating pointer.
+// The tag set read in the first stage is compared with the block. No set changes between
+// that read and the fourth stage, because the entry holds back operations on a set that an
+// older operation is still changing. A request hits, joins the waiting list of its MSHR or
+// allocates one. In a drain every request that would wait, and every write without a credit,
+// is refused. A fill picks a way that is neither pinned nor protected, an empty one first,
+// otherwise by a rotating pointer.
 module ime_ctr_cache_lookup
   import ime_pkg::*;
   import ime_ctr_cache_pkg::*;
 #(
     parameter ime_cfg_t Cfg = CfgLarge,
     parameter type op_t = logic,
-    parameter type set_state_t = logic,
+    parameter type way_state_t = logic,
     localparam int unsigned Sets = Cfg.ctr_lines / Cfg.ctr_ways,
     localparam int unsigned Ways = Cfg.ctr_ways,
     localparam int unsigned SetBits = $clog2(Sets),
     localparam int unsigned SetIdxWidth = (Sets > 1) ? SetBits : 1,
     localparam int unsigned WayIdxWidth = (Ways > 1) ? $clog2(Ways) : 1,
-    localparam int unsigned LineAddrWidth = $clog2(Cfg.ctr_lines),
     localparam int unsigned MshrIdxWidth = (Cfg.ctr_mshrs > 1) ? $clog2(Cfg.ctr_mshrs) : 1
 ) (
     input  logic                           clk_i,
@@ -30,19 +30,7 @@ module ime_ctr_cache_lookup
     /* verilator lint_off UNUSEDSIGNAL */
     input  op_t                            op_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  set_state_t                     tag_rdata_i,
-    // Set written in the previous cycle
-    input  logic                           last_tag_valid_i,
-    input  logic       [  SetIdxWidth-1:0] last_tag_set_i,
-    input  set_state_t                     last_tag_i,
-    // Fill committing in the third stage
-    input  logic                           fill_commit_i,
-    input  logic       [  SetIdxWidth-1:0] fill_set_i,
-    input  set_state_t                     fill_tags_i,
-    // Way the third stage writes now
-    input  logic                           touch_i,
-    input  logic       [  SetIdxWidth-1:0] touch_set_i,
-    input  logic       [  WayIdxWidth-1:0] touch_way_i,
+    input  way_state_t [         Ways-1:0] tags_i,
     // Ways that must stay
     input  logic       [         Ways-1:0] pin_ways_i,
     input  logic       [         Ways-1:0] protect_ways_i,
@@ -53,12 +41,9 @@ module ime_ctr_cache_lookup
     input  logic                           mshr_hit_i,
     input  logic       [ MshrIdxWidth-1:0] mshr_hit_idx_i,
     // Decision
-    output set_state_t                     tags_o,
     output action_e                        act_o,
-    output logic       [  WayIdxWidth-1:0] hit_way_o,
-    output logic       [  WayIdxWidth-1:0] victim_o,
-    output logic                           data_re_o,
-    output logic       [LineAddrWidth-1:0] data_raddr_o
+    output logic       [  WayIdxWidth-1:0] way_o,
+    output way_state_t                     way_state_o
 );
 
   localparam int unsigned Mshrs = Cfg.ctr_mshrs;
@@ -66,16 +51,17 @@ module ime_ctr_cache_lookup
   localparam logic [ListIdxWidth-1:0] OverflowList = ListIdxWidth'(Mshrs);
   localparam int unsigned LineTagWidth = BlockIdxWidth - SetBits;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [BlockIdxWidth-1:0] block_of(logic [LineIdxWidth-1:0] line);
+    return line[LineIdxWidth-1:PageOffsetWidth];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic logic [LineTagWidth-1:0] tag_of(logic [BlockIdxWidth-1:0] block);
     return LineTagWidth'(block >> SetBits);
   endfunction
 
-  function automatic logic [LineAddrWidth-1:0] line_addr(logic [SetIdxWidth-1:0] set,
-                                                         logic [WayIdxWidth-1:0] way);
-    return LineAddrWidth'(32'(set) * Ways + 32'(way));
-  endfunction
-
-  set_state_t tags;
+  way_state_t [Ways-1:0] tags;
   logic [Ways-1:0] hit_ways;
   logic hit;
   logic [WayIdxWidth-1:0] hit_way;
@@ -87,18 +73,13 @@ module ime_ctr_cache_lookup
   logic own_replay;
   action_e act;
 
-  // Valid bits and tags only change at a fill, whose new set is known without the data
-  always_comb begin
-    tags = tag_rdata_i;
-    if (last_tag_valid_i && last_tag_set_i == op_i.set) tags = last_tag_i;
-    if (fill_commit_i && fill_set_i == op_i.set) tags = fill_tags_i;
-  end
+  assign tags = tags_i;
 
   always_comb begin
     hit     = 1'b0;
     hit_way = '0;
     for (int w = Ways - 1; w >= 0; w--) begin
-      hit_ways[w] = tags[w].valid && (tags[w].tag == tag_of(op_i.block));
+      hit_ways[w] = tags[w].valid && (tags[w].tag == tag_of(block_of(op_i.req.line)));
       if (hit_ways[w]) begin
         hit     = 1'b1;
         hit_way = WayIdxWidth'(w);
@@ -106,17 +87,13 @@ module ime_ctr_cache_lookup
     end
   end
 
-  // Pinned, protected, held for a commit and the way the third stage touches now are not
-  // evicted
+  // Pinned, protected and held for a commit are not evicted
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
       hold_ways[w] = hold_valid_i && tags[w].valid && (tags[w].tag == tag_of(hold_block_i)) &&
           ((Sets == 1) || (op_i.set == SetIdxWidth'(hold_block_i)));
     end
     blocked = pin_ways_i | protect_ways_i | hold_ways;
-    if (touch_i && touch_set_i == op_i.set) begin
-      blocked[touch_way_i] = 1'b1;
-    end
     victim_ok = 1'b0;
     victim    = '0;
     for (int w = Ways - 1; w >= 0; w--) begin
@@ -162,26 +139,6 @@ module ime_ctr_cache_lookup
     end
   end
 
-  always_comb begin
-    data_re_o    = 1'b0;
-    data_raddr_o = '0;
-    unique case (act)
-      ActHit: begin
-        data_re_o    = 1'b1;
-        data_raddr_o = line_addr(op_i.set, hit_way);
-      end
-      ActFill: begin
-        data_re_o    = 1'b1;
-        data_raddr_o = line_addr(op_i.set, victim);
-      end
-      ActSweep: begin
-        data_re_o    = 1'b1;
-        data_raddr_o = line_addr(op_i.set, op_i.way);
-      end
-      default: ;
-    endcase
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       victim_ptr_q <= '0;
@@ -190,10 +147,9 @@ module ime_ctr_cache_lookup
     end
   end
 
-  assign tags_o    = tags;
-  assign act_o     = act;
-  assign hit_way_o = hit_way;
-  assign victim_o  = victim;
+  assign act_o       = act;
+  assign way_o       = (act == ActFill) ? victim : (act == ActSweep) ? op_i.way : hit_way;
+  assign way_state_o = tags[way_o];
 
 `ifndef SYNTHESIS
   one_way_hits :

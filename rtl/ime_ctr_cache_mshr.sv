@@ -1,8 +1,8 @@
 // Miss status registers of the counter cache
 
 // An MSHR holds one missing counter block from its allocation until it has been filled into
-// the cache and its waiting requests have moved on. It takes the fetched block, offers it for
-// hashing, marks it released when its VERI chain passes (early or in order), and then asks
+// the cache and its waiting requests have moved on. Its fetched block lands in the fetch store
+// row of the same index. It offers the block for hashing, marks it released when its VERI chain passes (early or in order), and then asks
 // the cache pipeline for a fill. A filled line stays protected from eviction until the MSHR
 // is freed, so the waiting requests are sure to hit.
 module ime_ctr_cache_mshr
@@ -25,8 +25,7 @@ module ime_ctr_cache_mshr
     output logic     [ MshrIdxWidth-1:0] lookup_idx_o,
     input  logic                         alloc_i,
     output logic     [ MshrIdxWidth-1:0] alloc_idx_o,
-    output logic                         free_any_o,
-    output logic                         free_two_o,
+    output logic     [$clog2(Mshrs+1)-1:0] free_count_o,
     // VERI chain start in the third stage
     input  logic                         start_i,
     input  logic     [ MshrIdxWidth-1:0] start_idx_i,
@@ -34,13 +33,11 @@ module ime_ctr_cache_mshr
     // Fetched block
     input  logic                         fetch_valid_i,
     input  logic     [ MshrIdxWidth-1:0] fetch_idx_i,
-    input  logic     [    LineWidth-1:0] fetch_data_i,
     output logic     [BlockIdxWidth-1:0] fetch_block_o,
     // Hash of the fetched block
     output logic                         hash_valid_o,
     output logic     [ MshrIdxWidth-1:0] hash_idx_o,
     output logic     [BlockIdxWidth-1:0] hash_block_o,
-    output logic     [    LineWidth-1:0] hash_data_o,
     input  logic                         hash_take_i,
     input  logic                         hash_done_i,
     input  logic     [ MshrIdxWidth-1:0] hash_done_idx_i,
@@ -54,8 +51,6 @@ module ime_ctr_cache_mshr
     output logic     [ MshrIdxWidth-1:0] fill_idx_o,
     output logic     [BlockIdxWidth-1:0] fill_block_o,
     input  logic                         fill_take_i,
-    input  logic     [ MshrIdxWidth-1:0] data_idx_i,
-    output logic     [    LineWidth-1:0] data_o,
     input  logic                         fill_done_i,
     input  logic                         fill_retry_i,
     input  logic     [ MshrIdxWidth-1:0] fill_result_idx_i,
@@ -83,7 +78,6 @@ module ime_ctr_cache_mshr
   logic [          Mshrs-1:0][     SeqWidth-1:0] seq_q;
   logic [          Mshrs-1:0][  SetIdxWidth-1:0] set_q;
   logic [          Mshrs-1:0][  WayIdxWidth-1:0] way_q;
-  logic [          Mshrs-1:0][    LineWidth-1:0] data_q;
   logic [          Mshrs-1:0]                    hash_want;
   logic [          Mshrs-1:0]                    fill_want;
   logic [          Mshrs-1:0]                    free_now;
@@ -111,8 +105,7 @@ module ime_ctr_cache_mshr
     end
   end
 
-  assign free_any_o = (free_count != '0);
-  assign free_two_o = (32'(free_count) >= 2);
+  assign free_count_o = free_count;
 
   // Hash once fetched, fill once released, never under lock
   always_comb begin
@@ -131,12 +124,10 @@ module ime_ctr_cache_mshr
   assign fetch_block_o     = block_q[fetch_idx_i];
   assign hash_valid_o      = (hash_want != '0);
   assign hash_block_o      = block_q[hash_idx_o];
-  assign hash_data_o       = data_q[hash_idx_o];
   assign hash_done_seq_o   = seq_q[hash_done_idx_i];
   assign hash_done_block_o = block_q[hash_done_idx_i];
   assign fill_valid_o      = (fill_want != '0);
   assign fill_block_o      = block_q[fill_idx_o];
-  assign data_o            = data_q[data_idx_i];
   assign valid_o           = valid_q;
   assign filled_o          = filled_q;
   assign idle_o            = (valid_q == '0);
@@ -207,16 +198,9 @@ module ime_ctr_cache_mshr
     end
   end
 
-  // Block data, not reset
-  always_ff @(posedge clk_i) begin
-    if (fetch_valid_i) begin
-      data_q[fetch_idx_i] <= fetch_data_i;
-    end
-  end
-
 `ifndef SYNTHESIS
   alloc_when_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> free_any_o && !lookup_hit_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> free_count != '0 && !lookup_hit_o)
   else $error("MSHR allocated while full or for a block that has one");
 
   fetch_for_waiting :

@@ -27,9 +27,9 @@ module ime_ctr_cache_replay #(
     input  logic                    replay_room_i,
     output logic                    pop_o,
     output logic [ListIdxWidth-1:0] pop_list_o,
-    // A request of the second stage about to join an MSHR
-    input  logic                    join_i,
-    input  logic [MshrIdxWidth-1:0] join_idx_i,
+    // Requests of the second and third stages about to join an MSHR
+    input  logic [             1:0] join_i,
+    input  logic [1:0][MshrIdxWidth-1:0] join_idx_i,
     // Appends of the third stage
     input  logic                    append_i,
     input  logic [ListIdxWidth-1:0] append_list_i,
@@ -39,7 +39,7 @@ module ime_ctr_cache_replay #(
 );
 
   // Replays of one list on their way through the queue and the pipeline
-  typedef logic [$clog2(ReplayDepth+4)-1:0] replay_count_t;
+  typedef logic [$clog2(ReplayDepth+8)-1:0] replay_count_t;
 
   logic [Lists-1:0] replayable;
   logic [Lists-1:0] unused_pop_gnt;
@@ -53,7 +53,8 @@ module ime_ctr_cache_replay #(
   always_comb begin
     for (int m = 0; m < Mshrs; m++) begin
       mshr_free_ok_o[m] = list_empty_i[m] && (replays_out_q[m] == '0) &&
-                          !(join_i && join_idx_i == MshrIdxWidth'(m)) &&
+                          !(join_i[0] && join_idx_i[0] == MshrIdxWidth'(m)) &&
+                          !(join_i[1] && join_idx_i[1] == MshrIdxWidth'(m)) &&
                           !(append_i && append_list_i == ListIdxWidth'(m));
     end
   end

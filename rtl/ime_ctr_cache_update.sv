@@ -1,12 +1,12 @@
-// Third stage of the counter cache: answer, increment, persist, fill and sweep
+// Fourth stage of the counter cache: answer, increment, persist, fill and sweep
 
-// A read hit is answered with its counter, a write hit raises its minor, writes the line
-// back and starts an UPD chain, and every Nth increment of a line persists the block. A
-// write that finds its page overflowing waits, or is refused in a drain. A
-// fill writes the released block into the chosen way after writing back a dirty victim. The
-// commit of a re-encrypted page writes major+1 with every minor at zero, persists it and
-// starts its chain like an increment. The set and line written here are also held for one
-// cycle, because the RAMs return the old contents to a read in the next cycle.
+// A read hit is answered with its counter, a write hit raises its minor and starts an UPD
+// chain, and every Nth increment of a line persists the block. A write that finds its page
+// overflowing waits, or is refused in a drain. A fill copies the released block from the
+// fetch store into the chosen way and hands a dirty victim, read in the same cycle, to the
+// write-back register. The commit of a re-encrypted page writes major+1 with every minor at
+// zero, persists it and starts its chain like an increment. Store writes leave this stage as
+// decisions and are registered at the store pins.
 module ime_ctr_cache_update
   import ime_pkg::*;
   import ime_ctr_cache_pkg::*;
@@ -14,7 +14,7 @@ module ime_ctr_cache_update
     parameter ime_cfg_t Cfg = CfgLarge,
     parameter type op_t = logic,
     parameter type way_state_t = logic,
-    parameter type set_state_t = logic,
+    parameter type desc_t = logic,
     parameter int unsigned PersistCountWidth = 3,
     localparam int unsigned Sets = Cfg.ctr_lines / Cfg.ctr_ways,
     localparam int unsigned Ways = Cfg.ctr_ways,
@@ -29,39 +29,34 @@ module ime_ctr_cache_update
     // Tag-set initialization after reset
     output logic                           init_o,
     input  logic                           drain_i,
-    // Operation in the third stage
+    // Operation in the fourth stage
     input  logic                           valid_i,
     // The whole operation comes in, each stage uses its own fields
     /* verilator lint_off UNUSEDSIGNAL */
     input  op_t                            op_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  action_e                        act_i,
-    input  set_state_t                     tags_i,
+    input  way_state_t                     way_state_i,
     input  logic       [    LineWidth-1:0] data_rdata_i,
+    input  logic       [    LineWidth-1:0] fetch_rdata_i,
     input  logic       [              3:0] n_i,
-    input  logic       [    LineWidth-1:0] fill_data_i,
-    // RAM writes, and the last one for the bypass
-    output logic                           tag_we_o,
+    // Store writes, registered at the store pins
+    output logic       [         Ways-1:0] tag_we_o,
     output logic       [  SetIdxWidth-1:0] tag_waddr_o,
-    output set_state_t                     tag_wdata_o,
+    output way_state_t                     tag_wdata_o,
     output logic                           data_we_o,
     output logic       [LineAddrWidth-1:0] data_waddr_o,
     output logic       [    LineWidth-1:0] data_wdata_o,
-    output logic                           last_tag_valid_o,
-    output logic       [  SetIdxWidth-1:0] last_tag_set_o,
-    output set_state_t                     last_tag_o,
-    // Forwarding to the second stage
-    output logic                           fill_commit_o,
-    output set_state_t                     fill_tags_o,
-    output logic                           touch_o,
-    // Counter answers and metadata requests
+    // Counter answers, metadata requests and victim write-backs
     output logic                           out_push_o,
     output line_ctr_t                      out_o,
-    output logic                           meta_push_o,
-    output meta_req_t                      meta_o,
+    output logic                           desc_push_o,
+    output desc_t                          desc_o,
+    output logic                           victim_o,
+    output logic       [BlockIdxWidth-1:0] victim_block_o,
     // Increments and chains
     output logic                           increment_o,
-    output logic       [    LineWidth-1:0] new_block_o,
+    output logic       [LineAddrWidth-1:0] row_o,
     output logic                           chain_start_o,
     output chain_op_e                      chain_start_op_o,
     // Waiting lists
@@ -88,6 +83,12 @@ module ime_ctr_cache_update
   localparam logic [ListIdxWidth-1:0] OverflowList = ListIdxWidth'(Cfg.ctr_mshrs);
   localparam logic [MaxMinorWidth-1:0] MinorMax = MaxMinorWidth'((1 << Cfg.minor_width) - 1);
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [BlockIdxWidth-1:0] block_of(logic [LineIdxWidth-1:0] line);
+    return line[LineIdxWidth-1:PageOffsetWidth];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic logic [LineTagWidth-1:0] tag_of(logic [BlockIdxWidth-1:0] block);
     return LineTagWidth'(block >> SetBits);
   endfunction
@@ -107,11 +108,7 @@ module ime_ctr_cache_update
 
   logic init_q;
   logic [SetIdxWidth-1:0] init_set_q;
-  logic last_data_valid_q;
-  logic [LineAddrWidth-1:0] last_data_addr_q;
-  logic [LineWidth-1:0] last_data_q;
-  set_state_t tags;
-  logic [LineWidth-1:0] data;
+  logic [BlockIdxWidth-1:0] op_block;
   ctr_block_t block;
   ctr_block_t new_block;
   logic [MaxMinorWidth-1:0] minor;
@@ -123,10 +120,8 @@ module ime_ctr_cache_update
   logic increment;
   logic persist;
   logic [PersistCountWidth:0] count_next;
-  way_state_t way_state;
-  set_state_t tags_new;
-  set_state_t fill_tags;
   logic fill_commit;
+  logic sweep_dirty;
   logic ovf_pending;
   logic [BlockIdxWidth-1:0] ovf_block;
 
@@ -143,29 +138,21 @@ module ime_ctr_cache_update
 
   assign init_o = init_q;
 
-  // Newest set and line, the write of the previous cycle is not yet in the RAMs
-  always_comb begin
-    tags = tags_i;
-    if (last_tag_valid_o && last_tag_set_o == op_i.set) tags = last_tag_o;
-    data = data_rdata_i;
-    if (last_data_valid_q && last_data_addr_q == line_addr(op_i.set, op_i.way)) begin
-      data = last_data_q;
-    end
-  end
-
-  assign block = ctr_block_t'(data);
+  assign op_block = block_of(op_i.req.line);
+  assign block = ctr_block_t'(data_rdata_i);
   assign minor = block.minor[op_i.req.line[PageOffsetWidth-1:0]];
   assign is_write = valid_i && (act_i == ActHit) && (op_i.kind == OpRequest) &&
                     (op_i.req.op == LineWrite);
   assign commit = valid_i && (act_i == ActHit) && (op_i.kind == OpCommit);
   assign overflow = is_write && (minor == MinorMax);
-  assign park = is_write && (overflow || (ovf_pending && op_i.block == ovf_block));
+  assign park = is_write && (overflow || (ovf_pending && op_block == ovf_block));
   assign park_refused = park && drain_i;
   assign increment = (is_write && !park) || commit;
-  assign way_state = tags[op_i.way];
-  assign count_next = {1'b0, way_state.count} + 1'b1;
+  assign count_next = {1'b0, way_state_i.count} + 1'b1;
   assign persist = (increment && (count_next >= n_i)) || commit;
   assign fill_commit = valid_i && (act_i == ActFill);
+  assign sweep_dirty = valid_i && (act_i == ActSweep) && way_state_i.valid &&
+                       (way_state_i.count != '0);
 
   always_comb begin
     new_block = block;
@@ -176,74 +163,34 @@ module ime_ctr_cache_update
     end
   end
 
-  // The set after a fill, kept apart from the data so the second stage does not wait for it
+  // Tag and data writes. The tag store has no write mask, so a way is written whole.
   always_comb begin
-    fill_tags                 = tags;
-    fill_tags[op_i.way].valid = 1'b1;
-    fill_tags[op_i.way].tag   = tag_of(op_i.block);
-    fill_tags[op_i.way].count = '0;
-  end
-
-  always_comb begin
-    tags_new = tags;
-    if (increment) begin
-      tags_new[op_i.way].count = persist ? '0 : count_next[PersistCountWidth-1:0];
-    end
-    if (fill_commit) begin
-      tags_new = fill_tags;
-    end
-    if (valid_i && act_i == ActSweep) begin
-      tags_new[op_i.way].count = '0;
-    end
-  end
-
-  // Tag and data writes
-  always_comb begin
-    tag_we_o     = 1'b0;
-    tag_waddr_o  = op_i.set;
-    tag_wdata_o  = tags_new;
-    data_we_o    = 1'b0;
-    data_waddr_o = line_addr(op_i.set, op_i.way);
-    data_wdata_o = new_block;
+    tag_we_o    = '0;
+    tag_waddr_o = op_i.set;
+    tag_wdata_o = way_state_i;
     if (init_q) begin
-      tag_we_o    = 1'b1;
+      tag_we_o    = '1;
       tag_waddr_o = init_set_q;
       tag_wdata_o = '0;
-    end else if (increment || fill_commit ||
-                 (valid_i && act_i == ActSweep && way_state.count != '0)) begin
-      tag_we_o = 1'b1;
+    end else if (increment || fill_commit || sweep_dirty) begin
+      tag_we_o[op_i.way] = 1'b1;
     end
     if (increment) begin
-      data_we_o = 1'b1;
+      tag_wdata_o.count = persist ? '0 : count_next[PersistCountWidth-1:0];
     end else if (fill_commit) begin
-      data_we_o    = 1'b1;
-      data_wdata_o = fill_data_i;
+      tag_wdata_o.valid = 1'b1;
+      tag_wdata_o.tag   = tag_of(op_block);
+      tag_wdata_o.count = '0;
+    end else if (sweep_dirty) begin
+      tag_wdata_o.count = '0;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_tag_valid_o  <= 1'b0;
-      last_tag_set_o    <= '0;
-      last_tag_o        <= '0;
-      last_data_valid_q <= 1'b0;
-      last_data_addr_q  <= '0;
-      last_data_q       <= '0;
-    end else begin
-      last_tag_valid_o  <= tag_we_o;
-      last_tag_set_o    <= tag_waddr_o;
-      last_tag_o        <= tag_wdata_o;
-      last_data_valid_q <= data_we_o;
-      last_data_addr_q  <= data_waddr_o;
-      last_data_q       <= data_wdata_o;
-    end
-  end
-
-  assign fill_commit_o = fill_commit;
-  assign fill_tags_o   = fill_tags;
-  assign touch_o       = fill_commit || is_write || commit;
-  assign increment_o   = increment;
-  assign new_block_o   = new_block;
+  assign data_we_o    = increment || fill_commit;
+  assign data_waddr_o = line_addr(op_i.set, op_i.way);
+  assign data_wdata_o = fill_commit ? fetch_rdata_i : new_block;
+  assign row_o        = data_waddr_o;
+  assign increment_o  = increment;
 
   // Counter answers
   always_comb begin
@@ -264,29 +211,29 @@ module ime_ctr_cache_update
     end
   end
 
-  // Fetches, persists, write-backs and sweep writes
+  // Fetches, persists and sweep write-backs. A write names its row and takes the data from it
+  // when it leaves, because an increment in between only makes the persisted block newer.
   always_comb begin
-    meta_push_o  = 1'b0;
-    meta_o.write = 1'b1;
-    meta_o.tag   = '0;
-    meta_o.level = '0;
-    meta_o.index = op_i.block;
-    meta_o.data  = new_block;
+    desc_push_o  = 1'b0;
+    desc_o.write = 1'b1;
+    desc_o.tag   = '0;
+    desc_o.index = op_block;
+    desc_o.row   = line_addr(op_i.set, op_i.way);
     if (valid_i && act_i == ActAllocate) begin
-      meta_push_o  = 1'b1;
-      meta_o.write = 1'b0;
-      meta_o.tag   = MemTagWidth'(op_i.mshr);
+      desc_push_o  = 1'b1;
+      desc_o.write = 1'b0;
+      desc_o.tag   = MemTagWidth'(op_i.mshr);
     end else if (persist) begin
-      meta_push_o = 1'b1;
-    end else if ((fill_commit || (valid_i && act_i == ActSweep)) &&
-                 way_state.valid && way_state.count != '0) begin
-      meta_push_o  = 1'b1;
-      meta_o.index = block_at(way_state.tag, op_i.set);
-      meta_o.data  = data;
+      desc_push_o = 1'b1;
+    end else if (sweep_dirty) begin
+      desc_push_o  = 1'b1;
+      desc_o.index = block_at(way_state_i.tag, op_i.set);
     end
-    // The tag only tells write answers apart in traces, the answer names the block in its data
-    if (meta_o.write) meta_o.tag = MemTagWidth'(meta_o.index);
   end
+
+  // A dirty victim leaves with the data read for it in this cycle
+  assign victim_o       = fill_commit && way_state_i.valid && (way_state_i.count != '0);
+  assign victim_block_o = block_at(way_state_i.tag, op_i.set);
 
   // Chains start in this stage only, so sequence numbers follow pipeline order
   assign chain_start_o    = (valid_i && act_i == ActAllocate) || increment;
@@ -308,7 +255,7 @@ module ime_ctr_cache_update
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .start_i         (overflow && !drain_i),
-      .start_block_i   (op_i.block),
+      .start_block_i   (op_block),
       .start_ctr_i     (block),
       .pending_o       (ovf_pending),
       .pending_block_o (ovf_block),
@@ -342,7 +289,7 @@ module ime_ctr_cache_update
 
   no_writes_in_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_q |-> !valid_i && !data_we_o)
-  else $error("operation in the third stage before the tag sets were cleared");
+  else $error("operation in the fourth stage before the tag sets were cleared");
 
   // Increments use credits that were reserved for them
   increment_has_credit :
@@ -351,8 +298,14 @@ module ime_ctr_cache_update
 
   commit_of_pending_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   commit |-> ovf_pending && op_i.block == ovf_block)
+                   commit |-> ovf_pending && op_block == ovf_block)
   else $error("commit of a page that is not pending");
+
+  hit_way_holds_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   valid_i && act_i == ActHit |-> way_state_i.valid &&
+                                                  way_state_i.tag == tag_of(op_block))
+  else $error("fourth stage works on a way that does not hold its block");
 `endif
 
 endmodule

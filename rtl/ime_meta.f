@@ -8,10 +8,13 @@ rtl/ime_ctr_cache_chain.sv
 rtl/ime_ctr_cache_mshr.sv
 rtl/ime_ctr_cache_issue.sv
 rtl/ime_ctr_cache_hash.sv
+rtl/ime_ctr_cache_meta.sv
+rtl/ime_ctr_cache_store.sv
 rtl/ime_ctr_cache_sweep.sv
 rtl/ime_ctr_cache_replay.sv
 rtl/ime_ctr_cache_overflow.sv
 rtl/ime_ctr_cache_lookup.sv
 rtl/ime_ctr_cache_update.sv
+rtl/ime_ctr_cache_pipe.sv
 rtl/ime_ctr_cache.sv
 rtl/ime_root.sv

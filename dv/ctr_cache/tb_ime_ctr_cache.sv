@@ -1135,6 +1135,38 @@ module tb_ime_ctr_cache;
     finish_test("back_to_back_increments_one_block", e0, m0);
   endtask
 
+  // Persists and write-backs read their block from the data store as they leave, here with
+  // the memory stalling and hashes slow, while fills evict dirty blocks of the same set and
+  // writes to one block wait for the UPD jobs queued before them
+  task automatic test_store_readers();
+    int unsigned e0;
+    int unsigned m0;
+    block_t      blocks[$];
+    block_t      b;
+    e0 = errors;
+    m0 = u_mem.errors;
+    ctl.stop_loss = 4'd1;
+    repeat (4) @(negedge clk);
+    pick_blocks(blocks, Ways + 2, block_t'(32'h16_0003), 1'b1);
+    foreach (blocks[i]) preload(blocks[i], 1'b0);
+    u_mem.ready_pct = 15;
+    aes_ready_pct   = 30;
+    ctr_ready_pct   = 100;
+    traffic(blocks, 600, 70);
+    wait_quiet(100000);
+    check_memory(blocks, 1, 1'b1);
+    b = blocks[0];
+    aes_ready_pct   = 10;
+    probe_same_cycle  = 1'b1;
+    probe_ready_pct   = 100;
+    probe_on_chip_pct = 100;
+    for (int i = 0; i < 24; i++) issue(LineWrite, line_of(b, i % 5));
+    wait_quiet(100000);
+    check_memory(blocks, 1, 1'b1);
+    set_defaults();
+    finish_test("store_reads_under_backpressure_with_fills_in_one_set", e0, m0);
+  endtask
+
   // Writes wait for the OPEN record and say so, reads do not
   task automatic test_writes_open();
     int unsigned e0;
@@ -1538,6 +1570,7 @@ module tb_ime_ctr_cache;
     test_pinning();
     test_credits();
     test_back_to_back();
+    test_store_readers();
     test_writes_open();
     test_sweep();
     test_overflow();
