@@ -287,10 +287,11 @@ module ime_ctr_cache_issue
   assign gate_ok   = room_req_i && room_mshr_i &&
                      (closed || (gt_done && room_write_i && (gt_on_chip || room_miss_i)));
 
-  // Fills first, then commits, replays, new writes, reads and sweeps, a sweep gets every
-  // other turn. A fill that waits for the write-back register holds back every operation
-  // that may queue a write, so the queued writes drain. A bubble leaves the data store's read
-  // port to the side readers.
+  // Replays first, then fills, commits, new writes, reads and sweeps, a sweep gets every
+  // other turn. A fill that finds no way retries, and its set stays busy meanwhile, so the
+  // replays that free the protected ways go ahead of it. A fill that waits for the
+  // write-back register holds back every operation that may queue a write, so the queued
+  // writes drain. A bubble leaves the data store's read port to the side readers.
   assign open_turn  = !init_i && !bubble_i;
   assign fill_go    = fill_valid_i && room_meta_i && fill_room_i && set_clear(fill_set_i);
   assign fill_waits = fill_valid_i && !fill_go;
@@ -298,11 +299,12 @@ module ime_ctr_cache_issue
                                    set_clear(set_of_line(rq_head.req.req.line));
   assign gate_clear = row_clear(set_of_line(gate_head.line));
 
-  assign take_fill_o = open_turn && fill_go;
-  assign take_commit_o = open_turn && !take_fill_o && !fill_waits && commit_valid_i && !lock_i &&
-                         room_req_i && room_write_i && room_miss_i && row_clear(commit_set_i);
-  assign take_replay = open_turn && !take_fill_o && !take_commit_o && rq_valid && replay_ok &&
-                       replay_clear && !(fill_waits && rq_write);
+  assign take_replay = open_turn && rq_valid && replay_ok && replay_clear &&
+                       !(fill_waits && rq_write);
+  assign take_fill_o = open_turn && !take_replay && fill_go;
+  assign take_commit_o = open_turn && !take_replay && !take_fill_o && !fill_waits &&
+                         commit_valid_i && !lock_i && room_req_i && room_write_i && room_miss_i &&
+                         row_clear(commit_set_i);
   assign take_gate = open_turn && !take_fill_o && !take_commit_o && !take_replay && gate_valid &&
                      gate_ok && gate_clear && !fill_waits;
   assign take_read    = open_turn && !take_fill_o && !take_commit_o && !take_replay && !take_gate &&
