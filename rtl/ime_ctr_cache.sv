@@ -589,25 +589,26 @@ module ime_ctr_cache
       .Mshrs      (Mshrs),
       .ReplayDepth(ReplayDepth)
   ) u_replay (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .lock_i            (lock_i),
-      .drain_i           (drain_i),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .lock_i(lock_i),
+      .drain_i(drain_i),
       .overflow_pending_i(hold_valid),
-      .list_empty_i      (list_empty),
-      .mshr_valid_i      (mshr_valid),
-      .mshr_filled_i     (mshr_filled),
-      .mshr_free_ok_o    (mshr_free_ok),
-      .replay_room_i     (replay_room),
-      .pop_o             (wait_pop),
-      .pop_list_o        (wait_pop_list),
-      .join_i            ({stage_valid[2] && s3_act == ActAppend,
-                           stage_valid[1] && s2_q.kind == OpRequest && mshr_hit}),
-      .join_idx_i        ({s3_q.mshr, mshr_hit_idx}),
-      .append_i          (wait_append),
-      .append_list_i     (wait_append_list),
-      .done_i            (stage_valid[3] && s4_q.kind == OpRequest && s4_q.replay),
-      .done_list_i       (s4_q.list)
+      .list_empty_i(list_empty),
+      .mshr_valid_i(mshr_valid),
+      .mshr_filled_i(mshr_filled),
+      .mshr_free_ok_o(mshr_free_ok),
+      .replay_room_i(replay_room),
+      .pop_o(wait_pop),
+      .pop_list_o(wait_pop_list),
+      .join_i({
+        stage_valid[2] && s3_act == ActAppend, stage_valid[1] && s2_q.kind == OpRequest && mshr_hit
+      }),
+      .join_idx_i({s3_q.mshr, mshr_hit_idx}),
+      .append_i(wait_append),
+      .append_list_i(wait_append_list),
+      .done_i(stage_valid[3] && s4_q.kind == OpRequest && s4_q.replay),
+      .done_list_i(s4_q.list)
   );
 
   // ---------------------------------------------------------------------------------------

@@ -113,14 +113,14 @@ module ime_ctr_cache_chain
   logic      [EndCountWidth-1:0]                    miss_returns;
 
   assign start_slot = slot_of(next_seq_q);
-  assign emit_slot = slot_of(emit_seq_q);
+  assign emit_slot  = slot_of(emit_seq_q);
   assign next_seq_o = next_seq_q;
 
   // One slot for each operation that can be in the cache pipeline, and one for the next
   always_comb begin
     room_o = 1'b1;
     for (int i = 0; i < Ahead; i++) begin
-      if (live_q[slot_of(next_seq_q + SeqWidth'(i))]) room_o = 1'b0;
+      if (live_q[slot_of(next_seq_q+SeqWidth'(i))]) room_o = 1'b0;
     end
   end
 

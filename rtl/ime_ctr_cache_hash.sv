@@ -15,49 +15,49 @@ module ime_ctr_cache_hash
     parameter int unsigned JobDepth = 6,
     parameter int unsigned LineAddrWidth = 11
 ) (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
     // UPD jobs from the fourth pipeline stage
-    input  logic                                             upd_push_i,
-    input  logic       [                 SlotIdxWidth-1:0]   upd_slot_i,
-    input  logic       [                BlockIdxWidth-1:0]   upd_block_i,
-    input  logic       [                LineAddrWidth-1:0]   upd_row_i,
-    output logic       [           $clog2(JobDepth+1)-1:0]   upd_count_o,
-    output logic       [                     JobDepth-1:0]   job_valid_o,
-    output logic       [JobDepth-1:0][LineAddrWidth-1:0]     job_row_o,
+    input  logic                                                   upd_push_i,
+    input  logic       [      SlotIdxWidth-1:0]                    upd_slot_i,
+    input  logic       [     BlockIdxWidth-1:0]                    upd_block_i,
+    input  logic       [     LineAddrWidth-1:0]                    upd_row_i,
+    output logic       [$clog2(JobDepth+1)-1:0]                    upd_count_o,
+    output logic       [          JobDepth-1:0]                    job_valid_o,
+    output logic       [          JobDepth-1:0][LineAddrWidth-1:0] job_row_o,
     // VERI jobs from the MSHRs
-    input  logic                                             veri_valid_i,
-    input  logic       [                 MshrIdxWidth-1:0]   veri_idx_i,
-    input  logic       [                BlockIdxWidth-1:0]   veri_block_i,
-    output logic                                             veri_take_o,
+    input  logic                                                   veri_valid_i,
+    input  logic       [      MshrIdxWidth-1:0]                    veri_idx_i,
+    input  logic       [     BlockIdxWidth-1:0]                    veri_block_i,
+    output logic                                                   veri_take_o,
     // Store reads
-    output logic                                             data_want_o,
-    output logic       [                LineAddrWidth-1:0]   data_row_o,
-    input  logic                                             data_grant_i,
-    input  logic       [                    LineWidth-1:0]   data_rdata_i,
-    output logic                                             fetch_want_o,
-    output logic       [                 MshrIdxWidth-1:0]   fetch_idx_o,
-    input  logic                                             fetch_grant_i,
-    input  logic       [                    LineWidth-1:0]   fetch_rdata_i,
+    output logic                                                   data_want_o,
+    output logic       [     LineAddrWidth-1:0]                    data_row_o,
+    input  logic                                                   data_grant_i,
+    input  logic       [         LineWidth-1:0]                    data_rdata_i,
+    output logic                                                   fetch_want_o,
+    output logic       [      MshrIdxWidth-1:0]                    fetch_idx_o,
+    input  logic                                                   fetch_grant_i,
+    input  logic       [         LineWidth-1:0]                    fetch_rdata_i,
     // Hash port
-    output logic                                             hash_valid_o,
-    output aes_req_t                                         hash_req_o,
-    input  logic                                             hash_ready_i,
-    input  logic                                             hash_rsp_valid_i,
-    input  aes_rsp_t                                         hash_rsp_i,
+    output logic                                                   hash_valid_o,
+    output aes_req_t                                               hash_req_o,
+    input  logic                                                   hash_ready_i,
+    input  logic                                                   hash_rsp_valid_i,
+    input  aes_rsp_t                                               hash_rsp_i,
     // Results
-    output logic                                             upd_done_o,
-    output logic       [                 SlotIdxWidth-1:0]   upd_done_slot_o,
-    output logic       [                   EntryWidth-1:0]   upd_done_entry_o,
-    output logic                                             veri_done_o,
-    output logic       [                 MshrIdxWidth-1:0]   veri_done_idx_o,
-    input  logic       [                     SeqWidth-1:0]   veri_done_seq_i,
-    input  logic       [                BlockIdxWidth-1:0]   veri_done_block_i,
+    output logic                                                   upd_done_o,
+    output logic       [      SlotIdxWidth-1:0]                    upd_done_slot_o,
+    output logic       [        EntryWidth-1:0]                    upd_done_entry_o,
+    output logic                                                   veri_done_o,
+    output logic       [      MshrIdxWidth-1:0]                    veri_done_idx_o,
+    input  logic       [          SeqWidth-1:0]                    veri_done_seq_i,
+    input  logic       [     BlockIdxWidth-1:0]                    veri_done_block_i,
     // Check records
-    output logic                                             check_valid_o,
-    output check_rec_t                                       check_o,
-    input  logic                                             check_ready_i,
-    output logic                                             idle_o
+    output logic                                                   check_valid_o,
+    output check_rec_t                                             check_o,
+    input  logic                                                   check_ready_i,
+    output logic                                                   idle_o
 );
 
   localparam logic TagVeri = 1'b1;
@@ -67,30 +67,30 @@ module ime_ctr_cache_hash
   localparam logic [JobIdxWidth-1:0] LastJob = JobIdxWidth'(JobDepth - 1);
 
   // UPD job queue, its rows visible to the entry
-  logic       [     JobDepth-1:0]                    job_valid_q;
-  logic       [     JobDepth-1:0][ SlotIdxWidth-1:0] job_slot_q;
-  logic       [     JobDepth-1:0][BlockIdxWidth-1:0] job_block_q;
-  logic       [     JobDepth-1:0][LineAddrWidth-1:0] job_row_q;
-  logic       [  JobIdxWidth-1:0]                    job_head_q;
-  logic       [  JobIdxWidth-1:0]                    job_tail_q;
-  logic       [   CountWidth-1:0]                    job_count_q;
-  logic                                              job_pop;
+  logic       [       JobDepth-1:0]                    job_valid_q;
+  logic       [       JobDepth-1:0][ SlotIdxWidth-1:0] job_slot_q;
+  logic       [       JobDepth-1:0][BlockIdxWidth-1:0] job_block_q;
+  logic       [       JobDepth-1:0][LineAddrWidth-1:0] job_row_q;
+  logic       [    JobIdxWidth-1:0]                    job_head_q;
+  logic       [    JobIdxWidth-1:0]                    job_tail_q;
+  logic       [     CountWidth-1:0]                    job_count_q;
+  logic                                                job_pop;
 
   // Loader and request register
-  logic                                              load_free;
-  logic                                              pick_veri;
-  logic                                              veri_turn_q;
-  logic       [                1:0]                  load_stage_q;
-  logic                                              load_veri_q;
-  logic       [ AesTagWidth-1:0]                     load_tag_q;
-  logic       [BlockIdxWidth-1:0]                    load_block_q;
-  logic                                              req_valid_q;
-  aes_req_t                                          req_q;
-  logic       [  LineWidth-1:0]                      load_data;
-  check_rec_t                                        check_in;
-  logic                                              check_in_ready;
-  logic       [$clog2(Mshrs+1)-1:0]                  unused_check_count;
-  logic       [                2:0]                  unused_rsp_index;
+  logic                                                load_free;
+  logic                                                pick_veri;
+  logic                                                veri_turn_q;
+  logic       [                1:0]                    load_stage_q;
+  logic                                                load_veri_q;
+  logic       [    AesTagWidth-1:0]                    load_tag_q;
+  logic       [  BlockIdxWidth-1:0]                    load_block_q;
+  logic                                                req_valid_q;
+  aes_req_t                                            req_q;
+  logic       [      LineWidth-1:0]                    load_data;
+  check_rec_t                                          check_in;
+  logic                                                check_in_ready;
+  logic       [$clog2(Mshrs+1)-1:0]                    unused_check_count;
+  logic       [                2:0]                    unused_rsp_index;
 
   assign job_pop = data_grant_i;
 
@@ -110,9 +110,9 @@ module ime_ctr_cache_hash
       end
       if (upd_push_i) begin
         job_valid_q[job_tail_q] <= 1'b1;
-        job_slot_q[job_tail_q]  <= upd_slot_i;
+        job_slot_q[job_tail_q] <= upd_slot_i;
         job_block_q[job_tail_q] <= upd_block_i;
-        job_row_q[job_tail_q]   <= upd_row_i;
+        job_row_q[job_tail_q] <= upd_row_i;
         job_tail_q <= (job_tail_q == LastJob) ? '0 : job_tail_q + 1'b1;
       end
       job_count_q <= job_count_q + CountWidth'(upd_push_i) - CountWidth'(job_pop);

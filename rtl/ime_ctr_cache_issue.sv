@@ -21,60 +21,60 @@ module ime_ctr_cache_issue
     parameter int unsigned Busy = 4,
     parameter int unsigned Jobs = 6
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          init_i,
-    input  logic                          lock_i,
-    input  logic                          drain_i,
-    output logic                          inc_pending_o,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic                                           init_i,
+    input  logic                                           lock_i,
+    input  logic                                           drain_i,
+    output logic                                           inc_pending_o,
     // Line requests from the host slave
-    input  logic                          req_valid_i,
-    input  line_req_t                     req_i,
-    output logic                          req_ready_o,
+    input  logic                                           req_valid_i,
+    input  line_req_t                                      req_i,
+    output logic                                           req_ready_o,
     // Replays popped from the waiting lists, one cycle after the pop
-    input  logic                          replay_valid_i,
-    input  wait_req_t                     replay_req_i,
-    input  logic      [ ListIdxWidth-1:0] replay_list_i,
-    output logic                          replay_room_o,
+    input  logic                                           replay_valid_i,
+    input  wait_req_t                                      replay_req_i,
+    input  logic      [ ListIdxWidth-1:0]                  replay_list_i,
+    output logic                                           replay_room_o,
     // Probe of level 1
-    output logic                          probe_valid_o,
-    output logic      [BlockIdxWidth-1:0] probe_node_o,
-    input  logic                          probe_ready_i,
-    input  logic                          probe_rsp_valid_i,
-    input  logic                          probe_on_chip_i,
+    output logic                                           probe_valid_o,
+    output logic      [BlockIdxWidth-1:0]                  probe_node_o,
+    input  logic                                           probe_ready_i,
+    input  logic                                           probe_rsp_valid_i,
+    input  logic                                           probe_on_chip_i,
     // Room downstream
-    input  logic                          room_req_i,
-    input  logic                          room_meta_i,
-    input  logic                          room_mshr_i,
-    input  logic                          room_write_i,
-    input  logic                          room_miss_i,
+    input  logic                                           room_req_i,
+    input  logic                                           room_meta_i,
+    input  logic                                           room_mshr_i,
+    input  logic                                           room_write_i,
+    input  logic                                           room_miss_i,
     // Other operations that compete for the pipeline
-    input  logic                          fill_valid_i,
-    input  logic                          commit_valid_i,
-    input  logic                          sweep_want_i,
-    input  logic                          sweep_turn_i,
+    input  logic                                           fill_valid_i,
+    input  logic                                           commit_valid_i,
+    input  logic                                           sweep_want_i,
+    input  logic                                           sweep_turn_i,
     // Sets that older operations and queued hash jobs still use
-    input  logic      [         Busy-1:0] busy_valid_i,
-    input  logic      [Busy-1:0][SetIdxWidth-1:0] busy_set_i,
-    input  logic      [         Jobs-1:0] job_valid_i,
-    input  logic      [Jobs-1:0][SetIdxWidth-1:0] job_set_i,
-    input  logic      [  SetIdxWidth-1:0] fill_set_i,
-    input  logic      [  SetIdxWidth-1:0] commit_set_i,
-    input  logic      [  SetIdxWidth-1:0] sweep_set_i,
-    input  logic                          fill_room_i,
-    input  logic                          bubble_i,
+    input  logic      [         Busy-1:0]                  busy_valid_i,
+    input  logic      [         Busy-1:0][SetIdxWidth-1:0] busy_set_i,
+    input  logic      [         Jobs-1:0]                  job_valid_i,
+    input  logic      [         Jobs-1:0][SetIdxWidth-1:0] job_set_i,
+    input  logic      [  SetIdxWidth-1:0]                  fill_set_i,
+    input  logic      [  SetIdxWidth-1:0]                  commit_set_i,
+    input  logic      [  SetIdxWidth-1:0]                  sweep_set_i,
+    input  logic                                           fill_room_i,
+    input  logic                                           bubble_i,
     // Admission
-    output logic                          take_fill_o,
-    output logic                          take_commit_o,
-    output logic                          take_sweep_o,
-    output logic                          take_request_o,
-    output line_req_t                     take_req_o,
-    output logic                          take_replay_o,
-    output logic      [ ListIdxWidth-1:0] take_list_o,
-    output logic                          take_credit_o,
-    output logic                          take_miss_credit_o,
-    output logic                          take_pin_o,
-    output logic                          idle_o
+    output logic                                           take_fill_o,
+    output logic                                           take_commit_o,
+    output logic                                           take_sweep_o,
+    output logic                                           take_request_o,
+    output line_req_t                                      take_req_o,
+    output logic                                           take_replay_o,
+    output logic      [ ListIdxWidth-1:0]                  take_list_o,
+    output logic                                           take_credit_o,
+    output logic                                           take_miss_credit_o,
+    output logic                                           take_pin_o,
+    output logic                                           idle_o
 );
 
   localparam logic ProbeReplay = 1'b0;
@@ -292,11 +292,14 @@ module ime_ctr_cache_issue
   // replays that free the protected ways go ahead of it. A fill that waits for the
   // write-back register holds back every operation that may queue a write, so the queued
   // writes drain. A bubble leaves the data store's read port to the side readers.
-  assign open_turn  = !init_i && !bubble_i;
-  assign fill_go    = fill_valid_i && room_meta_i && fill_room_i && set_clear(fill_set_i);
+  assign open_turn = !init_i && !bubble_i;
+  assign fill_go = fill_valid_i && room_meta_i && fill_room_i && set_clear(fill_set_i);
   assign fill_waits = fill_valid_i && !fill_go;
-  assign replay_clear = rq_write ? row_clear(set_of_line(rq_head.req.req.line)) :
-                                   set_clear(set_of_line(rq_head.req.req.line));
+  assign replay_clear = rq_write ? row_clear(
+      set_of_line(rq_head.req.req.line)
+  ) : set_clear(
+      set_of_line(rq_head.req.req.line)
+  );
   assign gate_clear = row_clear(set_of_line(gate_head.line));
 
   assign take_replay = open_turn && rq_valid && replay_ok && replay_clear &&
@@ -304,15 +307,21 @@ module ime_ctr_cache_issue
   assign take_fill_o = open_turn && !take_replay && fill_go;
   assign take_commit_o = open_turn && !take_replay && !take_fill_o && !fill_waits &&
                          commit_valid_i && !lock_i && room_req_i && room_write_i && room_miss_i &&
-                         row_clear(commit_set_i);
+                         row_clear(
+      commit_set_i
+  );
   assign take_gate = open_turn && !take_fill_o && !take_commit_o && !take_replay && gate_valid &&
                      gate_ok && gate_clear && !fill_waits;
   assign take_read    = open_turn && !take_fill_o && !take_commit_o && !take_replay && !take_gate &&
                         req_valid_i && input_read && room_req_i && room_mshr_i &&
-                        set_clear(set_of_line(req_i.line)) && !(sweep_want_i && sweep_turn_i);
+                        set_clear(
+      set_of_line(req_i.line)
+  ) && !(sweep_want_i && sweep_turn_i);
   assign take_sweep_o = open_turn && sweep_want_i && room_meta_i && !take_fill_o &&
                         !take_commit_o && !take_replay && !take_gate && !take_read &&
-                        !fill_waits && set_clear(sweep_set_i);
+                        !fill_waits && set_clear(
+      sweep_set_i
+  );
 
   assign take_request_o = take_replay || take_gate || take_read;
   assign take_replay_o = take_replay;

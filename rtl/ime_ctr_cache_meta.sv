@@ -14,39 +14,39 @@ module ime_ctr_cache_meta
     parameter int unsigned LineAddrWidth = 11,
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
     // Descriptors from the fourth stage
-    input  logic                     push_i,
-    input  desc_t                    desc_i,
-    output logic [   CountWidth-1:0] count_o,
+    input  logic                          push_i,
+    input  desc_t                         desc_i,
+    output logic      [   CountWidth-1:0] count_o,
     // Victim of a fill, with its row read in this cycle
-    input  logic                     victim_i,
-    input  logic [BlockIdxWidth-1:0] victim_block_i,
+    input  logic                          victim_i,
+    input  logic      [BlockIdxWidth-1:0] victim_block_i,
     // No load while a fill is on its way
-    input  logic                     freeze_i,
-    output logic                     fill_room_o,
+    input  logic                          freeze_i,
+    output logic                          fill_room_o,
     // Data store read
-    output logic                     data_want_o,
-    output logic [LineAddrWidth-1:0] data_row_o,
-    input  logic                     data_grant_i,
-    input  logic [    LineWidth-1:0] data_rdata_i,
+    output logic                          data_want_o,
+    output logic      [LineAddrWidth-1:0] data_row_o,
+    input  logic                          data_grant_i,
+    input  logic      [    LineWidth-1:0] data_rdata_i,
     // Metadata port
-    output logic                     meta_valid_o,
-    output meta_req_t                meta_req_o,
-    input  logic                     meta_ready_i,
-    output logic                     idle_o
+    output logic                          meta_valid_o,
+    output meta_req_t                     meta_req_o,
+    input  logic                          meta_ready_i,
+    output logic                          idle_o
 );
 
-  desc_t                  head;
-  logic                   head_valid;
-  logic                   head_pop;
-  logic                   in_ready;
-  logic                   out_free;
-  logic                   take_fetch;
-  logic [            1:0] load_stage_q;
-  logic [BlockIdxWidth-1:0] load_block_q;
-  logic [   CountWidth-1:0] writes_q;
+  desc_t                     head;
+  logic                      head_valid;
+  logic                      head_pop;
+  logic                      in_ready;
+  logic                      out_free;
+  logic                      take_fetch;
+  logic  [              1:0] load_stage_q;
+  logic  [BlockIdxWidth-1:0] load_block_q;
+  logic  [   CountWidth-1:0] writes_q;
 
   ime_fifo #(
       .T    (desc_t),
@@ -98,19 +98,19 @@ module ime_ctr_cache_meta
       meta_valid_o <= 1'b0;
       meta_req_o   <= '0;
     end else if (victim_i || load_stage_q[1]) begin
-      meta_valid_o      <= 1'b1;
-      meta_req_o.write  <= 1'b1;
-      meta_req_o.level  <= '0;
-      meta_req_o.index  <= victim_i ? victim_block_i : load_block_q;
-      meta_req_o.tag    <= MemTagWidth'(victim_i ? victim_block_i : load_block_q);
-      meta_req_o.data   <= data_rdata_i;
+      meta_valid_o     <= 1'b1;
+      meta_req_o.write <= 1'b1;
+      meta_req_o.level <= '0;
+      meta_req_o.index <= victim_i ? victim_block_i : load_block_q;
+      meta_req_o.tag   <= MemTagWidth'(victim_i ? victim_block_i : load_block_q);
+      meta_req_o.data  <= data_rdata_i;
     end else if (take_fetch) begin
-      meta_valid_o      <= 1'b1;
-      meta_req_o.write  <= 1'b0;
-      meta_req_o.level  <= '0;
-      meta_req_o.index  <= head.index;
-      meta_req_o.tag    <= head.tag;
-      meta_req_o.data   <= '0;
+      meta_valid_o     <= 1'b1;
+      meta_req_o.write <= 1'b0;
+      meta_req_o.level <= '0;
+      meta_req_o.index <= head.index;
+      meta_req_o.tag   <= head.tag;
+      meta_req_o.data  <= '0;
     end else if (meta_ready_i) begin
       meta_valid_o <= 1'b0;
     end

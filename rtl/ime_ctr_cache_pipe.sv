@@ -27,103 +27,103 @@ module ime_ctr_cache_pipe
     localparam int unsigned ListIdxWidth = $clog2(Mshrs + 1),
     localparam int unsigned CreditWidth = $clog2(Cfg.upd_credits + 1)
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
-    input  logic                                       lock_i,
-    input  logic                                       drain_i,
-    input  logic                                       writes_open_i,
-    output logic                                       init_o,
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
+    input  logic                                                  lock_i,
+    input  logic                                                  drain_i,
+    input  logic                                                  writes_open_i,
+    output logic                                                  init_o,
     // Admitted operation
-    input  logic                                       take_fill_i,
-    input  logic                                       take_commit_i,
-    input  logic                                       take_request_i,
-    input  logic                                       take_sweep_i,
-    input  line_req_t                                  take_req_i,
-    input  logic                                       take_replay_i,
-    input  logic       [            ListIdxWidth-1:0]  take_list_i,
-    input  logic                                       take_credit_i,
-    input  logic                                       take_miss_credit_i,
-    input  logic                                       take_pin_i,
-    input  logic       [            MshrIdxWidth-1:0]  fill_idx_i,
-    input  logic       [           BlockIdxWidth-1:0]  fill_block_i,
-    input  logic       [           BlockIdxWidth-1:0]  commit_block_i,
-    input  logic       [             SetIdxWidth-1:0]  sweep_set_i,
-    input  logic       [             WayIdxWidth-1:0]  sweep_way_i,
+    input  logic                                                  take_fill_i,
+    input  logic                                                  take_commit_i,
+    input  logic                                                  take_request_i,
+    input  logic                                                  take_sweep_i,
+    input  line_req_t                                             take_req_i,
+    input  logic                                                  take_replay_i,
+    input  logic       [       ListIdxWidth-1:0]                  take_list_i,
+    input  logic                                                  take_credit_i,
+    input  logic                                                  take_miss_credit_i,
+    input  logic                                                  take_pin_i,
+    input  logic       [       MshrIdxWidth-1:0]                  fill_idx_i,
+    input  logic       [      BlockIdxWidth-1:0]                  fill_block_i,
+    input  logic       [      BlockIdxWidth-1:0]                  commit_block_i,
+    input  logic       [        SetIdxWidth-1:0]                  sweep_set_i,
+    input  logic       [        WayIdxWidth-1:0]                  sweep_way_i,
     // Room for the admitted operation
-    input  logic       [$clog2(HashDepth+1)-1:0]       hash_count_i,
-    input  logic       [             CreditWidth-1:0]  upd_used_i,
-    input  logic       [             CreditWidth-1:0]  miss_used_i,
-    input  logic       [          $clog2(Mshrs+1)-1:0] mshr_free_count_i,
-    input  logic                                       chain_room_i,
-    output logic                                       room_req_o,
-    output logic                                       room_meta_o,
-    output logic                                       room_hash_o,
-    output logic                                       room_upd_o,
-    output logic                                       room_miss_o,
-    output logic                                       room_write_o,
-    output logic                                       room_mshr_o,
-    output logic       [             CreditWidth-1:0]  inflight_credit_o,
+    input  logic       [$clog2(HashDepth+1)-1:0]                  hash_count_i,
+    input  logic       [        CreditWidth-1:0]                  upd_used_i,
+    input  logic       [        CreditWidth-1:0]                  miss_used_i,
+    input  logic       [    $clog2(Mshrs+1)-1:0]                  mshr_free_count_i,
+    input  logic                                                  chain_room_i,
+    output logic                                                  room_req_o,
+    output logic                                                  room_meta_o,
+    output logic                                                  room_hash_o,
+    output logic                                                  room_upd_o,
+    output logic                                                  room_miss_o,
+    output logic                                                  room_write_o,
+    output logic                                                  room_mshr_o,
+    output logic       [        CreditWidth-1:0]                  inflight_credit_o,
     // Operations in the stages
-    output logic       [                  Stages-1:0]  stage_valid_o,
-    output op_t        [                  Stages-1:0]  stage_op_o,
-    output logic       [                  Stages-1:0]  busy_valid_o,
-    output logic       [Stages-1:0][SetIdxWidth-1:0]   busy_set_o,
-    output action_e                                    s2_act_o,
-    output action_e                                    s3_act_o,
-    output action_e                                    s4_act_o,
+    output logic       [             Stages-1:0]                  stage_valid_o,
+    output op_t        [             Stages-1:0]                  stage_op_o,
+    output logic       [             Stages-1:0]                  busy_valid_o,
+    output logic       [             Stages-1:0][SetIdxWidth-1:0] busy_set_o,
+    output action_e                                               s2_act_o,
+    output action_e                                               s3_act_o,
+    output action_e                                               s4_act_o,
     // Second-stage lookup inputs
-    input  logic       [                    Ways-1:0]  pin_ways_i,
-    input  logic       [                    Ways-1:0]  protect_ways_i,
-    input  logic                                       mshr_hit_i,
-    input  logic       [            MshrIdxWidth-1:0]  mshr_hit_idx_i,
-    input  logic       [            MshrIdxWidth-1:0]  mshr_alloc_idx_i,
-    input  logic       [                         3:0]  n_i,
+    input  logic       [               Ways-1:0]                  pin_ways_i,
+    input  logic       [               Ways-1:0]                  protect_ways_i,
+    input  logic                                                  mshr_hit_i,
+    input  logic       [       MshrIdxWidth-1:0]                  mshr_hit_idx_i,
+    input  logic       [       MshrIdxWidth-1:0]                  mshr_alloc_idx_i,
+    input  logic       [                    3:0]                  n_i,
     // Hash loader's reads of the stores, and fetched blocks
-    input  logic                                       hash_want_i,
-    input  logic       [           LineAddrWidth-1:0]  hash_row_i,
-    output logic                                       hash_grant_o,
-    output logic                                       side_starved_o,
-    output logic       [               LineWidth-1:0]  data_rdata_o,
-    input  logic                                       fetch_we_i,
-    input  logic       [            MshrIdxWidth-1:0]  fetch_waddr_i,
-    input  logic       [               LineWidth-1:0]  fetch_wdata_i,
-    input  logic                                       veri_want_i,
-    input  logic       [            MshrIdxWidth-1:0]  veri_idx_i,
-    output logic                                       veri_grant_o,
-    output logic       [               LineWidth-1:0]  fetch_rdata_o,
+    input  logic                                                  hash_want_i,
+    input  logic       [      LineAddrWidth-1:0]                  hash_row_i,
+    output logic                                                  hash_grant_o,
+    output logic                                                  side_starved_o,
+    output logic       [          LineWidth-1:0]                  data_rdata_o,
+    input  logic                                                  fetch_we_i,
+    input  logic       [       MshrIdxWidth-1:0]                  fetch_waddr_i,
+    input  logic       [          LineWidth-1:0]                  fetch_wdata_i,
+    input  logic                                                  veri_want_i,
+    input  logic       [       MshrIdxWidth-1:0]                  veri_idx_i,
+    output logic                                                  veri_grant_o,
+    output logic       [          LineWidth-1:0]                  fetch_rdata_o,
     // Fourth-stage results
-    output logic                                       increment_o,
-    output logic       [           LineAddrWidth-1:0]  row_o,
-    output logic                                       chain_start_o,
-    output chain_op_e                                  chain_start_op_o,
-    output logic                                       wait_append_o,
-    output logic       [            ListIdxWidth-1:0]  wait_append_list_o,
+    output logic                                                  increment_o,
+    output logic       [      LineAddrWidth-1:0]                  row_o,
+    output logic                                                  chain_start_o,
+    output chain_op_e                                             chain_start_op_o,
+    output logic                                                  wait_append_o,
+    output logic       [       ListIdxWidth-1:0]                  wait_append_list_o,
     // Metadata requests
-    output logic                                       fill_room_o,
-    output logic                                       sweep_in_flight_o,
-    output logic                                       meta_valid_o,
-    output meta_req_t                                  meta_req_o,
-    input  logic                                       meta_ready_i,
-    output logic                                       meta_idle_o,
+    output logic                                                  fill_room_o,
+    output logic                                                  sweep_in_flight_o,
+    output logic                                                  meta_valid_o,
+    output meta_req_t                                             meta_req_o,
+    input  logic                                                  meta_ready_i,
+    output logic                                                  meta_idle_o,
     // Counter answers
-    output logic                                       ctr_valid_o,
-    output line_ctr_t                                  ctr_o,
-    input  logic                                       ctr_ready_i,
-    output logic                                       write_answer_valid_o,
-    output logic       [               SlotWidth-1:0]  write_answer_slot_o,
+    output logic                                                  ctr_valid_o,
+    output line_ctr_t                                             ctr_o,
+    input  logic                                                  ctr_ready_i,
+    output logic                                                  write_answer_valid_o,
+    output logic       [          SlotWidth-1:0]                  write_answer_slot_o,
     // Page overflow and commit
-    output logic                                       ovf_offer_o,
-    output logic                                       overflow_valid_o,
-    output logic       [           BlockIdxWidth-1:0]  overflow_block_o,
-    output logic       [              MajorWidth-1:0]  overflow_major_o,
-    output ctr_block_t                                 overflow_ctr_o,
-    input  logic                                       overflow_ready_i,
-    input  logic                                       reenc_done_valid_i,
-    output logic                                       reenc_done_ready_o,
-    input  logic                                       reenc_done_ok_i,
-    output logic                                       commit_valid_o,
-    output logic       [           BlockIdxWidth-1:0]  commit_block_o,
-    output logic                                       hold_valid_o
+    output logic                                                  ovf_offer_o,
+    output logic                                                  overflow_valid_o,
+    output logic       [      BlockIdxWidth-1:0]                  overflow_block_o,
+    output logic       [         MajorWidth-1:0]                  overflow_major_o,
+    output ctr_block_t                                            overflow_ctr_o,
+    input  logic                                                  overflow_ready_i,
+    input  logic                                                  reenc_done_valid_i,
+    output logic                                                  reenc_done_ready_o,
+    input  logic                                                  reenc_done_ok_i,
+    output logic                                                  commit_valid_o,
+    output logic       [      BlockIdxWidth-1:0]                  commit_block_o,
+    output logic                                                  hold_valid_o
 );
 
   // These take whole indices and use part of them
@@ -148,54 +148,54 @@ module ime_ctr_cache_pipe
     return LineAddrWidth'(32'(set) * Ways + 32'(way));
   endfunction
 
-  logic                                     s0_take;
-  op_t                                      s0_op;
-  logic                                     s1_valid_q;
-  op_t                                      s1_q;
-  logic                                     s2_valid_q;
-  op_t                                      s2_q;
-  logic                                     s3_valid_q;
-  op_t                                      s3_q;
-  action_e                                  s3_act_q;
-  way_state_t                               s3_state_q;
-  logic                                     s4_valid_q;
-  op_t                                      s4_q;
-  action_e                                  s4_act_q;
-  way_state_t                               s4_state_q;
-  action_e                                  s2_act;
-  logic       [           WayIdxWidth-1:0]  s2_way;
-  way_state_t                               s2_state;
-  logic       [                       2:0]  inflight_any;
-  logic       [                       2:0]  inflight_req;
-  logic       [                       2:0]  inflight_credit;
-  logic       [                       2:0]  inflight_miss;
-  logic       [                       2:0]  inflight_new;
-  logic                                     room_out;
-  way_state_t [                  Ways-1:0]  tag_rdata;
-  logic       [                  Ways-1:0]  tag_we;
-  logic       [           SetIdxWidth-1:0]  tag_waddr;
-  way_state_t                               tag_wdata;
-  logic                                     pipe_read;
-  logic                                     pipe_fetch_read;
-  logic                                     data_we;
-  logic       [         LineAddrWidth-1:0]  data_waddr;
-  logic       [             LineWidth-1:0]  data_wdata;
-  logic                                     out_push;
-  line_ctr_t                                out_in;
-  logic                                     out_in_ready;
-  logic       [  $clog2(OutDepth+1)-1:0]    out_count;
-  logic       [  $clog2(OutDepth+1)-1:0]    old_answers_q;
-  logic       [           BlockIdxWidth-1:0]  hold_block;
-  logic       [                       1:0]  side_want;
-  logic       [1:0][     LineAddrWidth-1:0] side_row;
-  logic       [                       1:0]  side_grant;
-  logic                                     desc_push;
-  desc_t                                    desc;
-  logic       [ $clog2(MetaDepth+1)-1:0]    meta_count;
-  logic                                     victim;
-  logic       [           BlockIdxWidth-1:0]  victim_block;
-  logic                                     meta_room;
-  logic                                     fill_busy;
+  logic                                                    s0_take;
+  op_t                                                     s0_op;
+  logic                                                    s1_valid_q;
+  op_t                                                     s1_q;
+  logic                                                    s2_valid_q;
+  op_t                                                     s2_q;
+  logic                                                    s3_valid_q;
+  op_t                                                     s3_q;
+  action_e                                                 s3_act_q;
+  way_state_t                                              s3_state_q;
+  logic                                                    s4_valid_q;
+  op_t                                                     s4_q;
+  action_e                                                 s4_act_q;
+  way_state_t                                              s4_state_q;
+  action_e                                                 s2_act;
+  logic       [        WayIdxWidth-1:0]                    s2_way;
+  way_state_t                                              s2_state;
+  logic       [                    2:0]                    inflight_any;
+  logic       [                    2:0]                    inflight_req;
+  logic       [                    2:0]                    inflight_credit;
+  logic       [                    2:0]                    inflight_miss;
+  logic       [                    2:0]                    inflight_new;
+  logic                                                    room_out;
+  way_state_t [               Ways-1:0]                    tag_rdata;
+  logic       [               Ways-1:0]                    tag_we;
+  logic       [        SetIdxWidth-1:0]                    tag_waddr;
+  way_state_t                                              tag_wdata;
+  logic                                                    pipe_read;
+  logic                                                    pipe_fetch_read;
+  logic                                                    data_we;
+  logic       [      LineAddrWidth-1:0]                    data_waddr;
+  logic       [          LineWidth-1:0]                    data_wdata;
+  logic                                                    out_push;
+  line_ctr_t                                               out_in;
+  logic                                                    out_in_ready;
+  logic       [ $clog2(OutDepth+1)-1:0]                    out_count;
+  logic       [ $clog2(OutDepth+1)-1:0]                    old_answers_q;
+  logic       [      BlockIdxWidth-1:0]                    hold_block;
+  logic       [                    1:0]                    side_want;
+  logic       [                    1:0][LineAddrWidth-1:0] side_row;
+  logic       [                    1:0]                    side_grant;
+  logic                                                    desc_push;
+  desc_t                                                   desc;
+  logic       [$clog2(MetaDepth+1)-1:0]                    meta_count;
+  logic                                                    victim;
+  logic       [      BlockIdxWidth-1:0]                    victim_block;
+  logic                                                    meta_room;
+  logic                                                    fill_busy;
 
   // Admitted operation
   assign s0_take = take_fill_i || take_commit_i || take_request_i || take_sweep_i;
@@ -423,9 +423,9 @@ module ime_ctr_cache_pipe
 
   // Metadata requests. No descriptor is loaded while a fill is admitted or on its way to the
   // fourth stage, and a second fill waits for the first.
-  assign side_want[0]  = hash_want_i;
-  assign side_row[0]   = hash_row_i;
-  assign hash_grant_o  = side_grant[0];
+  assign side_want[0] = hash_want_i;
+  assign side_row[0]  = hash_row_i;
+  assign hash_grant_o = side_grant[0];
 
   always_comb begin
     fill_busy         = 1'b0;

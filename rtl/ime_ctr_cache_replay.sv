@@ -13,29 +13,29 @@ module ime_ctr_cache_replay #(
     localparam int unsigned ListIdxWidth = $clog2(Lists),
     localparam int unsigned MshrIdxWidth = (Mshrs > 1) ? $clog2(Mshrs) : 1
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    lock_i,
-    input  logic                    overflow_pending_i,
-    input  logic                    drain_i,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      lock_i,
+    input  logic                                      overflow_pending_i,
+    input  logic                                      drain_i,
     // Lists and MSHRs
-    input  logic [       Lists-1:0] list_empty_i,
-    input  logic [       Mshrs-1:0] mshr_valid_i,
-    input  logic [       Mshrs-1:0] mshr_filled_i,
-    output logic [       Mshrs-1:0] mshr_free_ok_o,
+    input  logic [       Lists-1:0]                   list_empty_i,
+    input  logic [       Mshrs-1:0]                   mshr_valid_i,
+    input  logic [       Mshrs-1:0]                   mshr_filled_i,
+    output logic [       Mshrs-1:0]                   mshr_free_ok_o,
     // Pops, with room kept for each in the replay queue
-    input  logic                    replay_room_i,
-    output logic                    pop_o,
-    output logic [ListIdxWidth-1:0] pop_list_o,
+    input  logic                                      replay_room_i,
+    output logic                                      pop_o,
+    output logic [ListIdxWidth-1:0]                   pop_list_o,
     // Requests of the second and third stages about to join an MSHR
-    input  logic [             1:0] join_i,
-    input  logic [1:0][MshrIdxWidth-1:0] join_idx_i,
+    input  logic [             1:0]                   join_i,
+    input  logic [             1:0][MshrIdxWidth-1:0] join_idx_i,
     // Appends of the third stage
-    input  logic                    append_i,
-    input  logic [ListIdxWidth-1:0] append_list_i,
+    input  logic                                      append_i,
+    input  logic [ListIdxWidth-1:0]                   append_list_i,
     // Replays leaving the third stage
-    input  logic                    done_i,
-    input  logic [ListIdxWidth-1:0] done_list_i
+    input  logic                                      done_i,
+    input  logic [ListIdxWidth-1:0]                   done_list_i
 );
 
   // Replays of one list on their way through the queue and the pipeline

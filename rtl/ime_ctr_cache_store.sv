@@ -19,38 +19,38 @@ module ime_ctr_cache_store
     localparam int unsigned LineAddrWidth = $clog2(Lines),
     localparam int unsigned MshrIdxWidth = (Mshrs > 1) ? $clog2(Mshrs) : 1
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
     // Tag reads of the first stage, writes decided by the fourth
-    input  logic                                       tag_re_i,
-    input  logic       [             SetIdxWidth-1:0]  tag_raddr_i,
-    output way_state_t [                    Ways-1:0]  tag_rdata_o,
-    input  logic       [                    Ways-1:0]  tag_we_i,
-    input  logic       [             SetIdxWidth-1:0]  tag_waddr_i,
-    input  way_state_t                                 tag_wdata_i,
+    input  logic                                              tag_re_i,
+    input  logic       [  SetIdxWidth-1:0]                    tag_raddr_i,
+    output way_state_t [         Ways-1:0]                    tag_rdata_o,
+    input  logic       [         Ways-1:0]                    tag_we_i,
+    input  logic       [  SetIdxWidth-1:0]                    tag_waddr_i,
+    input  way_state_t                                        tag_wdata_i,
     // Data reads: the pipeline's second stage, then the side readers
-    input  logic                                       pipe_read_i,
-    input  logic       [           LineAddrWidth-1:0]  pipe_row_i,
-    input  logic       [                         1:0]  side_want_i,
-    input  logic       [1:0][      LineAddrWidth-1:0]  side_row_i,
-    output logic       [                         1:0]  side_grant_o,
-    output logic                                       side_starved_o,
-    output logic       [               LineWidth-1:0]  data_rdata_o,
+    input  logic                                              pipe_read_i,
+    input  logic       [LineAddrWidth-1:0]                    pipe_row_i,
+    input  logic       [              1:0]                    side_want_i,
+    input  logic       [              1:0][LineAddrWidth-1:0] side_row_i,
+    output logic       [              1:0]                    side_grant_o,
+    output logic                                              side_starved_o,
+    output logic       [    LineWidth-1:0]                    data_rdata_o,
     // Data writes decided by the fourth stage
-    input  logic                                       data_we_i,
-    input  logic       [           LineAddrWidth-1:0]  data_waddr_i,
-    input  logic       [               LineWidth-1:0]  data_wdata_i,
+    input  logic                                              data_we_i,
+    input  logic       [LineAddrWidth-1:0]                    data_waddr_i,
+    input  logic       [    LineWidth-1:0]                    data_wdata_i,
     // Fetched blocks, written as the memory master delivers them
-    input  logic                                       fetch_we_i,
-    input  logic       [            MshrIdxWidth-1:0]  fetch_waddr_i,
-    input  logic       [               LineWidth-1:0]  fetch_wdata_i,
+    input  logic                                              fetch_we_i,
+    input  logic       [ MshrIdxWidth-1:0]                    fetch_waddr_i,
+    input  logic       [    LineWidth-1:0]                    fetch_wdata_i,
     // Fetch reads: the fill in the second stage, then the VERI hash loader
-    input  logic                                       pipe_fetch_read_i,
-    input  logic       [            MshrIdxWidth-1:0]  pipe_fetch_idx_i,
-    input  logic                                       veri_want_i,
-    input  logic       [            MshrIdxWidth-1:0]  veri_idx_i,
-    output logic                                       veri_grant_o,
-    output logic       [               LineWidth-1:0]  fetch_rdata_o
+    input  logic                                              pipe_fetch_read_i,
+    input  logic       [ MshrIdxWidth-1:0]                    pipe_fetch_idx_i,
+    input  logic                                              veri_want_i,
+    input  logic       [ MshrIdxWidth-1:0]                    veri_idx_i,
+    output logic                                              veri_grant_o,
+    output logic       [    LineWidth-1:0]                    fetch_rdata_o
 );
 
   localparam int unsigned BankRows = (Lines > 256) ? 256 : Lines;
@@ -68,9 +68,9 @@ module ime_ctr_cache_store
   endfunction
 
   // Tag store, one RAM a way sharing the address and data registers
-  logic [       Ways-1:0] tag_we_q;
-  logic [SetIdxWidth-1:0] tag_waddr_q;
-  way_state_t             tag_wdata_q;
+  logic       [       Ways-1:0] tag_we_q;
+  logic       [SetIdxWidth-1:0] tag_waddr_q;
+  way_state_t                   tag_wdata_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -127,10 +127,10 @@ module ime_ctr_cache_store
   end
 
   // Data store banks, each with its own pin registers
-  logic [   LineWidth-1:0]               wdata_q;
+  logic [   LineWidth-1:0]                wdata_q;
   logic [       Banks-1:0][LineWidth-1:0] bank_rdata;
-  logic [BankIdxWidth-1:0]               read_bank_q;
-  logic [BankIdxWidth-1:0]               out_bank_q;
+  logic [BankIdxWidth-1:0]                read_bank_q;
+  logic [BankIdxWidth-1:0]                out_bank_q;
 
   always_ff @(posedge clk_i) begin
     if (data_we_i) wdata_q <= data_wdata_i;

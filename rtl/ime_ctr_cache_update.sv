@@ -232,8 +232,8 @@ module ime_ctr_cache_update
   end
 
   // A dirty victim leaves with the data read for it in this cycle
-  assign victim_o       = fill_commit && way_state_i.valid && (way_state_i.count != '0);
-  assign victim_block_o = block_at(way_state_i.tag, op_i.set);
+  assign victim_o         = fill_commit && way_state_i.valid && (way_state_i.count != '0);
+  assign victim_block_o   = block_at(way_state_i.tag, op_i.set);
 
   // Chains start in this stage only, so sequence numbers follow pipeline order
   assign chain_start_o    = (valid_i && act_i == ActAllocate) || increment;
@@ -304,7 +304,9 @@ module ime_ctr_cache_update
   hit_way_holds_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    valid_i && act_i == ActHit |-> way_state_i.valid &&
-                                                  way_state_i.tag == tag_of(op_block))
+                                                  way_state_i.tag == tag_of(
+      op_block
+  ))
   else $error("fourth stage works on a way that does not hold its block");
 `endif
 
