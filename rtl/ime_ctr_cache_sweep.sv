@@ -85,8 +85,10 @@ module ime_ctr_cache_sweep #(
   assign bound_o  = bound_q;
   assign want_o   = !init_i && active_q && !issued;
   assign turn_o   = turn_q;
-  assign set_o    = SetIdxWidth'(ptr_q >> WayIdxWidth);
-  assign way_o    = WayIdxWidth'(ptr_q);
+  // Sets first, so steps that follow each other are in different sets and never wait for
+  // one another at the cache's entry
+  assign set_o    = ((Lines / Ways) > 1) ? SetIdxWidth'(ptr_q) : '0;
+  assign way_o    = WayIdxWidth'(ptr_q >> $clog2(Lines / Ways));
   assign active_o = active_q;
 
 `ifndef SYNTHESIS
