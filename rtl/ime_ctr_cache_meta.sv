@@ -73,7 +73,9 @@ module ime_ctr_cache_meta
     end
   end
 
-  assign out_free    = !meta_valid_o && (load_stage_q == '0) && !freeze_i;
+  // The register may be taken in the cycle a load starts, because nothing else loads it
+  // until that load lands
+  assign out_free    = (!meta_valid_o || meta_ready_i) && (load_stage_q == '0) && !freeze_i;
   assign take_fetch  = out_free && head_valid && !head.write;
   assign data_want_o = out_free && head_valid && head.write;
   assign data_row_o  = head.row;
