@@ -210,11 +210,6 @@ only block-wide registers, and both are loaded from the stores. The side readers
 hash loader and the metadata loader) use the data store's read port when the pipeline
 leaves it free, and the entry leaves out one operation when a side reader has waited.
 
-A sweep (after a lowered stop-loss interval, or for a shutdown) walks the sets first, so
-its steps do not wait for one another at the entry. It stops when a drain begins, because
-caches are not written back in a drain, and the interval in the record stays the higher
-one until a later sweep has finished.
-
 Both builds move a counter block between the cache and the memory master as one 512-bit
 transfer, because the memory master's ports carry whole blocks. The small build's
 four 128-bit beats need a beat-wise metadata port and are not built yet.
