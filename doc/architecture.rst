@@ -75,10 +75,12 @@ Units
 RAMs sit behind the ``ime_ram_1p`` and ``ime_ram_1r1w`` wrappers, which become SRAM
 macros above 4,096 bits. The counter cache, the lower tree caches, the read reorder data
 and the pad storage are RAMs. Speculative buffer tags, MSHRs and the hazard table are
-flops so they can be compared in parallel.
+flops so they can be compared in parallel, while the buffered nodes are rows of their
+level's node store.
 
-The tag array of a tree level's node cache is a RAM as well once it passes 4,096 bits
-(levels 1 to 3 of the large build), with valid and dirty bits left in flops. Each lookup
+The tag array of a tree level's node cache is a RAM as well once it passes 256 bits
+(levels 1 to 3 of the small build and 1 to 6 of the large one), where the RAM wrapper
+builds it from macros, with valid and dirty bits left in flops. Each lookup
 gets its own copy, read a cycle ahead from the node it will look up next, so the level
 still does one lookup of each kind a cycle. A smaller tag array stays in flops but is read
 the same way, into a row register a lookup, to keep the set decode off the lookup paths.
@@ -86,14 +88,35 @@ Because the probe node from the counter cache is not known a cycle early, level 
 registers the probe and answers it in the next cycle from the tags of that cycle, which is
 when the answer was due anyway.
 
+A tree level keeps its cache lines and its speculative versions in one node store, eight
+``ime_ram_1r1w`` banks of one 64-bit entry each. The rows past the cache lines are the
+buffer rows, one for each buffer entry, and the speculative buffer itself is a table in
+flops of node, sequence number and state for each entry. Because the store is banked by
+entry, an update that merges into a buffered version or updates a cached line writes one
+entry of its row. A version made from a cached line or from a sealed buffer entry is a
+copy, read from the source row in one cycle and written with the new entry in place in the
+next. A release reads the entry's row and writes it into the chosen cache line in the
+next cycle, the cycle in which a dirty victim is read out for its write-back. Hash jobs
+and the expected entries of fetched children are taken from the store's read data in the
+second cycle of the operation that read them, and an expected entry goes to ime_pverify
+at once instead of waiting in the chain queue.
+
+Every store operation is a central operation, and the next one starts only after the last
+has written, so two operations on one node never overlap in the store. A fetched node
+arrives without backpressure. It waits one cycle in a fill register and is then written
+into its row, and the level starts no copy, check or release in the cycle a node arrives,
+and no intake that writes the store while the fill register is full, so the fill never
+meets another write. An update to a node whose fetch has not been checked yet waits, so a
+filling row is never merged into or copied.
+
 A level's central operation has to fit one cycle at 480 MHz, so nothing in it depends on
 the speculative buffer's head pointer. Each buffer entry keeps a newest flag, cleared when
 a later entry of the same node is allocated, and a lookup by node is a one-hot OR of the
 matching newest entries. An age matrix picks the oldest fetched entry for its check, and
 whether each entry's seq has been released is registered a cycle ahead. A pop takes two
-cycles. The first chooses the way (the node's own way on a hit, otherwise an invalid or
-unpinned victim) and registers it, and the second writes the tags and the node store and
-pops the buffer. Nothing else runs in between, so the tags and pins that the choice saw
+cycles. The first reads the entry's row and chooses the way (the node's own way on a hit,
+otherwise an invalid or unpinned victim) and registers it, and the second writes the tags
+and the cache line and pops the buffer. Nothing else runs in between, so the tags and pins that the choice saw
 still hold. A pop waits for the write-back register to be free even when it turns out not
 to need it.
 
@@ -290,6 +313,27 @@ A failed check releases nothing. The fault is recorded and the region locks. The
 then hold unverified state that never reaches a cache, which is the behaviour we want
 under attack.
 
+ime_pverify keeps no hash or expected entry in flops beyond the register that takes each
+record in. Every level has two RAMs indexed by the chain's slot, its seq modulo the window
+of live chains (32 in the small build, 128 in the large one), one for check records and one
+for expect records. A record is written into its row in the cycle after it arrives. A small
+pool per level notes which halves still wait for a partner, with as many entries as
+fetches can be open at that level, and a record that finds it full fails closed. The
+second half of a pair queues its slot for the level's read register, both rows are read
+together and compared in the next cycle, and an equal pair clears its open bit. A chain's
+release therefore leaves the verifier five cycles after its last record arrives, one cycle
+later than when the values sat in flops. The flops that remain are, for every slot, an open bit per level and
+the ended, trusted, early and counter-pair bits.
+
+When several levels report a mismatch in one cycle, the fault names the oldest chain and,
+within that chain, the lowest level. The order is taken from each slot's distance to the
+head, so all levels are compared at once. The fault's node index is read back from the
+check row after the lock, which is why the fault report follows the lock by three cycles.
+
+The early release looks for the oldest trusted candidate above the head slot and, if there
+is none, below it. Each half is a tree of two-way picks over the slots, so the search grows
+with the logarithm of the window rather than with the window itself.
+
 Merging
 -------
 
@@ -346,6 +390,13 @@ after the last CLOSED commit would be ahead of the root, and a restored old memo
 would be accepted with repeated IVs. With it, the only way back from an unwarned loss is a
 format. An idle commit of a CLOSED record, after IDLE_CYCLES with nothing live, means that
 a reset at a quiet moment recovers without a warning.
+
+ime_root keeps a copy of each slot, written when a boot read returns and when the port
+takes a commit. The newest record, its seq, state and root are read from the copy of the
+slot that was picked or written last, so they are not stored a second time. The root
+buffer stays in flops, four entries in the small build and eight in the large one. A
+release pops every older-or-equal entry into the root register at once, and a RAM with a
+registered read could only give the head entry in that cycle.
 
 Counter blocks are persisted every N updates, N from 1 to 8 and set at run time. A block
 in memory lags its lines by at most N-1 increments once the persist has landed. Recovery
@@ -440,16 +491,20 @@ cycles rather than after all 64. A write parked in the overflow list is skipped,
 has not touched the line yet (otherwise a waiting write would hold the lock that
 re-encryption needs). The hazard table knows which writes wait in the counter cache
 because each write slot is marked from its line request until the counter cache answers
-it. A granted line asks the AES re-encryption class for its old pads, the data read
-follows that grant, and the new pads are asked for right after. When the data and all ten
-blocks are in, one stage forms the new ciphertext as C xor P_old xor P_new and sends the
-old and the new ciphertext to the GHASH recovery port. A line whose old tag matches is
-written with the new tag, and its B marks the line moved and releases its lock. Lines
-therefore overlap freely, and the AES share and the memory latency set the page time.
-The stage reads its line from RAM only when it is empty, so that the macro address comes
-from a flop, and it takes a line every three cycles at best. That is slower than the 2.5
-cycles of ten blocks on four pipelines, but only while re-encryption has the pipelines to
-itself.
+it. A granted line asks the AES re-encryption class for its old pads, with the minor
+taken from the counter cache's block, which stays as handed over until the page is done.
+The data read follows that grant, and the new pads are asked for right after. Lines, pads
+and new tags wait in RAMs indexed by the line's offset: the line store (ime_reenc_store),
+whose four cipher banks, user bits and one set of pad banks per Ctr5 job are the shape the
+read side of ime_line_dp has too, and a tag RAM beside it. Three bitmaps mark each line's
+data and its two pad jobs as in, and the lowest line with all three is next. It is read
+from the store twice in a row, once for the old check (the stored ciphertext, old mask
+and stored tag to the GHASH recovery port) and once for the new tag (C xor P_old xor
+P_new with the new mask). The new tag goes to the tag RAM and the line to a short queue,
+and a third read forms the write. Its B marks the line moved and releases its lock.
+Lines therefore overlap freely, and the AES share and the memory latency set the page
+time. The store is read from registers and only into an empty output stage, so that the
+macro pins come from flops, which costs a cycle between reads and about five cycles a line.
 
 The moved bitmap goes to the line data path. A read answered from the old block (its
 major is the old one) of a moved line is decrypted under (major+1, 0). Once all 64 lines
@@ -484,31 +539,35 @@ every line as encrypted zeros under minor zero and a major whose top 16 bits are
 generation, writes the counter blocks, builds the tree, and commits CLOSED. Because the
 generation only grows, formatting a region again under the same key cannot repeat an IV.
 
-ime_recover has two parts. The line sweep (ime_recover_lines) works through the counter
-blocks in order with a ring of block slots (two in the small build, one per AES pipeline
-in the large one), and the lines of those blocks share a pool of line slots (32 small, 64
-large). A line slot follows its line from the read to the last trial, so dozens of line
-reads, GHASH jobs and trials are in flight at once and no step waits for one line before
-starting the next. The line's four cipher blocks and its stored tag wait in five RAM banks
-indexed by the slot. GHASH runs once a line with the stored tag as the mask, so its
-truncated result is the stored tag xor the line's GHASH, and each trial only compares the
-first 64 bits of one AES block (the tag mask) with that value. A found minor is written
-into its counter block from the AES lane that returned the trial, through the line slot
-named in the response's tag, so a block slot takes at most one write per lane a cycle and
-needs no path from every line slot. A block slot retires in block order once every line
-has its minor. In format a line slot takes one Ctr5 job,
-whose J1 block is the tag mask and whose four pads are the cipher blocks of a zero line,
-then a GHASH job and the line write.
+ime_recover has three sides, and lines move through them in line order. A line takes the
+ring slot of its line number modulo 32 (small) or 64 (large) from its read until it is
+finished. The line side (ime_recover_lines) reads the line into five line banks, the four
+cipher blocks and the stored tag, and once the line's counter block is stored it sends the
+line's GHASH with the stored tag as the mask, so the truncated answer is the stored tag
+xor the line's GHASH. The stored minor rides in the request's tag. The trial side
+(ime_recover_trials) writes each answer into a ring RAM at the line's slot, with one copy
+for the trial requests and one for each AES lane. It asks for the tag masks of all minors
+from the stored one to N ahead back to back, each a single AES block tagged with the slot
+and the trial number. Results return in request order, each lane compares the first 64
+bits of its mask with the row of its slot, and the lanes finish lines in order with the
+minor of the first match or as a failure. A line's read error ends the sweep at the
+GHASH, and a line with no match ends it at its last trial.
 
-The tree build (ime_recover_tree) takes each retired block, writes it back and hashes it.
-Every level keeps one node being filled, and a child's hash may start only while its
-parent is empty or is that node, so the blocks and nodes of a whole level stream through
-with the CMAC jobs overlapped. A full node is written and hashed into the level above, and
-the hash of the single top node is the root. In format the blocks are known from the
-generation, so the tree is built while the line writes are still going on. Both parts
-share the recovery class of ime_aes, the recovery port of ime_ghash, a second data port
-and a metadata port of ime_mem_mst. A halt stops new requests and waits only for those
-already issued.
+The tree side (ime_recover_tree) keeps a node store of eight 64-bit entry banks with one
+row for each block slot (two small, one per AES pipeline large) and one for the node being
+filled at each level. A block slot is read from memory into its row, the line side takes
+the stored minors from that row, and a packer (ime_recover_pack) writes the found minors
+over it entry by entry as lines finish, which is safe because an entry is rewritten only
+after all of its minors were read. A finished row is a job: it is read once, written to
+memory and hashed, with the store's outputs as the data of both requests, and the hash
+lands as one entry in the parent's row, which the first child's job clears. One job and
+one hash are in flight at a time. In format a block row is written with the generation's
+block in two steps, and the line side takes one Ctr5 job a line, whose J1 is the tag mask
+and whose other pads are the cipher blocks of a zero line, then a GHASH job and the line
+write with the tag from the ring. The memory master's answers are registered before the
+control logic, while line and block data go straight into their RAMs. A halt stops new
+requests and waits only for those already issued, and a sweep ends only once every write
+it issued has its B, so the CLOSED commit that follows covers them.
 
 Errors
 ------
@@ -537,14 +596,28 @@ passes with the subkey K1, which is derived at key load. The CMAC sequencer keep
 messages of its jobs in one RAM a pipeline. A pass returning from a pipeline re-enters it
 in the next cycle, before new work, so its chaining value travels with it and is never
 stored. Every pipeline has 16 job slots, one more than its 15 stages, so hashing can fill
-a pipeline (64 jobs in the large build, 16 in the small one). A weighted arbiter divides the pipelines between read pads, write pads, hashes,
-re-encryption and recovery, so that no class starves and a sequential read stream gets the
-pipelines it needs.
+a pipeline (64 jobs in the large build, 16 in the small one). A weighted arbiter divides
+the pipelines between read pads, write pads, hashes, re-encryption and recovery, so that no
+class starves and a sequential read stream gets the pipelines it needs. During a power-fail
+drain re-encryption wins two grants in three while it asks, because the drain bound gives
+its page a fixed time (the interface specification, section Re-encryption, has the rule).
+
+The granted job is picked from the ports by an AND-OR over the one-hot grant and goes
+straight into the issue queue, which holds the job being spread over the pipelines and at
+most one more on the small build (four more on the large build). A hash job's 64-byte child
+is registered in the grant cycle and written into its slot in the next, so the message
+RAM's pins are driven from flops.
 
 Each pipeline stage holds one round. The S-boxes use the published depth-16 gate network
 of Boyar and Peralta (34 ANDs and 94 XORs and XNORs), which inverts in GF((2^4)^2) with
-its linear maps merged into shared XORs. Round keys of both keys are stored in flops and
-expanded one round key a cycle when a key is loaded.
+its linear maps merged into shared XORs. Each round stage holds the round key of both keys
+in flops and picks one by the key select that travels with the block. One iterative key
+schedule with four S-boxes serves both keys. A loaded key waits until no block under the
+old key of its role is queued or in a pipeline, and then shifts one round key a cycle into
+the registers of its role, so that each register loads from its neighbour. A key of the other role that arrives meanwhile is held in a
+256-bit register and expanded next, so both keys can be loaded back to back. After the 15
+round keys, one pass of the zero block gives E(0), which is H for the data key and L, the
+source of K1, for the tree key.
 
 GHASH over four ciphertext blocks and the length block is written as
 C1 H^5 + C2 H^4 + C3 H^3 + C4 H^2 + L H. H^2 to H^5 and L H are computed once when the
@@ -554,9 +627,9 @@ and read products take priority on it to hold the read latency budget.
 
 Each multiplier is cut into three stages and uses two levels of Karatsuba, so a product
 is nine 32 by 32 carry-less products. Each stage takes a third of the first operand's bits
-in all nine of them. Recombining the products and reducing the result are linear, so every
-stage does both for its own share and adds the reduced 128-bit result to the sum it
-passes on.
+in all nine of them and adds its partial products to the nine 63-bit sums it passes on.
+Recombining the products and reducing the result are linear, so the last stage does both
+once, for the whole product.
 
 Tags replace the truncated HMAC-SHA1 of the reference designs, which cost hundreds of
 cycles a line. Tree hashing uses CMAC on the same AES pipelines, and the engine carries no
@@ -575,23 +648,42 @@ an earlier read has its data, and two writes to one address stay on one ID or th
 replaces the queued one. Without this, two persists of one counter block on different IDs
 could land out of order and a later fetch would fail its check, and a read issued just
 ahead of a write (re-encryption and recovery make such pairs) could return the new
-content. The write waits at the master's intake, so a write held there also holds the
-other ports' writes for at most one read latency. WUSER carries the tag, on the first beat
-of a line on the 128-bit bus.
+content. WUSER carries the tag, on the first beat of a line on the 128-bit bus.
 
-Every metadata port enters the master through a two-entry buffer whose ready is a
-register. Arbitration and the same-address checks look only at the buffer heads, the write
-intake register and the write table, so the ready a requester sees never depends on another
-requester's request in the same cycle. Without the buffers such a ready ran from one unit's
-request queue through the arbitration and the table compares to the hold logic of every
-other unit, and those paths failed 480 MHz in synthesis. The buffer adds one cycle to every
-metadata read and write. A read is ordered against writes to its address when it is
-granted, and a write when it enters the intake register. Requests of one port keep their
-order, while a request still waiting in its port buffer has no order against another
-port's requests.
+The master keeps no metadata line per port. The ready of every metadata port is one bit
+of a register in which at most one bit is set, so a ready never depends on any request of
+the same cycle. Every owner holds a refused request, valid and unchanged, until it is
+taken, and an assertion at the master checks this. A port whose request was refused in
+the last cycle is therefore granted for the next cycle, and its request is read through a
+one-hot AND-OR of the ports when it is taken. The port granted last stays ready while no
+other port waits, so a lone port streams one request a cycle, and ports that stream
+together take the cycles in turn. The first request of a port that was not the last one
+granted waits two cycles for its grant.
 
-A write answer carries the written block or node index in the low bits of its data. The
-answer's tag has only 8 bits, and a client logs a failed write with the whole index.
+A taken request goes into a four-entry queue with its kind, port, tag, level and index.
+A write also takes a free row of the write table when it is taken, and its line passes
+one register into that row of the table's RAM in the next cycle. A port is granted only while the queue and the free rows have room
+both for a request taken in this cycle and for one taken in the next. The head of the queue
+leaves as a read once no write of its address is in the table, or it enters the table as a
+write. Metadata requests are therefore ordered by the cycle in which the master takes them,
+whatever their port. A write whose address has a read in flight enters the table all the
+same and is not issued until that read's line has returned. A read whose address has a
+write in the table waits at the head until that write's B, and holds the requests behind
+it. So does a write with two reads of its address in flight, for one read latency. Both
+cases need requests to one address close together, which is rare.
+
+The write table keeps the address, port, tag and state of each row in flops and the lines
+in the RAM. A write that replaces a queued one frees that row and keeps its age. A metadata
+line leaves for the bus from the RAM output, whose read address and enable are registered,
+one beat at a time as W takes it. The write stage holds a data line in its own register
+until the last beat has gone and the address is in the AW queue, so a W beat can lead its
+address by a cycle, which AXI4 allows.
+
+A read line's port and tag are looked up at its last beat, so the answer valid of every
+port comes straight from a register. A write answer carries the written block or node
+index in the low 34 bits of its data, and its other data bits are those of whatever read
+line is answered in that cycle and mean nothing. The answer's tag has only 8 bits, and a
+client logs a failed write with the whole index.
 
 Budgets
 -------

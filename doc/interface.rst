@@ -416,7 +416,11 @@ The memory must store the 64 user bits with each line and return them on RUSER. 
 engine reads the tag from RUSER of the first beat of a data line and ignores RUSER on later
 beats and on metadata reads. The memory must send a write's B only once the write is
 persistent, and may reorder responses across IDs while keeping AXI4 order within one ID.
-The engine relies on no other ordering.
+The engine relies on no other ordering. The W beats of a line can be offered a cycle or more
+before its AW, as AXI4 allows, and always in the order of the AWs.
+
+Outside reset the engine never holds RREADY or BREADY low while RVALID or BVALID is high,
+because it issues a read only when it has room for the data and takes every B at once.
 
 The engine issues ready requests in this order of priority: metadata reads, then data
 reads and writes, then metadata writes (counter persists and write-backs). A metadata
@@ -879,7 +883,8 @@ Each block's found counters are written back as soon as all of its lines are fou
 the tree is rebuilt bottom up over them, with zero entries beyond the region, while later
 blocks are still being recovered. Blocks and nodes are written in any order. When the
 last block is in, the new root must equal the record's root. The engine then loads it
-into the root register, commits a CLOSED record once every write has its B, and enters
+into the root register and commits a CLOSED record. The commit waits until every counter
+block and node that the recovery wrote has received its B, and the engine then enters
 RUNNING. Recovery writes no data line.
 
 A line that matches no trial, or whose read returns an error, raises ``FaultRecovery``
@@ -920,9 +925,15 @@ Re-encryption
 
 An increment that finds its minor at the largest value (127, or 7 in the formal
 configuration) hands the page to re-encryption and waits. One page is re-encrypted at a
-time, and a page that overflows while another is in progress waits its turn. Other pages
-keep flowing. Re-encryption takes its pads from the AES pipelines through its own class
-of the arbiter and its tags from the GHASH port that recovery uses at boot.
+time, and a page that overflows while another is in progress waits its turn. Re-encryption
+takes its pads from the AES pipelines through its own class of the arbiter and its tags
+from the GHASH port that recovery uses at boot.
+
+Other pages keep flowing. A request to another page never waits for a re-encryption, and
+outside a drain re-encryption wins at most one AES grant in four while another class of the
+arbiter requests. A stream of reads of other pages whose rate the AES pipelines set (each
+line takes five AES blocks) therefore keeps at least three quarters of its rate while a
+page is re-encrypted.
 
 From the hand-off on, no new host request enters a line of the page that has not moved
 yet. Each of the 64 lines then takes its line lock as soon as no earlier request needs the
@@ -957,16 +968,46 @@ the normal rule.
      - ``FaultCounter`` with the block index and a lock. Nothing is read or written
    * - The region locks during re-encryption
      - No further line is written (a write already offered to memory completes), and the
-       block is not committed
+       block is not committed. The next boot is described below the table
    * - ``pf_warn_ni`` falls
      - A page in progress completes and is committed. No page starts after it, and a
        write that waits for an overflowing page gets SLVERR
 
-With the AES pipelines to itself and a memory latency of 100 cycles, a page takes about 410
+Nothing of a page is committed while the region is locked. Lines already written under
+(major+1, 0) stay in memory, while the counter block in memory and every record keep the
+old major, so a lock's CLOSED record does not cover those lines. The next boot that
+recovers from it tries the old major only, finds no matching trial for the first moved
+line, raises ``FaultRecovery`` with that line's index and locks again. If the newest record
+is OPEN instead, the boot locks with ``FaultOpenRecord``. Either way the region must be
+formatted. ``test-recover`` runs such a recovery (``recover_after_reenc_lock``).
+
+With the AES pipelines to itself and a memory latency of 100 cycles, a page takes about 530
 cycles in the large build and 850 in the small build from the hand-off to the end of its
 last write. The drain bound counts at most 1,024 cycles in the large build and 1,536 in
-the small build for one page. This holds while re-encryption wins at least one AES grant in
-four and memory answers within 128 cycles, which ``test-reenc`` measures.
+the small build for one page, with memory answering within 128 cycles.
+
+A page is 128 five-block jobs, 640 AES blocks. The AES arbiter grants one job a cycle, and
+a job takes its pipeline for one cycle a block (a CMAC job for its five passes). Outside a
+drain re-encryption is one of five weighted classes and wins one grant in fifteen when
+every class asks. On the small build's single pipeline even one grant in four, with the
+other grants going to five-block jobs, stretches the page's AES work to 2,560 cycles. So
+during a drain, from the cycle ``pf_warn_ni`` is first sampled low until reset, the arbiter
+follows this rule:
+
+- While re-encryption asks, it wins the grant, unless the last two grants both went to it.
+  Then the grant goes to the class the weighted arbiter picks, which is re-encryption only
+  if no other class asks.
+- A CMAC pass returning from a pipeline still re-enters it ahead of every new job.
+
+Re-encryption therefore wins at least two grants in every three while it asks, and the
+other classes keep at least one grant in three. On the small build the other classes'
+grants take at most 64 jobs of five pipeline cycles each while the page's 128 jobs run, so
+its AES work ends within 960 cycles plus at most 64 cycles of CMAC passes already under
+way. With the first read and the last write and its B at 128 cycles each, the page ends
+within about 1,340 cycles of its first grant, inside its 1,536. On the large build's four
+pipelines the same rule gives about 600 cycles against 1,024. ``test-aes`` runs one page
+during a drain with every class asking and checks both the share and the AES time, and
+``test-reenc`` checks the page times with memory answering within 128 cycles.
 
 Power-fail drain
 ~~~~~~~~~~~~~~~~
@@ -976,10 +1017,13 @@ When ``pf_warn_ni`` is sampled low in RUNNING, the engine enters DRAINING:
 1. The host port accepts no new AR or AW. W beats of bursts already accepted are still
    taken.
 2. Every write line that already has its increment completes and gets its normal
-   response. A write line still waiting for W data, a credit, a counter fill, a line
-   hazard or a page overflow gets SLVERR and never reaches memory. Its burst's B is
-   SLVERR, even if other lines of the burst landed. The drain waits until the host has
-   taken the B of every accepted write burst.
+   response. This includes a full-line write that took its increment before all of its W
+   beats arrived. The increment wins, the line is written once its last W beat is taken,
+   and the drain waits for those beats. A write line still waiting for W data without an
+   increment, or for a credit, a counter fill, a line hazard or a page overflow, gets
+   SLVERR and never reaches memory. Its burst's B is SLVERR, even if other lines of the
+   burst landed. The drain waits until the host has taken the B of every accepted write
+   burst.
 3. Reads are not waited for. A read in flight is answered OKAY or SLVERR, before or after
    ``drain_done_o`` rises.
 4. A re-encryption in progress completes. There is at most one.
@@ -990,10 +1034,12 @@ When ``pf_warn_ni`` is sampled low in RUNNING, the engine enters DRAINING:
 At the host port the drain takes effect in the first cycle of DRAINING, and the same rule
 holds in HALTED until reset. From that cycle on, no write line is passed on to the counter cache for its
 increment, and each write line that has not been passed on gets SLVERR at once. This
-covers a line whose last W beat arrives in or after that cycle, a line waiting behind an
-earlier request to its line, and a partial write whose read has returned but whose
-increment has not been asked for. A write line passed on before that cycle completes if
-its counter can be incremented at once, and otherwise gets SLVERR. Read lines are served as
+covers a line whose last W beat arrives in or after that cycle and that was not passed on
+before it, a line waiting behind an earlier request to its line, and a partial write whose
+read has returned but whose increment has not been asked for. A write line passed on
+before that cycle completes if its counter can be incremented at once, and otherwise gets
+SLVERR. A full-line write passed on and incremented before its last W beat completes when
+its W beats arrive, whenever that is. Read lines are served as
 usual. A read that waited behind a write that then got SLVERR returns the line as it was
 before that write.
 
@@ -1013,11 +1059,13 @@ allowance of 1,024 cycles (large) or 1,536 (small) running beside them, the last
 responses and the commit. The cases ``top_drain_worst`` and ``top_drain_worst_reenc`` let
 ``pf_warn_ni`` fall at four points of the traffic, once a quarter, a half, three quarters
 and all of the update credits' worth of lines are in memory, and ``top_drain_l1_miss_worst``
-once every miss credit is held by a chain that missed level 1. The first two measure 1,786
-and 2,101 cycles on the large build and 1,227 and 1,848 on the small one, and the third
-3,795 and 1,038 (``make top-large`` and ``make top-small``). None of them has every
+once every miss credit is held by a chain that missed level 1. The first two measure 1,844
+and 2,115 cycles on the large build and 1,234 and 1,886 on the small one, and the third
+3,892 and 1,064 (``make top-large`` and ``make top-small``). None of them has every
 update credit live beside every miss credit held, so the worst case itself has not been
-measured.
+measured. ``top_drain_full_credits`` tries to build that load from the ports and has not
+reached it. With every other update credit in use first, the level-1 reads of the writes
+missing level 1 were answered before the last of those writes reached memory.
 
 In the other states a falling ``pf_warn_ni`` ends as follows, within the same bound:
 

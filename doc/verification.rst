@@ -104,7 +104,10 @@ WUSER on metadata, data addresses inside the region and metadata addresses insid
 window and inside the region's part of each level, no access to a data line while a write
 of it is outstanding, no metadata read while a write to the address is outstanding, two
 outstanding writes to one metadata address on one ID only, nothing issued while the engine
-is stopped, and no data write unless the newest record is OPEN while the engine runs.
+is stopped, no data write unless the newest record is OPEN while the engine runs, and no R
+beat or B offered while the engine holds RREADY or BREADY low. The last is a check and not
+a cover point, because the specification says that the engine takes every response at
+once.
 
 The record port keeps two slots that survive reset and power loss. A write is atomic when
 transferred. Reads answer after zero to four cycles, and ready drops at random for at most
@@ -174,8 +177,7 @@ Running the tests
    * - ``TB_TOP_ARGS=+perf_writes=8192``
      - More writes in the random write figures
    * - ``TB_TOP_ARGS=+sweep_stride=8``
-     - Another stride for the crash sweeps (1 on the small build and 4 on the large one
-       otherwise)
+     - Another stride for the crash sweeps (1 otherwise)
    * - ``TB_TOP_ARGS=+sweep_from=120``
      - Start the crash sweeps at that cycle of their window, to repeat one failing trial.
        The drain sweep then skips its measuring trial and counts down from there
@@ -183,7 +185,9 @@ Running the tests
      - The crypto check above
    * - ``make top-large``, ``make top-small``
      - Every case of that build as in ``make test``, ``TOP_PROCESSES`` at a time (3 by
-       default), the known failures beside the others
+       default), the known failures beside the others. The random cases named in
+       ``TOP_SEED_CASES`` run again at each seed of ``TOP_SEEDS`` (2 and 6), each as a case
+       of its own written ``case@seed``
 
 Each test case starts from a reset with fresh models, keys and memory, and has a cycle
 budget. A run ends with a cover report and the line ``N passed, N failed``, and calls
@@ -198,12 +202,13 @@ gives its wall time, and the known failures are listed after the others. A case 
 hangs ends at its cycle budget and holds only its own process. ``make test`` prints the
 wall time of every target and of the whole run.
 
-Continuous integration runs ``make lint`` and ``make elab`` beside ``make test`` in a
-fresh clone (``.ci/run``), and then ``make mutants``. The mutant rows and proofs have
-wall-clock time-outs, so they run only once ``make test`` has ended, because its builds
-would otherwise starve them into time-outs. Each step's output is kept in ``build/ci`` and
-printed whole when all have ended, with its exit status and wall time, and a failed step
-fails the run.
+Continuous integration runs its six targets in a fresh clone (``.ci/run``). ``make lint``,
+``make elab`` and ``make formal`` run beside ``make test``. ``make coverage`` then reads
+the coverage files that ``make test`` left, and ``make mutants`` runs last. The mutant rows
+and proofs have wall-clock time-outs, so they run only once ``make test`` has ended,
+because its builds would otherwise starve them into time-outs. Each step's output is kept
+in ``build/ci`` and printed whole when all have ended, with its exit status and wall time,
+and a failed step fails the run.
 
 Inside each step the independent parts run side by side, the longest first. Lint and
 elaboration runs go ``LINT_JOBS`` at a time, test targets ``TEST_JOBS`` at a time, the
@@ -213,8 +218,10 @@ targets with 4 compile jobs each, 5 processes a top-level build and 4 mutant row
 builds go through ccache where it is installed, with the cache in the build folder, so a
 mutant's copy recompiles only the C++ files that its change touches.
 
-The last full run of ``.ci/run`` on an 8-core machine passed in 1,522 s, with an OpenROAD
-timing run beside it for part of that time (a load average of about 13).
+The last full run of ``.ci/run`` on an 8-core machine took 2,174 s. Every step passed but
+``make mutants``, in which rows 7 and 21 survived and row 35 ran out of wall-clock time. The
+fixes to those three rows followed (see Mutants), and the rows were run again on their own,
+not in a whole ``.ci/run``.
 
 .. list-table::
    :header-rows: 1
@@ -223,17 +230,22 @@ timing run beside it for part of that time (a load average of about 13).
    * - Step
      - Wall time (s)
    * - ``make lint``, beside ``make test``
-     - 384
+     - 183
    * - ``make elab``, beside ``make test``
-     - 388
+     - 131
+   * - ``make formal``, beside ``make test``
+     - 85
    * - ``make test``
-     - 830
-   * - ``make mutants``, after ``make test``
-     - 692
+     - 1,221
+   * - ``make coverage``, after ``make test``
+     - 34
+   * - ``make mutants``, after ``make coverage``
+     - 919
 
-Inside ``make test`` the two top-level builds took longest (``top-large`` 829 s, of
-which its cases took 383 s in five processes, and ``top-small`` 520 s). The ten-minute aim
-is not met.
+Inside ``make test`` the two top-level builds took longest (``top-large`` 1,221 s, of
+which its cases took 663 s in five processes, and ``top-small`` 544 s). The crash sweeps at
+every cycle of the large build and the coverage counters lengthened it from 830 s. The
+half-hour aim is not met.
 
 Test cases
 ----------
@@ -453,6 +465,47 @@ case ends with the invariants below.
        SLVERR and never reach memory, every other single-line write in memory got OKAY,
        and the drain checks hold. W beats follow AW order and the port may take no AW
        behind a waiting write, so the three waits cannot share one drain
+   * - ``top_drain_full_credits`` (large)
+     - The load the drain bound reasons about, on the pages of ``top_drain_worst_large``
+       without the overflow. Writes on cached counter blocks and level-1 nodes come first,
+       as many as the update credits less the miss credits, then one write for each miss
+       credit on a cached counter block whose level-1 node was crowded out, then more hot
+       writes and the counter misses. Chains leave a level in sequence order, so no chain
+       after the misses passes level 1 before their level-1 reads are answered.
+       ``pf_warn_ni`` falls once every write missing level 1 has its line in memory with
+       its level-1 read unanswered, held as in ``top_drain_worst_large``, and the lines in
+       memory are printed by group against the update credits. Drain within 4,096 cycles and
+       the checks of ``top_drain_worst_large``
+   * - ``top_shutdown_pf_worst`` (large)
+     - The load of ``top_drain_full_credits`` with N = 8 and a write to each of up to eight
+       pages under every level, so that counter blocks and nodes on every level are dirty.
+       The first trial runs SHUTDOWN to its CLEAN record with the model's root and counts the
+       shutdown's metadata writes. Four more trials from the same seed let ``pf_warn_ni``
+       fall as SHUTDOWN is written, with the load still live, and once a quarter, a half and
+       three quarters of those writes have been issued. Each drain within the bound, no
+       CLEAN record, and the checks of a drain. The longest drain is printed
+   * - ``top_drain_bready_held``
+     - 24 writes on cached counters with BREADY held low from before ``pf_warn_ni`` falls
+       until 1,000 cycles past the drain bound. ``drain_done_o`` is never high while an
+       accepted write burst has no B, it rises only after BREADY is released, and the drain
+       stays within the bound plus the hold
+   * - ``top_drain_w_held``
+     - N = 1, so every increment persists its counter block at once. A one-line full write
+       whose W beats are all held back, and on the small build in a second round one whose
+       beats stop after one to three of its four, from its AW until 1,000 cycles past the
+       drain bound.
+       The stored counter block shows whether the line took its increment before
+       ``pf_warn_ni``. If it did, the line completes with OKAY once its beats arrive,
+       otherwise it gets SLVERR and stays out of memory. ``drain_done_o`` waits for the
+       beats and the B as in ``top_drain_bready_held``
+   * - ``top_boot_after_locked_drain``
+     - Three rounds of a lock with writes and reads in flight, ``pf_warn_ni`` within 40
+       cycles of it, a power cut at ``drain_done_o`` and a boot. A tag flipped on the bus
+       only leaves a CLOSED record with the model's root, and the boot recovers and reads
+       back. A data bit flipped in memory leaves such a record too, and two boots fail
+       recovery with ``FaultRecovery`` on that line. A tampered level-1 node gives
+       ``FaultNode``, the drain commits nothing, the OPEN record stays, and the boot locks
+       with ``FaultOpenRecord``
    * - ``top_shutdown_every_level``
      - N = 8, pages chosen so that every level has up to eight nodes on their paths, one
        to six writes a page, so the counter blocks and the nodes of every level are dirty
@@ -569,12 +622,16 @@ writes (20 %) and reads (40 %) over pages 2 to 15 on 32 IDs, all queued at once.
        ``FaultOpenRecord``. The cut in the cycle ``pf_warn_ni`` falls must lock. That
        region is then formatted while locked, booted and written, with no repeated IV
 
-The small build runs every cycle of both windows, 64 trials for each N and W+3 trials of
-the drain sweep. The large build runs both sweeps at a stride of 4 cycles (16 trials for
-each N, and every fourth cut of the drain window), because it simulates at less than
-half the speed of the small build. ``TB_TOP_ARGS=+sweep_stride=n`` changes the stride for a local run. The
-cuts run from the end of the drain window down, so that a boot that cannot recover stops
-the sweep at its first trial.
+Both builds run every cycle of both windows, 64 trials for each N and W+3 trials of the
+drain sweep. Each sweep runs as four cases, ``top_sweep_pf_traffic_n4_part0`` to
+``_part3`` and so on, so that ``make top-large`` and ``make top-small`` can give them to
+four processes. Part k takes every trial whose index modulo four is k, so the parts take
+turns along the window and share its slow and fast trials. Every part of the drain sweep
+measures the window first, and the part that holds the cut at cycle 0 checks that it locks
+and formats the region. The whole sweep still runs as one case under its base name, and
+``TB_TOP_ARGS=+sweep_stride=n`` changes the stride for a local run. The cuts run from the
+end of the drain window down, so that a boot that cannot recover stops its part at its
+first trial.
 
 Recovery cases
 ~~~~~~~~~~~~~~
@@ -663,9 +720,10 @@ invariants.
        record holds the model's root, and the boot after the power cut recovers
    * - ``top_reenc_throughput``
      - A read stream over 16 warm pages (32 large), once alone and once with the overflow
-       issued first. While the page is re-encrypted the stream must keep at least a quarter
-       of its rate without re-encryption. The specification gives no figure, so the quarter
-       is our reading of "other pages keep flowing". Printed as a MEASURED line
+       issued first. From the first line read of the page to the write of its last line the
+       stream must keep at least three quarters of its rate without re-encryption, because
+       its rate is set by the AES pipelines and re-encryption wins at most one grant in
+       four. The rate and its fraction are printed as a MEASURED line
 
 Handshake stress
 ----------------
@@ -819,9 +877,8 @@ hit, before the summary line.
    * - ``host_request_stalled_by_engine``, ``host_r_stalled_by_host``,
        ``host_b_stalled_by_host``
      - A valid waits for ready on the host port
-   * - ``mem_aw_stalled``, ``mem_w_stalled``, ``mem_ar_stalled``,
-       ``mem_r_stalled_by_engine``, ``mem_b_stalled_by_engine``
-     - A valid waits for ready on the memory port
+   * - ``mem_aw_stalled``, ``mem_w_stalled``, ``mem_ar_stalled``
+     - A request waits for ready on the memory port
    * - ``mem_response_out_of_order``
      - Memory answers a later request before an earlier one
    * - ``mem_data_read``, ``mem_data_write``, ``mem_meta_read_level<k>``,
@@ -882,6 +939,47 @@ references from ``ime_tb_perf``, sampled at the falling edge, and describe the d
 without checking it. Shares are of cycles, except the AES use figures, which are of
 pipeline input slots (cycles times pipelines). The other cases leave the counters off.
 
+Coverage
+--------
+
+Every bench build counts line and branch coverage (Verilator's ``--coverage-line``), and
+every run of a bench, unit or top-level, writes its own coverage file into ``build/cov``.
+``make test`` clears that folder first. ``make coverage`` merges the files of each build,
+the top-level cases of that build and the unit runs in its configuration (a bench that
+instantiates both builds counts for both), keeps the files under ``rtl/``, and reads the
+line and branch figures with ``lcov``. The target is 90 percent of lines and of branches on
+each build, and a miss fails the target unless ``COVERAGE_KNOWN`` in the Makefile names it
+and the known issues list carries it. The per-file figures are left in
+``build/cov/large.files.txt`` and ``build/cov/small.files.txt``. When no coverage file is
+there, ``make coverage`` runs ``make test`` first. ``COVERAGE=0`` builds the benches without
+coverage, and ``make mutants`` does so for its copies.
+
+Every exclusion is in ``dv/coverage/exclusions.vlt``, a Verilator configuration file that
+every bench build reads, each with its reason. Today it excludes only the testbench code
+under ``dv/`` and the macro models under ``syn/``, so every line of ``rtl/`` counts.
+
+``make coverage`` also reads the cover report of each top-level build. A cover point that
+no case hits fails the target unless ``dv/coverage/unhit_cover.tsv`` lists it with its
+reason.
+
+The last ``.ci/run`` measured these figures with ``make coverage``. Every cover point of the
+top-level bench was hit on both builds (101 on the large build and 85 on the small one), so
+``dv/coverage/unhit_cover.tsv`` is empty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Build
+     - Lines
+     - Branches
+   * - Large
+     - 98.0 percent, 4,415 of 4,504
+     - 96.1 percent, 27,961 of 29,096
+   * - Small
+     - 97.9 percent, 4,410 of 4,506
+     - 95.8 percent, 24,740 of 25,812
+
 Mutants
 -------
 
@@ -908,12 +1006,239 @@ targets with the rows and reads a target's result for every survivor it names: r
 waived with a written reason instead, and rows 10 and 23 are. A proved row counts as passed
 and a waived one as skipped in the closing line.
 
-Row 31 turns the sweep's metadata handshake in ``ime_recover`` into valid or ready. It
+After the storage rework of the units, rows 14, 19, 28 and 31 lost their lines and moved to
+``dv/mutants/removed.tsv``, and rows 33 to 36 were drawn for their units. Row 35 makes the
+recovery tree's store read wait for a metadata read, which hangs the sweep. It first ran out
+of wall-clock time, because every later case of ``test-recover`` waited out its own cycle
+budget, so a sweep that runs past its budget now ends the run. The proof of row 21 now
+leaves the per-slot age compare of the reworked root buffer out of the matching, since its
+slots differ between the two rings.
+
+Row 31 turned the sweep's metadata handshake in ``ime_recover`` into valid or ready. It
 survived ``test-recover`` once the memory master registered its metadata ports behind
 two-entry buffers, because the sweep's port was then never refused in that bench. The
 bench now has a case, ``recover_meta_stalls``, that puts a one-entry slice opening in 30
 percent of cycles between the sweep and the memory master, fails unless the port refuses
 some requests, and kills the row.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs at the formal configuration
+(``ime_pkg::CfgFormal``: two tree levels, two-entry speculative buffers, 3-bit minors). The
+whole metadata path is too large for the solvers at any useful depth, so each proof takes
+one unit and replaces its neighbours by free inputs held to the protocol of the interface
+specification, section Metadata chains. The AES and GHASH results are free inputs as well.
+Every property below holds for any hash values, and so in particular for a hash that is
+equal for equal inputs and differs otherwise. Because the units only move hashes and
+compare them for equality, each hash, entry and data value in the proof tops carries one
+free bit and zeros above it, which still gives every outcome of every compare.
+
+Each property sits in a checker module ``dv/formal/ime_<unit>_props.sv`` with its small
+auxiliary state. Under ``FORMAL`` the checker states it as an immediate assertion, and
+otherwise as a concurrent assertion. ``dv/formal/bind_<unit>.sv`` binds the checkers into
+every instance of the unit. ``test-tree``, ``test-csr``, ``test-ctr-cache``, ``test-root``
+and both top-level builds compile the binds, so every property also runs in ``make test``.
+A checker watches one node, chain or line. In a proof that is a free constant, so the proof
+covers all of them, and in simulation the checker picks the next one the unit meets. The
+proof tops ``dv/formal/fv_<proof>.sv`` hold the environment assumptions, and the
+SymbiYosys file of the same name chooses the engine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 40 24
+
+   * - Proof
+     - Unit
+     - Property
+     - Engine and depth
+   * - ``fv_release_checked``, task ``order``
+     - ``ime_pverify``
+     - Releases leave in seq order from seq 0. Nothing is released in or after the cycle
+       that shows the lock, and the lock stays until reset
+     - abc pdr, unbounded
+   * - ``fv_release_checked``, task ``checked``
+     - ``ime_pverify``
+     - A chain is released only after its end record, and after a check and an expect
+       record for every announced pair that are equal and not marked bad. An early release
+       also needs a trusted end and a level-0 pair
+     - abc bmc3, 11 cycles
+   * - ``fv_pop_in_order``
+     - ``ime_tree_lvl_buf``
+     - The speculative buffer appends in chain order, pops in append order, and pops an
+       entry only after a release of its seq or a later one
+     - abc bmc3, 20 cycles
+   * - ``fv_tree_level``, tasks ``level1`` and ``level2``
+     - ``ime_tree_lvl``
+     - A fetched node is not written back, not given a trusted update and not hit as cached
+       before the release of the chain that its check record names
+     - abc bmc3, 12 cycles
+   * - ``fv_write_reaches_root``
+     - ``ime_root``
+     - A speculative UPD from level H is not the root before its release, and in the cycle
+       after the release of it or a later chain the root holds it or a newer chain's entry
+     - abc bmc3, 14 cycles
+   * - ``fv_faults_latched``
+     - ``ime_csr``
+     - A locking fault report sets LOCKED until reset. FAULT_INFO and FAULT_ADDR read the
+       first fault after reset and the saturating count of all reports, and
+       IRQ_STATUS.FAULT stays set until it is cleared
+     - abc pdr, unbounded
+   * - ``fv_drain_bound``
+     - ``ime_mode``
+     - A warning in RUNNING or SHUTTING_DOWN starts the drain in the next cycle. The drain
+       spends at most the commit time and two cycles in which no write holds a counter
+       without its B, every chain has ended and the host has taken every B. Then
+       ``drain_done_o`` is set, and it stays with HALTED until reset
+     - abc pdr, unbounded
+
+Each bounded proof and each unbounded one has a ``cover`` task beside it, which must reach
+the case its properties are about within the same depth: a release of a chain with an
+announced pair, a pop, a chain ending on a node that is still unverified, the release of a
+speculative root update, a drain that completes, and a read of the fault log after two
+reports. A cover that is not reached fails ``make formal`` like a failed proof, so
+assumptions that leave nothing to check cannot pass unnoticed.
+
+Assumptions
+~~~~~~~~~~~
+
+``fv_release_checked`` gives every record a seq within the verifier's window ahead of its
+head, at most one end record and one due, check and expect record of each level per chain,
+no due after the chain's end record, and an end record only once every pair that has a check
+or expect record is announced. ``fv_pop_in_order`` drives the buffer as its level does:
+intake seqs grow, nothing is appended to a full buffer, a merge hits a valid entry whose
+hash job has not been submitted, fetch data and check results come only for entries that
+wait for them, releases grow in seq order up to the newest intake, and a pop comes only when
+the buffer offers one. ``fv_tree_level`` offers chains in seq order inside the verifier's
+window and holds an offered chain until it is taken. Memory and the hash port answer only
+requests that are outstanding, in any order, after any delay and with any data and error
+bit. The next seq is released only when the level has emitted or ended that chain if it took
+it, has sent its check record without the bad mark if it fetched the node, and has sent its
+expect record if it announced a pair. Early releases, which a level ignores, are not
+driven, and probes are not exercised (``probe_valid_i`` and the
+returned pins are zero). ``fv_write_reaches_root`` offers chains from level H in seq order
+inside the window, gives each the entry of its own seq with the top bit set, releases a
+chain taken at the root only after the root's end record for it, and keeps start, root load,
+commits and the record port idle. ``fv_faults_latched`` leaves every input of ``ime_csr``
+free. ``fv_drain_bound`` assumes what ime_root and the rest of the engine give the drain: the
+record commit is answered within 24 cycles, and once the drain has nothing left to wait for,
+no write takes a counter. Chains may become live again and ime_root is busy during the
+commit, but the bound counts only the cycles in which the drain has nothing to wait for. The
+other inputs are free. The simulation checkers assert both assumptions, with 64 cycles for
+the commit.
+
+Bounded depths
+~~~~~~~~~~~~~~
+
+The depths are those that ``make formal`` can afford, since the solver time grows about
+threefold a cycle beyond them. Each is chosen to reach past the shortest case of its
+property, which the cover task finds.
+
+- The verifier takes end and due records through one register and pair records through
+  two. The first release of a chain with a pair is reached at cycle 5. With a window of
+  four chains, 11 cycles reach the release of a chain whose slot an earlier, released chain
+  has used, which is the shortest case in which one chain's records could let another pass.
+- The buffer reaches its first pop at cycle 3. In 20 cycles its two entries can be appended,
+  merged and popped several times over, which covers every order of those steps on a full
+  buffer.
+- A tree level reaches a chain that ends on a node it fetched for an earlier chain at cycle
+  9, and 12 cycles leave three more for memory, hash and release delays. The bound does not
+  reach a buffer pop inside the whole level, which is why the buffer has its own proof, and
+  it does not cover long memory delays, which the ``test-tree`` cases and the Murphi models
+  do.
+- The root releases a speculative update at cycle 4 at the earliest. In 14 cycles the
+  two-entry root buffer can fill, stall a chain and drain twice.
+
+What is not proved
+~~~~~~~~~~~~~~~~~~
+
+These items of the acceptance list have no proof yet, and the properties that are written
+for them run in simulation only:
+
+- every accepted write raises its minor exactly once. ``ime_ctr_cache_props`` checks that
+  each write answer for a watched line belongs to an accepted write and carries the last
+  counter with the minor one up, or a later major with minor 1 after a re-encryption. It
+  runs in ``test-ctr-cache`` and in the top-level bench, and has no proof top;
+- a write reaches the root through every level. Each proof above covers one step of the
+  path, and no proof joins them;
+- the drain bound of the whole engine. ``fv_drain_bound`` covers only ime_mode's share
+  once the chains and writes have settled, and the worst-case drain cases measure the rest.
+
+Internal signals
+~~~~~~~~~~~~~~~~
+
+``ime_tree_lvl_buf_props`` is bound to the ports of ``ime_tree_lvl_buf``, the speculative
+buffer inside ``ime_tree_lvl``: ``alloc_i``, ``merge_i``, ``alloc_entry_i.seq``,
+``release_valid_i``, ``release_seq_i``, ``pop_i``, ``head_o``, ``tail_o``, ``valid_o`` and
+``entries_o[].seq``, and ``fv_pop_in_order`` drives that module's ports. Every other checker
+and proof top uses only the ports of its unit.
+
+Running
+~~~~~~~
+
+``make formal`` runs the proofs and covers ``FORMAL_JOBS`` at a time (3 by default), each
+with a wall-clock limit of ``FORMAL_TIMEOUT`` seconds (900), and prints each result and its
+time. Anything but PASS, a time-out included, fails the target. The work folders are in
+``build/formal``, with the counterexample trace of a failed proof. As a check of the
+checks, two faults were planted in copies of the RTL: an ``ime_pverify`` that passes a chain
+without its end record fails ``release_checked`` at cycle 2, and a buffer that pops its
+head without a release fails ``pop_after_release`` at cycle 2.
+
+``make formal`` passed all 14 runs in 85 s of wall time with ``FORMAL_JOBS=2`` in the last
+``.ci/run``, beside ``make test``. Each time below includes reading and preparing the
+design, which takes most of it in the shorter runs. On a machine loaded far beyond its
+cores the conversion of a tree level for abc has taken more than 900 s, so ``make formal``
+can time out there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 14 14
+
+   * - Run
+     - Result
+     - Time (s)
+   * - ``fv_tree_level.level1``
+     - PASS
+     - 11
+   * - ``fv_tree_level.level2``
+     - PASS
+     - 9
+   * - ``fv_tree_level.level2_cover``
+     - PASS
+     - 41
+   * - ``fv_release_checked.order``
+     - PASS
+     - 48
+   * - ``fv_release_checked.checked``
+     - PASS
+     - 13
+   * - ``fv_release_checked.checked_cover``
+     - PASS
+     - 5
+   * - ``fv_pop_in_order.prove``
+     - PASS
+     - 10
+   * - ``fv_pop_in_order.cover``
+     - PASS
+     - 3
+   * - ``fv_write_reaches_root.prove``
+     - PASS
+     - 15
+   * - ``fv_write_reaches_root.cover``
+     - PASS
+     - 3
+   * - ``fv_faults_latched.prove``
+     - PASS
+     - 5
+   * - ``fv_faults_latched.cover``
+     - PASS
+     - 2
+   * - ``fv_drain_bound.prove``
+     - PASS
+     - 3
+   * - ``fv_drain_bound.cover``
+     - PASS
+     - 2
 
 Status
 ------
@@ -922,8 +1247,8 @@ Status
 whole engine with ``ime_recover`` and ``ime_reenc`` in place, and every case that fails
 stands in the known issues list with its reason.
 
-On the small build the crash sweeps run at every cycle of their windows and pass: the
-traffic sweeps for N = 1, 4 and 8 and the drain sweep, whose 2.2 million cycles make it the
-longest case of ``make top-small``. On the large build they run at the stride given above
-and pass, as do the recovery cases. The re-encryption cases pass on both builds, except
+On both builds the crash sweeps run at every cycle of their windows, each in four parts:
+the traffic sweeps for N = 1, 4 and 8 and the drain sweep, whose 2.2 million cycles on the
+small build made it the longest case of ``make top-small`` before it was split. The
+recovery cases pass on both builds. The re-encryption cases pass on both builds, except
 where the known issues list says otherwise.

@@ -2,10 +2,12 @@
 
 // Chains enter a chain queue in seq order and leave it in the same order, while fetches and
 // hash jobs overlap. One central operation a cycle (buffer pop, check load, job submit,
-// flush step or intake) owns the tags, the buffer and the node store, and a second cycle
-// finishes it when it needs the store's read data. Every node has at most one hash job in
-// ime_aes: updates that arrive meanwhile merge into the newest version, the newest waiting
-// chain takes the next job and the older ones end here.
+// flush step or intake) owns the tags, the buffer table and the node store, and a second
+// cycle finishes it when it needs the store's read data. Cache lines and buffered versions
+// are rows of the one node store, so operations on one node follow each other through it.
+// Every node has at most one hash job in ime_aes: updates that arrive meanwhile merge into
+// the newest version, the newest waiting chain takes the next job and the older ones end
+// here.
 module ime_tree_lvl
   import ime_pkg::*;
   import ime_tree_lvl_pkg::*;
@@ -17,7 +19,7 @@ module ime_tree_lvl
     parameter type meta_rsp_t = ime_pkg::meta_rsp_t,
     parameter type hash_req_t = aes_req_t,
     parameter type hash_rsp_t = aes_rsp_t,
-    parameter int unsigned TagRamMinBits = 4096,
+    parameter int unsigned TagRamMinBits = 256,
     localparam int unsigned PinCountWidth = $clog2(Cfg.upd_credits + 1),
     localparam int unsigned NodeBits = Cfg.region_log2_max - 12 - 3 * Level,
     localparam int unsigned NodeWidth = (NodeBits > 0) ? NodeBits : 1
@@ -126,7 +128,6 @@ module ime_tree_lvl
     chain_state_e          state;
     seq_t                  seq;
     logic                  update;
-    logic                  child_fetched;
     logic                  fetched;
     logic                  spec;
     logic                  trusted;
@@ -134,8 +135,6 @@ module ime_tree_lvl
     node_t                 node;
     offset_t               offset;
     logic [EntryWidth-1:0] entry;
-    logic [EntryWidth-1:0] expected;
-    logic                  expect_ready;
   } chain_entry_t;
 
   // Hash job state of one node
@@ -150,6 +149,8 @@ module ime_tree_lvl
   typedef struct packed {
     finish_e               kind;
     logic                  capture;
+    logic                  update;
+    seq_t                  seq;
     queue_idx_t            chain;
     entry_idx_t            entry;
     offset_t               offset;
@@ -162,13 +163,11 @@ module ime_tree_lvl
   // ---------------------------------------------------------------------------------------
 
   logic                                         alive_q;
-  logic                                         probe_pending;
   node_t                                        pending_probe_node;
 
   // Speculative buffer, a ring in allocation order
   logic         [   Entries-1:0]                buf_valid;
   buf_entry_t   [   Entries-1:0]                buf_entries;
-  tree_node_t   [   Entries-1:0]                buf_data;
   entry_idx_t                                   buf_head;
   entry_idx_t                                   buf_tail;
   logic                                         buf_full;
@@ -192,7 +191,10 @@ module ime_tree_lvl
   logic                                         probe_cache_hit;
   node_t                                        flush_node;
   logic                                         flush_ready;
+  // The store alone uses the value and update fields of the finish register
+  /* verilator lint_off UNUSEDSIGNAL */
   finish_t                                      finish_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   tree_node_t                                   store_rdata;
   logic                                         write_busy;
   logic                                         mem_busy;
@@ -219,62 +221,52 @@ module ime_tree_lvl
   localparam int unsigned QueryView = 2;
   localparam int unsigned Queries = QueryView + Ways;
 
-  logic [   Finds-1:0][    NodeWidth-1:0] find_node;
-  logic [   Finds-1:0]                    find_hit;
-  logic [   Finds-1:0][EntryIdxWidth-1:0] find_idx;
-  logic [ Queries-1:0][    NodeWidth-1:0] query_node;
-  logic [ Queries-1:0]                    query_hit;
+  logic [  Finds-1:0][    NodeWidth-1:0] find_node;
+  logic [  Finds-1:0]                    find_hit;
+  logic [  Finds-1:0][EntryIdxWidth-1:0] find_idx;
+  logic [Queries-1:0][    NodeWidth-1:0] query_node;
+  logic [Queries-1:0]                    query_hit;
 
-  // Probe pins on level 1. The probed node itself is pinned in the cycle of the probe and
-  // in the cycle of its answer.
-  logic [PinSlots-1:0]                    pin_valid;
-  logic [PinSlots-1:0][    NodeWidth-1:0] pin_node;
+  // Probe pins of the viewed ways and of the flush line, level 1 only
+  localparam int unsigned PinFlush = Ways;
 
-  function automatic logic probe_pinned(node_t node);
-    logic is_pinned;
-    is_pinned = 1'b0;
-    for (int unsigned p = 0; p < PinSlots; p++) begin
-      if (pin_valid[p] && pin_node[p] == node) is_pinned = 1'b1;
-    end
-    if (Level == 1 && probe_valid_i && alive_q && probe_node_i == node) is_pinned = 1'b1;
-    if (probe_pending && pending_probe_node == node) is_pinned = 1'b1;
-    return is_pinned;
-  endfunction
+  logic         [           Ways:0][NodeWidth-1:0] pin_query_node;
+  logic         [           Ways:0]                pin_query_hit;
 
   // ---------------------------------------------------------------------------------------
   // Intake
   // ---------------------------------------------------------------------------------------
 
-  logic                             intake_valid;
-  logic                             intake_take;
-  logic         [PinCountWidth-1:0] intake_pins;
+  logic                                            intake_valid;
+  logic                                            intake_take;
+  logic         [PinCountWidth-1:0]                intake_pins;
   // Only some fields of the message are used after the intake decision
   /* verilator lint_off UNUSEDSIGNAL */
-  chain_t                           in_msg;
+  chain_t                                          in_msg;
   /* verilator lint_on UNUSEDSIGNAL */
-  node_t                            in_node;
-  node_t                            in_node_next;
-  offset_t                          in_offset;
-  logic                             in_update;
-  logic                             in_buf_hit;
-  entry_idx_t                       in_buf;
-  logic                             in_miss;
-  logic                             in_slot_hit;
-  slot_idx_t                        in_slot_found;
-  logic                             in_slot_free;
-  slot_idx_t                        in_slot_new;
-  slot_idx_t                        in_slot;
-  logic                             in_need_entry;
-  logic                             in_need_slot;
-  logic                             in_merge;
-  logic                             in_copy;
-  logic                             in_trusted_update;
-  logic                             in_read;
-  logic                             in_stall;
-  chain_entry_t                     new_chain;
-  buf_entry_t                       new_entry;
-  logic                             merge_previous;
-  queue_idx_t                       previous_waiter;
+  node_t                                           in_node;
+  node_t                                           in_node_next;
+  offset_t                                         in_offset;
+  logic                                            in_update;
+  logic                                            in_buf_hit;
+  entry_idx_t                                      in_buf;
+  logic                                            in_miss;
+  logic                                            in_slot_hit;
+  slot_idx_t                                       in_slot_found;
+  logic                                            in_slot_free;
+  slot_idx_t                                       in_slot_new;
+  slot_idx_t                                       in_slot;
+  logic                                            in_need_entry;
+  logic                                            in_need_slot;
+  logic                                            in_merge;
+  logic                                            in_copy;
+  logic                                            in_trusted_update;
+  logic                                            in_read;
+  logic                                            in_stall;
+  chain_entry_t                                    new_chain;
+  buf_entry_t                                      new_entry;
+  logic                                            merge_previous;
+  queue_idx_t                                      previous_waiter;
 
   assign in_buf_hit              = find_hit[FindIntake];
   assign in_buf                  = find_idx[FindIntake];
@@ -309,7 +301,6 @@ module ime_tree_lvl
       .take_i           (intake_take),
       .buf_hit_i        (in_buf_hit),
       .buf_entry_i      (buf_entries[in_buf]),
-      .buf_data_i       (buf_data[in_buf]),
       .cache_hit_i      (in_lookup_hit),
       .slot_hit_i       (in_slot_hit),
       .slot_found_i     (in_slot_found),
@@ -350,7 +341,8 @@ module ime_tree_lvl
 
   for (genvar w = 0; w < Ways; w++) begin : g_view_query
     assign query_node[QueryView+w] = view_node[w];
-    assign view_pinned[w]          = query_hit[QueryView+w] || probe_pinned(view_node[w]);
+    assign pin_query_node[w]       = view_node[w];
+    assign view_pinned[w]          = query_hit[QueryView+w] || pin_query_hit[w];
   end
 
   logic       check_found;
@@ -382,25 +374,39 @@ module ime_tree_lvl
   // so every other operation is taken from early_op, which keeps the decision off its paths.
   op_e  early_op;
   logic intake_go;
+  logic pop_go;
+  logic check_go;
+  logic submit_go;
+  logic fill_now;
+  logic fill_busy;
+  logic in_store_write;
+  logic in_fill_clash;
+
+  // A pop waits for a free write-back register whether or not it will need it, because its
+  // victim is only known at the end of this cycle. A pop, a check and a copy write the store
+  // in their second cycle, which belongs to a node arriving now, so they wait for it.
+  assign pop_go         = pop_ready && !write_busy && !fill_now;
+  assign check_go       = check_found && !hash_pending && !fill_now;
+  assign submit_go      = submit_found && !hash_pending;
+  assign in_store_write = in_trusted_update || in_merge;
+  assign in_fill_clash  = (in_store_write && fill_busy) || (in_copy && fill_now);
 
   always_comb begin
     early_op = OpNone;
     if (!finish_busy) begin
-      // A pop waits for a free write-back register whether or not it will need it, because
-      // its victim is only known at the end of this cycle
-      if (pop_ready && !write_busy) begin
+      if (pop_go) begin
         early_op = OpPop;
-      end else if (check_found && !hash_pending) begin
+      end else if (check_go) begin
         early_op = OpCheck;
-      end else if (submit_found && !hash_pending) begin
+      end else if (submit_go) begin
         early_op = OpSubmit;
       end else if (flush_ready) begin
         early_op = OpFlush;
       end
     end
-    intake_go = !finish_busy && !(pop_ready && !write_busy) && !(check_found && !hash_pending) &&
-                !(submit_found && !hash_pending) && !flush_ready && intake_valid && !in_stall;
-    op        = intake_go ? OpIntake : early_op;
+    intake_go = !finish_busy && !pop_go && !check_go && !submit_go && !flush_ready &&
+                intake_valid && !in_stall && !in_fill_clash;
+    op = intake_go ? OpIntake : early_op;
   end
 
   assign intake_take = intake_go;
@@ -421,13 +427,12 @@ module ime_tree_lvl
   entry_idx_t                     hash_rsp_entry;
   queue_idx_t                     hash_rsp_chain;
   logic       [   EntryWidth-1:0] hash_rsp_value;
-  logic                           fetch_rsp;
-  entry_idx_t                     fetch_rsp_entry;
+  logic                           fill_valid;
+  entry_idx_t                     fill_buf;
+  logic                           fill_error;
   logic                           finish_expect;
   slot_idx_t                      hash_done_slot;
   logic                           job_valid;
-  node_t                          job_node;
-  tree_node_t                     job_data;
   logic                           job_check;
   logic       [  AesTagWidth-2:0] job_index;
 
@@ -437,14 +442,25 @@ module ime_tree_lvl
   assign hash_rsp_entry = entry_idx_t'(hash_rsp_index);
   assign hash_rsp_chain = queue_idx_t'(hash_rsp_index);
   assign hash_rsp_value = mac_entry(hash_rsp_i.block);
-  assign fetch_rsp = meta_rsp_valid_i && !meta_rsp_i.write;
-  assign fetch_rsp_entry = entry_idx_t'(meta_rsp_i.tag);
   assign finish_expect   = (finish_q.kind == FinExpect) ||
                            (finish_q.kind == FinCopy && finish_q.capture);
 
-  logic        check_expect_push;
-  expect_rec_t check_expect;
-  logic        records_pending;
+  // Only the fetch fields of the checked entry are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  buf_entry_t check_buf_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign check_buf_entry = buf_entries[check_entry];
+
+  // A fetched child's expected entry is sent as soon as the store read that finds it
+  // returns, from a node hit by the intake or from a fetched node read for its check. Both
+  // finish an operation, so at most one is sent a cycle.
+  assign expect_valid_o = finish_expect || ((finish_q.kind == FinCheck) && finish_q.capture);
+  assign expect_o = '{
+          seq: finish_q.seq,
+          level: LevelWidth'(Level - 1),
+          entry: store_rdata[finish_q.offset]
+      };
 
   ime_tree_lvl_store #(
       .Level        (Level),
@@ -467,22 +483,34 @@ module ime_tree_lvl
       .in_offset_i        (in_offset),
       .in_entry_i         (in_msg.entry),
       .in_child_fetched_i (in_msg.child_fetched),
+      .in_seq_i           (in_msg.seq),
       .in_read_i          (intake_valid && in_read),
       .in_copy_i          (in_copy),
       .in_trusted_update_i(in_trusted_update),
       .in_miss_i          (in_miss),
+      .in_merge_i         (in_merge),
+      .in_source_hit_i    (in_buf_hit),
+      .in_source_i        (in_buf),
       .in_chain_i         (chain_tail),
       .in_buf_i           (new_entry_idx),
       .in_hit_o           (in_lookup_hit),
       .pop_node_i         (pop_entry.node),
       .pop_node_next_i    (pop_node_next),
+      .pop_buf_i          (buf_head),
       .pop_dirty_i        (pop_entry.dirty),
-      .pop_data_i         (buf_data[buf_head]),
       .view_node_o        (view_node),
       .view_pinned_i      (view_pinned),
+      .check_buf_i        (check_entry),
+      .check_node_i       (check_buf_entry.node),
+      .check_expect_i     (check_buf_entry.fetch_expect),
+      .check_seq_i        (check_buf_entry.fetch_seq),
+      .check_update_i     (check_buf_entry.fetch_update),
+      .check_offset_i     (check_buf_entry.fetch_offset),
+      .check_entry_i      (chain_entries[check_buf_entry.fetch_queue].entry),
       .submit_node_i      (submit_node),
       .submit_node_next_i (submit_node_next),
       .submit_buf_hit_i   (submit_buf_hit),
+      .submit_buf_i       (submit_buf),
       .submit_chain_i     (submit_chain),
       .submit_hit_o       (submit_cache_hit),
       .probe_node_i       (pending_probe_node),
@@ -490,7 +518,7 @@ module ime_tree_lvl
       .probe_hit_o        (probe_cache_hit),
       .flush_i            (flush_i),
       .flush_node_o       (flush_node),
-      .flush_pinned_i     (query_hit[QueryFlush] || probe_pinned(flush_node)),
+      .flush_pinned_i     (query_hit[QueryFlush] || pin_query_hit[PinFlush]),
       .flush_probe_i      (Level == 1 && probe_valid_i && alive_q && probe_node_i == flush_node),
       .flush_ready_o      (flush_ready),
       .flush_busy_o       (flush_busy_o),
@@ -498,6 +526,11 @@ module ime_tree_lvl
       .store_rdata_o      (store_rdata),
       .write_busy_o       (write_busy),
       .busy_o             (mem_busy),
+      .fill_now_o         (fill_now),
+      .fill_busy_o        (fill_busy),
+      .fill_valid_o       (fill_valid),
+      .fill_buf_o         (fill_buf),
+      .fill_error_o       (fill_error),
       .meta_valid_o       (meta_valid_o),
       .meta_req_o         (meta_req_o),
       .meta_ready_i       (meta_ready_i),
@@ -510,38 +543,29 @@ module ime_tree_lvl
   ime_tree_lvl_chain #(
       .Level        (Level),
       .Depth        (QueueDepth),
-      .ExpectDepth  (Entries),
       .chain_t      (chain_t),
       .chain_entry_t(chain_entry_t)
   ) u_chain (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .push_i              (intake_take),
-      .push_entry_i        (new_chain),
-      .merge_i             (merge_previous),
-      .merge_chain_i       (previous_waiter),
-      .tail_o              (chain_tail),
-      .full_o              (chain_full),
-      .hash_valid_i        (hash_rsp_valid_i && !hash_rsp_check),
-      .hash_chain_i        (hash_rsp_chain),
-      .hash_entry_i        (hash_rsp_value),
-      .submit_i            (early_op == OpSubmit),
-      .submit_chain_i      (submit_chain),
-      .expect_valid_i      (finish_expect),
-      .expect_chain_i      (finish_q.chain),
-      .expect_entry_i      (store_rdata[finish_q.offset]),
-      .chain_valid_o       (chain_valid_o),
-      .chain_o             (chain_o),
-      .chain_ready_i       (chain_ready_i),
-      .check_expect_valid_i(check_expect_push),
-      .check_expect_i      (check_expect),
-      .expect_valid_o      (expect_valid_o),
-      .expect_o            (expect_o),
-      .end_valid_o         (end_valid_o),
-      .end_o               (end_o),
-      .records_pending_o   (records_pending),
-      .valid_o             (chain_valid),
-      .entries_o           (chain_entries)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (intake_take),
+      .push_entry_i  (new_chain),
+      .merge_i       (merge_previous),
+      .merge_chain_i (previous_waiter),
+      .tail_o        (chain_tail),
+      .full_o        (chain_full),
+      .hash_valid_i  (hash_rsp_valid_i && !hash_rsp_check),
+      .hash_chain_i  (hash_rsp_chain),
+      .hash_entry_i  (hash_rsp_value),
+      .submit_i      (early_op == OpSubmit),
+      .submit_chain_i(submit_chain),
+      .chain_valid_o (chain_valid_o),
+      .chain_o       (chain_o),
+      .chain_ready_i (chain_ready_i),
+      .end_valid_o   (end_valid_o),
+      .end_o         (end_o),
+      .valid_o       (chain_valid),
+      .entries_o     (chain_entries)
   );
 
   ime_tree_lvl_jobs #(
@@ -578,8 +602,8 @@ module ime_tree_lvl
       .done_i            (hash_rsp_valid_i),
       .done_slot_i       (hash_done_slot),
       .job_valid_i       (job_valid),
-      .job_node_i        (job_node),
-      .job_data_i        (job_data),
+      .job_node_i        (finish_q.node),
+      .job_data_i        (store_rdata),
       .job_check_i       (job_check),
       .job_index_i       (job_index),
       .pending_o         (hash_pending),
@@ -597,80 +621,54 @@ module ime_tree_lvl
       .Finds      (Finds),
       .buf_entry_t(buf_entry_t)
   ) u_buf (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .find_node_i         (find_node),
-      .find_hit_o          (find_hit),
-      .find_idx_o          (find_idx),
-      .check_found_o       (check_found),
-      .check_idx_o         (check_entry),
-      .fetch_valid_i       (fetch_rsp),
-      .fetch_idx_i         (fetch_rsp_entry),
-      .fetch_error_i       (meta_rsp_i.error),
-      .fetch_data_i        (meta_rsp_i.data),
-      .merge_i             (intake_take && in_merge),
-      .alloc_i             (intake_take && in_need_entry),
-      .alloc_entry_i       (new_entry),
-      .source_hit_i        (in_buf_hit),
-      .source_idx_i        (in_buf),
-      .update_seq_i        (in_msg.seq),
-      .update_offset_i     (in_offset),
-      .update_entry_i      (in_msg.entry),
-      .check_i             (early_op == OpCheck),
-      .check_entry_i       (chain_entries[buf_entries[check_entry].fetch_queue].entry),
-      .seal_i              (early_op == OpSubmit && submit_buf_hit),
-      .seal_idx_i          (submit_buf),
-      .copy_i              (finish_q.kind == FinCopy),
-      .copy_idx_i          (finish_q.entry),
-      .copy_offset_i       (finish_q.offset),
-      .copy_entry_i        (finish_q.value),
-      .copy_data_i         (store_rdata),
-      .release_valid_i     (release_valid_i && !release_i.early),
-      .release_seq_i       (release_i.seq),
-      .pop_ready_o         (pop_ready),
-      .pop_i               (finish_q.kind == FinPop),
-      .check_expect_valid_o(check_expect_push),
-      .check_expect_o      (check_expect),
-      .result_valid_i      (hash_rsp_valid_i && hash_rsp_check),
-      .result_idx_i        (hash_rsp_entry),
-      .result_hash_i       (hash_rsp_value),
-      .check_valid_o       (check_valid_o),
-      .check_o             (check_o),
-      .check_bad_o         (check_bad_o),
-      .valid_o             (buf_valid),
-      .entries_o           (buf_entries),
-      .data_o              (buf_data),
-      .head_o              (buf_head),
-      .head_node_next_o    (pop_node_next),
-      .tail_o              (buf_tail),
-      .full_o              (buf_full)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .find_node_i     (find_node),
+      .find_hit_o      (find_hit),
+      .find_idx_o      (find_idx),
+      .check_found_o   (check_found),
+      .check_idx_o     (check_entry),
+      .fetch_valid_i   (fill_valid),
+      .fetch_idx_i     (fill_buf),
+      .fetch_error_i   (fill_error),
+      .merge_i         (intake_take && in_merge),
+      .alloc_i         (intake_take && in_need_entry),
+      .alloc_entry_i   (new_entry),
+      .source_hit_i    (in_buf_hit),
+      .source_idx_i    (in_buf),
+      .update_seq_i    (in_msg.seq),
+      .check_i         (early_op == OpCheck),
+      .seal_i          (early_op == OpSubmit && submit_buf_hit),
+      .seal_idx_i      (submit_buf),
+      .release_valid_i (release_valid_i && !release_i.early),
+      .release_seq_i   (release_i.seq),
+      .pop_ready_o     (pop_ready),
+      .pop_i           (finish_q.kind == FinPop),
+      .result_valid_i  (hash_rsp_valid_i && hash_rsp_check),
+      .result_idx_i    (hash_rsp_entry),
+      .result_hash_i   (hash_rsp_value),
+      .check_valid_o   (check_valid_o),
+      .check_o         (check_o),
+      .check_bad_o     (check_bad_o),
+      .valid_o         (buf_valid),
+      .entries_o       (buf_entries),
+      .head_o          (buf_head),
+      .head_node_next_o(pop_node_next),
+      .tail_o          (buf_tail),
+      .full_o          (buf_full)
   );
 
   // ---------------------------------------------------------------------------------------
   // Hash jobs
   // ---------------------------------------------------------------------------------------
 
-  always_comb begin
-    hash_done_slot = hash_rsp_check ? buf_entries[hash_rsp_entry].slot :
-                                      chain_entries[hash_rsp_chain].slot;
-    job_valid = 1'b1;
-    job_node = finish_q.node;
-    job_data = store_rdata;
-    job_check = 1'b0;
-    job_index = (AesTagWidth - 1)'(finish_q.chain);
-    if (early_op == OpCheck) begin
-      job_node  = buf_entries[check_entry].node;
-      job_data  = buf_data[check_entry];
-      job_check = 1'b1;
-      job_index = (AesTagWidth - 1)'(check_entry);
-    end else if (early_op == OpSubmit && submit_buf_hit) begin
-      job_node  = submit_node;
-      job_data  = buf_data[submit_buf];
-      job_index = (AesTagWidth - 1)'(submit_chain);
-    end else if (finish_q.kind != FinSubmit) begin
-      job_valid = 1'b0;
-    end
-  end
+  // Every job is loaded from the store's read data, in the second cycle of its operation
+  assign hash_done_slot = hash_rsp_check ? buf_entries[hash_rsp_entry].slot :
+                                           chain_entries[hash_rsp_chain].slot;
+  assign job_valid = (finish_q.kind == FinSubmit) || (finish_q.kind == FinCheck);
+  assign job_check = (finish_q.kind == FinCheck);
+  assign job_index = job_check ? (AesTagWidth - 1)'(finish_q.entry) :
+                                 (AesTagWidth - 1)'(finish_q.chain);
   // ---------------------------------------------------------------------------------------
   // Records
   // ---------------------------------------------------------------------------------------
@@ -679,14 +677,14 @@ module ime_tree_lvl
   assign due_seq_o = in_msg.seq;
 
   assign idle_o = !intake_valid && (chain_valid == '0) && (slot_active == '0) &&
-                  !hash_pending && !finish_busy && !mem_busy && !check_found &&
-                  !records_pending;
+                  !hash_pending && !finish_busy && !mem_busy && !check_found;
 
   // ---------------------------------------------------------------------------------------
   // Probe pins
   // ---------------------------------------------------------------------------------------
 
   assign find_node[FindProbe] = pending_probe_node;
+  assign pin_query_node[PinFlush] = flush_node;
 
   if (Level == 1) begin : g_probe
     logic probe_on_chip;
@@ -696,13 +694,13 @@ module ime_tree_lvl
     ime_tree_lvl_pin #(
         .Slots     (PinSlots),
         .NodeWidth (NodeWidth),
-        .CountWidth(PinCountWidth)
+        .CountWidth(PinCountWidth),
+        .Queries   (Ways + 1)
     ) u_pin (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .probe_valid_i  (probe_valid_i && alive_q),
         .probe_node_i   (probe_node_i),
-        .probe_pending_o(probe_pending),
         .probe_node_o   (pending_probe_node),
         .probe_on_chip_i(probe_on_chip),
         .probe_valid_o  (probe_valid_o),
@@ -710,22 +708,21 @@ module ime_tree_lvl
         .unpin_valid_i  (intake_take && intake_pins != '0),
         .unpin_node_i   (in_node),
         .unpin_count_i  (intake_pins),
-        .pin_valid_o    (pin_valid),
-        .pin_node_o     (pin_node)
+        .query_node_i   (pin_query_node),
+        .query_pinned_o (pin_query_hit)
     );
 
     assign probe_ready_o = alive_q;
   end else begin : g_no_probe
     logic unused_probe;
     assign unused_probe    = probe_valid_i ^ (^probe_node_i) ^ (^intake_pins) ^
-                             find_hit[FindProbe] ^ (^find_idx[FindProbe]) ^ probe_cache_hit;
+                             find_hit[FindProbe] ^ (^find_idx[FindProbe]) ^ probe_cache_hit ^
+                             (^pin_query_node);
     assign probe_ready_o = 1'b0;
     assign probe_valid_o = 1'b0;
     assign probe_on_chip_o = 1'b0;
-    assign probe_pending = 1'b0;
     assign pending_probe_node = '0;
-    assign pin_valid = '0;
-    assign pin_node = '0;
+    assign pin_query_hit = '0;
   end
 
   // ---------------------------------------------------------------------------------------

@@ -11,7 +11,8 @@ SYN_HIERARCHY ?= 0
 # Every run maps with the flow's area script; SYN_ABC_AREA=0 takes its speed script
 SYN_ABC_AREA ?= 1
 SYN_SUFFIX  := $(if $(filter 1,$(SYN_HIERARCHY)),_hier)
-SYN_SECTIONS := "cells" "units" "setup WC" "paths WC" "hold BC" "worst path WC"
+SYN_SECTIONS := "cells" "units" "setup WC" "paths WC" "hold BC" "failing setup endpoints by unit WC" \
+                "failing hold endpoints by unit BC" "worst path of each failing unit WC" "worst path WC"
 SYN_TARGET_CELLS := 200000
 
 # Whole builds for make synth. SYN_BUILDS=large runs one alone, and its line replaces that
@@ -23,6 +24,16 @@ SYN_LIST_ime_aes     := rtl/ime_aes.f
 SYN_LIST_ime_ghash   := rtl/ime_ghash.f
 SYN_LIST_ime_line_dp := rtl/ime_line_dp.f
 SYN_LIST_ime_ctr_cache := rtl/ime_meta.f
+SYN_LIST_ime_recover := rtl/ime_recover.f
+SYN_LIST_ime_reenc   := rtl/ime_reenc.f
+SYN_LIST_ime_pverify := rtl/ime_tree.f
+SYN_LIST_ime_root    := rtl/ime_meta.f
+SYN_LIST_ime_tree_lvl := rtl/ime_tree.f
+
+# A tree level run takes its level from LEVEL (1 unless set), and the level goes into its name
+SYN_PARAMS_ime_tree_lvl = Level $(or $(LEVEL),1)
+SYN_NAME_ime_tree_lvl = _l$(or $(LEVEL),1)
+SYN_LIST_ime_mem_mst := rtl/ime_meta.f
 
 # Absolute paths of the sources in some .f lists
 syn_sources = $(abspath $(shell sed -e 's://.*::' -e 's:#.*::' $(1)))
@@ -141,14 +152,21 @@ endef
 synth-small synth-large: synth-%:
 	$(call syn_whole,ime_top_$*,$(call syn_sources,$(UNIT_LISTS) rtl/top.f))
 
+# Timing report again on a whole build's netlist, after a change to syn/report.tcl
+.PHONY: $(addprefix synth-report-,$(BUILDS))
+$(addprefix synth-report-,$(BUILDS)): synth-report-%:
+	@test -f $(SYN_BUILD)/ime_top_$*/orfs/results/asap7/ime_top_$*/base/1_synth.v || \
+	  { echo "synth-report: no netlist of ime_top_$*, run make synth-$* first"; exit 1; }
+	$(call syn_report,ime_top_$*,ime_top_$*,$(call syn_sources,$(UNIT_LISTS) rtl/top.f),,1)
+
 synth-block:
 	@test -n "$(BLOCK)" && test -n "$(SYN_LIST_$(BLOCK))" || \
 	  { echo "synth-block: BLOCK must be one of $(patsubst SYN_LIST_%,%,$(filter SYN_LIST_%,$(.VARIABLES)))"; exit 1; }
 	@test "$(CFG)" = large || test "$(CFG)" = small || \
 	  { echo "synth-block: CFG must be large or small"; exit 1; }
 	@test -f syn/wrappers/$(BLOCK)_syn.sv || { echo "synth-block: no syn/wrappers/$(BLOCK)_syn.sv"; exit 1; }
-	$(call syn_run,$(BLOCK)_$(CFG)$(SYN_SUFFIX),$(BLOCK)_syn,$(call syn_sources,rtl/common.f $(SYN_LIST_$(BLOCK))) \
-	  $(abspath syn/wrappers/$(BLOCK)_syn.sv),Small $(if $(filter small,$(CFG)),1,0),$(SYN_HIERARCHY))
+	$(call syn_run,$(BLOCK)_$(CFG)$(SYN_NAME_$(BLOCK))$(SYN_SUFFIX),$(BLOCK)_syn,$(call syn_sources,rtl/common.f $(SYN_LIST_$(BLOCK))) \
+	  $(abspath syn/wrappers/$(BLOCK)_syn.sv),Small $(if $(filter small,$(CFG)),1,0) $(SYN_PARAMS_$(BLOCK)),$(SYN_HIERARCHY))
 
 # RAM wrappers mapped onto the macro models, checked against an array model
 .PHONY: ram-macros
@@ -162,4 +180,4 @@ ram-macros:
 	$(SLANG) -q -D IME_ASAP7_SRAM --top tb_ime_ram_macros $(SYN_RAM_SOURCES)
 	$(VERILATOR) $(VERILATOR_TB_FLAGS) +define+IME_ASAP7_SRAM --top-module tb_ime_ram_macros \
 	  -Mdir $(BUILD)/ram-macros $(SYN_RAM_SOURCES)
-	$(BUILD)/ram-macros/Vtb_ime_ram_macros
+	$(BUILD)/ram-macros/Vtb_ime_ram_macros $(call cov_run,ram_macros_both)

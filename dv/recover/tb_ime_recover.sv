@@ -280,6 +280,7 @@ module tb_ime_recover;
 
   longint unsigned data_writes;
   longint unsigned meta_writes;
+  longint unsigned writes_at_done;
   longint unsigned meta_refused;
 
   always @(posedge clk) begin
@@ -369,16 +370,17 @@ module tb_ime_recover;
   endtask
 
   function automatic void dump_state();
-    $display("  lines: active %0d next block %0d busy %0d, slot states %p",
-             u_dut.u_lines.active_q, u_dut.u_lines.next_block_q, u_dut.u_lines.busy_o,
-             u_dut.u_lines.slot_state_q);
-    $display("  blocks: %p issued %p finished %p", u_dut.u_lines.bs_state_q,
-             u_dut.u_lines.bs_issued_q, u_dut.u_lines.bs_finished_q);
-    $display("  tree: nodes %b full %b written %b hashed %b root %0d busy %0d",
-             u_dut.u_tree.node_valid_q, u_dut.u_tree.node_full, u_dut.u_tree.node_written_q,
-             u_dut.u_tree.node_hashed_q, u_dut.u_tree.root_done_q, u_dut.u_tree.busy_o);
-    $display("  done flags lines %0d tree %0d, data writes %0d meta writes %0d",
-             u_dut.lines_done_q, u_dut.tree_done_q, data_writes, meta_writes);
+    $display("  lines: issued %0d hashed %0d written %0d answers %0d idle %0d, arrived %b",
+             u_dut.u_lines.issue_q, u_dut.u_lines.hash_q, u_dut.u_lines.write_q,
+             u_dut.u_lines.answer_q, u_dut.lines_idle, u_dut.u_lines.arrived_q);
+    $display("  trials: answers %0d fetched %0d trial line %0d done %0d idle %0d",
+             u_dut.u_trials.answer_q, u_dut.u_trials.fetch_q, u_dut.u_trials.trial_q,
+             u_dut.u_trials.done_q, u_dut.trials_idle);
+    $display("  tree: slots %p next block %0d nodes %b got %p want %p job %0d hash %0d root %0d",
+             u_dut.u_tree.slot_state_q, u_dut.u_tree.next_block_q, u_dut.u_tree.node_valid_q,
+             u_dut.u_tree.node_got_q, u_dut.u_tree.node_want_q, u_dut.u_tree.job_valid_q,
+             u_dut.u_tree.cmac_busy_q, u_dut.u_tree.root_done_q);
+    $display("  data writes %0d meta writes %0d", data_writes, meta_writes);
   endfunction
 
   task automatic run_sweep(bit is_format, int unsigned timeout, int unsigned halt_at,
@@ -395,13 +397,20 @@ module tb_ime_recover;
     begin_cycle = cycle;
     while (!done) begin
       if (halt_at != 0 && cycle - begin_cycle == halt_at) halt = 1'b1;
+      // A hung sweep ends the run, since every later case would wait out its own budget
       if (cycle - begin_cycle > timeout) begin
         error("sweep did not finish");
         dump_state();
-        break;
+        $fatal(1, "tb_ime_recover: sweep hung, run stopped");
       end
       @(negedge clk);
     end
+    // The CLOSED commit follows done at once, so every block, node and line written by the
+    // sweep must have had its B by now. The memory model applies a write with its B.
+    if (u_mem.aw_q.size() != 0 || u_mem.wl_q.size() != 0 || u_mem.writes_q.size() != 0) begin
+      error("sweep ended before every write had its B");
+    end
+    writes_at_done = data_writes + meta_writes;
     cycles = cycle - begin_cycle;
     halt   = 1'b0;
     repeat (4) @(negedge clk);
@@ -558,6 +567,34 @@ module tb_ime_recover;
     finish("recover_root_mismatch", errors_at_start);
   endtask
 
+  // A lock in the middle of a re-encryption commits nothing, so the record's root and the
+  // stored block still name the old major while some lines of the page were already written
+  // under (major+1, 0). Recovery finds no trial for the first moved line and fails.
+  task automatic test_recover_after_reenc_lock();
+    int unsigned errors_at_start = errors;
+    longint unsigned cycles;
+    int unsigned page;
+    reset_all();
+    build_image(2, 0);
+    stop_loss   = 4'd2;
+    root_expect = fold(true_ctr);
+    page = 5;
+    for (int unsigned j = 0; j < 12; j++) begin
+      line_idx_t line = line_idx_t'(64 * page + j);
+      iv_t iv = '{line: line, major: true_ctr[page].major + 1'b1, minor: '0};
+      line_t plain;
+      line_t cipher;
+      tag_t tag;
+      for (int w = 0; w < 16; w++) plain[32*w+:32] = $urandom();
+      crypto.encrypt_line(plain, iv, cipher, tag);
+      u_mem.poke(addr_t'({line, 6'b0}), cipher, tag);
+    end
+    run_sweep(1'b0, 400000, 0, cycles);
+    if (ok) error("recovery passed with lines moved under an uncommitted major");
+    expect_fault(FaultRecovery, 40'(64 * page));
+    finish("recover_after_reenc_lock", errors_at_start);
+  endtask
+
   // A halt stops the sweep and waits only for what is outstanding
   task automatic test_halt(bit is_format);
     int unsigned errors_at_start = errors;
@@ -618,6 +655,7 @@ module tb_ime_recover;
     test_recover(4, 30);
     test_recover_line_fail();
     test_recover_root_mismatch();
+    test_recover_after_reenc_lock();
     test_halt(1'b1);
     test_halt(1'b0);
     errors += u_mem.errors;

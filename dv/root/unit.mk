@@ -7,15 +7,16 @@ YOSYS ?= yosys
 
 ROOT_OUT := $(BUILD)/root
 ROOT_RTL := rtl/common.f rtl/ime_meta.f
+ROOT_PROPS := dv/formal/ime_root_props.sv dv/formal/bind_root.sv
 ROOT_SOURCES := $(shell cat $(ROOT_RTL)) $(ROOT_RTL) dv/root/tb_ime_root.sv \
-                dv/common/ime_bench_tests.svh
-ROOT_LINT_FILES := -f rtl/common.f -f rtl/ime_meta.f dv/root/ime_root_lint.sv
+                dv/common/ime_bench_tests.svh $(ROOT_PROPS)
+ROOT_LINT_FILES := -f rtl/common.f -f rtl/ime_meta.f syn/wrappers/ime_root_syn.sv
 
 # SYNCASYNCNET: assertions use the asynchronous reset in disable iff
 ROOT_WAIVE := -Wno-SYNCASYNCNET
 
 # The bench runs a few ten thousand cycles, so the C++ is compiled without optimization
-ROOT_TB_FLAGS := --binary --timing --assert -Wall $(ROOT_WAIVE) -Wno-fatal \
+ROOT_TB_FLAGS := --binary $(COV_BUILD) --timing --assert -Wall $(ROOT_WAIVE) -Wno-fatal \
                  --timescale 1ns/1ps -j $(JOBS) --x-assign unique --x-initial unique \
                  -Idv/common -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
@@ -26,17 +27,20 @@ TESTS += test-root
 $(ROOT_OUT)/%/Vtb: $(ROOT_SOURCES)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(ROOT_TB_FLAGS) $(if $(filter small,$*),-DSMALL) -f rtl/common.f \
-	  -f rtl/ime_meta.f dv/root/tb_ime_root.sv --top-module tb_ime_root -Mdir $(@D) -o Vtb
+	  -f rtl/ime_meta.f dv/root/tb_ime_root.sv $(ROOT_PROPS) --top-module tb_ime_root -Mdir $(@D) \
+	  -o Vtb
 
 test-root: $(ROOT_OUT)/large/Vtb $(ROOT_OUT)/small/Vtb
-	$(ROOT_OUT)/large/Vtb +verilator+seed+7 +verilator+rand+reset+2
-	$(ROOT_OUT)/small/Vtb +verilator+seed+7 +verilator+rand+reset+2
+	$(ROOT_OUT)/large/Vtb +verilator+seed+7 +verilator+rand+reset+2 \
+	  $(call cov_run,root_large)
+	$(ROOT_OUT)/small/Vtb +verilator+seed+7 +verilator+rand+reset+2 \
+	  $(call cov_run,root_small)
 
 lint-root:
-	$(call unit_lint,$(ROOT_LINT_FILES),ime_root_lint,$(ROOT_WAIVE),$(SMALL_PARAM))
+	$(call unit_lint,$(ROOT_LINT_FILES),ime_root_syn,$(ROOT_WAIVE),$(SMALL_PARAM))
 
 elab-root:
-	$(call unit_elab,$(ROOT_LINT_FILES),ime_root_lint,$(SMALL_PARAM))
+	$(call unit_elab,$(ROOT_LINT_FILES),ime_root_syn,$(SMALL_PARAM))
 
 # Mutant row 21 runs the root buffer's ring the other way round. Entries then sit in other
 # slots but every access goes through the same index function, so the outputs cannot

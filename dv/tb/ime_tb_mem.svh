@@ -261,8 +261,9 @@ class ime_tb_mem;
     if (req.aw_valid && !rsp.aw_ready) ime_tb_cover::hit("mem_aw_stalled");
     if (req.w_valid && !rsp.w_ready) ime_tb_cover::hit("mem_w_stalled");
     if (req.ar_valid && !rsp.ar_ready) ime_tb_cover::hit("mem_ar_stalled");
-    if (rsp.r_valid && !req.r_ready) ime_tb_cover::hit("mem_r_stalled_by_engine");
-    if (rsp.b_valid && !req.b_ready) ime_tb_cover::hit("mem_b_stalled_by_engine");
+    // The engine takes every R beat and B response in the cycle memory offers it
+    if (rsp.r_valid && !req.r_ready) tb_error("memory R beat offered and RREADY low");
+    if (rsp.b_valid && !req.b_ready) tb_error("memory B offered and BREADY low");
     if (req.aw_valid && rsp.aw_ready) begin
       check_ax(req.aw, 1'b1);
       aw_pending.push_back(req.aw);

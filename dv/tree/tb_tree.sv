@@ -223,6 +223,9 @@ module tb_tree;
   int              passed_tests;
   int              failed_tests;
   int              skipped_tests;
+  int              known_failed_tests;
+  // Comma-separated cases that fail today and are listed as known issues
+  string           known_tests;
   int              errors;
   bit              abort;
   longint unsigned cycle;
@@ -238,6 +241,10 @@ module tb_tree;
   bit              hash_serial;
   bit              hash_reverse;
   int unsigned     root_ready_pct;
+  // Root expects held back, the first one with a flipped bit, until a test lets one go
+  bit              root_expect_hold;
+  bit              root_expect_release;
+  expect_rec_t     held_root_expects[$];
   int unsigned     check_delay_min;
   int unsigned     check_delay_max;
   int              upd_credits;
@@ -331,6 +338,11 @@ module tb_tree;
   int unsigned                    cover_merge;
   int unsigned                    cover_fill_merge;
   int unsigned                    cover_pop_merge;
+  int unsigned                    cover_copy_merge;
+  int unsigned                    cover_pop_victim;
+  int unsigned                    cover_write_held;
+  int unsigned                    cover_refetch;
+  int unsigned                    cover_probe_refused;
 
   // ---------------------------------------------------------------------------------------
   // Tree model, folded from the counters
@@ -532,10 +544,18 @@ module tb_tree;
           errors++;
         end
         if (msg.child_fetched) begin
-          due_valid[H]    <= 1'b1;
-          due_seq[H]      <= msg.seq;
-          expect_valid[H] <= 1'b1;
-          expect_rec[H]   <= '{seq: msg.seq, level: LevelWidth'(H), entry: newest};
+          due_valid[H] <= 1'b1;
+          due_seq[H]   <= msg.seq;
+          if (root_expect_hold) begin
+            held_root_expects.push_back('{
+                seq: msg.seq,
+                level: LevelWidth'(H),
+                entry: newest ^ 64'(held_root_expects.size() == 0)
+            });
+          end else begin
+            expect_valid[H] <= 1'b1;
+            expect_rec[H]   <= '{seq: msg.seq, level: LevelWidth'(H), entry: newest};
+          end
         end
         end_valid[H+1] <= 1'b1;
         if (msg.op == ChainUpd) begin
@@ -557,6 +577,10 @@ module tb_tree;
               trusted: root_buf.size() == 0
           };
         end
+      end
+      if (root_expect_release && held_root_expects.size() > 0) begin
+        expect_valid[H] <= 1'b1;
+        expect_rec[H]   <= held_root_expects.pop_front();
       end
       link_ready[H+1] <= ($urandom_range(
           99
@@ -741,12 +765,45 @@ module tb_tree;
     longint unsigned trusted_at;
     longint unsigned trusted_node;
     longint unsigned fetch_at;
+    longint unsigned copy_at;
+    int unsigned     copy_entry;
+    longint unsigned written_at;
+    longint unsigned written_node;
 
     always @(posedge clk) begin
       if (!rst_n) begin
         trusted_at = 0;
         fetch_at   = 0;
+        copy_at    = 0;
+        written_at = 0;
       end else begin
+        // Buffer rows: a merge into a row right behind the copy that made it, a release
+        // whose line had a dirty victim, a write-back held by the memory, and a read of a
+        // node whose write-back went out shortly before
+        if (g_lvl[k].u_lvl.op == 3'd5 && g_lvl[k].u_lvl.in_merge && copy_at != 0 &&
+            cycle - copy_at <= 3 && 32'(g_lvl[k].u_lvl.in_buf) == copy_entry) begin
+          cover_copy_merge++;
+        end
+        if (g_lvl[k].u_lvl.finish_q.kind == 3'd2) begin
+          copy_at    = cycle;
+          copy_entry = 32'(g_lvl[k].u_lvl.finish_q.entry);
+        end
+        if (g_lvl[k].u_lvl.u_store.pop_commit && g_lvl[k].u_lvl.u_store.pop_plan_q.victim_dirty) begin
+          cover_pop_victim++;
+        end
+        if (meta_valid[k] && meta_req[k].write && !meta_ready[k]) cover_write_held++;
+        if (meta_valid[k] && meta_ready[k] && meta_req[k].write) begin
+          written_at   = cycle;
+          written_node = meta_req[k].index;
+        end
+        if (meta_valid[k] && meta_ready[k] && !meta_req[k].write && written_at != 0 &&
+            cycle - written_at <= 400 && meta_req[k].index == written_node) begin
+          cover_refetch++;
+        end
+        if (k == 1 && probe_rsp_valid[1] && !probe_on_chip[1] &&
+            g_lvl[1].u_lvl.g_probe.u_pin.probe_on_chip_i) begin
+          cover_probe_refused++;
+        end
         // Pipeline cases of the level model: a read of the store right behind a trusted
         // write to the same line, merges close to a fill, and a merge into an entry whose
         // chain has ended and waits for its release
@@ -988,6 +1045,9 @@ module tb_tree;
     hash_serial     = 1'b0;
     hash_reverse    = 1'b0;
     root_ready_pct  = 80;
+    root_expect_hold    = 1'b0;
+    root_expect_release = 1'b0;
+    held_root_expects.delete();
     check_delay_min = 0;
     check_delay_max = 30;
     upd_credits     = Cfg.upd_credits;
@@ -1185,10 +1245,25 @@ module tb_tree;
     end
   endtask
 
+  function automatic bit is_known(string name);
+    string list;
+    string item;
+    list = {",", known_tests, ","};
+    item = {",", name, ","};
+    for (int i = 0; i + item.len() <= list.len(); i++) begin
+      if (list.substr(i, i + item.len() - 1) == item) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   task automatic end_test(string name);
     if (errors == 0 && !abort) begin
       passed_tests++;
-      $display("[%0d] PASS %s: %0d chains, %0d early releases", cycle, name, next_id, early_count);
+      $display("[%0d] PASS %s: %0d chains, %0d early releases%s", cycle, name, next_id,
+               early_count, is_known(name) ? " (known failure, now passes)" : "");
+    end else if (is_known(name)) begin
+      known_failed_tests++;
+      $display("[%0d] KNOWN FAIL %s: %0d errors", cycle, name, errors);
     end else begin
       failed_tests++;
       $display("[%0d] FAIL %s: %0d errors", cycle, name, errors);
@@ -1927,6 +2002,67 @@ module tb_tree;
     end_test("pverify_pool_full");
   endtask
 
+  // Two mismatches reach the verifier in one cycle: the older chain's level-H check against a
+  // wrong root expect, and the younger chain's tampered counter block at level 0. The bench
+  // holds back the root expect and the level-0 check until both partners are in, and lets
+  // them go in the same cycle. The fault must name the older chain's level-H node.
+  task automatic test_pverify_two_mismatches();
+    int              older;
+    int              younger;
+    longint unsigned older_block;
+    longint unsigned younger_block;
+    int unsigned     together;
+    begin_test("pverify_two_mismatches");
+    relax_credits();
+    older_block      = block_at(0, 1);
+    younger_block    = block_at(1, 2);
+    root_expect_hold = 1'b1;
+    older            = next_id;
+    veri(older_block);
+    while (!abort && check_q.size() != 0) step();
+    check_delay_min = 1000000;
+    check_delay_max = 1000000;
+    tamper_on       = 1'b1;
+    tamper_key      = key(0, younger_block);
+    tamper_data     = mem_store[key(0, younger_block)];
+    tamper_data[2][9] = ~tamper_data[2][9];
+    younger         = next_id;
+    veri(younger_block);
+    last_progress = cycle;
+    while (!abort && !(seen_check.exists(longint'(older) * 16 + H) &&
+                       seen_expect.exists(longint'(younger) * 16))) begin
+      if (stalled() || pv_lock) begin
+        $display("ERROR: the held records' partners never arrived");
+        errors++;
+        abort = 1'b1;
+      end
+      step();
+    end
+    together = 0;
+    if (!abort) begin
+      check_q[0].at       = cycle;
+      root_expect_release = 1'b1;
+      step();
+      root_expect_release = 1'b0;
+      for (int i = 0; i < 20 && !pv_lock; i++) begin
+        if ($countones(u_pverify.bad_valid) > 1) together++;
+        step();
+      end
+      if ($countones(u_pverify.bad_valid) > 1) together++;
+    end
+    wait_lock("two mismatches in one cycle");
+    if (!abort && together == 0) begin
+      $display("ERROR: the two mismatches did not reach the verifier in one cycle");
+      errors++;
+    end
+    if (!abort) expect_one_fault(FaultNode, H, 0);
+    if (!abort && released_count != 0) begin
+      $display("ERROR: %0d chains released after two mismatches", released_count);
+      errors++;
+    end
+    end_test("pverify_two_mismatches");
+  endtask
+
   // Level pipeline cases. Each one sweeps the delay of its second event over a few cycles so
   // that one run of the sweep meets the first event, and a cover count shows that it did.
 
@@ -2076,6 +2212,132 @@ module tb_tree;
     end_test("pipe_pop_merge");
   endtask
 
+  // Buffer rows, review row R1: updates to every entry of one uncached node, back to back,
+  // while its hash job waits. Each new version is a copy of the sealed row, and the next
+  // update merges into the copy in the cycles right after it lands.
+  task automatic test_rows_consecutive_updates();
+    int unsigned copy_merge_before;
+    begin_test("rows_consecutive_updates");
+    relax_credits();
+    copy_merge_before = cover_copy_merge;
+    hash_serial       = 1'b1;
+    hash_ready_pct    = 20;
+    hash_lat_min      = 100;
+    hash_lat_max      = 150;
+    for (int o = 0; o < 8; o++) preload(block_at(7, o));
+    for (int round = 0; round < 6 && !abort; round++) begin
+      for (int o = 0; o < 8; o++) upd(block_at(7, o));
+    end
+    final_check();
+    if (cover_copy_merge == copy_merge_before) begin
+      $display("ERROR: no update merged into a row right behind its copy");
+      errors++;
+    end
+    end_test("rows_consecutive_updates");
+  endtask
+
+  // Buffer rows, review row R3: releases into full level-1 sets with dirty victims while
+  // the memory holds off most requests, so write-backs wait with their data in the level
+  // while later fetches and releases go on
+  task automatic test_rows_writeback_backpressure();
+    int unsigned victim_before;
+    int unsigned held_before;
+    longint unsigned nodes[$];
+    begin_test("rows_writeback_backpressure");
+    relax_credits();
+    victim_before = cover_pop_victim;
+    held_before   = cover_write_held;
+    mem_ready_pct = 15;
+    mem_lat_min   = 60;
+    mem_lat_max   = 150;
+    for (int i = 0; i < Cfg.node_ways[0] + 3; i++) nodes.push_back(i * L1Sets);
+    foreach (nodes[i]) begin
+      for (int o = 1; o < 4; o++) preload(block_at(nodes[i], o));
+    end
+    for (int round = 0; round < 8 && !abort; round++) begin
+      foreach (nodes[i]) begin
+        veri(block_at(nodes[i], 0));
+        upd(block_at(nodes[i], 1 + (round % 3)));
+      end
+      foreach (nodes[i]) evict(block_at(nodes[i], 0));
+    end
+    final_check();
+    if (cover_pop_victim == victim_before || cover_write_held == held_before) begin
+      $display("ERROR: no release wrote back a dirty victim while the memory held writes off");
+      errors++;
+    end
+    end_test("rows_writeback_backpressure");
+  endtask
+
+  // A dirty level-1 node is evicted by releases into its set and is read again right
+  // behind its own write-back, swept over the delay between the two, with the memory slow
+  // to take requests. The refetch must return the node that was written back.
+  task automatic test_release_writeback_same_node();
+    int unsigned refetch_before;
+    begin_test("release_writeback_same_node");
+    relax_credits();
+    refetch_before = cover_refetch;
+    mem_ready_pct  = 30;
+    mem_lat_min    = 40;
+    mem_lat_max    = 80;
+    veri(block_at(0, 0));
+    quiesce();
+    for (int delay = 0; delay < 6 && !abort; delay++) begin
+      upd(block_at(0, 0));
+      upd(block_at(0, 0));
+      quiesce();
+      for (int i = 1; i <= Cfg.node_ways[0]; i++) veri(block_at(i * L1Sets, delay % 8));
+      step(20 * delay);
+      upd(block_at(0, 0));
+      veri(block_at(0, 1 + (delay % 7)));
+      quiesce();
+      for (int i = 1; i <= Cfg.node_ways[0]; i++) evict(block_at(i * L1Sets, delay % 8));
+      evict(block_at(0, 1 + (delay % 7)));
+    end
+    final_check();
+    if (cover_refetch == refetch_before) begin
+      $display("ERROR: no node was read again right behind its write-back");
+      errors++;
+    end
+    end_test("release_writeback_same_node");
+  endtask
+
+  // Many probes of the cached nodes of one level-1 set, while fetches of other nodes of that
+  // set keep releasing into it. A pinned line is never the victim, and every chain passes.
+  // Probes that found their node on chip but got no pin are counted and printed.
+  task automatic test_pins_many_probes();
+    int unsigned memory_before;
+    begin_test("pins_many_probes");
+    relax_credits();
+    memory_before  = cover_pop_memory;
+    hash_serial    = 1'b1;
+    hash_ready_pct = 30;
+    hash_lat_min   = 80;
+    hash_lat_max   = 140;
+    for (int n = 0; n < Cfg.node_ways[0]; n++) begin
+      veri(block_at(n * L1Sets, 0));
+      for (int o = 1; o < 8; o++) preload(block_at(n * L1Sets, o));
+    end
+    quiesce();
+    for (int round = 0; round < 12 && !abort; round++) begin
+      for (int n = 0; n < Cfg.node_ways[0]; n++) begin
+        upd(block_at(n * L1Sets, 1 + (round % 7)));
+        upd(block_at(n * L1Sets, 1 + ((round + 3) % 7)));
+      end
+      veri(block_at((Cfg.node_ways[0] + (round % 3)) * L1Sets, round % 8));
+    end
+    quiesce();
+    for (int r = 0; r < 3; r++) begin
+      for (int o = 0; o < 8; o++) evict(block_at((Cfg.node_ways[0] + r) * L1Sets, o));
+    end
+    final_check();
+    if (cover_pop_memory == memory_before) begin
+      $display("ERROR: no release met a set with every way pinned");
+      errors++;
+    end
+    end_test("pins_many_probes");
+  endtask
+
   // Reset in mid-traffic, then a message in the first cycle after reset
   task automatic test_reset_mid_traffic();
     begin_test("reset_mid_traffic");
@@ -2114,6 +2376,7 @@ module tb_tree;
     passed_tests  = 0;
     failed_tests  = 0;
     skipped_tests = 0;
+    known_failed_tests = 0;
     root_reg      = '0;
     // Loop bounds read at run time, which keeps Verilator from expanding the loops
     if (!$value$plusargs("entries=%d", entries_per_node)) entries_per_node = EntriesPerNode;
@@ -2125,6 +2388,7 @@ module tb_tree;
     end
     if (!$value$plusargs("seed=%d", seed_base)) seed_base = 1;
     if (!$value$plusargs("test=%s", only_test)) only_test = "";
+    if (!$value$plusargs("known=%s", known_tests)) known_tests = "";
     void'($urandom(seed_base));
 
     if (wanted("veri_cold_then_hit")) test_veri_cold_then_hit();
@@ -2150,11 +2414,16 @@ module tb_tree;
     if (wanted("early_two_reads")) test_early_two_reads();
     if (wanted("pinned_line")) test_pinned_line();
     if (wanted("pverify_pool_full")) test_pverify_pool_full();
+    if (wanted("pverify_two_mismatches")) test_pverify_two_mismatches();
     if (wanted("pipe_store_reread")) test_pipe_store_reread();
     if (wanted("pipe_pin_apply")) test_pipe_pin_apply();
     if (wanted("pipe_grant_yields")) test_pipe_grant_yields();
     if (wanted("pipe_fill_merge")) test_pipe_fill_merge();
     if (wanted("pipe_pop_merge")) test_pipe_pop_merge();
+    if (wanted("rows_consecutive_updates")) test_rows_consecutive_updates();
+    if (wanted("rows_writeback_backpressure")) test_rows_writeback_backpressure();
+    if (wanted("release_writeback_same_node")) test_release_writeback_same_node();
+    if (wanted("pins_many_probes")) test_pins_many_probes();
     if (wanted("random")) begin
       for (int s = 0; s < 4; s++) test_random(seed_base * 100 + s, 150);
     end
@@ -2166,7 +2435,11 @@ module tb_tree;
     $display(
         "coverage: store re-read %0d, merge %0d, merge after fill %0d, merge before release %0d",
         cover_store_reread, cover_merge, cover_fill_merge, cover_pop_merge);
+    $display(
+        "coverage: merge behind copy %0d, release with dirty victim %0d, write held %0d, read behind write-back %0d, probe on chip without pin %0d",
+        cover_copy_merge, cover_pop_victim, cover_write_held, cover_refetch, cover_probe_refused);
     if (skipped_tests != 0) $display("%0d skipped", skipped_tests);
+    if (known_failed_tests != 0) $display("%0d known failures", known_failed_tests);
     $display("%0d passed, %0d failed", passed_tests, failed_tests);
     if (failed_tests != 0) $fatal(1, "tree bench failed");
     $finish;

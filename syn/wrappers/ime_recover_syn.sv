@@ -1,6 +1,6 @@
-// Lint and elaboration top for ime_recover in a shipped build
+// Synthesis, lint and elaboration top for ime_recover in either shipped build
 
-module ime_recover_lint
+module ime_recover_syn
   import ime_pkg::*;
 #(
     parameter bit Small = 1'b0,

@@ -1,6 +1,6 @@
-// Lint and elaboration top for ime_root in a shipped build
+// Synthesis, lint and elaboration top for ime_root in either shipped build
 
-module ime_root_lint
+module ime_root_syn
   import ime_pkg::*;
 #(
     parameter bit Small = 1'b0,

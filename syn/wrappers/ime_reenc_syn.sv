@@ -1,6 +1,6 @@
-// Lint and elaboration top for ime_reenc in a shipped build
+// Synthesis, lint and elaboration top for ime_reenc in either shipped build
 
-module ime_reenc_lint
+module ime_reenc_syn
   import ime_pkg::*;
 #(
     parameter bit Small = 1'b0,
