@@ -233,6 +233,16 @@ only block-wide registers, and both are loaded from the stores. The side readers
 hash loader and the metadata loader) use the data store's read port when the pipeline
 leaves it free, and the entry leaves out one operation when a side reader has waited.
 
+A sweep (after a lowered stop-loss interval, or for a shutdown) walks the sets first, so
+its steps do not wait for one another at the entry. It stops taking steps when a drain
+begins, because caches are not written back in a drain. Steps already admitted finish, so
+up to eleven write-backs (four in the stages, six queued descriptors and the request
+register) may still leave after the drain has begun, and each gets its B before the cache
+reports idle. The flush is then never reported done, and the interval in the record stays
+the higher one until a later sweep has finished. The unit bench's case
+``drain_refuses_overflow_waiters`` starts a flush over forty dirty blocks and lets the drain
+begin after the first two write-backs.
+
 Both builds move a counter block between the cache and the memory master as one 512-bit
 transfer, because the memory master's ports carry whole blocks. The small build's
 four 128-bit beats need a beat-wise metadata port and are not built yet.

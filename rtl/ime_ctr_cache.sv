@@ -328,7 +328,7 @@ module ime_ctr_cache
       .room_miss_i       (room_miss),
       .fill_valid_i      (mshr_fill_valid),
       .commit_valid_i    (commit_valid),
-      .sweep_want_i      (sweep_want),
+      .sweep_want_i      (sweep_want && !drain_i),
       .sweep_turn_i      (sweep_turn),
       .busy_valid_i      (busy_valid),
       .busy_set_i        (busy_set),
@@ -692,11 +692,12 @@ module ime_ctr_cache
   end
 
   // A page still offered when a drain begins is never taken, because no page starts in a
-  // drain, so the drain does not wait for it
+  // drain, so the drain does not wait for it. Nor does it wait for a sweep, which stops in a
+  // drain because caches are not written back there.
   assign idle_o = !init && (stage_valid == '0) && issue_idle && !replay_valid &&
                   !(ovf_offer && !drain_i) && !commit_valid &&
                   (list_empty == '1) && mshr_idle && chain_idle && hash_idle && meta_idle &&
-                  !ctr_valid_o && !sweep_active;
+                  !ctr_valid_o && !(sweep_active && !drain_i);
 
 `ifndef SYNTHESIS
   wait_never_full :

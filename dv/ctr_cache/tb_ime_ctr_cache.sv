@@ -36,6 +36,9 @@ module tb_ime_ctr_cache;
   localparam int unsigned Ways = Cfg.ctr_ways;
   localparam int unsigned MinorMax = (1 << Cfg.minor_width) - 1;
   localparam longint unsigned Watchdog = 400000;
+  // Write-backs that may still leave once a drain has begun: sweep steps already in the four
+  // pipeline stages, the six queued descriptors and the request register
+  localparam int unsigned DrainWritebacks = 4 + 6 + 1;
   localparam logic [MemAddrWidth-1:0] MetaBase = 48'h40_0000_0000;
 
   typedef logic [BlockIdxWidth-1:0] block_t;
@@ -463,6 +466,7 @@ module tb_ime_ctr_cache;
   int unsigned     writebacks[block_t];
   int unsigned     early_fills;
   int unsigned     total_writebacks;
+  int unsigned     flushes_done;
 
   always @(negedge clk) begin
     chain_ready = ($urandom % 100) < chain_ready_pct;
@@ -602,6 +606,7 @@ module tb_ime_ctr_cache;
       end
     end
     if (rst_n && fault_valid) fail($sformatf("fault raised for block %h", fault.index));
+    if (rst_n && flush_done) flushes_done++;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -781,6 +786,16 @@ module tb_ime_ctr_cache;
       end
     end
   endtask
+
+  // Blocks that memory holds behind the model
+  function automatic int unsigned lagging_blocks(block_t blocks[$]);
+    int unsigned count;
+    count = 0;
+    foreach (blocks[i]) begin
+      if (ctr_block_t'(u_mem.peek(block_addr(blocks[i]))) != model_blk[blocks[i]]) count++;
+    end
+    return count;
+  endfunction
 
   task automatic set_defaults();
     ctr_ready_pct     = 80;
@@ -1401,6 +1416,10 @@ module tb_ime_ctr_cache;
     int unsigned writes0;
     int unsigned refused0;
     int unsigned upd0;
+    int unsigned writebacks0;
+    int unsigned writebacks_drain;
+    int unsigned flushes0;
+    int unsigned lagging;
     block_t      blocks[$];
     block_t      b;
     e0 = errors;
@@ -1465,7 +1484,9 @@ module tb_ime_ctr_cache;
     if (upd_chains != upd0) fail("a refused write started an UPD chain");
     finish_test("drain_refuses_fill_waiters", e0, m0);
 
-    // Writes waiting behind a page overflow
+    // Writes waiting behind a page overflow, with a flush under way when the drain begins.
+    // The drain stops the sweep. Write-backs already on their way get their B, and no sweep
+    // step starts after the drain begins.
     e0 = errors;
     m0 = u_mem.errors;
     reset_dut();
@@ -1475,8 +1496,13 @@ module tb_ime_ctr_cache;
     model_blk[b].minor[5] = MaxMinorWidth'(MinorMax);
     u_mem.poke(block_addr(b), model_blk[b], '0);
     l1_entry[b] = block_entry(b, model_blk[b]);
+    pick_blocks(blocks, 40, block_t'(32'h19_0000), 1'b0);
+    foreach (blocks[i]) preload(blocks[i], 1'b0);
+    traffic(blocks, 400, 100);
     issue(LineRead, line_of(b, 0));
-    wait_quiet(20000);
+    wait_quiet(40000);
+    lagging = lagging_blocks(blocks);
+    if (lagging < 10) fail($sformatf("only %0d dirty blocks before the flush", lagging));
     writes0 = answered_writes;
     refused0 = refused_answers;
     issue(LineWrite, line_of(b, 5));
@@ -1484,19 +1510,38 @@ module tb_ime_ctr_cache;
     repeat (600) @(negedge clk);
     if (answered_writes != writes0) fail("a write to the overflowing page passed");
     foreach (wr_pending[s]) wr_pending[s].must_refuse = 1'b1;
+    writebacks0 = total_writebacks;
+    flushes0 = flushes_done;
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    begin
+      int unsigned n;
+      n = 0;
+      while (total_writebacks - writebacks0 < 2 && n < 20000) begin
+        @(negedge clk);
+        n++;
+      end
+    end
+    if (total_writebacks - writebacks0 < 2) fail("the flush wrote nothing back");
     drain = 1'b1;
     pins_may_leak = 1'b1;
+    writebacks_drain = total_writebacks;
     wait_answers(5000, "behind the overflow in the drain");
     if (refused_answers - refused0 != 2) fail("writes waiting for the overflow were not refused");
     wait_quiet(40000);
+    repeat (2000) @(negedge clk);
+    if (!idle || !mem_idle) fail("not idle with the sweep stopped in the drain");
+    if (total_writebacks - writebacks_drain > DrainWritebacks) begin
+      fail($sformatf("%0d write-backs left after the drain began, at most %0d were on their way",
+                     total_writebacks - writebacks_drain, DrainWritebacks));
+    end
+    if (flushes_done != flushes0) fail("the flush finished in the drain");
+    if (lagging_blocks(blocks) == 0) fail("the sweep wrote back every dirty block in the drain");
+    check_memory(blocks, 8, 1'b0);
     begin
       block_t one[$];
       one.push_back(b);
-      flush = 1'b1;
-      @(negedge clk);
-      flush = 1'b0;
-      while (!flush_done) @(negedge clk);
-      wait_quiet(20000);
       check_memory(one, 1, 1'b1);
     end
     set_defaults();
@@ -1553,6 +1598,7 @@ module tb_ime_ctr_cache;
     upd_chains   = 0;
     early_fills  = 0;
     total_writebacks = 0;
+    flushes_done = 0;
     answered_reads  = 0;
     answered_writes = 0;
     refused_answers = 0;
