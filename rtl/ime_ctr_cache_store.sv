@@ -57,6 +57,8 @@ module ime_ctr_cache_store
   localparam int unsigned Banks = Lines / BankRows;
   localparam int unsigned BankAddrWidth = $clog2(BankRows);
   localparam int unsigned BankIdxWidth = (Banks > 1) ? $clog2(Banks) : 1;
+  localparam int unsigned FetchRows = (Mshrs < 16) ? 16 : Mshrs;
+  localparam int unsigned FetchAddrWidth = $clog2(FetchRows);
 
   if (Banks * BankRows != Lines) begin : g_bank_check
     $error("ime_ctr_cache_store needs a line count that is a whole number of banks");
@@ -199,16 +201,18 @@ module ime_ctr_cache_store
     end
   end
 
+  // The store gets at least 16 rows, so the wrapper maps it to macros like the large build's.
+  // Four rows of flops with their read mux would cost about 13,000 cells on the small build.
   ime_ram_1r1w #(
-      .Depth(Mshrs),
+      .Depth(FetchRows),
       .Width(LineWidth)
   ) u_fetch (
       .clk_i  (clk_i),
       .we_i   (fetch_we_i),
-      .waddr_i(fetch_waddr_i),
+      .waddr_i(FetchAddrWidth'(fetch_waddr_i)),
       .wdata_i(fetch_wdata_i),
       .re_i   (fetch_re_q),
-      .raddr_i(fetch_raddr_q),
+      .raddr_i(FetchAddrWidth'(fetch_raddr_q)),
       .rdata_o(fetch_rdata_o)
   );
 
