@@ -123,8 +123,9 @@ module ime_ctr_cache_hash
   assign job_valid_o = job_valid_q;
   assign job_row_o   = job_row_q;
 
-  // One load at a time, VERI and UPD alternate
-  assign load_free    = !req_valid_q && (load_stage_q == '0);
+  // One load at a time, VERI and UPD alternate. A load may start in the cycle the register is
+  // taken, because nothing else loads the register until that load lands.
+  assign load_free    = (!req_valid_q || hash_ready_i) && (load_stage_q == '0);
   assign pick_veri    = veri_valid_i && (veri_turn_q || job_count_q == '0);
   assign fetch_want_o = load_free && pick_veri;
   assign fetch_idx_o  = veri_idx_i;
