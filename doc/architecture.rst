@@ -222,7 +222,12 @@ four cycles.
 Wide values never sit in queues. A fetched block lands in the fetch store, one row an
 MSHR, and is hashed from there. When its VERI chain has passed, the fill reads that row
 and the victim's row in the same cycle, copies the block into the victim's way and hands
-a dirty victim to the metadata request register. Persists and sweep write-backs queue as
+a dirty victim to the metadata request register. Fills enter at least two cycles apart, so
+the victim of one fill has usually left the register when the next fill reaches the fourth
+stage. A fill whose dirty victim still finds the register taken there changes nothing and
+is retried. Releases come in bursts, because chains pass in order. With one fill at a
+time, a released block waited 14.6 cycles on average for its fill in
+``top_perf_random_write`` on the large build (``make top-large``). Persists and sweep write-backs queue as
 descriptors that name a data row, and the row is read when the request leaves, so a
 later increment only makes the persisted block newer. A fill waits until no such write
 is queued, so no descriptor ever reads a row that a fill has replaced. UPD hash jobs

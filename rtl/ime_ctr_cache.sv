@@ -284,6 +284,8 @@ module ime_ctr_cache
 
   // Fourth stage
   logic s4_increment;
+  logic fill_done;
+  logic fill_retry;
   logic [LineAddrWidth-1:0] s4_row;
 
   // ---------------------------------------------------------------------------------------
@@ -433,6 +435,8 @@ module ime_ctr_cache
       .meta_ready_i        (meta_ready_i),
       .meta_idle_o         (meta_idle),
       .increment_o         (s4_increment),
+      .fill_done_o         (fill_done),
+      .fill_retry_o        (fill_retry),
       .row_o               (s4_row),
       .chain_start_o       (chain_start),
       .chain_start_op_o    (chain_start_op),
@@ -550,8 +554,8 @@ module ime_ctr_cache
       .fill_idx_o       (mshr_fill_idx),
       .fill_block_o     (mshr_fill_block),
       .fill_take_i      (take_fill),
-      .fill_done_i      (stage_valid[3] && s4_act == ActFill),
-      .fill_retry_i     (stage_valid[3] && s4_act == ActFillRetry),
+      .fill_done_i      (fill_done),
+      .fill_retry_i     (fill_retry),
       .fill_result_idx_i(s4_q.mshr),
       .fill_set_i       (s4_q.set),
       .fill_way_i       (s4_q.way),

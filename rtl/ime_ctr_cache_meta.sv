@@ -3,9 +3,9 @@
 // Fetches, persists and sweep write-backs wait as small descriptors in arrival order. The one
 // request register takes a fetch at once and a write two cycles after its row read is granted,
 // so block data is read from the data store as the request leaves. A dirty victim of a fill
-// goes into the register straight from the fourth stage, which reserves it: the fill is let in
-// only while the register is empty and no write waits, and the descriptors wait until the fill
-// has passed.
+// goes into the register straight from the fourth stage. A fill is let in only while the
+// register is empty and no write waits, the descriptors wait until every fill has passed, and
+// a fill whose victim finds the register still taken by the victim before it is retried.
 module ime_ctr_cache_meta
   import ime_pkg::*;
 #(
@@ -23,6 +23,7 @@ module ime_ctr_cache_meta
     // Victim of a fill, with its row read in this cycle
     input  logic                          victim_i,
     input  logic      [BlockIdxWidth-1:0] victim_block_i,
+    output logic                          victim_room_o,
     // No load while a fill is on its way
     input  logic                          freeze_i,
     output logic                          fill_room_o,
@@ -81,6 +82,7 @@ module ime_ctr_cache_meta
   assign data_row_o  = head.row;
   assign head_pop    = take_fetch || data_grant_i;
   assign fill_room_o = !meta_valid_o && (load_stage_q == '0) && (writes_q == '0);
+  assign victim_room_o = !meta_valid_o && (load_stage_q == '0);
 
   // The data store answers two cycles after the grant
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -93,6 +93,8 @@ module ime_ctr_cache_pipe
     output logic       [          LineWidth-1:0]                  fetch_rdata_o,
     // Fourth-stage results
     output logic                                                  increment_o,
+    output logic                                                  fill_done_o,
+    output logic                                                  fill_retry_o,
     output logic       [      LineAddrWidth-1:0]                  row_o,
     output logic                                                  chain_start_o,
     output chain_op_e                                             chain_start_op_o,
@@ -194,6 +196,8 @@ module ime_ctr_cache_pipe
   logic       [$clog2(MetaDepth+1)-1:0]                    meta_count;
   logic                                                    victim;
   logic       [      BlockIdxWidth-1:0]                    victim_block;
+  logic                                                    victim_room;
+  logic                                                    fill_new;
   logic                                                    meta_room;
   logic                                                    fill_busy;
 
@@ -400,6 +404,9 @@ module ime_ctr_cache_pipe
       .desc_o            (desc),
       .victim_o          (victim),
       .victim_block_o    (victim_block),
+      .victim_room_i     (victim_room),
+      .fill_done_o       (fill_done_o),
+      .fill_retry_o      (fill_retry_o),
       .increment_o       (increment_o),
       .row_o             (row_o),
       .chain_start_o     (chain_start_o),
@@ -422,7 +429,8 @@ module ime_ctr_cache_pipe
   );
 
   // Metadata requests. No descriptor is loaded while a fill is admitted or on its way to the
-  // fourth stage, and a second fill waits for the first.
+  // fourth stage. Fills enter at least two cycles apart, so the victim of the one before can
+  // have left the request register when the next one reaches the fourth stage.
   assign side_want[0] = hash_want_i;
   assign side_row[0]  = hash_row_i;
   assign hash_grant_o = side_grant[0];
@@ -436,7 +444,8 @@ module ime_ctr_cache_pipe
     end
   end
 
-  assign fill_room_o = meta_room && !fill_busy;
+  assign fill_new    = s1_valid_q && (s1_q.kind == OpFill);
+  assign fill_room_o = meta_room && !fill_new;
 
   ime_ctr_cache_meta #(
       .desc_t       (desc_t),
@@ -450,6 +459,7 @@ module ime_ctr_cache_pipe
       .count_o       (meta_count),
       .victim_i      (victim),
       .victim_block_i(victim_block),
+      .victim_room_o (victim_room),
       .freeze_i      (fill_busy || take_fill_i),
       .fill_room_o   (meta_room),
       .data_want_o   (side_want[1]),

@@ -4,7 +4,7 @@
 // chain, and every Nth increment of a line persists the block. A write that finds its page
 // overflowing waits, or is refused in a drain. A fill copies the released block from the
 // fetch store into the chosen way and hands a dirty victim, read in the same cycle, to the
-// write-back register. The commit of a re-encrypted page writes major+1 with every minor at
+// write-back register, or is retried while that register is taken. The commit of a re-encrypted page writes major+1 with every minor at
 // zero, persists it and starts its chain like an increment. Store writes leave this stage as
 // decisions and are registered at the store pins.
 module ime_ctr_cache_update
@@ -54,6 +54,10 @@ module ime_ctr_cache_update
     output desc_t                          desc_o,
     output logic                           victim_o,
     output logic       [BlockIdxWidth-1:0] victim_block_o,
+    input  logic                           victim_room_i,
+    // Fill outcome for its MSHR
+    output logic                           fill_done_o,
+    output logic                           fill_retry_o,
     // Increments and chains
     output logic                           increment_o,
     output logic       [LineAddrWidth-1:0] row_o,
@@ -120,6 +124,8 @@ module ime_ctr_cache_update
   logic increment;
   logic persist;
   logic [PersistCountWidth:0] count_next;
+  logic fill;
+  logic victim_dirty;
   logic fill_commit;
   logic sweep_dirty;
   logic ovf_pending;
@@ -150,7 +156,9 @@ module ime_ctr_cache_update
   assign increment = (is_write && !park) || commit;
   assign count_next = {1'b0, way_state_i.count} + 1'b1;
   assign persist = (increment && (count_next >= n_i)) || commit;
-  assign fill_commit = valid_i && (act_i == ActFill);
+  assign fill = valid_i && (act_i == ActFill);
+  assign victim_dirty = way_state_i.valid && (way_state_i.count != '0);
+  assign fill_commit = fill && (!victim_dirty || victim_room_i);
   assign sweep_dirty = valid_i && (act_i == ActSweep) && way_state_i.valid &&
                        (way_state_i.count != '0);
 
@@ -231,8 +239,11 @@ module ime_ctr_cache_update
     end
   end
 
-  // A dirty victim leaves with the data read for it in this cycle
-  assign victim_o         = fill_commit && way_state_i.valid && (way_state_i.count != '0);
+  // A dirty victim leaves with the data read for it in this cycle. When the victim of the
+  // fill before still holds the request register, the fill changes nothing and is retried.
+  assign victim_o         = fill_commit && victim_dirty;
+  assign fill_done_o      = fill_commit;
+  assign fill_retry_o     = (valid_i && act_i == ActFillRetry) || (fill && !fill_commit);
   assign victim_block_o   = block_at(way_state_i.tag, op_i.set);
 
   // Chains start in this stage only, so sequence numbers follow pipeline order
