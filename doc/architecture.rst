@@ -225,9 +225,9 @@ and the victim's row in the same cycle, copies the block into the victim's way a
 a dirty victim to the metadata request register. Fills enter at least two cycles apart, so
 the victim of one fill has usually left the register when the next fill reaches the fourth
 stage. A fill whose dirty victim still finds the register taken there changes nothing and
-is retried. Releases come in bursts, because chains pass in order. With one fill at a
-time, a released block waited 14.6 cycles on average for its fill in
-``top_perf_random_write`` on the large build (``make top-large``). Persists and sweep write-backs queue as
+is retried. Releases come in bursts, because chains pass in order, and with one fill at a
+time the mean counter fill latency of ``top_perf_random_write`` on the large build was
+219.8 cycles. With fills two cycles apart it is 209.0 cycles (``make top-large``). Persists and sweep write-backs queue as
 descriptors that name a data row, and the row is read when the request leaves, so a
 later increment only makes the persisted block newer. A fill waits until no such write
 is queued, so no descriptor ever reads a row that a fill has replaced. UPD hash jobs

@@ -128,7 +128,8 @@ module ime_ctr_cache_store
     end
   end
 
-  // Data store banks, each with its own pin registers
+  // Data store banks, each with its own pin registers. An address register loads only for its
+  // own bank, so synthesis cannot merge the eight into one that drives 128 macros.
   logic [   LineWidth-1:0]                wdata_q;
   logic [       Banks-1:0][LineWidth-1:0] bank_rdata;
   logic [BankIdxWidth-1:0]                read_bank_q;
@@ -163,8 +164,12 @@ module ime_ctr_cache_store
       end else begin
         re_q <= read_any && (bank_of(read_row) == BankIdxWidth'(b));
         we_q <= data_we_i && (bank_of(data_waddr_i) == BankIdxWidth'(b));
-        if (read_any) raddr_q <= BankAddrWidth'(read_row);
-        if (data_we_i) waddr_q <= BankAddrWidth'(data_waddr_i);
+        if (read_any && bank_of(read_row) == BankIdxWidth'(b)) begin
+          raddr_q <= BankAddrWidth'(read_row);
+        end
+        if (data_we_i && bank_of(data_waddr_i) == BankIdxWidth'(b)) begin
+          waddr_q <= BankAddrWidth'(data_waddr_i);
+        end
       end
     end
 
