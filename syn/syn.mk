@@ -23,6 +23,7 @@ SYN_BUILDS ?= small large
 SYN_LIST_ime_aes     := rtl/ime_aes.f
 SYN_LIST_ime_ghash   := rtl/ime_ghash.f
 SYN_LIST_ime_line_dp := rtl/ime_line_dp.f
+SYN_LIST_ime_ctr_cache := rtl/ime_meta.f
 SYN_LIST_ime_recover := rtl/ime_recover.f
 SYN_LIST_ime_reenc   := rtl/ime_reenc.f
 SYN_LIST_ime_pverify := rtl/ime_tree.f
