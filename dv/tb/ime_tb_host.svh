@@ -11,6 +11,9 @@ class ime_tb_host;
   int unsigned ar_gap;
   int unsigned b_stall;
   int unsigned r_stall;
+  // R beats and B responses the host may still take, or -1 for no limit
+  int r_allowed = -1;
+  int b_allowed = -1;
 
   ime_tb_txn aw_queue[$];
   ime_tb_txn w_queue[$];
@@ -78,6 +81,8 @@ class ime_tb_host;
     w_current = null;
     w_offered = 1'b0;
     w_beat = 0;
+    r_allowed = -1;
+    b_allowed = -1;
   endfunction
 
   // What the open bursts are waiting for, after a time-out
@@ -170,8 +175,8 @@ class ime_tb_host;
     req.ar_valid = ar_current != null;
     if (ar_current != null) req.ar = make_ax(ar_current);
 
-    req.b_ready = !rng.chance(b_stall);
-    req.r_ready = !rng.chance(r_stall);
+    req.b_ready = !rng.chance(b_stall) && b_allowed != 0;
+    req.r_ready = !rng.chance(r_stall) && r_allowed != 0;
   endfunction
 
   function void sample (host_req_t req);
@@ -210,8 +215,14 @@ class ime_tb_host;
       ar_current = null;
     end
 
-    if (rsp.b_valid && req.b_ready) take_b(rsp.b.id, rsp.b.resp);
-    if (rsp.r_valid && req.r_ready) take_r(rsp.r.id, rsp.r.data, rsp.r.resp, rsp.r.last);
+    if (rsp.b_valid && req.b_ready) begin
+      if (b_allowed > 0) b_allowed--;
+      take_b(rsp.b.id, rsp.b.resp);
+    end
+    if (rsp.r_valid && req.r_ready) begin
+      if (r_allowed > 0) r_allowed--;
+      take_r(rsp.r.id, rsp.r.data, rsp.r.resp, rsp.r.last);
+    end
   endfunction
 
   function void cover_burst(ime_tb_txn txn);
