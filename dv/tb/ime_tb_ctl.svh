@@ -78,7 +78,8 @@ class ime_tb_apb;
 
   // Setup and access phase; the engine answers in its access phase without wait states
   task access (bit write, logic [11:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
-               output bit slverr, output bit ok);
+               output bit slverr, output bit ok, input logic [3:0] strobe = 4'hf,
+               input logic [2:0] protection = 3'b000);
     int unsigned waited = 0;
     // After one unanswered access the test fails at once instead of timing out again
     if (dead) begin
@@ -93,7 +94,8 @@ class ime_tb_apb;
     vif.apb_req.pwrite = write;
     vif.apb_req.paddr = addr;
     vif.apb_req.pwdata = wdata;
-    vif.apb_req.pstrb = 4'hf;
+    vif.apb_req.pstrb = strobe;
+    vif.apb_req.pprot = protection;
     @(negedge vif.clk);
     vif.apb_req.penable = 1'b1;
     #1;
