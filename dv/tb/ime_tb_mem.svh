@@ -107,6 +107,14 @@ class ime_tb_mem;
     if (cycle - from > worst_response) worst_response = cycle - from;
   endfunction
 
+  // Answers due later than the given number of cycles from now are brought forward to it,
+  // and no address keeps its extra latency
+  function void answer_within(int unsigned cycles);
+    extra_latency.delete();
+    foreach (r_list[i]) if (r_list[i].due > cycle + cycles) r_list[i].due = cycle + cycles;
+    foreach (b_list[i]) if (b_list[i].due > cycle + cycles) b_list[i].due = cycle + cycles;
+  endfunction
+
   function void reset();
     aw_pending.delete();
     aw_cycle.delete();

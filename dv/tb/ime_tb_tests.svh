@@ -10,6 +10,7 @@ class ime_tb_tests;
   static function void names(ref string list[$]);
     string all[$] = '{
         "top_registers",
+        "top_registers_header",
         "top_before_start",
         "top_smoke",
         "top_burst_types",
@@ -119,10 +120,15 @@ class ime_tb_tests;
         "top_limit_reads",
         "top_limit_writes",
         "top_limit_host_backpressure",
+        "top_limit_read_release",
+        "top_limit_write_release",
+        "top_limit_write_slow_w",
+        "top_limit_long_burst",
         "top_drain_full_credits",
         "top_shutdown_pf_worst",
         "top_drain_bready_held",
         "top_drain_w_held",
+        "top_drain_w_held_burst",
         "top_boot_after_locked_drain"
     };
     // The worst-case drain is specified for the large build
@@ -142,9 +148,11 @@ class ime_tb_tests;
     if (reset_budget(name) != 0) return reset_budget(name);
     if (stress_budget(name) != 0) return stress_budget(name);
     if (limit_budget(name) != 0) return limit_budget(name);
+    if (limit_rules_budget(name) != 0) return limit_rules_budget(name);
     if (drain_edges_budget(name) != 0) return drain_edges_budget(name);
     case (name)
       "top_sweep_speed": return 600_000;
+      "top_registers_header": return 60_000;
       "top_registers", "top_decerr", "top_reset_first_cycle", "top_upd_then_veri_same_node",
       "top_upd_miss_only_l1", "top_replay", "top_replay_after_reboot", "top_splice",
       "top_tamper_counter", "top_tamper_node", "top_read_then_write_slow_read",
@@ -208,6 +216,7 @@ class ime_tb_tests;
     end
     case (name)
       "top_registers": top_registers();
+      "top_registers_header": top_registers_header();
       "top_before_start": top_before_start();
       "top_smoke": top_smoke();
       "top_burst_types": top_burst_types();
@@ -305,10 +314,15 @@ class ime_tb_tests;
       "top_limit_reads": top_limit_reads();
       "top_limit_writes": top_limit_writes();
       "top_limit_host_backpressure": top_limit_host_backpressure();
+      "top_limit_read_release": top_limit_read_release();
+      "top_limit_write_release": top_limit_write_release();
+      "top_limit_write_slow_w": top_limit_write_slow_w();
+      "top_limit_long_burst": top_limit_long_burst();
       "top_drain_full_credits": top_drain_full_credits();
       "top_shutdown_pf_worst": top_shutdown_pf_worst();
       "top_drain_bready_held": top_drain_bready_held();
       "top_drain_w_held": top_drain_w_held();
+      "top_drain_w_held_burst": top_drain_w_held_burst();
       "top_boot_after_locked_drain": top_boot_after_locked_drain();
       default: known = 1'b0;
     endcase
@@ -429,6 +443,7 @@ class ime_tb_tests;
     env.mem.worst_response = 0;
     env.mem.untracked_done = 0;
     @(negedge env.vif.clk);
+    if (pf_release_held) env.mem.answer_within(pf_latency);
     env.vif.pf_warn_n = 1'b0;
   endtask
 
@@ -2111,5 +2126,7 @@ class ime_tb_tests;
   `include "ime_tb_tests_reset.svh"
   `include "ime_tb_tests_stress.svh"
   `include "ime_tb_tests_limits.svh"
+  `include "ime_tb_tests_limit_rules.svh"
+  `include "ime_tb_tests_regs.svh"
   `include "ime_tb_tests_drain_edges.svh"
 endclass

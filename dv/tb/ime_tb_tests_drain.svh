@@ -8,6 +8,8 @@
   int unsigned pf_jitter = 0;
   int unsigned pf_stall = 0;
   int unsigned pf_nv_stall = 20;
+  // Answers that memory holds back to build a load are released when pf_warn_n falls
+  bit pf_release_held;
 
   function void drain_knobs_default();
     drain_longest = 0;
@@ -16,6 +18,7 @@
     pf_jitter = 0;
     pf_stall = 0;
     pf_nv_stall = 20;
+    pf_release_held = 1'b0;
   endfunction
 
   function void note_drain(longint unsigned cycles);

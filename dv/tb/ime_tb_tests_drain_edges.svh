@@ -6,6 +6,7 @@
       "top_drain_full_credits": return 80_000;
       "top_shutdown_pf_worst": return 600_000;
       "top_drain_bready_held", "top_drain_w_held": return 120_000;
+      "top_drain_w_held_burst": return 30_000;
       "top_boot_after_locked_drain": return 300_000;
       default: return 0;
     endcase
@@ -74,18 +75,19 @@
   // level-1 nodes come first, as many as the update credits that the miss credits leave,
   // and their chains hash upward. The writes missing level 1 follow and take every miss
   // credit, and chains leave level 1 in sequence order, so no chain after them passes level
-  // 1 before their level-1 reads are answered. pf_warn_n falls once every write missing
-  // level 1 has its line in memory with its level-1 read unanswered, held for as long as
-  // memory's latency guarantees that, so that more lines reach memory meanwhile. Every read
-  // is then answered within 128 cycles of its handshake.
+  // 1 before their level-1 reads are answered. Memory holds those reads back until
+  // pf_warn_n falls and then answers them within the drain's latency, as if they had been
+  // issued then. Without the hold the first of them were answered before the last writes
+  // missing level 1 reached memory. pf_warn_n falls as soon as the first writes and every
+  // write missing level 1 have their lines in memory, while the first writes' chains, which
+  // each hash up to the root, are still young. The later hot writes are counted but not
+  // waited for, because most of them do not reach memory while the reads are held.
   task full_credit_load(block_idx_t targets[$], block_idx_t hot[$], block_idx_t cold[$],
                         ref ime_tb_txn writes[$], ref ime_tb_txn open[$],
                         ref bit l1_target[int unsigned], output bit met);
     longint unsigned start;
-    longint unsigned earliest;
     int unsigned written;
     int unsigned l1_open;
-    int unsigned issued;
     bit reenc_running;
     int unsigned first_hot = Cfg.upd_credits - Cfg.miss_credits;
     logic [63:0] root_before;
@@ -97,6 +99,8 @@
     met = 1'b0;
     env.mem.track_reads = 1'b1;
     env.read_root(root_before);
+    foreach (targets[k]) env.mem.extra_latency[node_addr(1, 64'(targets[k]) >> 3)] = 20_000;
+    pf_release_held = 1'b1;
     for (int unsigned i = 0; i < hot.size() && i < first_hot; i++) begin
       group[0].push_back(env.line_txn(1'b1, {hot[i], 6'(2 + i % 60)}));
     end
@@ -117,15 +121,12 @@
     end
 
     start = cycle;
-    wait_drain_load(writes, l1_target, Cfg.miss_credits, Cfg.miss_credits, 1'b0, '0, 0, 8000, met,
-                    open, written, l1_open, reenc_running);
-    l1_issued(open, issued, earliest);
-    while (met && cycle - start < 8000 && (issued == 0 || cycle + 2 < earliest + env.mem.latency))
-    begin
-      @(posedge env.vif.clk);
+    forever begin
       wait_drain_load(writes, l1_target, Cfg.miss_credits, Cfg.miss_credits, 1'b0, '0, 0, 0, met,
                       open, written, l1_open, reenc_running);
-      l1_issued(open, issued, earliest);
+      met = met && l1_open >= Cfg.miss_credits && lines_in_memory(group[0]) == group[0].size();
+      if (met || cycle - start >= 8000) break;
+      @(posedge env.vif.clk);
     end
     env.read_root(root_after);
     $display("MEASURED drain_premise %s on test-top-%s: %0d lines in memory against %0d update credits (%0d of %0d first writes, %0d of %0d missing level 1, %0d of %0d later writes, %0d of %0d counter misses), %0d of %0d miss credits held with the level-1 read unanswered, root %s, pf_warn_n %0d cycles after the first write",
@@ -134,10 +135,6 @@
              lines_in_memory(group[2]), group[2].size(), lines_in_memory(group[3]), group[3].size(),
              l1_open, Cfg.miss_credits, choose(root_after == root_before, "unchanged", "changed"),
              cycle - start);
-    if (met && written < Cfg.upd_credits) begin
-      tb_info($sformatf("%0d lines in memory at pf_warn_n, fewer than the %0d update credits",
-                        written, Cfg.upd_credits));
-    end
   endtask
 
   // Every update credit in use and every miss credit held by a chain short of level 1, with
@@ -178,6 +175,7 @@
     longint unsigned total = 0;
     longint unsigned longest = 0;
     longint unsigned worst_point = 0;
+    int unsigned missed = 0;
     if (BuildName != "large") return;
     for (int unsigned trial = 0; trial < 5; trial++) begin
       bit ok;
@@ -210,12 +208,13 @@
       env.wait_idle(100_000, ok);
       if (!ok) return;
       full_credit_load(targets, hot, cold, writes, open, l1_target, met);
-      if (!met) tb_error("the full-credit load was not reached");
+      if (!met) missed++;
 
       commits = env.nv_store.history.size();
       meta_before = env.mem.meta_writes;
       goal = (trial == 0 || trial == 1) ? 0 : total * (trial - 1) / 4;
       env.write_reg(RegCtrl, CtrlShutdown);
+      env.mem.answer_within(env.mem.latency);
       if (trial == 0) begin
         ime_pkg::root_record_t newest;
         expect_either_in_flight();
@@ -266,6 +265,7 @@
     end
     $display("MEASURED shutdown_pf_worst on test-top-%s: longest drain %0d cycles with pf_warn_n at %0d of %0d metadata writes (bound %0d)",
              BuildName, longest, worst_point, total, Cfg.drain_bound);
+    if (missed != 0) tb_error($sformatf("the full-credit load was not reached in %0d of 5 trials", missed));
   endtask
 
   // Host holds
@@ -421,6 +421,128 @@
         end
       end else begin
         expect_refused_line(held, 0, "line waiting for W data without an increment");
+      end
+      foreach (others[i]) check_drain_outcome(others[i], "write in flight");
+      check_drain_record();
+      if (test_errors != 0) return;
+    end
+  endtask
+
+  // A four-line full write burst whose first three lines have their W beats and the last
+  // line's beats held back from the start of that line, or on the small build from one to
+  // three beats into it, across pf_warn_n. N = 1, so the stored counter block shows each
+  // increment. The first three lines take their increments and reach memory before
+  // pf_warn_n, and drain_done_o must wait for the held beats and the burst's B. The last
+  // line completes if it had its increment, and otherwise gets SLVERR, which makes the
+  // burst's B SLVERR, and stays out of memory.
+  task top_drain_w_held_burst();
+    int unsigned rounds = BeatsPerLine > 1 ? 2 : 1;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      bit ok;
+      line_idx_t warm[$];
+      ime_tb_txn others[$];
+      ime_tb_txn burst;
+      block_idx_t block = 3;
+      int unsigned first_line = 20;
+      ime_pkg::ctr_block_t counters_before;
+      ime_pkg::ctr_block_t stored_block;
+      line_t stored;
+      tag_t user;
+      int unsigned incremented;
+      int unsigned in_memory;
+      bit last_incremented;
+      longint unsigned cycles;
+      longint unsigned hold = Cfg.drain_bound + 1000;
+      longint unsigned start;
+      longint unsigned released = 0;
+      int unsigned held_at;
+      if (round != 0) begin
+        env.reset_engine();
+        env.begin_test(env.rng.next64());
+      end
+      env.stop_loss = 1;
+      boot_pages(0, 16, ok);
+      if (!ok) return;
+      quiet_knobs();
+      env.id_range = 64;
+      for (int b = 0; b < 16; b++) warm.push_back(line_idx_t'(64 * b + 1));
+      warm_lines(warm, 1'b0);
+      counters_before = env.model.ctr[block];
+
+      for (int i = 0; i < 8; i++) begin
+        others.push_back(env.line_txn(1'b1, line_idx_t'(64 * (4 + i) + 8)));
+        env.host.write(others[$]);
+      end
+      burst = new(1'b1, 8'd70, addr_t'({line_idx_t'(64 * block + first_line), 6'h0}),
+                  4 * BeatsPerLine - 1, SizeLog2, ime_pkg::AxiBurstIncr);
+      burst.fill_write(env.rng, 1'b0);
+      held_at = 3 * BeatsPerLine + (round == 0 ? 0 : 32'(env.rng.range(1, BeatsPerLine - 1)));
+      burst.w_hold_at = held_at;
+      env.host.write(burst);
+      start = cycle;
+      while (!(burst.addr_done && burst.w_sent == burst.w_hold_at) && cycle - start < 4000)
+        @(posedge env.vif.clk);
+      if (!burst.addr_done) begin
+        tb_abort("the four-line burst was not accepted");
+        return;
+      end
+      start = cycle;
+      while (cycle - start < 3000) begin
+        in_memory = 0;
+        for (int r = 0; r < 3; r++) if (burst.run_write[r].matched) in_memory++;
+        if (in_memory == 3 && env.mem.idle()) break;
+        @(posedge env.vif.clk);
+      end
+      env.wait_cycles(200);
+
+      void'(env.store.read(node_addr(0, 64'(block)), stored, user));
+      stored_block = ime_pkg::ctr_block_t'(stored);
+      incremented = 0;
+      for (int r = 0; r < 3; r++) begin
+        if (stored_block.minor[first_line+r] == counters_before.minor[first_line+r] + 1) incremented++;
+      end
+      last_incremented = stored_block.minor[first_line+3] == counters_before.minor[first_line+3] + 1;
+      tb_info($sformatf("burst accepted with %0d of %0d W beats, %0d of the first 3 lines in memory with %0d increments persisted, last line's increment %s",
+                        burst.w_sent, burst.beats(), in_memory, incremented,
+                        choose(last_incremented, "persisted", "not seen")));
+      if (in_memory != 3 || incremented != 3) begin
+        tb_error($sformatf("before pf_warn_n only %0d of the first 3 lines reached memory and %0d increments were persisted",
+                           in_memory, incremented));
+      end
+      if (burst.done) tb_error("the burst was answered before its last W beat");
+
+      drain_watch_stop = 1'b0;
+      fork
+        watch_drain_done_after_b();
+        begin
+          env.wait_cycles(hold);
+          released = cycle;
+          burst.w_hold_at = burst.beats();
+        end
+      join_none
+      drain(cycles, ok, hold);
+      drain_watch_stop = 1'b1;
+      if (!ok) return;
+      if (released == 0 || released >= cycle) begin
+        tb_error($sformatf("drain_done_o rose %0d cycles into a %0d-cycle hold of W", cycles,
+                           hold));
+      end
+      $display("MEASURED drain_w_held_burst on test-top-%s: 3 lines with increments in memory, last line held from beat %0d of %0d with increment %s, drain_done %0d cycles after pf_warn_n, W held %0d, %0d cycles from the last B to drain_done",
+               BuildName, held_at, burst.beats(), choose(last_incremented, "taken", "not taken"),
+               cycles, hold, cycle - env.host.last_write);
+      env.wait_accepted(20000, ok);
+      if (!ok) return;
+      for (int r = 0; r < 3; r++) begin
+        if (!burst.run_write[r].matched) tb_error($sformatf("burst line %0d not in memory", r));
+      end
+      if (last_incremented) begin
+        if (burst.bresp != ime_pkg::AxiOkay || !burst.run_write[3].matched) begin
+          tb_error($sformatf("burst whose lines all have their increments: BRESP %s, last line %s memory",
+                             resp_name(burst.bresp), choose(burst.run_write[3].matched, "in",
+                                                            "not in")));
+        end
+      end else begin
+        expect_refused_line(burst, 3, "last line waiting for W data without an increment");
       end
       foreach (others[i]) check_drain_outcome(others[i], "write in flight");
       check_drain_record();
