@@ -54,8 +54,7 @@ include $(wildcard model/model.mk)
 TOP_KNOWN_COMMON := top_limit_read_release top_limit_write_release top_limit_write_slow_w \
                     top_limit_long_burst
 TOP_KNOWN_small  := $(TOP_KNOWN_COMMON)
-TOP_KNOWN_large  := $(TOP_KNOWN_COMMON) top_perf_random_write top_drain_full_credits \
-                    top_shutdown_pf_worst
+TOP_KNOWN_large  := $(TOP_KNOWN_COMMON) top_perf_random_write top_shutdown_pf_worst
 TOP_CASES        := $(shell sed -n '/string all\[\$$\] = /,/};/p' dv/tb/ime_tb_tests.svh | \
                       grep -o 'top_[a-z0-9_]*')
 # The worst-case drain is specified for the large build

@@ -263,6 +263,18 @@ case ends with the invariants below.
      - Reset values, ID and BUILD, PSLVERR on unlisted addresses, ignored REGION and
        STOP_LOSS values, META_BASE_LO low bits, CMD_REFUSED with its interrupt and RW1C
        clear, START without keys, CONFIG_ERR for META_BASE below the region. No invariants
+   * - ``top_registers_header``
+     - Reads the register header ``sw/ime_regs.h`` and compares every offset, field shift
+       and mask, constant and enumerator with the register map of the interface
+       specification, typed into the case, in both directions. Then at the APB port after
+       reset, every register's reset value, PSLVERR and a zero read at every unlisted word
+       address, writes to read-only registers ignored without PSLVERR, the writable bits of
+       each register through the header's masks, STOP_LOSS at every allowed value, write one
+       to clear on IRQ_STATUS beside the sticky STATUS.CMD_REFUSED, and address bits 1:0,
+       PSTRB and PPROT ignored. After a clean boot, STATUS, ROOT, RECORD_SEQ and GENERATION
+       read through the header's fields against the model and the record, and writes to
+       REGION and META_BASE refused while RUNNING. CTRL is read and printed only, because
+       the specification does not say what a read of it returns
    * - ``top_before_start``
      - Requests in STOPPED before and after the keys get SLVERR with poison, DECERR
        outside the configured region, and nothing reaches memory. Then START and traffic
@@ -471,13 +483,19 @@ case ends with the invariants below.
        as many as the update credits less the miss credits, then one write for each miss
        credit on a cached counter block whose level-1 node was crowded out, then more hot
        writes and the counter misses. Chains leave a level in sequence order, so no chain
-       after the misses passes level 1 before their level-1 reads are answered.
-       ``pf_warn_ni`` falls once every write missing level 1 has its line in memory with
-       its level-1 read unanswered, held as in ``top_drain_worst_large``, and the lines in
-       memory are printed by group against the update credits. Drain within 4,096 cycles and
-       the checks of ``top_drain_worst_large``
+       after the misses passes level 1 before their level-1 reads are answered. Memory
+       holds those level-1 reads until ``pf_warn_ni`` falls and then answers them within 96
+       cycles, as if they had been issued then, because without the hold the first of them
+       were answered before the last of those writes reached memory. ``pf_warn_ni`` falls
+       as soon as the first writes and every write missing level 1 have their lines in
+       memory, with every miss credit held by a write whose level-1 read is unanswered. The
+       lines in memory are printed by group against the update credits. The later hot writes
+       do not wait for credits alone, because 2 of the 48 reach memory in that time, so the
+       ports do not show every update credit in use. Drain within 4,096 cycles and the checks
+       of ``top_drain_worst_large``
    * - ``top_shutdown_pf_worst`` (large)
-     - The load of ``top_drain_full_credits`` with N = 8 and a write to each of up to eight
+     - The load of ``top_drain_full_credits``, its level-1 reads answered from the moment
+       SHUTDOWN is written, with N = 8 and a write to each of up to eight
        pages under every level, so that counter blocks and nodes on every level are dirty.
        The first trial runs SHUTDOWN to its CLEAN record with the model's root and counts the
        shutdown's metadata writes. Four more trials from the same seed let ``pf_warn_ni``
@@ -498,6 +516,15 @@ case ends with the invariants below.
        ``pf_warn_ni``. If it did, the line completes with OKAY once its beats arrive,
        otherwise it gets SLVERR and stays out of memory. ``drain_done_o`` waits for the
        beats and the B as in ``top_drain_bready_held``
+   * - ``top_drain_w_held_burst``
+     - N = 1. A four-line full write burst whose first three lines have their W beats,
+       while the last line's beats are held from its start, and on the small build in a
+       second round from one to three beats into it. The first three lines must have reached
+       memory with their increments persisted before ``pf_warn_ni`` falls, and the burst
+       must have no B. ``drain_done_o`` waits for the held beats and the burst's B, as in
+       ``top_drain_bready_held``. The last line completes with OKAY if its increment was
+       persisted before ``pf_warn_ni``, and otherwise gets SLVERR, which the burst's B
+       carries, and stays out of memory
    * - ``top_boot_after_locked_drain``
      - Three rounds of a lock with writes and reads in flight, ``pf_warn_ni`` within 40
        cycles of it, a power cut at ``drain_done_o`` and a boot. A tag flipped on the bus
@@ -831,6 +858,50 @@ Each phase prints both maxima and the cycles refused at the limit as a ``MEASURE
        memory, and the two rates must come back to at least 90 % of the first figures. The
        specification gives no figure for the recovery, so the 90 % is the bench's own
        choice
+
+The cases below follow the rules of the interface specification, section Limits and flow
+control, for when a line stops counting and for the addresses the port takes ahead of their
+lines. The host holds RREADY or BREADY low by a count of the R beats or B responses it may
+still take, so a case can release exactly one line. A monitor counts every cycle the lines
+that the rules still count and that are seen to have started, because memory has taken
+their access. A read line counts until its last R beat is taken and a write line until its
+burst's B is taken, except that in a burst with more lines than the write limit a line
+stops counting once memory has answered its write. That count must never pass the limit.
+The cases use fresh lines on cached counters, so every line is issued to memory exactly
+once. They fail on the present host slave and are listed in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``top_limit_read_release``
+     - The read limit and 16 more one-line reads, with RREADY held low and memory answering
+       in 100 to 150 cycles out of order. Once nothing has moved for 600 cycles, exactly
+       the limit and four more AR handshakes have been taken, exactly the limit of reads has
+       been issued to memory, and AR is still offered. Then three times the host takes one
+       line's beats. On the small build it first takes all but the last beat, after which
+       nothing may move for 400 cycles. After the last beat exactly one more AR and one more
+       memory read follow. Then RREADY is released and every burst is answered once with the
+       model's data
+   * - ``top_limit_write_release``
+     - The same with full-line writes, BREADY held low and one B taken at a time, and
+       memory writes counted
+   * - ``top_limit_write_slow_w``
+     - Bursts of two to four full lines, three times the write limit in lines, with W beats
+       offered in one cycle of ten, BREADY held low, and memory answering in 20 to 30
+       cycles, so that most lines finish long before the last W beat of their burst. Once
+       nothing has moved for 1,500 cycles the counted write lines must be exactly the limit
+   * - ``top_limit_long_burst``
+     - Half the write limit in one-line writes holds slots with BREADY low, then one burst of
+       exactly the write limit in lines follows, with W beats in one cycle of two and memory
+       at 60 to 80 cycles. With BREADY still low only the free half of its lines may be
+       issued. On the small build a second round sends a burst of twice the limit (16
+       lines) instead, whose finished lines stop counting, so all of its lines must reach
+       memory with BREADY low. No legal burst of the large build has more lines than its
+       limit, because an INCR burst stays inside 4 KiB (64 lines). Then BREADY is released
+       and every burst gets OKAY
 
 Invariants
 ----------
