@@ -54,6 +54,10 @@ module ime_axi_slv
   localparam int unsigned BusSizeLog2 = $clog2(DataWidth / 8);
   localparam int unsigned RdSlotWidth = $clog2(Cfg.rd_outstanding);
   localparam int unsigned WrSlotWidth = $clog2(Cfg.wr_outstanding);
+  localparam int unsigned RdCountWidth = $clog2(Cfg.rd_outstanding + 1);
+
+  // Bursts accepted ahead of their lines on each side, one of them in the splitter
+  localparam int unsigned BurstsAhead = 4;
 
   // Ready rises on the first clock edge after reset
   logic active_q;
@@ -139,8 +143,8 @@ module ime_axi_slv
   assign ar_push = host_req_i.ar_valid && host_rsp_o.ar_ready;
   assign aw_push = host_req_i.aw_valid && host_rsp_o.aw_ready;
 
-  logic [1:0] unused_ar_count;
-  logic [1:0] unused_aw_count;
+  logic [$clog2(BurstsAhead)-1:0] unused_ar_count;
+  logic [$clog2(BurstsAhead)-1:0] unused_aw_count;
   logic ar_valid;
   logic ar_ready;
   burst_t ar_head;
@@ -150,7 +154,7 @@ module ime_axi_slv
 
   ime_fifo #(
       .T    (burst_t),
-      .Depth(2)
+      .Depth(BurstsAhead - 1)
   ) u_ar_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -166,7 +170,7 @@ module ime_axi_slv
 
   ime_fifo #(
       .T    (burst_t),
-      .Depth(2)
+      .Depth(BurstsAhead - 1)
   ) u_aw_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -183,6 +187,7 @@ module ime_axi_slv
   // Read segments, queued so the issue decision does not reach back into the splitter
   logic           split_valid;
   logic           split_ready;
+  logic           queue_ready;
   segment_t       split_segment;
   logic           rd_valid;
   logic           rd_ready;
@@ -200,6 +205,25 @@ module ime_axi_slv
       .segment_o      (split_segment)
   );
 
+  // A read line counts against the limit from its split until the host takes its last R
+  // beat, so a segment is split off only while the count is below the limit
+  logic [RdCountWidth-1:0] rd_lines_q;
+  logic                    rd_room;
+  logic                    rd_split;
+  logic                    rd_release;
+
+  assign rd_room     = (rd_lines_q != RdCountWidth'(Cfg.rd_outstanding));
+  assign split_ready = queue_ready && rd_room;
+  assign rd_split    = split_valid && split_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_lines_q <= '0;
+    end else begin
+      rd_lines_q <= rd_lines_q + RdCountWidth'(rd_split) - RdCountWidth'(rd_release);
+    end
+  end
+
   ime_fifo #(
       .T    (segment_t),
       .Depth(2)
@@ -207,8 +231,8 @@ module ime_axi_slv
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (split_valid),
-      .in_ready_o (split_ready),
+      .in_valid_i (split_valid && rd_room),
+      .in_ready_o (queue_ready),
       .in_data_i  (split_segment),
       .out_valid_o(rd_valid),
       .out_ready_i(rd_ready),
@@ -252,7 +276,8 @@ module ime_axi_slv
       .r_id_o         (host_rsp_o.r.id),
       .r_data_o       (host_rsp_o.r.data),
       .r_resp_o       (host_rsp_o.r.resp),
-      .r_last_o       (host_rsp_o.r.last)
+      .r_last_o       (host_rsp_o.r.last),
+      .release_o      (rd_release)
   );
 
   assign host_rsp_o.r.user = '0;
@@ -536,6 +561,15 @@ module ime_axi_slv
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !writes_open_o |-> !host_rsp_o.w_ready && !host_rsp_o.b_valid)
   else $error("W or B offered with no write burst open");
+
+  read_count_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (32'(rd_lines_q) <= Cfg.rd_outstanding) && !(rd_release && (rd_lines_q == '0)))
+  else $error("read line count out of range");
+
+  queued_read_has_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid |-> rd_free_valid)
+  else $error("read segment split off with no read slot left");
 
   read_slot_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

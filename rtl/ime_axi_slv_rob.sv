@@ -29,7 +29,9 @@ module ime_axi_slv_rob
     output logic               [ime_pkg::HostIdWidth-1:0] r_id_o,
     output logic               [           DataWidth-1:0] r_data_o,
     output ime_pkg::axi_resp_e                            r_resp_o,
-    output logic                                          r_last_o
+    output logic                                          r_last_o,
+    // The host took the last beat of a segment
+    output logic                                          release_o
 );
 
   localparam int unsigned BusBytes = DataWidth / 8;
@@ -343,6 +345,8 @@ module ime_axi_slv_rob
   );
 
   assign release_slot = r_valid_o && r_ready_i && r_beat.final_beat;
+
+  assign release_o = release_slot;
 
   assign r_id_o   = r_beat.id;
   assign r_data_o = r_beat.data;

@@ -3,8 +3,8 @@
 // strobes, and is queued for issue. A partial line is read first (LineRmwRead), the read
 // data fills the unstrobed bytes when its line_done returns, and the slot then waits for
 // its LineWrite. ime_line_dp reads the buffer through the wbuf port. A finished line keeps
-// its slot until the host takes its burst's B. In a drain a finished segment takes no slot
-// and only marks its burst SLVERR.
+// its slot until the host takes its burst's B, unless its burst has more lines than there
+// are slots. In a drain a finished segment takes no slot and only marks its burst SLVERR.
 
 module ime_axi_slv_wbuf
   import ime_axi_slv_pkg::*;
@@ -83,7 +83,6 @@ module ime_axi_slv_wbuf
   logic                                finish;
   logic               [BurstWidth-1:0] finish_entry;
   ime_pkg::axi_resp_e                  finish_resp;
-  logic               [    Bursts-1:0] burst_closed;
   logic                                b_taken;
   logic               [BurstWidth-1:0] b_entry;
 
@@ -102,6 +101,23 @@ module ime_axi_slv_wbuf
       .segment_ready_i(segment_ready),
       .segment_o      (segment)
   );
+
+  // A burst with more lines than slots is long, decided when the splitter takes it
+  logic load;
+  logic long_q;
+  logic [Bursts-1:0] entry_long_q;
+
+  assign load = burst_valid_i && burst_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      long_q <= 1'b0;
+    end else if (load) begin
+      long_q <= (burst_lines(
+          burst_i.addr[OffsetWidth-1:0], burst_i.len, burst_i.size, burst_i.burst, burst_i.resp
+      ) > LineCountWidth'(WrSlots));
+    end
+  end
 
   // Write slots
   logic [WrSlots-1:0] slot_busy_q;
@@ -318,12 +334,12 @@ module ime_axi_slv_wbuf
       .rdata_o(ram_rdata)
   );
 
-  // A line that finishes before the last W beat of its burst gives its slot back at once.
-  // Holding it until the B would deadlock a burst with more lines than there are slots.
+  // A finished line of a long burst gives its slot back at once, because holding it until
+  // the B would leave the burst waiting on its own lines
   logic hold_slot;
   logic [WrSlots-1:0] slot_release;
 
-  assign hold_slot = burst_closed[finish_entry];
+  assign hold_slot = !entry_long_q[finish_entry];
 
   always_comb begin
     for (int unsigned s = 0; s < WrSlots; s++) begin
@@ -337,8 +353,10 @@ module ime_axi_slv_wbuf
       slot_busy_q <= '0;
       slot_held_q <= '0;
       merged_q    <= '0;
+      entry_long_q <= '0;
       for (int unsigned s = 0; s < WrSlots; s++) slot_burst_q[s] <= '0;
     end else begin
+      if (alloc) entry_long_q[alloc_entry] <= long_q;
       slot_busy_q <= slot_busy_q & ~slot_release;
       slot_held_q <= slot_held_q & ~slot_release;
       if (finish && hold_slot) slot_held_q[done_slot_i] <= 1'b1;
@@ -382,7 +400,6 @@ module ime_axi_slv_wbuf
       .done_i       (finish),
       .done_entry_i (finish_entry),
       .done_resp_i  (finish_resp),
-      .closed_o     (burst_closed),
       .b_valid_o    (b_valid_o),
       .b_ready_i    (b_ready_i),
       .b_id_o       (b_id_o),

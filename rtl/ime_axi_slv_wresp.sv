@@ -27,7 +27,6 @@ module ime_axi_slv_wresp #(
     input  logic                                          done_i,
     input  logic               [          BurstWidth-1:0] done_entry_i,
     input  ime_pkg::axi_resp_e                            done_resp_i,
-    output logic               [              Bursts-1:0] closed_o,
     // B channel
     output logic                                          b_valid_o,
     input  logic                                          b_ready_i,
@@ -137,7 +136,6 @@ module ime_axi_slv_wresp #(
   assign b_resp_o  = b_beat.resp;
   assign b_taken_o = b_valid_o && b_ready_i;
   assign b_entry_o = b_beat.entry;
-  assign closed_o  = closed_q;
 
   // An entry leaves the table when the host takes its B
   assign open_o    = (busy_q != '0);

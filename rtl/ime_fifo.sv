@@ -68,7 +68,7 @@ module ime_fifo #(
   else $error("ime_fifo push while full");
 
   count_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountWidth'(Depth))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Depth)
   else $error("ime_fifo count out of range");
 
   input_stable :

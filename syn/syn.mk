@@ -33,6 +33,7 @@ SYN_LIST_ime_tree_lvl := rtl/ime_tree.f
 SYN_PARAMS_ime_tree_lvl = Level $(or $(LEVEL),1)
 SYN_NAME_ime_tree_lvl = _l$(or $(LEVEL),1)
 SYN_LIST_ime_mem_mst := rtl/ime_meta.f
+SYN_LIST_ime_axi_slv := rtl/ime_host.f
 
 # Absolute paths of the sources in some .f lists
 syn_sources = $(abspath $(shell sed -e 's://.*::' -e 's:#.*::' $(1)))

@@ -141,6 +141,7 @@ module tb_axi_slv_bench #(
     logic       [1:0] resp;
     line_t            rdata;
     longint           done_cycle;
+    bit               counted;
     burst_c           parent;
   endclass
 
@@ -164,6 +165,7 @@ module tb_axi_slv_bench #(
     w_beat_c       beats           [$];
     int            beats_seen;
     longint        order;
+    bit            long_burst;
     line_t         first_line_data;
   endclass
 
@@ -203,6 +205,14 @@ module tb_axi_slv_bench #(
   int be_writes;
   int max_be_reads;
   int max_be_writes;
+
+  // Lines counted against the limits, and addresses taken
+  int rd_counted;
+  int wr_counted;
+  int max_rd_counted;
+  int max_wr_counted;
+  int ar_accepted;
+  int aw_accepted;
   longint ar_order;
   longint last_r_order;
   int cross_id_overtakes;
@@ -410,8 +420,11 @@ module tb_axi_slv_bench #(
   function automatic void accept_burst(burst_c b);
     b.cls   = expected_class(b, running, locked);
     b.order = ar_order++;
+    if (b.is_write) aw_accepted++;
+    else ar_accepted++;
     if (b.cls == RespOkay) begin
       make_segments(b);
+      b.long_burst = b.is_write && (b.segs.size() > WrSlots);
       foreach (b.segs[i]) begin
         if (b.is_write) wr_line_q[b.segs[i].line].push_back(b.segs[i]);
         else rd_line_q[b.segs[i].line].push_back(b.segs[i]);
@@ -419,6 +432,31 @@ module tb_axi_slv_bench #(
     end
     if (b.is_write) wr_expect[b.id].push_back(b);
     else rd_expect[b.id].push_back(b);
+  endfunction
+
+  // A line counts from its line request, the nearest point to its split that the bench
+  // sees, until the last R beat of its segment or the B of its burst. A line of a write
+  // burst with more lines than the write limit stops counting when it finishes.
+  function automatic void count_line(seg_c s);
+    s.counted = 1;
+    if (s.is_write) begin
+      wr_counted++;
+      if (wr_counted > max_wr_counted) max_wr_counted = wr_counted;
+      check(wr_counted <= WrSlots, $sformatf(
+            "%0d write lines counted against the limit of %0d", wr_counted, WrSlots));
+    end else begin
+      rd_counted++;
+      if (rd_counted > max_rd_counted) max_rd_counted = rd_counted;
+      check(rd_counted <= RdSlots, $sformatf(
+            "%0d read lines counted against the limit of %0d", rd_counted, RdSlots));
+    end
+  endfunction
+
+  function automatic void uncount_line(seg_c s);
+    if (!s.counted) return;
+    s.counted = 0;
+    if (s.is_write) wr_counted--;
+    else rd_counted--;
   endfunction
 
   // Back end: a line request arrives
@@ -454,6 +492,7 @@ module tb_axi_slv_bench #(
         if (rd_line_q.exists(line) && rd_line_q[line].size() != 0) begin
           e.seg = rd_line_q[line].pop_front();
           e.seg.at_back_end = 1;
+          count_line(e.seg);
         end
         rd_inflight[line]++;
         if (rd_inflight[line] > max_overlap) max_overlap = rd_inflight[line];
@@ -474,6 +513,7 @@ module tb_axi_slv_bench #(
           check(!e.seg.at_back_end, "one read-modify-write read a segment");
           e.seg.at_back_end = 1;
           e.seg.slot = slot;
+          count_line(e.seg);
         end
         be_writes++;
       end
@@ -496,6 +536,7 @@ module tb_axi_slv_bench #(
           check(follows_rmw || e.seg.mask == '1, $sformatf(
                 "partial write of line %0h is read first", line));
           e.seg.at_back_end = 1;
+          if (!follows_rmw) count_line(e.seg);
         end
         e.state   = BeNeedData;
         e.wbuf_at = cycle + rand_range(0, wbuf_lat_max);
@@ -531,6 +572,7 @@ module tb_axi_slv_bench #(
             e.seg.done = 1;
             e.seg.resp = RespSlverr;
             void'(wr_line_q[line].pop_front());
+            if (e.seg.parent.long_burst) uncount_line(e.seg);
           end
         end else if (e.seg != null) begin
           e.seg.rmw_read_done = 1;
@@ -550,6 +592,7 @@ module tb_axi_slv_bench #(
           check(e.data == expected, $sformatf("merged data of line %0h", line));
           e.seg.done = 1;
           e.seg.resp = done.resp;
+          if (e.seg.parent.long_burst) uncount_line(e.seg);
         end
         if (done.resp == RespOkay) image[line] = e.data;
       end
@@ -610,6 +653,9 @@ module tb_axi_slv_bench #(
       check(data == {BusBytes{PoisonByte}}, $sformatf("R poison of ID %0d beat %0d", id, n));
     end
     check(last == (n == b.len), $sformatf("R last of ID %0d beat %0d", id, n));
+    if (b.cls == RespOkay && (n == b.len || b.beat_seg[n+1] != b.beat_seg[n])) begin
+      uncount_line(b.segs[b.beat_seg[n]]);
+    end
     b.beats_seen++;
     if (b.beats_seen > b.len) begin
       void'(rd_expect[id].pop_front());
@@ -657,6 +703,7 @@ module tb_axi_slv_bench #(
         else if (b.segs[i].resp != RespOkay) want_resp = RespSlverr;
       end
     end
+    foreach (b.segs[i]) uncount_line(b.segs[i]);
     check(all_done, $sformatf("B of ID %0d after every line_done", id));
     check(b.beats_seen == b.len + 1, $sformatf("B of ID %0d after its last W beat", id));
     check(resp == want_resp, $sformatf("B resp of ID %0d: %0d, want %0d", id, resp, want_resp));
@@ -681,6 +728,8 @@ module tb_axi_slv_bench #(
     for (int i = 0; i < WrSlots; i++) wr_slot_busy[i] = 0;
     be_reads = 0;
     be_writes = 0;
+    rd_counted = 0;
+    wr_counted = 0;
     ar_cur = null;
     aw_cur = null;
     w_cur = null;
@@ -1174,6 +1223,113 @@ module tb_axi_slv_bench #(
     wait_idle(20000);
   endtask
 
+  // Waits until the count of address handshakes has not moved for a while
+  task automatic wait_addresses_settle();
+    int last_ar;
+    int last_aw;
+    int quiet;
+    quiet = 0;
+    for (int waited = 0; waited < 20000 && quiet < 200; waited++) begin
+      last_ar = ar_accepted;
+      last_aw = aw_accepted;
+      @(negedge clk);
+      if (ar_accepted == last_ar && aw_accepted == last_aw) quiet++;
+      else quiet = 0;
+    end
+  endtask
+
+  // The host port limits: lines count from their split until the last R beat or the B of
+  // their burst, and at most four bursts on each side are taken ahead of their lines
+  task automatic test_limits();
+    int first;
+    int line_beats;
+    burst_c first_held;
+    burst_c whole;
+    burst_c behind;
+    burst_c long_one;
+    phase = "limits";
+    default_knobs();
+    line_beats = 64 / BusBytes;
+
+    // Reads with RREADY low
+    r_ready_pct = 0;
+    first = ar_accepted;
+    for (int i = 0; i < RdSlots + 8; i++) send_read(i % 16, line_addr(3000 + i), 0, BusLog2, KindIncr);
+    wait_addresses_settle();
+    check(ar_accepted - first == RdSlots + 4, $sformatf(
+          "%0d reads taken with RREADY low, want %0d", ar_accepted - first, RdSlots + 4));
+    check(rd_counted == RdSlots && be_reads == 0, $sformatf(
+          "%0d read lines finished and waiting for R, want %0d", rd_counted, RdSlots));
+    check(ar_cur != null && host_req.ar_valid && !host_rsp.ar_ready, "ARREADY held low");
+    r_ready_pct = 100;
+    wait_idle(20000);
+
+    // One-line writes with BREADY low
+    b_ready_pct = 0;
+    first = aw_accepted;
+    for (int i = 0; i < WrSlots + 8; i++) begin
+      send_write(i % 16, line_addr(3200 + i), line_beats - 1, BusLog2, KindIncr, 0);
+    end
+    wait_addresses_settle();
+    check(aw_accepted - first == WrSlots + 4, $sformatf(
+          "%0d writes taken with BREADY low, want %0d", aw_accepted - first, WrSlots + 4));
+    check(wr_counted == WrSlots && be_writes == 0, $sformatf(
+          "%0d write lines finished and waiting for B, want %0d", wr_counted, WrSlots));
+    check(aw_cur != null && host_req.aw_valid && !host_rsp.aw_ready, "AWREADY held low");
+    b_ready_pct = 100;
+    wait_idle(20000);
+
+    // A burst of as many lines as the limit, whose lines finish before its last W beat,
+    // holds every slot until its B
+    b_ready_pct = 0;
+    w_hold = 1;
+    w_allow = WrSlots * line_beats - 1;
+    send_write(1, line_addr(4096 / 64 * 20), WrSlots * line_beats - 1, BusLog2, KindIncr, 0);
+    whole = aw_pending[$];
+    while (w_allow != 0 || w_cur != null) @(negedge clk);
+    wait_idle_back_end(5000);
+    check(whole.segs[WrSlots-2].done && !whole.segs[WrSlots-1].at_back_end,
+          "lines of the burst finish before its last W beat");
+    w_hold = 0;
+    send_write(2, line_addr(3400), line_beats - 1, BusLog2, KindIncr, 0);
+    behind = aw_pending[$];
+    for (int waited = 0; waited < 2000 && !host_rsp.b_valid; waited++) @(negedge clk);
+    repeat (200) @(negedge clk);
+    check(host_rsp.b_valid && whole.segs[WrSlots-1].done, "the burst's B is offered");
+    check(!behind.segs[0].at_back_end, "a later line waits for the burst's B");
+    b_ready_pct = 100;
+    wait_idle(20000);
+    check(behind.segs[0].done, "the later line goes once the B is taken");
+
+    // A burst with more lines than the limit finishes with BREADY low, while a one-line
+    // burst ahead of it keeps its slot. An INCR burst has at most 4 KiB of lines, so the
+    // large build has no such legal burst.
+    if (WrSlots * 64 < 4096) begin
+      b_ready_pct = 0;
+      send_write(3, line_addr(3500), line_beats - 1, BusLog2, KindIncr, 0);
+      first_held = aw_pending[$];
+      send_write(4, line_addr(4096 / 64 * 21), (WrSlots + 1) * line_beats - 1, BusLog2, KindIncr,
+                 0);
+      long_one = aw_pending[$];
+      for (int waited = 0; waited < 5000 && !(long_one.segs.size() != 0 &&
+           long_one.segs[WrSlots].done); waited++) begin
+        @(negedge clk);
+      end
+      check(long_one.long_burst && long_one.segs[WrSlots].done,
+            "every line of a burst longer than the limit finishes with BREADY low");
+      check(first_held.segs[0].done && first_held.segs[0].counted,
+            "a one-line burst keeps its line counted until its B");
+      b_ready_pct = 100;
+      wait_idle(20000);
+    end
+  endtask
+
+  // Waits until the back end has no line left
+  task automatic wait_idle_back_end(int limit);
+    for (int waited = 0; waited < limit && be_list.size() != 0; waited++) @(negedge clk);
+    repeat (20) @(negedge clk);
+  endtask
+
   task automatic test_errors();
     phase = "errors";
     default_knobs();
@@ -1423,6 +1579,12 @@ module tb_axi_slv_bench #(
     drain_since = 0;
     held_line = -1;
     drain_write_lines = 0;
+    rd_counted = 0;
+    wr_counted = 0;
+    max_rd_counted = 0;
+    max_wr_counted = 0;
+    ar_accepted = 0;
+    aw_accepted = 0;
     ctl = '0;
     ctl.region_log2 = 6'(RegionLog2);
     default_knobs();
@@ -1444,6 +1606,7 @@ module tb_axi_slv_bench #(
     test_collisions();
     test_burst_sweep();
     test_capacity();
+    test_limits();
     test_errors();
     test_accept_hold();
     test_held_line();
@@ -1453,6 +1616,8 @@ module tb_axi_slv_bench #(
 
     $display("%s build: read lines in flight max %0d, write lines max %0d, cross-ID overtakes %0d",
              ConfigName, max_be_reads, max_be_writes, cross_id_overtakes);
+    $display("%s build: read lines counted max %0d, write lines counted max %0d", ConfigName,
+             max_rd_counted, max_wr_counted);
     $display("%s build: %0d passed, %0d failed", ConfigName, passed, failed);
     passed_o = passed;
     failed_o = failed;
