@@ -106,7 +106,7 @@ module ime_axi_slv_rob
   assign pick_req = busy_q & done_q & head;
   assign unused_segment_fields = ^{alloc_segment_i.line, alloc_segment_i.first};
 
-  ime_axi_slv_pick #(
+  ime_rr_arb #(
       .N(RdSlots)
   ) u_pick (
       .clk_i      (clk_i),
@@ -114,7 +114,7 @@ module ime_axi_slv_rob
       .req_i      (pick_req),
       .ack_i      (pick_take),
       .gnt_o      (pick_grant),
-      .gnt_index_o(pick_slot),
+      .gnt_idx_o  (pick_slot),
       .valid_o    (pick_valid)
   );
 

@@ -101,7 +101,7 @@ module ime_axi_slv_wresp #(
     end
   end
 
-  ime_axi_slv_pick #(
+  ime_rr_arb #(
       .N(Bursts)
   ) u_pick (
       .clk_i      (clk_i),
@@ -109,7 +109,7 @@ module ime_axi_slv_wresp #(
       .req_i      (complete & head),
       .ack_i      (pick_take),
       .gnt_o      (pick_grant),
-      .gnt_index_o(pick_entry),
+      .gnt_idx_o  (pick_entry),
       .valid_o    (pick_valid)
   );
 

@@ -1,7 +1,6 @@
 rtl/ime_axi_slv_pkg.sv
 rtl/ime_axi_slv_split.sv
 rtl/ime_axi_slv_first.sv
-rtl/ime_axi_slv_pick.sv
 rtl/ime_axi_slv_order.sv
 rtl/ime_axi_slv_hazard.sv
 rtl/ime_axi_slv_rob.sv

@@ -1,4 +1,5 @@
-// Round-robin arbiter, combinational grant, pointer moves past an accepted grant
+// Round-robin arbiter, combinational grant in logarithmic depth, pointer moves past an
+// accepted grant
 
 module ime_rr_arb #(
     parameter int unsigned N = 2,
@@ -13,18 +14,32 @@ module ime_rr_arb #(
     output logic                valid_o
 );
 
-  logic [N-1:0] mask_q;
-  logic [N-1:0] masked_req;
-  logic [N-1:0] masked_gnt;
-  logic [N-1:0] plain_gnt;
+  // Bit i set when any bit below i is set. A prefix OR rather than an add, because the
+  // flow maps the add as a ripple through every requester.
+  function automatic logic [2*N-1:0] below(logic [2*N-1:0] bits);
+    logic [2*N-1:0] prefix;
+    prefix = bits << 1;
+    for (int unsigned distance = 1; distance < 2 * N; distance = distance * 2) begin
+      prefix = prefix | (prefix << distance);
+    end
+    return prefix;
+  endfunction
 
-  assign masked_req = req_i & mask_q;
+  // The masked requests sit below the plain ones, so one lowest-bit search covers both
+  logic [  N-1:0] mask_q;
+  logic [2*N-1:0] both;
+  logic [2*N-1:0] under;
+  logic [2*N-1:0] first;
+  logic [  N-1:0] above_grant;
 
-  // Lowest set bit, masked requests first
-  assign masked_gnt = masked_req & (~masked_req + 1'b1);
-  assign plain_gnt  = req_i & (~req_i + 1'b1);
-  assign gnt_o      = (masked_req != '0) ? masked_gnt : plain_gnt;
-  assign valid_o    = (req_i != '0);
+  assign both    = {req_i, req_i & mask_q};
+  assign under   = below(both);
+  assign first   = both & ~under;
+  assign gnt_o   = first[N-1:0] | first[2*N-1:N];
+  assign valid_o = (req_i != '0);
+
+  // The same prefix marks the requesters above the winner, in the half it came from
+  assign above_grant = under[N] ? under[N-1:0] : under[2*N-1:N];
 
   // The grant is one-hot, so each index bit is an OR of the grants that have it set
   always_comb begin
@@ -41,7 +56,7 @@ module ime_rr_arb #(
     if (!rst_ni) begin
       mask_q <= '1;
     end else if (ack_i && valid_o) begin
-      mask_q <= ~(gnt_o | (gnt_o - 1'b1));
+      mask_q <= above_grant;
     end
   end
 
