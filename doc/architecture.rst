@@ -152,9 +152,13 @@ from the last memory beat to the first host beat is 16 cycles in both builds. Th
 build takes 13 and the small build 16, because its single multiplier needs four cycles for
 the products of a line.
 
-A read slot is given back when the host takes the last R beat of its line, not when the
-line leaves the reorder buffer. The beats that wait in the output register and the
-four-beat R queue for RREADY therefore still count against the read lines in flight.
+A read line counts against the read limit from the moment the splitter cuts it off its
+burst, and its slot is given back when the host takes the last R beat of its line, not
+when the line leaves the reorder buffer. A count of lines between the splitter and the
+host stops the splitter at the limit, so the two segments queued ahead of the slots and
+the beats that wait in the output register and the four-beat R queue for RREADY all count.
+The AR queue holds three bursts and the splitter a fourth, which is how many bursts the
+port takes ahead of their lines.
 
 A counter miss waits for its verification chain (below). Its pads may be computed from
 the unverified counter, because pads never leave the engine.
@@ -191,10 +195,14 @@ in flight that alone caps random writes below the 0.07 lines a cycle target.
 
 A write line takes its slot when its W beats are complete and keeps it until the host takes
 the burst's B, and the burst keeps its entry in the B table as long. A stalled BREADY
-therefore holds the write lines in flight. The exception is a line that finishes before the
-last W beat of its burst has been taken, which gives its slot back at once. A burst may
-have more lines than there are slots (a 256-beat burst is 64 lines on the small build), and
-it would never finish if its early lines held their slots.
+therefore holds the write lines in flight, whether a line finished before or after the
+last W beat of its burst. The exception is a burst with more lines than there are slots (a
+256-beat burst is 64 lines on the small build), which would never finish if its early
+lines held their slots. When the write splitter takes a burst it works out the burst's
+line count from its address, length, size and type, and the lines of a burst longer than
+the limit give their slots back as soon as they finish. No legal INCR burst of the large
+build has more than 64 lines, so there the exception is never used. As on the read side,
+the AW queue and the splitter hold four bursts ahead of their lines.
 
 Every increment takes an update credit, 64 in the large build. If the level-1 node of its
 block is not on chip, the increment also takes one of 16 miss credits. The counter cache

@@ -366,12 +366,35 @@ not wait for the root.
 Limits and flow control
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Up to 128 read lines and 64 write lines are in flight in the large build, 32 and 8 in the
-small build. The limits count line requests, not bursts. The port holds ARREADY, AWREADY
-or WREADY low while it has no room, and the host may see an address accepted before all
-of its lines have been split off. Read data waits in the engine until the host takes it.
-A long stall of RREADY or BREADY holds slots and slows the port but never loses or
-reorders data.
+The port limits the line requests it holds, not the bursts. The read limit is 128 lines in
+the large build and 32 in the small build, and the write limit is 64 and 8 lines.
+
+A read line counts toward the read limit from the cycle it is split off its burst until
+the host's handshake of its last R beat. A read burst answered with an error is split off
+as one line without a line request, and that line counts in the same way.
+
+A write line is split off its burst when its last W beat is taken, and it counts toward
+the write limit from that cycle until the host's handshake of its burst's B. This holds
+whatever the burst length, and whether the line finishes before or after the burst's last
+W beat. The one exception keeps a long burst from waiting on itself. In a write burst that
+has more lines than the write limit, a line stops counting once it is finished (memory B
+returned and increment in the counter cache). The line count of a burst follows from
+AWADDR, AWLEN, AWSIZE and AWBURST at the AW handshake, by the rules of Bursts and lines.
+No legal INCR burst on the 512-bit bus has more than 64 lines, so in the large build only
+a burst that crosses a 4 KiB boundary can have more lines than the limit. A write burst
+answered with an error has no lines.
+
+The port accepts at most 4 read bursts and at most 4 write bursts ahead of their lines.
+An accepted burst counts from its AR or AW handshake until its last line has been split
+off, and a write burst answered with an error until its last W beat has been taken. With
+one-line bursts and the line limit reached, the port therefore accepts exactly 4 more AR
+(or AW) handshakes and then holds ARREADY (or AWREADY) low.
+
+Otherwise the port holds ARREADY, AWREADY or WREADY low only while it has no room. WREADY
+stays low at the last W beat of a line while the write limit is reached, and at the first
+W beat of a burst while as many bursts as the write limit wait for their B. Read data
+waits in the engine until the host takes it. A long stall of RREADY or BREADY holds lines
+and slows the port but never loses or reorders data.
 
 On a counter hit, the first R beat of a line is offered at most 16 cycles after the last
 memory R beat of that line, provided RREADY is high and no earlier burst of the same ID is
