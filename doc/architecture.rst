@@ -156,7 +156,7 @@ A read line counts against the read limit from the moment the splitter cuts it o
 burst, and its slot is given back when the host takes the last R beat of its line, not
 when the line leaves the reorder buffer. A count of lines between the splitter and the
 host stops the splitter at the limit, so the two segments queued ahead of the slots and
-the beats that wait in the output register and the four-beat R queue for RREADY all count.
+the beats that wait in the output register and the three-beat R queue for RREADY all count.
 The AR queue holds three bursts and the splitter a fourth, which is how many bursts the
 port takes ahead of their lines.
 

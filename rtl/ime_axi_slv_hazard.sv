@@ -4,7 +4,9 @@
 // entry in parallel. A read conflicts with a live write, and a write with any live entry.
 // Lines that re-encryption holds conflict with both heads. Re-encryption takes a line once
 // no live entry needs it, where a write that waits in the counter cache for its increment
-// does not count, because it has neither read nor written the line.
+// does not count, because it has neither read nor written the line. Entries are compared
+// by a tag of the low line bits, so lines that share a tag wait for each other as if they
+// were one line.
 
 module ime_axi_slv_hazard #(
     parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge,
@@ -49,16 +51,22 @@ module ime_axi_slv_hazard #(
   localparam int unsigned OffsetWidth = ime_pkg::PageOffsetWidth;
   localparam int unsigned PageWidth = KeptWidth - OffsetWidth;
 
+  // A read entry keeps only the tag. Two lines share a tag when they lie a multiple of
+  // 256 KiB apart, which only makes the later of them wait.
+  localparam int unsigned TagWidth = 12;
+
   logic [RdSlots-1:0] rd_live_q;
   logic [WrSlots-1:0] wr_live_q;
-  logic [KeptWidth-1:0] rd_line_q[RdSlots];
+  logic [TagWidth-1:0] rd_tag_q[RdSlots];
   logic [KeptWidth-1:0] wr_line_q[WrSlots];
+  logic [TagWidth-1:0] rd_head_tag;
+  logic [TagWidth-1:0] wr_head_tag;
+  logic [TagWidth-1:0] reenc_tag;
 
   logic [RdSlots-1:0] rd_hit_wr_head;
   logic [WrSlots-1:0] wr_hit_rd_head;
   logic [WrSlots-1:0] wr_hit_wr_head;
   logic [WrSlots-1:0] wr_wait_q;
-  logic [KeptWidth-1:0] reenc_line;
   logic [RdSlots-1:0] rd_hit_reenc;
   logic [WrSlots-1:0] wr_hit_reenc;
   logic rd_head_held;
@@ -70,20 +78,23 @@ module ime_axi_slv_hazard #(
     return page_valid && (line[KeptWidth-1:OffsetWidth] == page) && held[line[OffsetWidth-1:0]];
   endfunction
 
+  assign rd_head_tag = rd_line_i[TagWidth-1:0];
+  assign wr_head_tag = wr_line_i[TagWidth-1:0];
+
   // Parallel compare
   always_comb begin
     for (int unsigned s = 0; s < RdSlots; s++) begin
-      rd_hit_wr_head[s] = rd_live_q[s] && (rd_line_q[s] == wr_line_i[KeptWidth-1:0]);
+      rd_hit_wr_head[s] = rd_live_q[s] && (rd_tag_q[s] == wr_head_tag);
     end
     for (int unsigned s = 0; s < WrSlots; s++) begin
-      wr_hit_rd_head[s] = wr_live_q[s] && (wr_line_q[s] == rd_line_i[KeptWidth-1:0]);
-      wr_hit_wr_head[s] = wr_live_q[s] && (wr_line_q[s] == wr_line_i[KeptWidth-1:0]);
+      wr_hit_rd_head[s] = wr_live_q[s] && (wr_line_q[s][TagWidth-1:0] == rd_head_tag);
+      wr_hit_wr_head[s] = wr_live_q[s] && (wr_line_q[s][TagWidth-1:0] == wr_head_tag);
       wr_slot_line_o[s] = ime_pkg::LineIdxWidth'(wr_line_q[s]);
     end
   end
 
   // Re-encryption
-  assign reenc_line = {reenc_page_i[PageWidth-1:0], reenc_lock_line_i};
+  assign reenc_tag = TagWidth'({reenc_page_i[PageWidth-1:0], reenc_lock_line_i});
   assign rd_head_held = reenc_holds(
       rd_line_i[KeptWidth-1:0], reenc_page_valid_i, reenc_page_i[PageWidth-1:0], reenc_held_i
   );
@@ -93,10 +104,10 @@ module ime_axi_slv_hazard #(
 
   always_comb begin
     for (int unsigned s = 0; s < RdSlots; s++) begin
-      rd_hit_reenc[s] = rd_live_q[s] && (rd_line_q[s] == reenc_line);
+      rd_hit_reenc[s] = rd_live_q[s] && (rd_tag_q[s] == reenc_tag);
     end
     for (int unsigned s = 0; s < WrSlots; s++) begin
-      wr_hit_reenc[s] = wr_live_q[s] && !wr_wait_q[s] && (wr_line_q[s] == reenc_line);
+      wr_hit_reenc[s] = wr_live_q[s] && !wr_wait_q[s] && (wr_line_q[s][TagWidth-1:0] == reenc_tag);
     end
   end
 
@@ -126,29 +137,30 @@ module ime_axi_slv_hazard #(
     end
   end
 
-  // Line storage, only read while live
+  // Line and tag storage, only read while live
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned s = 0; s < RdSlots; s++) rd_line_q[s] <= '0;
+      for (int unsigned s = 0; s < RdSlots; s++) rd_tag_q[s] <= '0;
       for (int unsigned s = 0; s < WrSlots; s++) wr_line_q[s] <= '0;
     end else begin
-      if (rd_set_i) rd_line_q[rd_set_slot_i] <= rd_line_i[KeptWidth-1:0];
+      if (rd_set_i) rd_tag_q[rd_set_slot_i] <= rd_head_tag;
       if (wr_set_i) wr_line_q[wr_set_slot_i] <= wr_line_i[KeptWidth-1:0];
     end
   end
 
 `ifndef SYNTHESIS
-  // A line is held by at most one write slot, and never by a write and a read at once
+  // A tag is held by at most one write slot, and never by a write and a read at once
   logic line_shared;
 
   always_comb begin
     line_shared = 1'b0;
     for (int unsigned w = 0; w < WrSlots; w++) begin
       for (int unsigned other = w + 1; other < WrSlots; other++) begin
-        line_shared |= wr_live_q[w] && wr_live_q[other] && (wr_line_q[w] == wr_line_q[other]);
+        line_shared |= wr_live_q[w] && wr_live_q[other] &&
+            (wr_line_q[w][TagWidth-1:0] == wr_line_q[other][TagWidth-1:0]);
       end
       for (int unsigned r = 0; r < RdSlots; r++) begin
-        line_shared |= wr_live_q[w] && rd_live_q[r] && (wr_line_q[w] == rd_line_q[r]);
+        line_shared |= wr_live_q[w] && rd_live_q[r] && (wr_line_q[w][TagWidth-1:0] == rd_tag_q[r]);
       end
     end
   end

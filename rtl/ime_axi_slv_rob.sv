@@ -38,7 +38,7 @@ module ime_axi_slv_rob
   localparam int unsigned BusLog2 = $clog2(BusBytes);
   localparam int unsigned BeatsPerLine = ime_pkg::LineBytes / BusBytes;
   localparam int unsigned ChunkWidth = (BeatsPerLine > 1) ? $clog2(BeatsPerLine) : 1;
-  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutDepth = 3;
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
 
   // Read data of a refused or failed line, every byte
