@@ -187,6 +187,12 @@ A partial write first reads and checks the line, merges the new bytes into the
 plaintext, and then follows the same path. The line stays locked in the hazard table from
 the read to the write's completion, and nothing can slip in between.
 
+The hazard table compares lines by a 12-bit tag, the low bits of the line index, so a read
+slot keeps 12 bits rather than the whole line. Two lines that share a tag lie a multiple of
+256 KiB apart, and a request to one of them waits for the other as if they were one line.
+That costs a stall now and then but never reorders a line, and re-encryption's lock checks
+use the same tags.
+
 The host gets its B response once memory has answered the line's write and the increment
 is in the counter cache. The chain reaches the root later, and the drain makes sure it
 does so before power is lost. We return B early for throughput. Waiting for the root
