@@ -70,13 +70,23 @@ module ime_axi_slv
     end
   end
 
+  // Address bits at or above the region size, shared by AR and AW
+  logic [ime_pkg::HostAddrWidth-1:0] outside_mask;
+
+  always_comb begin
+    for (int unsigned b = 0; b < ime_pkg::HostAddrWidth; b++) begin
+      outside_mask[b] = (b >= 32'(ctl_i.region_log2));
+    end
+  end
+
   // Outcome of an address phase
   function automatic ime_pkg::axi_resp_e decide(
       logic [ime_pkg::HostAddrWidth-1:0] addr, logic [7:0] len, logic [2:0] size, logic [1:0] burst,
-      logic [5:0] region_log2, logic engine_running, logic engine_locked);
+      logic [ime_pkg::HostAddrWidth-1:0] region_outside, logic engine_running,
+      logic engine_locked);
     logic outside;
     logic malformed;
-    outside   = ((addr >> region_log2) != '0);
+    outside   = ((addr & region_outside) != '0);
     malformed = (32'(size) > BusSizeLog2) || (burst == 2'b11);
     if (burst == ime_pkg::AxiBurstWrap) begin
       malformed |= !(len == 8'd1 || len == 8'd3 || len == 8'd7 || len == 8'd15);
@@ -106,7 +116,7 @@ module ime_axi_slv
       host_req_i.ar.len,
       host_req_i.ar.size,
       host_req_i.ar.burst,
-      ctl_i.region_log2,
+      outside_mask,
       running_i,
       lock_i
   );
@@ -115,7 +125,7 @@ module ime_axi_slv
       host_req_i.aw.len,
       host_req_i.aw.size,
       host_req_i.aw.burst,
-      ctl_i.region_log2,
+      outside_mask,
       running_i,
       lock_i
   );
