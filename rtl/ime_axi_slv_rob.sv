@@ -29,14 +29,16 @@ module ime_axi_slv_rob
     output logic               [ime_pkg::HostIdWidth-1:0] r_id_o,
     output logic               [           DataWidth-1:0] r_data_o,
     output ime_pkg::axi_resp_e                            r_resp_o,
-    output logic                                          r_last_o
+    output logic                                          r_last_o,
+    // The host took the last beat of a segment
+    output logic                                          release_o
 );
 
   localparam int unsigned BusBytes = DataWidth / 8;
   localparam int unsigned BusLog2 = $clog2(BusBytes);
   localparam int unsigned BeatsPerLine = ime_pkg::LineBytes / BusBytes;
   localparam int unsigned ChunkWidth = (BeatsPerLine > 1) ? $clog2(BeatsPerLine) : 1;
-  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutDepth = 3;
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
 
   // Read data of a refused or failed line, every byte
@@ -104,7 +106,7 @@ module ime_axi_slv_rob
   assign pick_req = busy_q & done_q & head;
   assign unused_segment_fields = ^{alloc_segment_i.line, alloc_segment_i.first};
 
-  ime_axi_slv_pick #(
+  ime_rr_arb #(
       .N(RdSlots)
   ) u_pick (
       .clk_i      (clk_i),
@@ -112,7 +114,7 @@ module ime_axi_slv_rob
       .req_i      (pick_req),
       .ack_i      (pick_take),
       .gnt_o      (pick_grant),
-      .gnt_index_o(pick_slot),
+      .gnt_idx_o  (pick_slot),
       .valid_o    (pick_valid)
   );
 
@@ -343,6 +345,8 @@ module ime_axi_slv_rob
   );
 
   assign release_slot = r_valid_o && r_ready_i && r_beat.final_beat;
+
+  assign release_o = release_slot;
 
   assign r_id_o   = r_beat.id;
   assign r_data_o = r_beat.data;

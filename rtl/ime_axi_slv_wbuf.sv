@@ -3,8 +3,8 @@
 // strobes, and is queued for issue. A partial line is read first (LineRmwRead), the read
 // data fills the unstrobed bytes when its line_done returns, and the slot then waits for
 // its LineWrite. ime_line_dp reads the buffer through the wbuf port. A finished line keeps
-// its slot until the host takes its burst's B. In a drain a finished segment takes no slot
-// and only marks its burst SLVERR.
+// its slot until the host takes its burst's B, unless its burst has more lines than there
+// are slots. In a drain a finished segment takes no slot and only marks its burst SLVERR.
 
 module ime_axi_slv_wbuf
   import ime_axi_slv_pkg::*;
@@ -42,7 +42,11 @@ module ime_axi_slv_wbuf
     input  ime_pkg::line_op_e                             done_op_i,
     input  logic               [         WrSlotWidth-1:0] done_slot_i,
     input  ime_pkg::axi_resp_e                            done_resp_i,
-    input  logic               [  ime_pkg::LineWidth-1:0] done_data_i,
+    // A passing read-modify-write read offered on line_done, taken once merged
+    input  logic                                          merge_valid_i,
+    input  logic               [         WrSlotWidth-1:0] merge_slot_i,
+    input  logic               [  ime_pkg::LineWidth-1:0] merge_data_i,
+    output logic                                          merge_ready_o,
     // Buffer read port
     input  logic                                          wbuf_req_valid_i,
     output logic                                          wbuf_req_ready_o,
@@ -83,7 +87,6 @@ module ime_axi_slv_wbuf
   logic                                finish;
   logic               [BurstWidth-1:0] finish_entry;
   ime_pkg::axi_resp_e                  finish_resp;
-  logic               [    Bursts-1:0] burst_closed;
   logic                                b_taken;
   logic               [BurstWidth-1:0] b_entry;
 
@@ -102,6 +105,23 @@ module ime_axi_slv_wbuf
       .segment_ready_i(segment_ready),
       .segment_o      (segment)
   );
+
+  // A burst with more lines than slots is long, decided when the splitter takes it
+  logic load;
+  logic long_q;
+  logic [Bursts-1:0] entry_long_q;
+
+  assign load = burst_valid_i && burst_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      long_q <= 1'b0;
+    end else if (load) begin
+      long_q <= (burst_lines(
+          burst_i.addr[OffsetWidth-1:0], burst_i.len, burst_i.size, burst_i.burst, burst_i.resp
+      ) > LineCountWidth'(WrSlots));
+    end
+  end
 
   // Write slots
   logic [WrSlots-1:0] slot_busy_q;
@@ -225,37 +245,34 @@ module ime_axi_slv_wbuf
       .count_o    (unused_queue_count)
   );
 
-  // Merge of a read-modify-write, RAM read in the line_done cycle and write in the next
+  // Merge of a read-modify-write. The RAM is read in the first cycle the line is offered and
+  // written in the next, when the line is taken. The offered line stays stable meanwhile, so
+  // its data need not be copied.
   logic merge_read;
-  logic [WrSlotWidth-1:0] merge_slot_q;
-  logic [LineWidth-1:0] merge_data_q;
+  logic merge_done;
   entry_t ram_rdata;
   entry_t merged;
 
-  assign merge_read = done_i && (done_op_i == ime_pkg::LineRmwRead) &&
+  assign merge_read = merge_valid_i && !merge_write;
+  assign merge_ready_o = merge_write;
+  assign merge_done = done_i && (done_op_i == ime_pkg::LineRmwRead) &&
       (done_resp_i == ime_pkg::AxiOkay);
-  assign finish = done_i && !merge_read;
+  assign finish = done_i && !merge_done;
   assign finish_entry = slot_burst_q[done_slot_i];
   assign finish_resp = (done_resp_i == ime_pkg::AxiOkay) ? ime_pkg::AxiOkay : ime_pkg::AxiSlverr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      merge_write  <= 1'b0;
-      merge_slot_q <= '0;
+      merge_write <= 1'b0;
     end else begin
       merge_write <= merge_read;
-      if (merge_read) merge_slot_q <= done_slot_i;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (merge_read) merge_data_q <= done_data_i;
   end
 
   always_comb begin
     merged.strb = '1;
     for (int unsigned i = 0; i < LineBytes; i++) begin
-      merged.data[8*i+:8] = ram_rdata.strb[i] ? ram_rdata.data[8*i+:8] : merge_data_q[8*i+:8];
+      merged.data[8*i+:8] = ram_rdata.strb[i] ? ram_rdata.data[8*i+:8] : merge_data_i[8*i+:8];
     end
   end
 
@@ -311,19 +328,19 @@ module ime_axi_slv_wbuf
   ) u_ram (
       .clk_i  (clk_i),
       .we_i   (merge_write || add),
-      .waddr_i(merge_write ? merge_slot_q : free_slot),
+      .waddr_i(merge_write ? merge_slot_i : free_slot),
       .wdata_i(ram_wdata),
       .re_i   (merge_read || req_take),
-      .raddr_i(merge_read ? done_slot_i : WrSlotWidth'(req.slot)),
+      .raddr_i(merge_read ? merge_slot_i : WrSlotWidth'(req.slot)),
       .rdata_o(ram_rdata)
   );
 
-  // A line that finishes before the last W beat of its burst gives its slot back at once.
-  // Holding it until the B would deadlock a burst with more lines than there are slots.
+  // A finished line of a long burst gives its slot back at once, because holding it until
+  // the B would leave the burst waiting on its own lines
   logic hold_slot;
   logic [WrSlots-1:0] slot_release;
 
-  assign hold_slot = burst_closed[finish_entry];
+  assign hold_slot = !entry_long_q[finish_entry];
 
   always_comb begin
     for (int unsigned s = 0; s < WrSlots; s++) begin
@@ -337,13 +354,15 @@ module ime_axi_slv_wbuf
       slot_busy_q <= '0;
       slot_held_q <= '0;
       merged_q    <= '0;
+      entry_long_q <= '0;
       for (int unsigned s = 0; s < WrSlots; s++) slot_burst_q[s] <= '0;
     end else begin
+      if (alloc) entry_long_q[alloc_entry] <= long_q;
       slot_busy_q <= slot_busy_q & ~slot_release;
       slot_held_q <= slot_held_q & ~slot_release;
       if (finish && hold_slot) slot_held_q[done_slot_i] <= 1'b1;
       if (finish && !hold_slot) slot_busy_q[done_slot_i] <= 1'b0;
-      if (merge_write) merged_q[merge_slot_q] <= 1'b1;
+      if (merge_write) merged_q[merge_slot_i] <= 1'b1;
       if (merged_take_i) merged_q[merged_slot_o] <= 1'b0;
       if (add) begin
         slot_busy_q[free_slot]  <= 1'b1;
@@ -382,7 +401,6 @@ module ime_axi_slv_wbuf
       .done_i       (finish),
       .done_entry_i (finish_entry),
       .done_resp_i  (finish_resp),
-      .closed_o     (burst_closed),
       .b_valid_o    (b_valid_o),
       .b_ready_i    (b_ready_i),
       .b_id_o       (b_id_o),
@@ -451,13 +469,17 @@ module ime_axi_slv_wbuf
 
   merge_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   merge_read |-> !merged_q[done_slot_i] &&
-                   !(merge_write && (merge_slot_q == done_slot_i)))
+                   merge_read |-> !merged_q[merge_slot_i] && slot_busy_q[merge_slot_i])
   else $error("second read-modify-write read for one slot");
 
   no_store_in_drain :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_i |-> !add)
   else $error("write line stored in a drain");
+
+  merge_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   merge_write |-> merge_valid_i && merge_done && (done_slot_i == merge_slot_i))
+  else $error("read-modify-write line not taken in the cycle of its merge");
 
   line_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -27,7 +27,6 @@ module ime_axi_slv_wresp #(
     input  logic                                          done_i,
     input  logic               [          BurstWidth-1:0] done_entry_i,
     input  ime_pkg::axi_resp_e                            done_resp_i,
-    output logic               [              Bursts-1:0] closed_o,
     // B channel
     output logic                                          b_valid_o,
     input  logic                                          b_ready_i,
@@ -102,7 +101,7 @@ module ime_axi_slv_wresp #(
     end
   end
 
-  ime_axi_slv_pick #(
+  ime_rr_arb #(
       .N(Bursts)
   ) u_pick (
       .clk_i      (clk_i),
@@ -110,7 +109,7 @@ module ime_axi_slv_wresp #(
       .req_i      (complete & head),
       .ack_i      (pick_take),
       .gnt_o      (pick_grant),
-      .gnt_index_o(pick_entry),
+      .gnt_idx_o  (pick_entry),
       .valid_o    (pick_valid)
   );
 
@@ -137,7 +136,6 @@ module ime_axi_slv_wresp #(
   assign b_resp_o  = b_beat.resp;
   assign b_taken_o = b_valid_o && b_ready_i;
   assign b_entry_o = b_beat.entry;
-  assign closed_o  = closed_q;
 
   // An entry leaves the table when the host takes its B
   assign open_o    = (busy_q != '0);
