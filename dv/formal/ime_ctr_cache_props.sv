@@ -103,6 +103,8 @@ module ime_ctr_cache_props
     if (rst_ni) begin
       write_answered_once : assert (answer_ok);
       minor_raised_once : assert (increment_ok);
+      answer_reached : cover (write_out && !ctr_refused_o);
+      increment_reached : cover (write_out && !ctr_refused_o && known);
     end
   end
 `else
