@@ -1025,14 +1025,20 @@ Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys proofs at the formal configuration
-(``ime_pkg::CfgFormal``: two tree levels, two-entry speculative buffers, 3-bit minors). The
-whole metadata path is too large for the solvers at any useful depth, so each proof takes
-one unit and replaces its neighbours by free inputs held to the protocol of the interface
-specification, section Metadata chains. The AES and GHASH results are free inputs as well.
-Every property below holds for any hash values, and so in particular for a hash that is
-equal for equal inputs and differs otherwise. Because the units only move hashes and
-compare them for equality, each hash, entry and data value in the proof tops carries one
-free bit and zeros above it, which still gives every outcome of every compare.
+(``ime_pkg::CfgFormal``: two tree levels, two-entry speculative buffers, 3-bit minors). Most
+proofs take one unit and replace its neighbours by free inputs held to the protocol of the
+interface specification, section Metadata chains. The AES and GHASH results are free inputs
+as well. Every property of those proofs holds for any hash values, and so in particular for
+a hash that is equal for equal inputs and differs otherwise. Because the units only move
+hashes and compare them for equality, each hash, entry and data value in the proof tops
+carries one free bit and zeros above it, which still gives every outcome of every compare.
+
+``fv_meta_path`` joins the metadata path instead: ``ime_ctr_cache``, both tree levels,
+``ime_pverify`` and ``ime_root``, wired as in ``ime_top``. There a hash must be a function
+of its message, or no check could ever pass, so the proof top answers each hash job with the
+parity of its 80-byte message under a free constant mask. That value is equal for equal
+messages and takes either value for different ones. Memory answers with free data, so any
+fetched node or counter block may have been tampered.
 
 Each property sits in a checker module ``dv/formal/ime_<unit>_props.sv`` with its small
 auxiliary state. Under ``FORMAL`` the checker states it as an immediate assertion, and
@@ -1091,12 +1097,17 @@ SymbiYosys file of the same name chooses the engine.
        without its B, every chain has ended and the host has taken every B. Then
        ``drain_done_o`` is set, and it stays with HALTED until reset
      - abc pdr, unbounded
+   * - ``fv_meta_path``, task ``checked``
+     - ``ime_ctr_cache``, both ``ime_tree_lvl``, ``ime_pverify``, ``ime_root``
+     - Every property of the counter cache, tree level, buffer and verifier checkers on the
+       joined path, the verifier's record protocol included
+     - abc bmc3, 14 cycles
 
 Each bounded proof and each unbounded one has a ``cover`` task beside it, which must reach
 the case its properties are about within the same depth: a release of a chain with an
 announced pair, a pop, a chain ending on a node that is still unverified, the release of a
-speculative root update, a drain that completes, and a read of the fault log after two
-reports. A cover that is not reached fails ``make formal`` like a failed proof, so
+speculative root update, a drain that completes, a read of the fault log after two
+reports, and a level-1 fetch on the joined path. A cover that is not reached fails ``make formal`` like a failed proof, so
 assumptions that leave nothing to check cannot pass unnoticed.
 
 Assumptions
@@ -1127,6 +1138,49 @@ commit, but the bound counts only the cycles in which the drain has nothing to w
 other inputs are free. The simulation checkers assert both assumptions, with 64 cycles for
 the commit.
 
+``fv_minor_once``, which ``make formal`` does not run yet (see below), drives
+``ime_ctr_cache`` as the host slave, the tree and the verifier do.
+Line requests are held until taken and stay within the formal limits of two reads and two
+writes waiting for their counters. Memory answers outstanding reads in any order and after
+any delay, with a free major bit and free 3-bit minors for the lines in use, and write
+answers come at any time. Hash jobs are answered in any order with a zero hash, and memory
+answers carry no error, because the cache only moves hashes and reports errors. End records
+come for chains that the cache has sent, at most one a chain, on any of the three end ports.
+Releases go in seq order, each once its chain has been sent and has ended and, for a VERI
+chain, has sent its check record. Probe answers follow a taken probe, re-encryption answers
+follow a hand-off, and the lock, drain, record state, flush and stop-loss interval (1 to 8,
+fixed once set) are otherwise free, the first two never falling once set.
+
+The requests use lines 0 and 1 of pages 0 to 3, which all fall in level-1 node 0. This is
+enough for the property, because the cache decides on a line through its page (set, tag and
+MSHR) and its own minor only. Two lines of one page give the writes of another line that
+change the block between two writes of the watched line, and four pages over the single
+two-way set of the formal configuration give eviction, write-back and a fetch again. The
+watched line is any of them.
+
+``fv_meta_path`` keeps the same line requests, limits and re-encryption answers in task
+``checked``, without flush and with the record always open, and raises the lock from the
+verifier's lock and from every unit fault but a memory error, as the register block does.
+Each of the three memory ports answers outstanding reads in any order and after any delay,
+with a free counter block (a major bit and two minors) at level 0 and three free entry bits
+at the levels. The hash ports answer outstanding jobs in any order with the parity described
+above. The verifier's own record assumptions, which ``fv_release_checked`` makes, are
+assertions here, because the levels and the root produce those records. Tasks ``reach`` and
+``drain`` put a source of level-0 chains in place of the counter cache, so that UPD chains
+enter level 1 from the first cycles. The source sends consecutive seqs, holds a chain until
+it is taken, keeps no more chains live than the verifier's window of four, gives a VERI
+chain a fetched child and its level-0 check record with a free hash, and uses children in
+three level-1 nodes. In task ``drain`` no chain is offered once the drain has started, and
+every memory and hash port must answer at least every two cycles while it has an
+outstanding request.
+
+Storage starts at zero in both proofs: after reading the design, every register that the
+RTL does not reset and that is not a free constant of a checker or of the mask gets an
+initial value of zero. This lets ABC find the register bits that the proof top holds at zero
+and remove them, which brought ``fv_minor_once`` from 9,851 registers to about 1,040. It
+narrows the proofs to runs whose RAMs and FIFO storage start at zero. The unit and top-level
+benches run from random initial values (``--x-initial unique``), which covers that case.
+
 Bounded depths
 ~~~~~~~~~~~~~~
 
@@ -1148,21 +1202,35 @@ property, which the cover task finds.
   do.
 - The root releases a speculative update at cycle 4 at the earliest. In 14 cycles the
   two-entry root buffer can fill, stall a chain and drain twice.
+- On the joined path the counter cache sends its first VERI chain, and level 1 fetches its
+  node, within the 14 cycles of task ``checked``, which the cover task shows. The fetched
+  node's check record comes at cycle 15 and the first counter for a write at cycle 21, so
+  the task checks the path's start-up and the first fetches only. The solver time grows
+  about threefold a cycle at this depth (446 s for 14 cycles with ABC on a loaded machine).
 
 What is not proved
 ~~~~~~~~~~~~~~~~~~
 
-These items of the acceptance list have no proof yet, and the properties that are written
-for them run in simulation only:
+These items of the acceptance list still have no closed proof:
 
-- every accepted write raises its minor exactly once. ``ime_ctr_cache_props`` checks that
-  each write answer for a watched line belongs to an accepted write and carries the last
-  counter with the minor one up, or a later major with minor 1 after a re-encryption. It
-  runs in ``test-ctr-cache`` and in the top-level bench, and has no proof top;
-- a write reaches the root through every level. Each proof above covers one step of the
-  path, and no proof joins them;
-- the drain bound of the whole engine. ``fv_drain_bound`` covers only ime_mode's share
-  once the chains and writes have settled, and the worst-case drain cases measure the rest.
+- every accepted write raises its minor exactly once. ``fv_minor_once`` puts
+  ``ime_ctr_cache`` alone in the environment described above, with the checker
+  ``ime_ctr_cache_props``. ABC's PDR did not close it in about 45 minutes on a loaded
+  machine, smtbmc with yices or bitwuzla took more than ten minutes a cycle from cycle 12 on,
+  and the first counter for a write comes at cycle 21 (its cover task reaches the first
+  answer at cycle 21 and a second answer for the same line at cycle 22). ``make formal``
+  therefore does not run it, and the checker runs in ``test-ctr-cache`` and in the
+  top-level bench;
+- a write reaches the root through every level. Task ``reach`` of ``fv_meta_path`` starts
+  chains at level 1 from a free source, but no UPD chain reached the root within 22 cycles,
+  so ``make formal`` does not run it. ``ime_path_props`` asserts in the top-level bench that,
+  once no chain is live at level 0, the root has taken an UPD chain at least as new as the
+  watched one;
+- the drain bound of the whole engine. Task ``drain`` of ``fv_meta_path`` did not reach a
+  drain that ends after an UPD chain within 22 cycles and is not run by ``make formal``.
+  ``fv_drain_bound`` covers ime_mode's share, the worst-case drain cases measure the rest,
+  and ``ime_path_props`` asserts in the top-level bench that no chain is live at level 0
+  after the build's drain bound once the drain has started.
 
 Internal signals
 ~~~~~~~~~~~~~~~~
@@ -1170,8 +1238,11 @@ Internal signals
 ``ime_tree_lvl_buf_props`` is bound to the ports of ``ime_tree_lvl_buf``, the speculative
 buffer inside ``ime_tree_lvl``: ``alloc_i``, ``merge_i``, ``alloc_entry_i.seq``,
 ``release_valid_i``, ``release_seq_i``, ``pop_i``, ``head_o``, ``tail_o``, ``valid_o`` and
-``entries_o[].seq``, and ``fv_pop_in_order`` drives that module's ports. Every other checker
-and proof top uses only the ports of its unit.
+``entries_o[].seq``, and ``fv_pop_in_order`` drives that module's ports.
+``dv/formal/bind_path.sv`` binds ``ime_path_props`` into ``ime_top`` and connects it to
+the nets between its units: ``chain_valid``, ``chain_ready`` and ``chain`` of level 0 and
+of the root, ``chains_live``, ``lock`` and ``mode_state``. ``fv_meta_path`` wires the same
+signals itself. Every other checker and proof top uses only the ports of its unit.
 
 Running
 ~~~~~~~

@@ -250,10 +250,18 @@ module ime_pverify_props
 `ifdef FORMAL
   always_comb begin
     if (rst_ni) begin
+`ifdef IME_FV_PATH
+      // With the levels and the root in place the record protocol is theirs to keep
+      records_inside_kept : assert (records_inside);
+      records_once_kept : assert (records_once);
+      records_ordered_kept : assert (records_ordered);
+      records_ported_kept : assert (records_ported);
+`else
       assume (records_inside);
       assume (records_once);
       assume (records_ordered);
       assume (records_ported);
+`endif
     end
   end
 

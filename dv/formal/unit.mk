@@ -12,8 +12,9 @@ FORMAL_TIMEOUT ?= 900
 
 # Each proof is a .sby file of dv/formal and one of its tasks. A cover task shows that a
 # bounded proof's assumptions still let its properties' triggers happen within the bound.
-FORMAL_PROOFS := fv_tree_level:level1 fv_tree_level:level2 fv_tree_level:level2_cover \
-                 fv_release_checked:order fv_write_reaches_root:prove fv_release_checked:checked \
+FORMAL_PROOFS := fv_meta_path:checked fv_meta_path:checked_cover fv_tree_level:level1 \
+                 fv_tree_level:level2 fv_tree_level:level2_cover fv_release_checked:order \
+                 fv_write_reaches_root:prove fv_release_checked:checked \
                  fv_pop_in_order:prove fv_write_reaches_root:cover fv_release_checked:checked_cover \
                  fv_pop_in_order:cover fv_faults_latched:prove fv_faults_latched:cover \
                  fv_drain_bound:prove fv_drain_bound:cover
