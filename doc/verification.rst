@@ -1107,8 +1107,9 @@ Each bounded proof and each unbounded one has a ``cover`` task beside it, which 
 the case its properties are about within the same depth: a release of a chain with an
 announced pair, a pop, a chain ending on a node that is still unverified, the release of a
 speculative root update, a drain that completes, a read of the fault log after two
-reports, and a level-1 fetch on the joined path. A cover that is not reached fails ``make formal`` like a failed proof, so
-assumptions that leave nothing to check cannot pass unnoticed.
+reports, and a level-1 fetch on the joined path. A cover that is not reached fails
+``make formal`` like a failed proof, so assumptions that leave nothing to check cannot pass
+unnoticed.
 
 Assumptions
 ~~~~~~~~~~~
@@ -1176,10 +1177,11 @@ outstanding request.
 
 Storage starts at zero in both proofs: after reading the design, every register that the
 RTL does not reset and that is not a free constant of a checker or of the mask gets an
-initial value of zero. This lets ABC find the register bits that the proof top holds at zero
-and remove them, which brought ``fv_minor_once`` from 9,851 registers to about 1,040. It
-narrows the proofs to runs whose RAMs and FIFO storage start at zero. The unit and top-level
-benches run from random initial values (``--x-initial unique``), which covers that case.
+initial value of zero. The tools can then drop the register bits that the proof top holds
+at zero, which ABC's signal correspondence did for ``fv_minor_once`` (5,149 registers to
+1,081). It narrows the proofs to runs whose RAMs and FIFO storage start at zero. The unit
+and top-level benches start from random initial values (``--x-initial unique``), so
+simulation still exercises other starting contents.
 
 Bounded depths
 ~~~~~~~~~~~~~~
@@ -1202,11 +1204,11 @@ property, which the cover task finds.
   do.
 - The root releases a speculative update at cycle 4 at the earliest. In 14 cycles the
   two-entry root buffer can fill, stall a chain and drain twice.
-- On the joined path the counter cache sends its first VERI chain, and level 1 fetches its
-  node, within the 14 cycles of task ``checked``, which the cover task shows. The fetched
-  node's check record comes at cycle 15 and the first counter for a write at cycle 21, so
-  the task checks the path's start-up and the first fetches only. The solver time grows
-  about threefold a cycle at this depth (446 s for 14 cycles with ABC on a loaded machine).
+- On the joined path level 1 fetches its first node at cycle 9, after the counter cache's
+  first miss and VERI chain, which the cover task shows. The fetched node's check record
+  comes at cycle 15 and the first counter for a write at cycle 21, so the 14 cycles of task
+  ``checked`` check the path's start-up and its first fetches only. The solver time grows
+  about threefold a cycle at this depth.
 
 What is not proved
 ~~~~~~~~~~~~~~~~~~
@@ -1256,7 +1258,12 @@ without its end record fails ``release_checked`` at cycle 2, and a buffer that p
 head without a release fails ``pop_after_release`` at cycle 2.
 
 ``make formal`` passed all 14 runs in 85 s of wall time with ``FORMAL_JOBS=2`` in the last
-``.ci/run``, beside ``make test``. Each time below includes reading and preparing the
+``.ci/run``, beside ``make test``, before ``fv_meta_path`` was added. Its two runs have not
+been through a whole ``make formal`` yet. Run alone, the same way ``make formal`` runs them,
+on a machine with a load average near 50, ``fv_meta_path.checked_cover`` passed in 228 s,
+and ABC took 447 s of solver time for the 14 cycles of ``fv_meta_path.checked`` in an
+earlier run of the same task, which was stopped before it printed its result. Under a
+normal load both should fit the 900 s limit, but this has not been measured. Each time below includes reading and preparing the
 design, which takes most of it in the shorter runs. On a machine loaded far beyond its
 cores the conversion of a tree level for abc has taken more than 900 s, so ``make formal``
 can time out there.
