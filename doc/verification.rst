@@ -1260,10 +1260,11 @@ head without a release fails ``pop_after_release`` at cycle 2.
 ``make formal`` passed all 14 runs in 85 s of wall time with ``FORMAL_JOBS=2`` in the last
 ``.ci/run``, beside ``make test``, before ``fv_meta_path`` was added. Its two runs have not
 been through a whole ``make formal`` yet. Run alone, the same way ``make formal`` runs them,
-on a machine with a load average near 50, ``fv_meta_path.checked_cover`` passed in 228 s,
-and ABC took 447 s of solver time for the 14 cycles of ``fv_meta_path.checked`` in an
-earlier run of the same task, which was stopped before it printed its result. Under a
-normal load both should fit the 900 s limit, but this has not been measured. Each time below includes reading and preparing the
+on a machine with a load average between 50 and 70, ``fv_meta_path.checked_cover`` passed
+in 228 s. In ``fv_meta_path.checked`` ABC reported no assertion failed in 14 frames after
+43 s of solver time, but preparing the model had taken 19 minutes and the run did not end
+within its 1,800 s limit, so it has no PASS yet. Whether both fit the 900 s limit of
+``make formal`` under a normal load has not been measured. Each time below includes reading and preparing the
 design, which takes most of it in the shorter runs. On a machine loaded far beyond its
 cores the conversion of a tree level for abc has taken more than 900 s, so ``make formal``
 can time out there.
