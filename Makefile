@@ -74,6 +74,7 @@ top_pass_cases  = $(subst $(space),$(comma),$(strip $(filter-out $(TOP_KNOWN_$(1
                     $(call top_seeded,$(1))))
 top_known_cases = $(subst $(space),$(comma),$(strip $(TOP_KNOWN_$(1))))
 include $(wildcard syn/syn.mk)
+include $(wildcard syn/pnr.mk)
 
 .PHONY: all lint doc test elab coverage model mutants mutants-draw clean
 all: lint test elab coverage

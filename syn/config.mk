@@ -35,6 +35,11 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Layout settings for the macros
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY  = fake.*
+# Layout. The hold margin covers the difference between the flow's estimate and the
+# extracted wires at the fast corner.
+export MACRO_PLACE_HALO  = 2 2
+export GDS_ALLOW_EMPTY   = fake.*
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY    ?= 0.60
+export HOLD_SLACK_MARGIN ?= 20
+export TNS_END_PERCENT  ?= 100

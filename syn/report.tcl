@@ -8,21 +8,7 @@ set out_dir $::env(SYN_REPORT_DIR)
 set report_file "$out_dir/timing.rpt"
 set path_count 10
 
-proc section { file title } {
-  set fh [open $file a]
-  puts $fh "\n== $title"
-  close $fh
-}
-
-proc line { file text } {
-  set fh [open $file a]
-  puts $fh $text
-  close $fh
-}
-
-proc ps { seconds } {
-  return [sta::format_time $seconds 1]
-}
+source [file join [file dirname [info script]] report_procs.tcl]
 
 # Logic levels are the cell outputs after the launching flop or port
 proc path_levels { path_end } {
