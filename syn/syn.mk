@@ -156,7 +156,7 @@ synth-small synth-large: synth-%:
 # Timing report again on a whole build's netlist, after a change to syn/report.tcl
 .PHONY: $(addprefix synth-report-,$(BUILDS))
 $(addprefix synth-report-,$(BUILDS)): synth-report-%:
-	@test -f $(SYN_BUILD)/ime_top_$*/orfs/results/asap7/ime_top_$*/base/1_synth.v || \
+	@test -f $(SYN_BUILD)/ime_top_$*/orfs/results/asap7/ime_top_$*/base/1_synth.odb || \
 	  { echo "synth-report: no netlist of ime_top_$*, run make synth-$* first"; exit 1; }
 	$(call syn_report,ime_top_$*,ime_top_$*,$(call syn_sources,$(UNIT_LISTS) rtl/top.f),,1)
 

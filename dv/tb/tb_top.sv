@@ -43,7 +43,10 @@ module tb_top;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // The monitor probes signals inside the RTL, which a netlist does not have
+`ifndef IME_TB_GATE
   ime_tb_perf u_perf ();
+`endif
 
   ime_tb_env   env;
   ime_tb_tests tests;

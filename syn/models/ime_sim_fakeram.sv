@@ -30,6 +30,8 @@ module ime_sim_fakeram #(
     end
   end
 
+  // Icarus, used for the netlist's reset check, takes no concurrent assertions
+`ifndef __ICARUS__
   enable_known :
   assert property (@(posedge clk) !$isunknown(ce_in))
   else $error("fakeram chip enable unknown");
@@ -37,5 +39,6 @@ module ime_sim_fakeram #(
   access_known :
   assert property (@(posedge clk) ce_in |-> !$isunknown({we_in, addr_in}))
   else $error("fakeram access with unknown control");
+`endif
 
 endmodule

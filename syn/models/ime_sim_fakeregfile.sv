@@ -34,6 +34,8 @@ module ime_sim_fakeregfile #(
     end
   end
 
+  // Icarus, used for the netlist's reset check, takes no concurrent assertions
+`ifndef __ICARUS__
   enable_known :
   assert property (@(posedge wclk) !$isunknown({wen_in, ren_in}))
   else $error("fakeregfile enable unknown");
@@ -45,5 +47,6 @@ module ime_sim_fakeregfile #(
   read_known :
   assert property (@(posedge rclk) ren_in |-> !$isunknown(raddr_in))
   else $error("fakeregfile read with unknown address");
+`endif
 
 endmodule

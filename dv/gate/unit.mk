@@ -1,0 +1,78 @@
+# Checks of a synthesized whole-build netlist, outside make test. Both read the netlist
+# that make synth-small (or synth-large, with GATE_CFG=large) left in the build folder.
+
+IVERILOG     ?= iverilog
+VVP          ?= vvp
+GATE_CFG     ?= small
+GATE_TOP     := ime_top_$(GATE_CFG)
+GATE_BUILD   := $(BUILD)/gate/$(GATE_CFG)
+GATE_NETLIST ?= $(BUILD)/syn/$(GATE_TOP)/orfs/results/asap7/$(GATE_TOP)/base/1_2_yosys.v
+GATE_TEST    ?= top_smoke
+GATE_STDCELL := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_LIBERTY := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GATE_MACROS  := $(filter-out syn/models/ime_sim_%,$(shell sed -e 's://.*::' syn/models/models.f))
+GATE_DEFINES := $(if $(filter large,$(GATE_CFG)),+define+IME_GATE_LARGE,)
+
+.PHONY: gate-reset gate-test gate-netlist
+
+gate-netlist:
+	@test -n "$(FLOW_HOME)" && test -d "$(GATE_STDCELL)" || \
+	  { echo "gate: FLOW_HOME does not hold the ASAP7 cell models"; exit 1; }
+	@test -s $(GATE_NETLIST) || \
+	  { echo "gate: no netlist at $(GATE_NETLIST), run make synth-$(GATE_CFG) first"; exit 1; }
+
+# Port widths and handshake masks of the build, from the package
+$(GATE_BUILD)/ports.vh: dv/gate/ime_gate_ports.sv rtl/ime_pkg.sv
+	@mkdir -p $(GATE_BUILD)/ports
+	@$(VERILATOR) --binary -Wno-fatal $(GATE_DEFINES) -Mdir $(GATE_BUILD)/ports -o ports \
+	  rtl/ime_pkg.sv dv/gate/ime_gate_ports.sv --top-module ime_gate_ports > $(GATE_BUILD)/ports.log 2>&1 || \
+	  { tail -n 20 $(GATE_BUILD)/ports.log; exit 1; }
+	@$(GATE_BUILD)/ports/ports | grep '^`define' > $@
+	@test $$(wc -l < $@) -eq 13 || { echo "gate: port header incomplete"; exit 1; }
+
+# Reset from unknown state in Icarus with the cells' own models, whose flops start at x
+gate-reset: gate-netlist $(GATE_BUILD)/ports.vh
+	@echo "gate-reset: $(GATE_TOP), compile"
+	@start=$$(date +%s); \
+	$(IVERILOG) -g2012 -DGATE_TOP=$(GATE_TOP) -o $(GATE_BUILD)/reset.vvp \
+	  $(GATE_BUILD)/ports.vh dv/gate/tb_gate_reset.v $(GATE_NETLIST) \
+	  $(sort $(wildcard $(GATE_STDCELL)/asap7sc7p5t_*_RVT_*.v)) $(GATE_STDCELL)/empty.v \
+	  syn/models/ime_sim_fakeram.sv syn/models/ime_sim_fakeregfile.sv $(GATE_MACROS) \
+	  > $(GATE_BUILD)/reset_build.log 2>&1 || { tail -n 30 $(GATE_BUILD)/reset_build.log; exit 1; }; \
+	echo "gate-reset: compiled in $$(( $$(date +%s) - start )) s"; \
+	start=$$(date +%s); \
+	$(VVP) -n $(GATE_BUILD)/reset.vvp | tee $(GATE_BUILD)/reset.log; \
+	grep -q "gate-reset: PASS" $(GATE_BUILD)/reset.log || exit 1; \
+	echo "gate-reset: ran in $$(( $$(date +%s) - start )) s"
+
+# One top-level case on the netlist in Verilator. Yosys turns each cell into the logic of
+# its Liberty function and flattens the design, because Verilator takes no UDP tables. The
+# macros stay boxes and get the simulation models.
+$(GATE_BUILD)/flat.v: $(GATE_NETLIST)
+	@mkdir -p $(GATE_BUILD)
+	@echo "gate-test: $(GATE_TOP), cell functions from Liberty"
+	@$(YOSYS) -q -l $(GATE_BUILD)/flat.log -p " \
+	  read_liberty -ignore_miss_func $(sort $(wildcard $(GATE_LIBERTY)/asap7sc7p5t_*_RVT_SS_*.lib.gz)); \
+	  read_verilog -sv -lib $(GATE_MACROS); \
+	  read_verilog $(GATE_NETLIST); \
+	  hierarchy -top $(GATE_TOP); flatten; opt_clean; \
+	  write_verilog -noattr $@" > /dev/null || { tail -n 30 $(GATE_BUILD)/flat.log; exit 1; }
+
+$(GATE_BUILD)/tb/tb: $(GATE_BUILD)/flat.v $(wildcard dv/tb/*.sv dv/tb/*.svh)
+	@mkdir -p $(GATE_BUILD)/tb
+	@echo "gate-test: $(GATE_TOP), bench build"
+	@start=$$(date +%s); \
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+	  -j $(JOBS) --x-assign unique --x-initial unique -Idv/tb dv/tb/tb.vlt \
+	  $(if $(filter small,$(GATE_CFG)),+define+IME_TB_SMALL) +define+IME_TB_GATE \
+	  rtl/ime_pkg.sv $(GATE_BUILD)/flat.v -f syn/models/models.f $(TB_TOP_BENCH) dv/tb/tb_top.sv \
+	  --top-module tb_top -Mdir $(GATE_BUILD)/tb -o tb > $(GATE_BUILD)/tb_build.log 2>&1 || \
+	  { tail -n 40 $(GATE_BUILD)/tb_build.log; exit 1; }; \
+	echo "gate-test: built in $$(( $$(date +%s) - start )) s"
+
+gate-test: gate-netlist $(GATE_BUILD)/tb/tb
+	@start=$$(date +%s); \
+	$(GATE_BUILD)/tb/tb +test=$(GATE_TEST) +seed=1 +verilator+rand+reset+2 +verilator+seed+1 \
+	  | tee $(GATE_BUILD)/test.log; \
+	test $${PIPESTATUS[0]} -eq 0 && grep -q "^1 passed, 0 failed" $(GATE_BUILD)/test.log || exit 1; \
+	echo "gate-test: $(GATE_TEST) ran in $$(( $$(date +%s) - start )) s"
