@@ -40,6 +40,8 @@ COVERAGE   ?= 1
 COV_DIR    := $(abspath $(BUILD))/cov
 COV_BUILD  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/coverage/exclusions.vlt)
 cov_run     = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DIR)/$(1).dat)
+# A bench run alone, outside make test, needs the folder too
+$(if $(filter 1,$(COVERAGE)),$(shell mkdir -p $(COV_DIR)))
 
 VERILATOR_TB_FLAGS := --binary $(COV_BUILD) --timing --assert -Wall $(LINT_WAIVE) -Wno-fatal -j $(JOBS) \
                       --x-assign unique --x-initial unique

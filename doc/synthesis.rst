@@ -36,6 +36,19 @@ Running
    * - ``make ram-macros``
      - Simulates the RAM wrappers mapped onto the macro models against an array model.
        It is part of ``make test``.
+   * - ``make pnr``
+     - Lays out every unit in ``PNR_UNITS`` (``BLOCK:CFG`` pairs) one after the other and
+       collects their summary lines in ``build/pnr/summary.txt``. It fails on the first
+       unit that misses.
+   * - ``make pnr-block BLOCK=ime_root CFG=small``
+     - Takes one unit through the whole flow, from synthesis to the routed and filled
+       layout, and checks its layout report.
+   * - ``make gate-reset``
+     - Starts the small build's synthesized netlist from unknown state in Icarus and checks
+       that every control output is known in reset and after it.
+   * - ``make gate-test``
+     - Runs one top-level case (``GATE_TEST``, ``top_smoke`` by default) on the small
+       build's synthesized netlist in Verilator.
 
 A whole build always keeps the larger modules apart, so that the cell counts and the unit
 table come from one netlist. For a unit, ``SYN_HIERARCHY=1`` does the same, so that
@@ -605,7 +618,7 @@ before placement.
 The small build
 ~~~~~~~~~~~~~~~
 
-The small build was synthesized whole eight times. The first run shows where the cells
+The small build was synthesized whole nine times. The first run shows where the cells
 were, and each later run includes the changes that followed from the one before.
 
 .. list-table::
@@ -647,16 +660,24 @@ were, and each later run includes the changes that followed from the one before.
      - -0.7
      - 49
      - -1.9
-   * - With the tree level's store addresses off the intake decision, as landed
+   * - With the tree level's store addresses off the intake decision
      - 1,209,809
      - 119,035
      - 213
      - +15.5
      - 47
      - -1.9
+   * - After the storage rework of the units
+     - 584,002
+     - 71,083
+     - 279
+     - -51.1
+     - 47
+     - -2.3
 
-The target of under 200,000 cells is missed by about a factor of six. The last run meets
-480 MHz at the slow corner before placement, by 15.5 ps, with no failing endpoint. The
+The target of under 200,000 cells is missed by about a factor of three. The last run
+misses 480 MHz at the slow corner before placement by 51.1 ps on three endpoints. The eighth
+run met it by 15.5 ps with no failing endpoint. The
 fourth run was the third run's sources through the parallel flow (1,170,843 cells,
 -752.6 ps). The fifth and sixth, before and after a change to the drain's write-response
 wait, gave the same figures within a few cells, the sixth with its worst path 0.7 ps
@@ -707,12 +728,21 @@ and 39,781 endpoints failed. The timing changes that followed were:
 The host slave's change between the seventh and eighth runs holds a read or write slot
 until the host takes the last R beat or the B, for the line limits, and added 517 cells.
 
-The worst path of the last run crosses two units. It starts at the read-data slot register
-of ``ime_mem_mst`` and ends at a fault flag of the recovery line sweep in ``ime_recover``,
-47 levels, and all ten worst endpoints are on it. The worst path inside tree level 1 is no
-longer among the ten.
+The worst path of the eighth run crossed two units. It started at the read-data slot
+register of ``ime_mem_mst`` and ended at a fault flag of the recovery line sweep in
+``ime_recover``, 47 levels.
 
-The last run's units, largest first (``units.txt``), with the second run's cells beside
+The worst path of the last run, also 47 levels, starts at ``pf_warn_ni`` and crosses four
+units. It runs through ``ime_mode``'s sweep halt into ``ime_recover``'s request to
+``ime_aes``, through the AES class arbiter into the ready of the counter cache's hash
+requests, and ends at the job count of the counter cache's hash stage. The AES request
+ports still answer a requester's valid with another's ready in the same cycle, and the
+sweep halt is decoded from the port without a register. All three failing endpoints are on
+this path, and the worst register-to-register path has +60.8 ps. Hold fails by up to
+2.3 ps on 2,767 macro data pins driven straight from flops, which layout fixes with delay
+cells.
+
+The last run's units, largest first (``units.txt``), with the eighth run's cells beside
 them:
 
 .. list-table::
@@ -723,124 +753,126 @@ them:
      - Cells
      - Flip-flops
      - Macros
-     - Cells, second run
-   * - ``g_level[1].u_level``
-     - 133,397
-     - 10,353
-     - 16
-     - 141,417
-   * - ``u_mem_mst``
-     - 123,376
-     - 17,512
-     - 19
-     - 68,935
+     - Cells, eighth run
    * - ``u_aes``
-     - 106,385
-     - 7,517
+     - 94,806
+     - 8,051
      - 12
-     - 108,421
-   * - ``g_level[2].u_level``
-     - 98,948
-     - 7,990
-     - 8
-     - 105,819
-   * - ``g_level[3].u_level``
-     - 88,285
-     - 6,951
-     - 8
-     - 89,656
-   * - ``g_level[4].u_level``
-     - 81,444
-     - 6,370
-     - 8
-     - 80,354
-   * - ``u_recover``
-     - 81,059
-     - 8,881
-     - 15
-     - 81,120
-   * - ``g_level[7].u_level``
-     - 78,362
-     - 6,723
-     - 0
-     - 77,233
-   * - ``g_level[5].u_level``
-     - 77,994
-     - 6,061
-     - 8
-     - 76,368
-   * - ``g_level[6].u_level``
-     - 76,252
-     - 5,839
-     - 8
-     - 74,814
+     - 106,385
    * - ``u_ctr_cache``
-     - 70,688
+     - 72,947
      - 11,195
      - 21
-     - 72,737
-   * - ``u_pverify``
-     - 53,200
-     - 6,550
-     - 0
-     - 58,900
+     - 70,688
+   * - ``u_mem_mst``
+     - 55,720
+     - 6,623
+     - 19
+     - 123,376
    * - ``u_axi_slv``
-     - 40,012
+     - 40,043
      - 5,553
      - 25
-     - 40,169
-   * - ``u_ghash``
-     - 35,235
-     - 2,196
+     - 40,012
+   * - ``g_level[1].u_level``
+     - 39,226
+     - 4,143
+     - 29
+     - 133,397
+   * - ``g_level[7].u_level``
+     - 37,657
+     - 5,892
      - 0
-     - 35,271
+     - 78,362
+   * - ``u_ghash``
+     - 34,227
+     - 3,179
+     - 0
+     - 35,235
+   * - ``g_level[2].u_level``
+     - 31,531
+     - 3,636
+     - 20
+     - 98,948
+   * - ``g_level[4].u_level``
+     - 27,241
+     - 3,490
+     - 8
+     - 81,444
+   * - ``g_level[3].u_level``
+     - 26,790
+     - 3,383
+     - 12
+     - 88,285
    * - ``u_line_dp``
-     - 24,638
+     - 24,415
      - 3,852
      - 35
-     - 28,219
-   * - ``u_reenc``
-     - 24,104
-     - 3,856
-     - 30
-     - 23,734
+     - 24,638
+   * - ``g_level[5].u_level``
+     - 23,994
+     - 3,181
+     - 8
+     - 77,994
+   * - ``g_level[6].u_level``
+     - 21,545
+     - 2,959
+     - 8
+     - 76,252
+   * - ``u_recover``
+     - 20,522
+     - 1,678
+     - 27
+     - 81,059
+   * - ``u_pverify``
+     - 11,882
+     - 2,427
+     - 24
+     - 53,200
    * - ``u_root``
-     - 11,225
-     - 1,448
+     - 9,031
+     - 1,128
      - 0
-     - 11,177
+     - 11,225
+   * - ``u_reenc``
+     - 7,220
+     - 525
+     - 31
+     - 24,104
    * - ``u_csr``
      - 2,646
      - 160
      - 0
-     - 2,735
+     - 2,646
    * - ``top``
      - 2,213
      - 1
      - 0
-     - 2,514
+     - 2,213
    * - ``u_mode``
      - 341
      - 25
      - 0
-     - 25
+     - 341
    * - ``u_rst_sync``
      - 5
      - 2
      - 0
-     - 2
+     - 5
 
-The seven tree levels take 634,682 cells between them, where the architecture's budget
-left about 60,000 for everything outside the AES pipeline and the multiplier. Each level
-keeps its speculative buffer, chain queue, hash jobs and tags in flops, with lookups by
-node over every entry, and the buffer alone maps to about 36,000 cells a level. Moving the
-buffered node data into RAMs, with only tags and state in flops, and sharing one set of
-chain and job logic between the upper levels, are the next steps. ``u_mem_mst`` grew by
-the metadata port buffers. ``ime_aes`` is more than twice its budget of 47,000 cells. In a
-run of ``ime_aes`` alone with its hierarchy kept, 102,997 cells, the S-boxes took 48,412,
-the key expansion 19,587, the linear layers 9,087, the pipeline registers 7,401, the issue
-logic 3,689, the CMAC slots 1,185 and the top's request muxes about 13,400. The S-box is
-already the compact Boyar and Peralta network, so the AES area was not reduced further.
+The seven tree levels take 207,984 cells between them against a budget of 50,000. Level 7,
+the top level of the small build, has no macro and keeps its nodes in flops, so it is now
+the second-largest level. ``u_ctr_cache``, ``u_axi_slv`` and ``u_line_dp`` were not
+reworked, and ``u_aes`` is 94,806 cells against 56,000, most of it in its S-boxes (see the
+known issues). The run took 23 minutes with three jobs at a time, beside other work on this
+machine.
+
+In the eighth run the seven tree levels took 634,682 cells between them. Each level kept
+its speculative buffer, chain queue, hash jobs and tags in flops, with lookups by node over
+every entry, and the buffer alone mapped to about 36,000 cells a level. In a run of
+``ime_aes`` alone with its hierarchy kept, 102,997 cells, the S-boxes took 48,412, the key
+expansion 19,587, the linear layers 9,087, the pipeline registers 7,401, the issue logic
+3,689, the CMAC slots 1,185 and the top's request muxes about 13,400.
 
 Loading the joined small netlist took 4.3 GB of memory and 400 seconds in the flow's
 synthesis step of the sixth run, beside other work on this machine.
