@@ -6,6 +6,9 @@
 PNR_BUILD := $(BUILD)/pnr
 PNR_CORES ?= 4
 PNR_UNITS ?= ime_root:small
+# A unit's ports are buses of hundreds of bits, so a die sized for its cells alone packs its
+# pins densely on the edge. The core utilization is therefore lower than a whole chip's.
+PNR_UTILIZATION ?= 25
 PNR_SECTIONS := "cells" "setup WC" "setup BC" "hold WC" "hold BC" "recovery WC" "removal BC" \
                 "routing" "clock latency" "worst setup path WC" "worst hold path BC"
 
@@ -17,7 +20,8 @@ define pnr_run
 	@mkdir -p $(PNR_BUILD)/$(1)
 	@echo "pnr: $(1), log in $(PNR_BUILD)/$(1)/flow.log"
 	@start=$$(date +%s); \
-	$(SYN_FLOW) NUM_CORES=$(PNR_CORES) IME_LAYOUT=1 WORK_HOME=$(abspath $(PNR_BUILD)/$(1)/orfs) \
+	$(SYN_FLOW) NUM_CORES=$(PNR_CORES) IME_LAYOUT=1 CORE_UTILIZATION=$(PNR_UTILIZATION) \
+	  WORK_HOME=$(abspath $(PNR_BUILD)/$(1)/orfs) \
 	  SYN_NAME=$(1) SYN_TOP=$(2) SYN_FILES="$(3)" SYN_PARAMS="$(4)" SYN_HIERARCHY=0 \
 	  finish > $(PNR_BUILD)/$(1)/flow.log 2>&1 || \
 	  { tail -n 30 $(PNR_BUILD)/$(1)/flow.log; echo "pnr: $(1) flow did not finish"; exit 1; }; \
