@@ -1,2 +1,1 @@
-rtl/ime_reenc_store.sv
 rtl/ime_reenc.sv

@@ -306,7 +306,7 @@ module ime_reenc #(
     end
   end
 
-  ime_reenc_store #(
+  ime_line_store #(
       .Rows   (Lines),
       .PadSets(2),
       .Lanes  (Pipes)

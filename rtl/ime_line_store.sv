@@ -2,11 +2,12 @@
 
 // A row holds a line as it came from memory (four cipher blocks, its user bits and its error
 // flag) and one or more sets of five pad blocks, each set the result of one Ctr5 job. Pad
-// blocks are written from the AES lanes as they return, one RAM per set and counter index,
-// so the blocks of one cycle never meet on a RAM. The last block of a job marks its row in
-// pad_done_o. One read returns the whole row a cycle after read_i, from registered inputs,
-// and the outputs hold until the next read.
-module ime_reenc_store #(
+// blocks from the AES lanes are registered, sorted to one RAM per set and counter index, and
+// written in the next cycle, so the blocks of one cycle never meet on a RAM and every pad
+// RAM pin comes from a flop. The last block of a job marks its row in pad_done_o as it is
+// written. One read returns the whole row a cycle after read_i, and the outputs hold until
+// the next read. The read side of ime_line_dp and ime_reenc both keep their lines here.
+module ime_line_store #(
     parameter int unsigned Rows = 64,
     parameter int unsigned PadSets = 2,
     parameter int unsigned Lanes = 4,
@@ -46,10 +47,14 @@ module ime_reenc_store #(
   localparam int unsigned HeadWidth = BlockWidth + ime_pkg::TagWidth + 1;
 
   // Lane to pad RAM. Data and row come from the last lane that matches, lane 0 otherwise,
-  // because a zero default would gate every data bit.
+  // because a zero default would gate every data bit. With one lane every RAM shares one
+  // data and row register.
   logic [PadRams-1:0]                 pad_we;
   logic [PadRams-1:0][  RowWidth-1:0] pad_waddr;
   logic [PadRams-1:0][BlockWidth-1:0] pad_wdata;
+  logic [PadRams-1:0]                 pad_we_q;
+  logic [PadRams-1:0][  RowWidth-1:0] pad_waddr_q;
+  logic [PadRams-1:0][BlockWidth-1:0] pad_wdata_q;
 
   always_comb begin
     for (int unsigned r = 0; r < PadRams; r++) begin
@@ -66,26 +71,60 @@ module ime_reenc_store #(
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pad_we_q <= '0;
+    end else begin
+      pad_we_q <= pad_we;
+    end
+  end
+
+  if (Lanes == 1) begin : g_pad_shared
+    logic [  RowWidth-1:0] waddr_q;
+    logic [BlockWidth-1:0] wdata_q;
+
+    always_ff @(posedge clk_i) begin
+      waddr_q <= pad_row_i[0];
+      wdata_q <= pad_block_i[0];
+    end
+
+    for (genvar r = 0; r < PadRams; r++) begin : g_ram
+      assign pad_waddr_q[r] = waddr_q;
+      assign pad_wdata_q[r] = wdata_q;
+    end
+
+    logic [PadRams-1:0][  RowWidth-1:0] unused_waddr;
+    logic [PadRams-1:0][BlockWidth-1:0] unused_wdata;
+
+    assign unused_waddr = pad_waddr;
+    assign unused_wdata = pad_wdata;
+  end else begin : g_pad_each
+    always_ff @(posedge clk_i) begin
+      pad_waddr_q <= pad_waddr;
+      pad_wdata_q <= pad_wdata;
+    end
+  end
+
   for (genvar r = 0; r < PadRams; r++) begin : g_pad
     ime_ram_1r1w #(
         .Depth(Rows),
         .Width(BlockWidth)
     ) u_pad (
         .clk_i  (clk_i),
-        .we_i   (pad_we[r]),
-        .waddr_i(pad_waddr[r]),
-        .wdata_i(pad_wdata[r]),
+        .we_i   (pad_we_q[r]),
+        .waddr_i(pad_waddr_q[r]),
+        .wdata_i(pad_wdata_q[r]),
         .re_i   (read_i),
         .raddr_i(read_row_i),
         .rdata_o(pad_o[r/PadBlocks][r%PadBlocks])
     );
   end
 
-  // Jobs end with their last counter block
+  // Jobs end with their last counter block, which ime_aes issues last
   always_comb begin
     for (int unsigned s = 0; s < PadSets; s++) begin
-      pad_done_o[s]     = pad_we[s*PadBlocks+PadBlocks-1];
-      pad_done_row_o[s] = pad_waddr[s*PadBlocks+PadBlocks-1];
+      pad_done_o[s]     = pad_we_q[s*PadBlocks+PadBlocks-1];
+      pad_done_row_o[s] = pad_waddr_q[s*PadBlocks+PadBlocks-1];
     end
   end
 
@@ -139,11 +178,11 @@ module ime_reenc_store #(
   // Two blocks of one set and index in a cycle would overwrite each other
   pad_ram_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !pad_clash)
-  else $error("ime_reenc_store two pad blocks for one RAM in a cycle");
+  else $error("ime_line_store two pad blocks for one RAM in a cycle");
 
   pad_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pad_valid_i != '0) |-> (pad_we != '0))
-  else $error("ime_reenc_store pad block outside its sets");
+  else $error("ime_line_store pad block outside its sets");
 `endif
 
 endmodule
