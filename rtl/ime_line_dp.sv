@@ -373,11 +373,14 @@ module ime_line_dp #(
   logic        done_fault;
   fault_kind_e done_fault_kind;
 
+  // Only a read that passed carries its line, every other completion carries the poison
+  // pattern, so each data bit is one gate ahead of its flop
   always_comb begin
     done_next       = '0;
     done_joint_slot = '0;
     done_fault      = 1'b0;
     done_fault_kind = FaultNone;
+    done_next.data  = PoisonLine;
     if (pick_read) begin
       done_joint_slot = rd_result_slot;
       if (32'(rd_result_slot) < RdSlots) begin
@@ -390,7 +393,7 @@ module ime_line_dp #(
       done_fault      = (rd_result_kind != FaultNone);
       done_fault_kind = rd_result_kind;
       done_next.resp  = done_fault ? AxiSlverr : AxiOkay;
-      done_next.data  = done_fault ? PoisonLine : rd_result_data;
+      if (!done_fault) done_next.data = rd_result_data;
     end else if (pick_write) begin
       done_joint_slot = slot_t'(RdSlots) + slot_t'(wr_done_slot);
       done_fault      = wr_done_error;
@@ -402,7 +405,6 @@ module ime_line_dp #(
       done_next.op   = refused_head.op;
       done_next.slot = refused_head.slot;
       done_next.resp = AxiSlverr;
-      done_next.data = PoisonLine;
     end
   end
 

@@ -1,12 +1,11 @@
 // Read side of the line data path
 //
 // A read asks ime_aes for its five blocks as soon as its counter is known and issues the
-// memory read at the AES grant, so its pads normally wait in RAM for the data. Every line
-// is written to RAM as it arrives. A line with its pads ready takes the read register
-// when it is free, and any other line waits with its slot in a queue. The line in the
-// read register is read from RAM into the check stage, which decrypts, hands the
-// ciphertext to the GHASH read port and keeps the plaintext until the answer is back, in
-// request order.
+// memory read at the AES grant, so its pads normally wait in the line store for the data.
+// Every line is written to the store as it arrives. A line with its pads in is read from
+// the store into the check stage as the line before it leaves, and any other line waits
+// with its slot marked. The check stage decrypts, hands the ciphertext to the GHASH read
+// port and keeps the plaintext until the answer is back, in request order.
 
 module ime_line_dp_rd #(
     parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge,
@@ -155,189 +154,215 @@ module ime_line_dp_rd #(
       .count_o    (unused_read_count)
   );
 
-  // Route returning pad blocks by counter index
-  logic   [PadBlocks-1:0] pad_write;
-  slot_t                  pad_slot  [PadBlocks];
-  block_t                 pad_block [PadBlocks];
+  // Line store, one pad set a row
+  logic   [     Pipes-1:0][           0:0] lane_set;
+  logic   [     Pipes-1:0][SlotIdxWidth-1:0] lane_slot;
+  logic   [     Pipes-1:0][             2:0] lane_index;
+  logic   [     Pipes-1:0][  BlockWidth-1:0] lane_block;
+  logic                                      pads_done;
+  slot_t                                     pads_done_slot;
+  logic                                      ram_read;
+  slot_t                                     ram_read_slot;
+  block_t [DataBlocks-1:0]                   cipher_stored;
+  logic   [  TagWidth-1:0]                   user_stored;
+  logic                                      error_stored;
+  block_t [ PadBlocks-1:0]                   pad_stored;
 
   always_comb begin
-    for (int unsigned i = 0; i < PadBlocks; i++) begin
-      pad_write[i] = 1'b0;
-      pad_slot[i]  = '0;
-      pad_block[i] = '0;
-      for (int unsigned p = 0; p < Pipes; p++) begin
-        if (pad_rsp_valid_i[p] && (32'(pad_rsp_i[p].index) == i)) begin
-          pad_write[i] = 1'b1;
-          pad_slot[i]  = slot_t'(pad_rsp_i[p].tag);
-          pad_block[i] = pad_rsp_i[p].block;
-        end
-      end
+    for (int unsigned p = 0; p < Pipes; p++) begin
+      lane_set[p]   = '0;
+      lane_slot[p]  = slot_t'(pad_rsp_i[p].tag);
+      lane_index[p] = pad_rsp_i[p].index;
+      lane_block[p] = pad_rsp_i[p].block;
     end
   end
 
-  // Blocks received per slot
-  logic [PadBlocks-1:0] pad_seen_q[Slots];
+  ime_line_store #(
+      .Rows   (Slots),
+      .PadSets(1),
+      .Lanes  (Pipes)
+  ) u_store (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .pad_valid_i   (pad_rsp_valid_i),
+      .pad_set_i     (lane_set),
+      .pad_row_i     (lane_slot),
+      .pad_index_i   (lane_index),
+      .pad_block_i   (lane_block),
+      .pad_done_o    (pads_done),
+      .pad_done_row_o(pads_done_slot),
+      .line_valid_i  (data_rsp_valid_i),
+      .line_row_i    (slot_t'(data_rsp_i.tag)),
+      .line_data_i   (data_rsp_i.data),
+      .line_user_i   (data_rsp_i.user),
+      .line_error_i  (data_rsp_i.error),
+      .read_i        (ram_read),
+      .read_row_i    (ram_read_slot),
+      .cipher_o      (cipher_stored),
+      .user_o        (user_stored),
+      .error_o       (error_stored),
+      .pad_o         (pad_stored)
+  );
+
+  // Slots whose five pad blocks are all written
+  logic [Slots-1:0] pads_in_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned s = 0; s < Slots; s++) pad_seen_q[s] <= '0;
+      pads_in_q <= '0;
     end else begin
       for (int unsigned s = 0; s < Slots; s++) begin
         if (accept_valid_i && accept_ready_o && (accept_slot_i == slot_t'(s))) begin
-          pad_seen_q[s] <= '0;
-        end else begin
-          for (int unsigned i = 0; i < PadBlocks; i++) begin
-            if (pad_write[i] && (pad_slot[i] == slot_t'(s))) pad_seen_q[s][i] <= 1'b1;
-          end
+          pads_in_q[s] <= 1'b0;
+        end else if (pads_done && (pads_done_slot == slot_t'(s))) begin
+          pads_in_q[s] <= 1'b1;
         end
       end
     end
   end
 
-  // Pad and ciphertext storage
-  logic                  ram_read;
-  slot_t                 ram_read_slot;
-  block_t                pad_stored    [ PadBlocks];
-  block_t                cipher_stored [DataBlocks];
-  logic   [TagWidth-1:0] user_stored;
-  logic                  error_stored;
+  // Lines in the store waiting for the check stage or for their pads, taken round robin.
+  // The lowest request is found through a log-depth prefix OR, because an increment over
+  // every slot of the large build would not fit a cycle.
+  localparam int unsigned PrefixSteps = $clog2(Slots);
 
-  for (genvar i = 0; i < PadBlocks; i++) begin : g_pad_ram
-    ime_ram_1r1w #(
-        .Depth(Slots),
-        .Width(BlockWidth)
-    ) u_pad_ram (
-        .clk_i  (clk_i),
-        .we_i   (pad_write[i]),
-        .waddr_i(pad_slot[i]),
-        .wdata_i(pad_block[i]),
-        .re_i   (ram_read),
-        .raddr_i(ram_read_slot),
-        .rdata_o(pad_stored[i])
-    );
+  typedef logic [Slots-1:0] slots_t;
+
+  function automatic slots_t above(slots_t request);
+    slots_t result;
+    result = request << 1;
+    for (int unsigned k = 0; k < PrefixSteps; k++) result = result | (result << (1 << k));
+    return result;
+  endfunction
+
+  function automatic slots_t lowest(slots_t request);
+    return request & ~above(request);
+  endfunction
+
+  slots_t waiting_q;
+  slots_t wait_request;
+  slots_t wait_above_q;
+  slots_t wait_masked;
+  slots_t wait_gnt;
+  logic   wait_ready;
+  slot_t  wait_slot;
+  logic   wait_push;
+  logic   wait_pop;
+
+  assign wait_request = waiting_q & pads_in_q;
+  assign wait_masked  = wait_request & wait_above_q;
+  assign wait_gnt     = (wait_masked != '0) ? lowest(wait_masked) : lowest(wait_request);
+  assign wait_ready   = (wait_request != '0);
+
+  always_comb begin
+    wait_slot = '0;
+    for (int unsigned b = 0; b < SlotIdxWidth; b++) begin
+      for (int unsigned i = 0; i < Slots; i++) begin
+        if (((i >> b) & 1) != 0) wait_slot[b] = wait_slot[b] | wait_gnt[i];
+      end
+    end
   end
 
-  // Block 0 also keeps the user bits and the error flag of the line
-  logic [BlockWidth+TagWidth:0] cipher_head_stored;
-
-  ime_ram_1r1w #(
-      .Depth(Slots),
-      .Width(BlockWidth + TagWidth + 1)
-  ) u_cipher_ram_head (
-      .clk_i  (clk_i),
-      .we_i   (data_rsp_valid_i),
-      .waddr_i(slot_t'(data_rsp_i.tag)),
-      .wdata_i({data_rsp_i.error, data_rsp_i.user, line_block(data_rsp_i.data, 0)}),
-      .re_i   (ram_read),
-      .raddr_i(ram_read_slot),
-      .rdata_o(cipher_head_stored)
-  );
-
-  assign {error_stored, user_stored, cipher_stored[0]} = cipher_head_stored;
-
-  for (genvar b = 1; b < DataBlocks; b++) begin : g_cipher_ram
-    ime_ram_1r1w #(
-        .Depth(Slots),
-        .Width(BlockWidth)
-    ) u_cipher_ram (
-        .clk_i  (clk_i),
-        .we_i   (data_rsp_valid_i),
-        .waddr_i(slot_t'(data_rsp_i.tag)),
-        .wdata_i(line_block(data_rsp_i.data, b)),
-        .re_i   (ram_read),
-        .raddr_i(ram_read_slot),
-        .rdata_o(cipher_stored[b])
-    );
+  // Slots above the one taken go first next time
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_above_q <= '0;
+    end else if (wait_pop) begin
+      wait_above_q <= above(wait_gnt);
+    end
   end
 
-  // Lines waiting for the check stage or for their pads
-  logic wait_valid;
-  logic wait_space;
-  slot_t wait_slot;
-  logic wait_push;
-  logic wait_pop;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        if (wait_push && (slot_t'(data_rsp_i.tag) == slot_t'(s))) begin
+          waiting_q[s] <= 1'b1;
+        end else if (wait_pop && wait_gnt[s]) begin
+          waiting_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
 
-  logic [$clog2(Slots + 1)-1:0] unused_wait_count;
+  // Store read. The read enable and row are flops, so we decide a read one cycle ahead. The
+  // GHASH read port wins every beat and takes a line in exactly Beats cycles, so we know
+  // when the line in the check stage will leave, and the next read lands as it does. Lines
+  // are only read while the plaintext queue has room for them, so that queue never stalls
+  // the check stage. Waiting lines go first, and an arriving line with its pads in may
+  // bypass them.
+  localparam int unsigned AgeWidth = (Beats > 1) ? $clog2(Beats) : 1;
+  localparam int unsigned FlightWidth = $clog2(PlainDepth + 1);
 
-  ime_fifo #(
-      .T    (slot_t),
-      .Depth(Slots)
-  ) u_wait_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (wait_push),
-      .in_ready_o (wait_space),
-      .in_data_i  (slot_t'(data_rsp_i.tag)),
-      .out_valid_o(wait_valid),
-      .out_ready_i(wait_pop),
-      .out_data_o (wait_slot),
-      .count_o    (unused_wait_count)
-  );
+  typedef logic [AgeWidth-1:0] age_t;
 
-  // Read register. We take the line into a flop before reading the RAMs, because its tag
-  // comes through a decode in ime_mem_mst and its pad check too late for the macro setup
-  // time. The queue goes first, and an arriving line with its pads in may bypass it.
-  logic  next_valid_q;
-  slot_t next_slot_q;
-  logic  next_free;
-  logic  check_valid_q;
-  slot_t check_slot_q;
-  logic  check_advance;
-  logic  check_free;
-  logic  wait_ready;
-  logic  arrival_ready;
-  logic  load_wait;
-  logic  load_arrival;
+  logic                   read_q;
+  slot_t                  read_slot_q;
+  logic                   check_valid_q;
+  slot_t                  check_slot_q;
+  age_t                   check_age_q;
+  logic                   check_leave_q;
+  logic                   check_advance;
+  logic                   check_next_valid;
+  age_t                   check_next_age;
+  logic                   read_room;
+  logic [FlightWidth-1:0] flight_q;
+  logic                   arrival_ready;
+  logic                   read_next;
+  logic                   load_wait;
+  logic                   load_arrival;
+  logic                   result_take;
 
-  assign check_free = !check_valid_q || check_advance;
-  assign ram_read = next_valid_q && check_free;
-  assign ram_read_slot = next_slot_q;
-  assign next_free = !next_valid_q || check_free;
+  assign ram_read      = read_q;
+  assign ram_read_slot = read_slot_q;
 
-  assign wait_ready = wait_valid && (pad_seen_q[wait_slot] == '1);
-  assign arrival_ready = data_rsp_valid_i && (pad_seen_q[slot_t'(data_rsp_i.tag)] == '1);
-  assign load_wait = next_free && wait_ready;
-  assign load_arrival = next_free && !wait_ready && arrival_ready;
+  // Line in the check stage in the next cycle, and whether it leaves in that cycle
+  assign check_next_valid = read_q || (check_valid_q && !check_leave_q);
+  assign check_next_age   = read_q ? '0 : check_age_q + 1'b1;
+  assign read_room = !check_next_valid || (32'(check_next_age) == Beats - 1);
+  assign read_next = read_room && (32'(flight_q) < PlainDepth);
+
+  assign arrival_ready = data_rsp_valid_i && pads_in_q[slot_t'(data_rsp_i.tag)];
+  assign load_wait = read_next && wait_ready;
+  assign load_arrival = read_next && !wait_ready && arrival_ready;
   assign wait_push = data_rsp_valid_i && !load_arrival;
   assign wait_pop = load_wait;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_valid_q <= 1'b0;
-      next_slot_q  <= '0;
-    end else if (next_free) begin
-      next_valid_q <= load_wait || load_arrival;
-      next_slot_q  <= load_wait ? wait_slot : slot_t'(data_rsp_i.tag);
-    end
-  end
-
-  // Check stage, which holds the RAM outputs of its line by reading nothing else
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+      read_q        <= 1'b0;
+      read_slot_q   <= '0;
       check_valid_q <= 1'b0;
       check_slot_q  <= '0;
-    end else if (check_free) begin
-      check_valid_q <= next_valid_q;
-      check_slot_q  <= next_slot_q;
+      check_age_q   <= '0;
+      check_leave_q <= 1'b0;
+      flight_q      <= '0;
+    end else begin
+      read_q <= load_wait || load_arrival;
+      if (load_wait || load_arrival) begin
+        read_slot_q <= load_wait ? wait_slot : slot_t'(data_rsp_i.tag);
+      end
+      check_valid_q <= check_next_valid;
+      check_age_q   <= check_next_age;
+      check_leave_q <= check_next_valid && (32'(check_next_age) == Beats - 1);
+      if (read_q) check_slot_q <= read_slot_q;
+      flight_q <= flight_q + FlightWidth'(load_wait || load_arrival) - FlightWidth'(result_take);
     end
   end
 
   // Decrypt and request the tag check
-  block_t                                  cipher       [DataBlocks];
   logic   [DataBlocks-1:0][BlockWidth-1:0] plain_blocks;
   logic   [  TagWidth-1:0]                 line_user;
   logic                                    line_error;
-  logic                                    plain_ready;
+  logic                                    plain_space;
   plain_t                                  plain_in;
   plain_t                                  plain_head;
   logic                                    plain_valid;
-  logic                                    result_take;
 
   always_comb begin
     for (int unsigned b = 0; b < DataBlocks; b++) begin
-      cipher[b]       = cipher_stored[b];
-      plain_blocks[b] = cipher[b] ^ pad_stored[b+1];
+      plain_blocks[b] = cipher_stored[b] ^ pad_stored[b+1];
     end
     line_user            = user_stored;
     line_error           = error_stored;
@@ -347,13 +372,13 @@ module ime_line_dp_rd #(
     ghash_req_o.mask     = pad_stored[0];
     ghash_req_o.check    = 1'b1;
     ghash_req_o.expected = line_user;
-    for (int unsigned b = 0; b < DataBlocks; b++) ghash_req_o.cipher[b] = cipher[b];
+    for (int unsigned b = 0; b < DataBlocks; b++) ghash_req_o.cipher[b] = cipher_stored[b];
 
     plain_in.slot  = check_slot_q;
     plain_in.error = line_error;
   end
 
-  assign ghash_req_valid_o = check_valid_q && plain_ready;
+  assign ghash_req_valid_o = check_valid_q;
   assign check_advance     = ghash_req_valid_o && ghash_req_ready_i;
 
   logic [$clog2(PlainDepth + 1)-1:0] unused_plain_count;
@@ -366,7 +391,7 @@ module ime_line_dp_rd #(
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_valid_i (check_advance),
-      .in_ready_o (plain_ready),
+      .in_ready_o (plain_space),
       .in_data_i  (plain_in),
       .out_valid_o(plain_valid),
       .out_ready_i(result_take),
@@ -403,7 +428,7 @@ module ime_line_dp_rd #(
       .Width(LineWidth)
   ) u_plain_ram (
       .clk_i  (clk_i),
-      .we_i   (check_advance),
+      .we_i   (check_leave_q),
       .waddr_i(plain_write_ptr_q),
       .wdata_i(blocks_line(plain_blocks)),
       .re_i   (1'b1),
@@ -506,44 +531,15 @@ module ime_line_dp_rd #(
                    data_rsp_valid_i |-> reading_q[slot_t'(data_rsp_i.tag)])
   else $error("ime_line_dp_rd data for a slot without a read");
 
-  logic pad_index_clash;
-
-  // Blocks of one cycle on one port have distinct counter indices
-  always_comb begin
-    pad_index_clash = 1'b0;
-    for (int unsigned p = 0; p < Pipes; p++) begin
-      for (int unsigned q = p + 1; q < Pipes; q++) begin
-        if (pad_rsp_valid_i[p] && pad_rsp_valid_i[q] && (pad_rsp_i[p].index == pad_rsp_i[q].index))
-          pad_index_clash = 1'b1;
-      end
-    end
-  end
-
-  pad_index_distinct :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !pad_index_clash)
-  else $error("ime_line_dp_rd two pad blocks with one index in a cycle");
-
-  pad_index_range :
+  pad_done_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (pad_rsp_valid_i != '0) |-> (pad_write != '0))
-  else $error("ime_line_dp_rd pad block index out of range");
+                   pads_done |-> !pads_in_q[pads_done_slot])
+  else $error("ime_line_dp_rd pad job finished twice");
 
-  logic pad_repeat;
-
-  always_comb begin
-    pad_repeat = 1'b0;
-    for (int unsigned i = 0; i < PadBlocks; i++) begin
-      if (pad_write[i] && pad_seen_q[pad_slot[i]][i]) pad_repeat = 1'b1;
-    end
-  end
-
-  pad_block_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !pad_repeat)
-  else $error("ime_line_dp_rd pad block received twice");
-
-  wait_never_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_push |-> wait_space)
-  else $error("ime_line_dp_rd wait queue overflow");
+  wait_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wait_push |-> !waiting_q[slot_t'(data_rsp_i.tag)])
+  else $error("ime_line_dp_rd line waits twice");
 
   check_never_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) check_push |-> check_space)
@@ -577,9 +573,17 @@ module ime_line_dp_rd #(
                    result_valid_o |-> !(plain_written_q && plain_written_ptr_q == plain_read_ptr_q))
   else $error("ime_line_dp_rd plaintext taken in the cycle after its write");
 
+  check_leaves_as_told :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_advance == check_leave_q)
+  else $error("ime_line_dp_rd GHASH took a line out of its beat");
+
+  plain_never_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_advance |-> plain_space)
+  else $error("ime_line_dp_rd plaintext queue overflow");
+
   check_stage_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   check_valid_q |-> (pad_seen_q[check_slot_q] == '1))
+                   check_valid_q |-> pads_in_q[check_slot_q])
   else $error("ime_line_dp_rd line checked before its pads");
 `endif
 
