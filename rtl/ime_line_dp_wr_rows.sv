@@ -4,8 +4,8 @@
 // one pad RAM indexed by write slot, which one pipeline can fill at its rate of one block a
 // cycle. Lines are then built one at a time in arrival order: the five rows are read out
 // over five cycles and xored with the write data from the host slave in a single line
-// register, which goes to the GHASH write port. A short queue keeps the ciphertext until
-// its tag is back and the line is written to memory.
+// register, which goes to the GHASH write port. The built line is copied into a line RAM
+// row of its slot, and it is read back from there for the memory write once its tag is in.
 
 module ime_line_dp_wr_rows #(
     parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgSmall,
@@ -81,7 +81,6 @@ module ime_line_dp_wr_rows #(
   } pad_job_t;
 
   typedef struct packed {
-    slot_t                                 slot;
     logic [KeptWidth-1:0]                  line;
     logic [DataBlocks-1:0][BlockWidth-1:0] cipher;
   } write_t;
@@ -185,10 +184,13 @@ module ime_line_dp_wr_rows #(
     end
   end
 
-  // Lines are built in arrival order once all five rows of the oldest are in. The rows are
-  // read out over five cycles, the first one in the cycle the build starts.
+  // Lines are built in arrival order once all five rows of the oldest are in. The build first
+  // loads the write data into the line register, then reads the pad rows from registered
+  // slot and row and xors each into its block. The mask row is read last and stays on the
+  // RAM output for the GHASH request, because nothing reads the RAM until the next build.
   logic                   build_q;
   slot_t                  build_slot_q;
+  logic   [KeptWidth-1:0] build_line_q;
   logic                   reading_q;
   row_t                   read_row_q;
   logic                   row_read;
@@ -203,8 +205,8 @@ module ime_line_dp_wr_rows #(
   logic                   write_space;
   logic                   hash_go;
 
-  assign build_start = order_valid && !build_q && (pad_seen_q[order_slot] == '1);
-  assign row_read    = build_start || reading_q;
+  assign build_start = order_valid && (!build_q || hash_go) && (pad_seen_q[order_slot] == '1);
+  assign row_read    = reading_q;
   assign build_done  = build_q && (rows_in_q == '1) && data_in_q;
 
   ime_ram_1r1w #(
@@ -212,11 +214,11 @@ module ime_line_dp_wr_rows #(
       .Width(BlockWidth)
   ) u_pad_ram (
       .clk_i  (clk_i),
-      .we_i   (pad_write),
+      .we_i   (pad_rsp_valid_i[0]),
       .waddr_i({pad_slot, pad_row}),
       .wdata_i(pad_rsp_i[0].block),
       .re_i   (row_read),
-      .raddr_i({build_start ? order_slot : build_slot_q, read_row_q}),
+      .raddr_i({build_slot_q, read_row_q}),
       .rdata_o(row_data)
   );
 
@@ -237,14 +239,15 @@ module ime_line_dp_wr_rows #(
       if (build_start) begin
         build_q        <= 1'b1;
         build_slot_q   <= order_slot;
-        reading_q      <= 1'b1;
-        read_row_q     <= row_t'(1);
         rows_in_q      <= '0;
         wbuf_pending_q <= 1'b1;
         data_in_q      <= 1'b0;
       end else begin
-        if (reading_q) begin
-          reading_q  <= (read_row_q != row_t'(PadBlocks - 1));
+        if (wbuf_rsp_valid_i) begin
+          reading_q  <= 1'b1;
+          read_row_q <= row_t'(1);
+        end else if (reading_q) begin
+          reading_q  <= (read_row_q != '0);
           read_row_q <= (read_row_q == row_t'(PadBlocks - 1)) ? '0 : read_row_q + 1'b1;
         end
         if (row_loaded_q) rows_in_q[loaded_row_q] <= 1'b1;
@@ -255,22 +258,16 @@ module ime_line_dp_wr_rows #(
     end
   end
 
-  // Line register, the rows and the write data xor in whatever their order
-  block_t build_mask_q;
+  // Line register, write data first and then a pad row a cycle
   block_t build_cipher_q[DataBlocks];
 
   always_ff @(posedge clk_i) begin
-    if (build_start) begin
-      for (int unsigned b = 0; b < DataBlocks; b++) build_cipher_q[b] <= '0;
-    end else begin
-      if (row_loaded_q && (loaded_row_q == '0)) build_mask_q <= row_data;
-      for (int unsigned b = 0; b < DataBlocks; b++) begin
-        logic row_hit;
-        row_hit = row_loaded_q && (loaded_row_q == row_t'(b + 1));
-        if (row_hit || wbuf_rsp_valid_i) begin
-          build_cipher_q[b] <= build_cipher_q[b] ^ (row_hit ? row_data : '0) ^
-              (wbuf_rsp_valid_i ? line_block(wbuf_rsp_i.data, b) : '0);
-        end
+    if (build_start) build_line_q <= slot_line_q[order_slot];
+    for (int unsigned b = 0; b < DataBlocks; b++) begin
+      if (wbuf_rsp_valid_i) begin
+        build_cipher_q[b] <= line_block(wbuf_rsp_i.data, b);
+      end else if (row_loaded_q && (loaded_row_q == row_t'(b + 1))) begin
+        build_cipher_q[b] <= build_cipher_q[b] ^ row_data;
       end
     end
   end
@@ -289,31 +286,53 @@ module ime_line_dp_wr_rows #(
   always_comb begin
     ghash_req_o      = '0;
     ghash_req_o.tag  = GhashTagWidth'(build_slot_q);
-    ghash_req_o.mask = build_mask_q;
+    ghash_req_o.mask = row_data;
     for (int unsigned b = 0; b < DataBlocks; b++) ghash_req_o.cipher[b] = build_cipher_q[b];
   end
 
-  // Ciphertext and tags wait in request order, GHASH answers in that order
+  // The line register is copied into its slot's row in every cycle of the build, so the row
+  // holds the whole line from the cycle its hash is requested. Lines then wait by slot in
+  // request order, and GHASH answers in that order.
   write_t write_in;
-  write_t write_head;
-  logic write_valid;
-  logic tag_valid;
-  logic tag_space;
-  logic write_go;
+  write_t write_stored;
+  slot_t  write_slot;
+  logic   write_valid;
+  logic   tag_valid;
+  logic   tag_space;
+  logic   write_issue;
 
   logic [TagWidth-1:0] tag_head;
 
   always_comb begin
-    write_in.slot = build_slot_q;
-    write_in.line = slot_line_q[build_slot_q];
+    write_in.line = build_line_q;
     for (int unsigned b = 0; b < DataBlocks; b++) write_in.cipher[b] = build_cipher_q[b];
   end
+
+  // Read from a registered slot into an empty output, so every pin of the RAM comes from a flop
+  logic                read_q;
+  slot_t               read_slot_q;
+  logic                out_valid_q;
+  logic [TagWidth-1:0] out_tag_q;
+  logic                write_go;
+
+  ime_ram_1r1w #(
+      .Depth(Slots),
+      .Width($bits(write_t))
+  ) u_line_ram (
+      .clk_i  (clk_i),
+      .we_i   (build_q),
+      .waddr_i(build_slot_q),
+      .wdata_i(write_in),
+      .re_i   (read_q),
+      .raddr_i(read_slot_q),
+      .rdata_o(write_stored)
+  );
 
   logic [$clog2(WriteDepth + 1)-1:0] unused_write_count;
   logic [$clog2(WriteDepth + 1)-1:0] unused_tag_count;
 
   ime_fifo #(
-      .T    (write_t),
+      .T    (slot_t),
       .Depth(WriteDepth)
   ) u_write_queue (
       .clk_i      (clk_i),
@@ -321,10 +340,10 @@ module ime_line_dp_wr_rows #(
       .flush_i    (1'b0),
       .in_valid_i (hash_go),
       .in_ready_o (write_space),
-      .in_data_i  (write_in),
+      .in_data_i  (build_slot_q),
       .out_valid_o(write_valid),
-      .out_ready_i(write_go),
-      .out_data_o (write_head),
+      .out_ready_i(write_issue),
+      .out_data_o (write_slot),
       .count_o    (unused_write_count)
   );
 
@@ -339,20 +358,44 @@ module ime_line_dp_wr_rows #(
       .in_ready_o (tag_space),
       .in_data_i  (ghash_rsp_i.tag_value),
       .out_valid_o(tag_valid),
-      .out_ready_i(write_go),
+      .out_ready_i(write_issue),
       .out_data_o (tag_head),
       .count_o    (unused_tag_count)
   );
 
-  assign data_req_valid_o = write_valid && tag_valid;
-  assign write_go         = data_req_valid_o && data_req_ready_i;
+  assign write_issue = write_valid && tag_valid && !read_q && !out_valid_q;
+  assign write_go    = data_req_valid_o && data_req_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q      <= 1'b0;
+      out_valid_q <= 1'b0;
+    end else begin
+      read_q <= write_issue;
+      if (read_q) begin
+        out_valid_q <= 1'b1;
+      end else if (write_go) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Slot and tag hold from the issue until the memory takes the write
+  always_ff @(posedge clk_i) begin
+    if (write_issue) begin
+      read_slot_q <= write_slot;
+      out_tag_q   <= tag_head;
+    end
+  end
+
+  assign data_req_valid_o = out_valid_q;
 
   always_comb begin
     data_req_o      = '0;
-    data_req_o.tag  = MemTagWidth'(write_head.slot);
-    data_req_o.line = LineIdxWidth'(write_head.line);
-    data_req_o.data = blocks_line(write_head.cipher);
-    data_req_o.user = tag_head;
+    data_req_o.tag  = MemTagWidth'(read_slot_q);
+    data_req_o.line = LineIdxWidth'(write_stored.line);
+    data_req_o.data = blocks_line(write_stored.cipher);
+    data_req_o.user = out_tag_q;
   end
 
   // Writes ask for no compare, and the answer tag only feeds the order check
@@ -484,6 +527,11 @@ module ime_line_dp_wr_rows #(
   tag_never_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ghash_rsp_valid_i |-> tag_space)
   else $error("ime_line_dp_wr_rows tag queue overflow");
+
+  read_not_built :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   read_q |-> !(build_q && build_slot_q == read_slot_q))
+  else $error("ime_line_dp_wr_rows line RAM row read while it is built");
 
   tag_matches_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tag_valid |-> write_valid)
