@@ -143,14 +143,31 @@ arbiter, not before. Pads therefore finish long before a 100-cycle memory answer
 when the pipelines are the bottleneck, and a line never waits for its pads after its data
 lands.
 
-When the last beat arrives, the line is written to RAM beside its pads, and both are read
-back in the next cycle from a registered slot. The macros' setup time leaves no room to
-decode the response tag and read in the same cycle. The ciphertext is then xored with the
-pads and the four GHASH products start on ime_ghash. The sum, the mask and the compare
-follow, and only a line whose tag matches is written to the reorder buffer. The budget
-from the last memory beat to the first host beat is 16 cycles in both builds. The large
-build takes 13 and the small build 16, because its single multiplier needs four cycles for
-the products of a line.
+The read side keeps its lines in the line store (ime_line_store), which ime_reenc uses as
+well. A row holds one line as it came from memory, with its user bits and error flag, and
+the five blocks of its pad job. Pad blocks are registered and written a cycle after they
+leave ime_aes, so every pad RAM pin comes from a flop, and the last block of a job marks the
+row's pads as in. When the last beat arrives, the line is written to its row. A line whose
+pads are in is read from the store in the next cycle, from a registered row and enable,
+into the check stage, where the ciphertext is xored with the pads and goes to the GHASH
+read port. The sum, the mask and the compare follow, and only a line whose tag matches is
+written to the reorder buffer.
+
+The read enable of the store has to be settled a cycle ahead, and the check stage holds the
+store's outputs while its line is on the GHASH port. We can still decide a cycle early,
+because the read port wins every multiplier beat and takes a line in exactly four cycles on
+the small build and one on the large build. The next line is read in the cycle the line in
+the check stage leaves, so the multiplier sees no gap between lines. Lines are only read
+while the plaintext queue has room for them, so that queue never holds up the check stage.
+Lines that arrive while the check stage is busy, or before their pads, are marked in a
+waiting bitmap and taken round robin.
+
+The budget from the last memory beat to the first host beat is 16 cycles in both builds.
+The large build takes 13 and the small build 16, because its single multiplier needs four
+cycles for the products of a line. Two lines that arrive a cycle apart on the small build
+share the multiplier, so the second waits up to four cycles more. The small build's 128-bit
+bus brings a line in four beats, so this only happens when the beats of two lines
+interleave.
 
 A read slot is given back when the host takes the last R beat of its line, not when the
 line leaves the reorder buffer. The beats that wait in the output register and the
@@ -173,11 +190,13 @@ land, because four pipelines can return several blocks in one cycle. The small b
 one pipeline and so gets at most one block a cycle. It asks for the blocks as soon as the
 counter arrives and writes them as rows of one RAM, eight rows for each write slot, which
 is large enough to become SRAM macros. Lines are then built one at a time in arrival
-order. The five rows are read out over five cycles and xored with the write data in a
-single line register, which goes to GHASH, and two lines wait for their tags before they
-are written to memory. The unit bench measures 0.100 lines a cycle of back-to-back writes
-against a 4-cycle memory for this, where the flop entries reached 0.118. Both are well
-above the 0.017 lines a cycle of random writes that the whole small build reaches.
+order. The write data is loaded into a single line register, the four pad rows are read
+out one a cycle and xored into it, and the mask row is read last and stays on the RAM
+output for the GHASH request. The line register is copied into a second RAM, one row for
+each write slot, in every cycle of the build. Once the tag is back, the row is read out for
+the memory write from a registered slot. The unit bench measures the rate of back-to-back
+writes against a 4-cycle memory (``make test-line-dp``), which is well above the 0.017 lines
+a cycle of random writes that the whole small build reaches.
 
 A partial write first reads and checks the line, merges the new bytes into the
 plaintext, and then follows the same path. The line stays locked in the hazard table from
@@ -459,9 +478,8 @@ because each write slot is marked from its line request until the counter cache 
 it. A granted line asks the AES re-encryption class for its old pads, with the minor
 taken from the counter cache's block, which stays as handed over until the page is done.
 The data read follows that grant, and the new pads are asked for right after. Lines, pads
-and new tags wait in RAMs indexed by the line's offset: the line store (ime_reenc_store),
-whose four cipher banks, user bits and one set of pad banks per Ctr5 job are the shape the
-read side of ime_line_dp has too, and a tag RAM beside it. Three bitmaps mark each line's
+and new tags wait in RAMs indexed by the line's offset: the line store (ime_line_store),
+with two sets of pad banks, one for each Ctr5 job, and a tag RAM beside it. Three bitmaps mark each line's
 data and its two pad jobs as in, and the lowest line with all three is next. It is read
 from the store twice in a row, once for the old check (the stored ciphertext, old mask
 and stored tag to the GHASH recovery port) and once for the new tag (C xor P_old xor

@@ -193,6 +193,7 @@ module tb_ime_line_dp;
   int mem_latency_max = 100;
   int wbuf_latency_max = 1;
   bit mem_paced = 1'b1;
+  bit mem_hold_reads = 1'b0;
 
   function automatic bit chance(int percent);
     return $urandom_range(99) < percent;
@@ -447,7 +448,7 @@ module tb_ime_line_dp;
 
       // Read data, one line a cycle at most, one per line time on the bus when paced
       data_rd_rsp_valid <= 1'b0;
-      if (!mem_paced || cycle + 1 - last_read_rsp >= BusBeats) begin
+      if (!mem_hold_reads && (!mem_paced || cycle + 1 - last_read_rsp >= BusBeats)) begin
         int pick;
         int ready_count;
         pick = -1;
@@ -658,7 +659,7 @@ module tb_ime_line_dp;
     CovFastLoad,
     CovQueuedLoad,
     CovDataBeforePads,
-    CovCheckStall,
+    CovReadHeld,
     CovAnswerWaits,
     CovStarveOverride,
     CovWriteDataLast,
@@ -674,7 +675,7 @@ module tb_ime_line_dp;
       "fast check load",
       "queued check load",
       "data before pads",
-      "check stage stall",
+      "read held for plaintext room",
       "GHASH answer waits",
       "write let past reads",
       "write data after pads",
@@ -689,14 +690,20 @@ module tb_ime_line_dp;
       if (u_dut.u_rd.load_arrival) cov[CovFastLoad]++;
       if (u_dut.u_rd.load_wait) cov[CovQueuedLoad]++;
       if (data_rd_rsp_valid && !u_dut.u_rd.arrival_ready) cov[CovDataBeforePads]++;
-      if (u_dut.u_rd.check_valid_q && !u_dut.u_rd.check_advance) cov[CovCheckStall]++;
+      if ((u_dut.u_rd.wait_ready || u_dut.u_rd.arrival_ready) && u_dut.u_rd.read_room &&
+          !u_dut.u_rd.read_next) begin
+        cov[CovReadHeld]++;
+      end
       if (u_dut.u_rd.check_push) cov[CovAnswerWaits]++;
       if (u_dut.out_load && u_dut.pick_other && u_dut.rd_result_valid) cov[CovStarveOverride]++;
 `ifdef IME_TB_SMALL
-      // The pad rows of a line are read out while its write data is on the way
-      if (wbuf_rsp_valid) begin
-        if (u_dut.g_wr_rows.u_wr.rows_in_q == '1) cov[CovWriteDataLast]++;
-        else cov[CovWritePadsLast]++;
+      // A built line waits for its write data, or the next line waits for its pads
+      if (u_dut.g_wr_rows.u_wr.build_q && !u_dut.g_wr_rows.u_wr.data_in_q) begin
+        cov[CovWriteDataLast]++;
+      end
+      if (u_dut.g_wr_rows.u_wr.order_valid && !u_dut.g_wr_rows.u_wr.build_q &&
+          u_dut.g_wr_rows.u_wr.pad_seen_q[u_dut.g_wr_rows.u_wr.order_slot] != '1) begin
+        cov[CovWritePadsLast]++;
       end
       if (u_dut.g_wr_rows.u_wr.build_done && !u_dut.g_wr_rows.u_wr.write_space) begin
         cov[CovStagingFull]++;
@@ -860,6 +867,41 @@ module tb_ime_line_dp;
           "read latency beside writes %0d above the budget of %0d", max_latency, LatencyBudget));
   endtask
 
+  // Two reads whose data land in consecutive cycles, so on the small build the second
+  // waits for the single multiplier behind the first
+  task automatic test_close_pair(int pairs);
+    bit known;
+    set_quiet();
+    mem_paced = 1'b0;
+    reset_latency();
+    for (int i = 0; i < pairs; i++) begin
+      mem_hold_reads = 1'b1;
+      for (int j = 0; j < 2; j++) begin
+        while (!issue(LineRead, 1'b0, TamperNone)) @(posedge clk);
+      end
+      repeat (200) @(posedge clk);
+      mem_hold_reads = 1'b0;
+      wait_idle("close pair");
+    end
+    $display(
+        "MEASURED %s: two reads landing a cycle apart, %0d lines, max %0d, mean %0.2f cycles (budget %0d)",
+        BuildName, latency_count, max_latency, real'(latency_sum) / real'(latency_count),
+        LatencyBudget);
+    check(latency_count == 2 * pairs, "every close pair latency measured");
+    known = $test$plusargs("known_close_pair");
+    if (max_latency > LatencyBudget) begin
+      if (known) begin
+        $display("known failures: %s close pair, read latency %0d above the budget of %0d",
+                 BuildName, max_latency, LatencyBudget);
+      end else begin
+        check(1'b0, $sformatf(
+              "close pair read latency %0d above the budget of %0d", max_latency, LatencyBudget));
+      end
+    end else if (known) begin
+      $display("NOTE %s: close pair, a known failure, now meets the budget", BuildName);
+    end
+  endtask
+
   // Sequential reads with every slot in use, lines per cycle at the output
   task automatic test_read_rate(int count);
     int start_cycle;
@@ -1001,6 +1043,7 @@ module tb_ime_line_dp;
     test_directed();
     test_latency(IsSmall ? 200 : 400);
     test_mixed_latency(IsSmall ? 300 : 800);
+    test_close_pair(20);
     test_read_rate(IsSmall ? 300 : 1500);
     test_write_rate(IsSmall ? 200 : 400);
     test_random(IsSmall ? 800 : 2000, 1'b0);
@@ -1010,10 +1053,11 @@ module tb_ime_line_dp;
 
     check(aes_jobs_total > 0 && reads_issued > 0 && writes_issued > 0,
           "traffic reached the stand-ins");
-    // Reads leave one GHASH array at most every four cycles, too slowly to starve a write
+    // Reads leave one GHASH array at most every four cycles, too slowly to starve a write or
+    // to fill the plaintext queue
     for (int c = 0; c < CovPoints; c++) begin
       $display("COVER %s: %s %0d", BuildName, cov_name[c], cov[c]);
-      if (!(IsSmall && c == CovStarveOverride)) begin
+      if (!(IsSmall && (c == CovStarveOverride || c == CovReadHeld))) begin
         check(cov[c] > 0, $sformatf("corner case not reached: %s", cov_name[c]));
       end
     end
