@@ -143,15 +143,15 @@ arbiter, not before. Pads therefore finish long before a 100-cycle memory answer
 when the pipelines are the bottleneck, and a line never waits for its pads after its data
 lands.
 
-The read side keeps its lines in the line store (ime_line_store), which ime_reenc uses as
-well. A row holds one line as it came from memory, with its user bits and error flag, and
-the five blocks of its pad job. Pad blocks are registered and written a cycle after they
-leave ime_aes, so every pad RAM pin comes from a flop, and the last block of a job marks the
-row's pads as in. When the last beat arrives, the line is written to its row. A line whose
-pads are in is read from the store in the next cycle, from a registered row and enable,
-into the check stage, where the ciphertext is xored with the pads and goes to the GHASH
-read port. The sum, the mask and the compare follow, and only a line whose tag matches is
-written to the reorder buffer.
+The read side keeps its lines in the line store (ime_line_store), which the small build's
+write side and ime_reenc use as well. A row holds one line as it came from memory, with
+its user bits and error flag, and the five blocks of its pad job. Pad blocks are
+registered and written a cycle after they leave ime_aes, so every pad RAM pin comes from a
+flop, and the last block of a job marks the row's pads as in. When the last beat arrives,
+the line is written to its row. A line whose pads are in is read from the store in the
+next cycle, from a registered row and enable, into the check stage, where the ciphertext
+is xored with the pads and goes to the GHASH read port. The sum, the mask and the compare
+follow, and only a line whose tag matches is written to the reorder buffer.
 
 The read enable of the store has to be settled a cycle ahead, and the check stage holds the
 store's outputs while its line is on the GHASH port. We can still decide a cycle early,
@@ -187,16 +187,16 @@ write is issued. The counter block's new hash starts an UPD chain toward the roo
 The large build's line data path gives each write one of eight staging entries, asks for
 its five AES blocks and its write data together, and xors both into the entry as they
 land, because four pipelines can return several blocks in one cycle. The small build has
-one pipeline and so gets at most one block a cycle. It asks for the blocks as soon as the
-counter arrives and writes them as rows of one RAM, eight rows for each write slot, which
-is large enough to become SRAM macros. Lines are then built one at a time in arrival
-order. The write data is loaded into a single line register, the four pad rows are read
-out one a cycle and xored into it, and the mask row is read last and stays on the RAM
-output for the GHASH request. The line register is copied into a second RAM, one row for
-each write slot, in every cycle of the build. Once the tag is back, the row is read out for
-the memory write from a registered slot. The unit bench measures the rate of back-to-back
-writes against a 4-cycle memory (``make test-line-dp``), which is well above the 0.017 lines
-a cycle of random writes that the whole small build reaches.
+one pipeline and so gets at most one block a cycle. Its write side keeps lines in the same
+line store as the read side, one row for each write slot. A write asks for its five blocks
+and its write data as soon as the counter arrives, and both are written into its row as
+they land, the plaintext where a read keeps its ciphertext. Lines then leave in arrival
+order through the store's one read port, which is read twice for each line. The first read
+feeds the GHASH write port and the second, once the tag is back, the memory write. Both
+take the ciphertext from the store outputs through one xor with the pads, which hold while
+the request waits, so the line is never copied into flops. The unit bench measures the
+rate of back-to-back writes against a 4-cycle memory (``make test-line-dp``), which is well
+above the 0.017 lines a cycle of random writes that the whole small build reaches.
 
 A partial write first reads and checks the line, merges the new bytes into the
 plaintext, and then follows the same path. The line stays locked in the hazard table from

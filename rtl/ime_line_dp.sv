@@ -432,14 +432,33 @@ module ime_line_dp #(
 
   assign fault_load = out_load && (pick_read || pick_write) && done_fault;
 
+  // Line index of every accepted line, written a cycle late from registers. A line is
+  // offered long after its counter arrives, so the read never meets the write.
+  logic                 line_write_q;
+  slot_t                line_slot_q;
+  logic [KeptWidth-1:0] line_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_write_q <= 1'b0;
+    end else begin
+      line_write_q <= ctr_accept && !ctr.refused;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    line_slot_q  <= ctr_slot;
+    line_index_q <= ctr.line[KeptWidth-1:0];
+  end
+
   ime_ram_1r1w #(
       .Depth(Slots),
       .Width(KeptWidth)
   ) u_line_ram (
       .clk_i  (clk_i),
-      .we_i   (ctr_accept && !ctr.refused),
-      .waddr_i(ctr_slot),
-      .wdata_i(ctr.line[KeptWidth-1:0]),
+      .we_i   (line_write_q),
+      .waddr_i(line_slot_q),
+      .wdata_i(line_index_q),
       .re_i   (fault_load),
       .raddr_i(done_joint_slot),
       .rdata_o(fault_line)
@@ -506,6 +525,11 @@ module ime_line_dp #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    line_ctr_valid_i && !ctr.refused |-> (ctr.line >> KeptWidth) == '0)
   else $error("ime_line_dp line beyond the largest region");
+
+  line_written_before_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fault_load && line_write_q |-> line_slot_q != done_joint_slot)
+  else $error("ime_line_dp fault line read in the cycle its index is written");
 
   slot_not_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctr_accept |-> !live_q[ctr_slot])

@@ -1,11 +1,11 @@
 // Write side of the line data path for a build with one AES pipeline
 //
-// Every accepted write asks for its five AES blocks at once, and the blocks land as rows of
-// one pad RAM indexed by write slot, which one pipeline can fill at its rate of one block a
-// cycle. Lines are then built one at a time in arrival order: the five rows are read out
-// over five cycles and xored with the write data from the host slave in a single line
-// register, which goes to the GHASH write port. The built line is copied into a line RAM
-// row of its slot, and it is read back from there for the memory write once its tag is in.
+// Every accepted write asks for its five AES blocks and its write data at once, and both
+// land in a line store row of its slot, the plaintext where a read keeps its ciphertext.
+// Lines then go out in arrival order through the store's one read port, twice each: the
+// first read feeds the GHASH write port, and the second, once the tag is back, the memory
+// write. Both take the ciphertext from the store outputs through one xor with the pads, so
+// the line is never held in flops.
 
 module ime_line_dp_wr_rows #(
     parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgSmall,
@@ -63,8 +63,6 @@ module ime_line_dp_wr_rows #(
 
   localparam int unsigned PadBlocks = 5;
   localparam int unsigned DataBlocks = 4;
-  localparam int unsigned RowWidth = $clog2(PadBlocks);
-  localparam int unsigned PadRows = Slots << RowWidth;
   localparam int unsigned KeptWidth = Cfg.region_log2_max - $clog2(LineBytes);
 
   // Lines between their GHASH request and their memory write. Two keep the array busy
@@ -72,8 +70,8 @@ module ime_line_dp_wr_rows #(
   localparam int unsigned WriteDepth = 2;
 
   typedef logic [SlotIdxWidth-1:0] slot_t;
-  typedef logic [RowWidth-1:0] row_t;
   typedef logic [BlockWidth-1:0] block_t;
+  typedef logic [Slots-1:0] slots_t;
 
   typedef struct packed {
     slot_t slot;
@@ -81,27 +79,29 @@ module ime_line_dp_wr_rows #(
   } pad_job_t;
 
   typedef struct packed {
-    logic [KeptWidth-1:0]                  line;
-    logic [DataBlocks-1:0][BlockWidth-1:0] cipher;
-  } write_t;
-
-  typedef struct packed {
     slot_t slot;
     logic  error;
   } done_t;
 
-  // Pad requests go out in arrival order, and the order queue keeps it for the build
+  typedef enum logic [1:0] {
+    PortIdle,
+    PortHash,
+    PortWrite
+  } port_e;
+
+  // Pad requests, write-data requests and the build order all follow arrival order
   pad_job_t pad_job_in;
   pad_job_t pad_job;
   logic     pad_job_valid;
   logic     pad_queue_ready;
+  logic     data_queue_ready;
   logic     order_ready;
   logic     order_valid;
   slot_t    order_slot;
-  logic     build_start;
+  logic     hash_go;
   logic     accept;
 
-  assign accept_ready_o  = pad_queue_ready && order_ready;
+  assign accept_ready_o  = pad_queue_ready && data_queue_ready && order_ready;
   assign accept          = accept_valid_i && accept_ready_o;
   assign pad_job_in.slot = accept_slot_i;
   assign pad_job_in.iv   = accept_iv_i;
@@ -115,7 +115,7 @@ module ime_line_dp_wr_rows #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (accept_valid_i && order_ready),
+      .in_valid_i (accept),
       .in_ready_o (pad_queue_ready),
       .in_data_i  (pad_job_in),
       .out_valid_o(pad_job_valid),
@@ -134,6 +134,31 @@ module ime_line_dp_wr_rows #(
     pad_req_o.msg  = CmacMsgWidth'(pad_job.iv);
   end
 
+  slot_t data_slot;
+
+  logic [$clog2(Slots + 1)-1:0] unused_data_count;
+
+  ime_fifo #(
+      .T    (slot_t),
+      .Depth(Slots)
+  ) u_data_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (accept),
+      .in_ready_o (data_queue_ready),
+      .in_data_i  (accept_slot_i),
+      .out_valid_o(wbuf_req_valid_o),
+      .out_ready_i(wbuf_req_ready_i),
+      .out_data_o (data_slot),
+      .count_o    (unused_data_count)
+  );
+
+  always_comb begin
+    wbuf_req_o      = '0;
+    wbuf_req_o.slot = SlotWidth'(data_slot);
+  end
+
   logic [$clog2(Slots + 1)-1:0] unused_order_count;
 
   ime_fifo #(
@@ -143,11 +168,11 @@ module ime_line_dp_wr_rows #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (accept_valid_i && pad_queue_ready),
+      .in_valid_i (accept),
       .in_ready_o (order_ready),
       .in_data_i  (accept_slot_i),
       .out_valid_o(order_valid),
-      .out_ready_i(build_start),
+      .out_ready_i(hash_go),
       .out_data_o (order_slot),
       .count_o    (unused_order_count)
   );
@@ -160,174 +185,138 @@ module ime_line_dp_wr_rows #(
     if (accept) slot_line_q[accept_slot_i] <= accept_iv_i.line[KeptWidth-1:0];
   end
 
-  // Pad rows, one block a cycle from the single pipeline
-  logic                  pad_write;
-  slot_t                 pad_slot;
-  row_t                  pad_row;
-  logic  [PadBlocks-1:0] pad_seen_q[Slots];
+  // Line store, the write data in place of a line from memory
+  logic   [0:0][            0:0] lane_set;
+  logic   [0:0][SlotIdxWidth-1:0] lane_slot;
+  logic   [0:0][             2:0] lane_index;
+  logic   [0:0][  BlockWidth-1:0] lane_block;
+  logic                           pads_done;
+  slot_t                          pads_done_slot;
+  logic                           read_q;
+  slot_t                          read_slot_q;
+  block_t [DataBlocks-1:0]        plain_stored;
+  logic   [  TagWidth-1:0]        unused_user;
+  logic                           unused_error;
+  block_t [ PadBlocks-1:0]        pad_stored;
 
-  assign pad_write = pad_rsp_valid_i[0] && (32'(pad_rsp_i[0].index) < PadBlocks);
-  assign pad_slot  = slot_t'(pad_rsp_i[0].tag);
-  assign pad_row   = row_t'(pad_rsp_i[0].index);
+  assign lane_set[0]   = '0;
+  assign lane_slot[0]  = slot_t'(pad_rsp_i[0].tag);
+  assign lane_index[0] = pad_rsp_i[0].index;
+  assign lane_block[0] = pad_rsp_i[0].block;
+
+  ime_line_store #(
+      .Rows   (Slots),
+      .PadSets(1),
+      .Lanes  (1)
+  ) u_store (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .pad_valid_i   (pad_rsp_valid_i[0]),
+      .pad_set_i     (lane_set),
+      .pad_row_i     (lane_slot),
+      .pad_index_i   (lane_index),
+      .pad_block_i   (lane_block),
+      .pad_done_o    (pads_done),
+      .pad_done_row_o(pads_done_slot),
+      .line_valid_i  (wbuf_rsp_valid_i),
+      .line_row_i    (slot_t'(wbuf_rsp_i.slot)),
+      .line_data_i   (wbuf_rsp_i.data),
+      .line_user_i   ('0),
+      .line_error_i  (1'b0),
+      .read_i        (read_q),
+      .read_row_i    (read_slot_q),
+      .cipher_o      (plain_stored),
+      .user_o        (unused_user),
+      .error_o       (unused_error),
+      .pad_o         (pad_stored)
+  );
+
+  // Slots whose pads and write data are in
+  slots_t pads_in_q;
+  slots_t data_in_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned s = 0; s < Slots; s++) pad_seen_q[s] <= '0;
+      pads_in_q <= '0;
+      data_in_q <= '0;
     end else begin
       for (int unsigned s = 0; s < Slots; s++) begin
         if (accept && (accept_slot_i == slot_t'(s))) begin
-          pad_seen_q[s] <= '0;
-        end else if (pad_write && (pad_slot == slot_t'(s))) begin
-          pad_seen_q[s][pad_row] <= 1'b1;
+          pads_in_q[s] <= 1'b0;
+          data_in_q[s] <= 1'b0;
+        end else begin
+          if (pads_done && (pads_done_slot == slot_t'(s))) pads_in_q[s] <= 1'b1;
+          if (wbuf_rsp_valid_i && (slot_t'(wbuf_rsp_i.slot) == slot_t'(s))) data_in_q[s] <= 1'b1;
         end
       end
     end
   end
 
-  // Lines are built in arrival order once all five rows of the oldest are in. The build first
-  // loads the write data into the line register, then reads the pad rows from registered
-  // slot and row and xors each into its block. The mask row is read last and stays on the
-  // RAM output for the GHASH request, because nothing reads the RAM until the next build.
-  logic                   build_q;
-  slot_t                  build_slot_q;
-  logic   [KeptWidth-1:0] build_line_q;
-  logic                   reading_q;
-  row_t                   read_row_q;
-  logic                   row_read;
-  logic                   row_loaded_q;
-  row_t                   loaded_row_q;
-  block_t                 row_data;
+  // Ciphertext of the row on the store outputs
+  logic [DataBlocks-1:0][BlockWidth-1:0] cipher;
 
-  logic   [PadBlocks-1:0] rows_in_q;
-  logic                   wbuf_pending_q;
-  logic                   data_in_q;
-  logic                   build_done;
-  logic                   write_space;
-  logic                   hash_go;
+  always_comb begin
+    for (int unsigned b = 0; b < DataBlocks; b++) cipher[b] = plain_stored[b] ^ pad_stored[b+1];
+  end
 
-  assign build_start = order_valid && (!build_q || hash_go) && (pad_seen_q[order_slot] == '1);
-  assign row_read    = reading_q;
-  assign build_done  = build_q && (rows_in_q == '1) && data_in_q;
+  // Store port. A row is read from registered enable and slot, and its outputs then hold
+  // the GHASH request or the memory write until it is taken, with no other read between.
+  // A write whose tag is in goes first, so lines leave as soon as they can.
+  port_e  port_q;
+  logic   port_free;
+  logic   hash_ready;
+  logic   write_ready;
+  logic   hash_issue;
+  logic   write_issue;
+  logic   write_go;
+  logic   write_valid;
+  logic   write_space;
+  slot_t  write_slot;
+  logic   tag_valid;
+  logic   tag_space;
 
-  ime_ram_1r1w #(
-      .Depth(PadRows),
-      .Width(BlockWidth)
-  ) u_pad_ram (
-      .clk_i  (clk_i),
-      .we_i   (pad_rsp_valid_i[0]),
-      .waddr_i({pad_slot, pad_row}),
-      .wdata_i(pad_rsp_i[0].block),
-      .re_i   (row_read),
-      .raddr_i({build_slot_q, read_row_q}),
-      .rdata_o(row_data)
-  );
+  logic [TagWidth-1:0] tag_head;
+
+  // The port is free again in the cycle its request is taken, but not for the queue head
+  // that leaves in that cycle
+  assign port_free   = !read_q && ((port_q == PortIdle) || hash_go || write_go);
+  assign write_ready = write_valid && tag_valid && !write_go;
+  assign hash_ready  = order_valid && pads_in_q[order_slot] && data_in_q[order_slot] &&
+                       write_space && !hash_go;
+  assign write_issue = port_free && write_ready;
+  assign hash_issue  = port_free && !write_ready && hash_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      build_q        <= 1'b0;
-      build_slot_q   <= '0;
-      reading_q      <= 1'b0;
-      read_row_q     <= '0;
-      row_loaded_q   <= 1'b0;
-      loaded_row_q   <= '0;
-      rows_in_q      <= '0;
-      wbuf_pending_q <= 1'b0;
-      data_in_q      <= 1'b0;
+      read_q      <= 1'b0;
+      read_slot_q <= '0;
+      port_q      <= PortIdle;
     end else begin
-      row_loaded_q <= row_read;
-      loaded_row_q <= read_row_q;
-      if (build_start) begin
-        build_q        <= 1'b1;
-        build_slot_q   <= order_slot;
-        rows_in_q      <= '0;
-        wbuf_pending_q <= 1'b1;
-        data_in_q      <= 1'b0;
-      end else begin
-        if (wbuf_rsp_valid_i) begin
-          reading_q  <= 1'b1;
-          read_row_q <= row_t'(1);
-        end else if (reading_q) begin
-          reading_q  <= (read_row_q != '0);
-          read_row_q <= (read_row_q == row_t'(PadBlocks - 1)) ? '0 : read_row_q + 1'b1;
-        end
-        if (row_loaded_q) rows_in_q[loaded_row_q] <= 1'b1;
-        if (wbuf_req_ready_i) wbuf_pending_q <= 1'b0;
-        if (wbuf_rsp_valid_i) data_in_q <= 1'b1;
-        if (hash_go) build_q <= 1'b0;
+      read_q <= write_issue || hash_issue;
+      if (write_issue) begin
+        read_slot_q <= write_slot;
+        port_q      <= PortWrite;
+      end else if (hash_issue) begin
+        read_slot_q <= order_slot;
+        port_q      <= PortHash;
+      end else if (hash_go || write_go) begin
+        port_q <= PortIdle;
       end
     end
   end
 
-  // Line register, write data first and then a pad row a cycle
-  block_t build_cipher_q[DataBlocks];
-
-  always_ff @(posedge clk_i) begin
-    if (build_start) build_line_q <= slot_line_q[order_slot];
-    for (int unsigned b = 0; b < DataBlocks; b++) begin
-      if (wbuf_rsp_valid_i) begin
-        build_cipher_q[b] <= line_block(wbuf_rsp_i.data, b);
-      end else if (row_loaded_q && (loaded_row_q == row_t'(b + 1))) begin
-        build_cipher_q[b] <= build_cipher_q[b] ^ row_data;
-      end
-    end
-  end
-
-  assign wbuf_req_valid_o = wbuf_pending_q;
-
-  always_comb begin
-    wbuf_req_o      = '0;
-    wbuf_req_o.slot = SlotWidth'(build_slot_q);
-  end
-
-  // Tag request of the built line
-  assign ghash_req_valid_o = build_done && write_space;
+  // Tag request
+  assign ghash_req_valid_o = (port_q == PortHash) && !read_q;
   assign hash_go           = ghash_req_valid_o && ghash_req_ready_i;
 
   always_comb begin
     ghash_req_o      = '0;
-    ghash_req_o.tag  = GhashTagWidth'(build_slot_q);
-    ghash_req_o.mask = row_data;
-    for (int unsigned b = 0; b < DataBlocks; b++) ghash_req_o.cipher[b] = build_cipher_q[b];
+    ghash_req_o.tag  = GhashTagWidth'(read_slot_q);
+    ghash_req_o.mask = pad_stored[0];
+    for (int unsigned b = 0; b < DataBlocks; b++) ghash_req_o.cipher[b] = cipher[b];
   end
 
-  // The line register is copied into its slot's row in every cycle of the build, so the row
-  // holds the whole line from the cycle its hash is requested. Lines then wait by slot in
-  // request order, and GHASH answers in that order.
-  write_t write_in;
-  write_t write_stored;
-  slot_t  write_slot;
-  logic   write_valid;
-  logic   tag_valid;
-  logic   tag_space;
-  logic   write_issue;
-
-  logic [TagWidth-1:0] tag_head;
-
-  always_comb begin
-    write_in.line = build_line_q;
-    for (int unsigned b = 0; b < DataBlocks; b++) write_in.cipher[b] = build_cipher_q[b];
-  end
-
-  // Read from a registered slot into an empty output, so every pin of the RAM comes from a flop
-  logic                read_q;
-  slot_t               read_slot_q;
-  logic                out_valid_q;
-  logic [TagWidth-1:0] out_tag_q;
-  logic                write_go;
-
-  ime_ram_1r1w #(
-      .Depth(Slots),
-      .Width($bits(write_t))
-  ) u_line_ram (
-      .clk_i  (clk_i),
-      .we_i   (build_q),
-      .waddr_i(build_slot_q),
-      .wdata_i(write_in),
-      .re_i   (read_q),
-      .raddr_i(read_slot_q),
-      .rdata_o(write_stored)
-  );
-
+  // Lines with a tag request wait in request order, GHASH answers in that order
   logic [$clog2(WriteDepth + 1)-1:0] unused_write_count;
   logic [$clog2(WriteDepth + 1)-1:0] unused_tag_count;
 
@@ -340,9 +329,9 @@ module ime_line_dp_wr_rows #(
       .flush_i    (1'b0),
       .in_valid_i (hash_go),
       .in_ready_o (write_space),
-      .in_data_i  (build_slot_q),
+      .in_data_i  (read_slot_q),
       .out_valid_o(write_valid),
-      .out_ready_i(write_issue),
+      .out_ready_i(write_go),
       .out_data_o (write_slot),
       .count_o    (unused_write_count)
   );
@@ -358,44 +347,21 @@ module ime_line_dp_wr_rows #(
       .in_ready_o (tag_space),
       .in_data_i  (ghash_rsp_i.tag_value),
       .out_valid_o(tag_valid),
-      .out_ready_i(write_issue),
+      .out_ready_i(write_go),
       .out_data_o (tag_head),
       .count_o    (unused_tag_count)
   );
 
-  assign write_issue = write_valid && tag_valid && !read_q && !out_valid_q;
-  assign write_go    = data_req_valid_o && data_req_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_q      <= 1'b0;
-      out_valid_q <= 1'b0;
-    end else begin
-      read_q <= write_issue;
-      if (read_q) begin
-        out_valid_q <= 1'b1;
-      end else if (write_go) begin
-        out_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  // Slot and tag hold from the issue until the memory takes the write
-  always_ff @(posedge clk_i) begin
-    if (write_issue) begin
-      read_slot_q <= write_slot;
-      out_tag_q   <= tag_head;
-    end
-  end
-
-  assign data_req_valid_o = out_valid_q;
+  // Memory write, the queue heads hold until it is taken
+  assign data_req_valid_o = (port_q == PortWrite) && !read_q;
+  assign write_go         = data_req_valid_o && data_req_ready_i;
 
   always_comb begin
     data_req_o      = '0;
     data_req_o.tag  = MemTagWidth'(read_slot_q);
-    data_req_o.line = LineIdxWidth'(write_stored.line);
-    data_req_o.data = blocks_line(write_stored.cipher);
-    data_req_o.user = out_tag_q;
+    data_req_o.line = LineIdxWidth'(slot_line_q[read_slot_q]);
+    data_req_o.data = blocks_line(cipher);
+    data_req_o.user = tag_head;
   end
 
   // Writes ask for no compare, and the answer tag only feeds the order check
@@ -435,11 +401,11 @@ module ime_line_dp_wr_rows #(
   assign done_error_o = done_head.error;
 
 `ifndef SYNTHESIS
-  logic  [Slots-1:0] writing_q;
-  slot_t             answer_slot_q [WriteDepth];
-  logic  [      1:0] hashing_q;
-  logic              answer_ptr_q;
-  logic              request_ptr_q;
+  slots_t writing_q;
+  slot_t  answer_slot_q [WriteDepth];
+  logic   [1:0] hashing_q;
+  logic   answer_ptr_q;
+  logic   request_ptr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -451,7 +417,7 @@ module ime_line_dp_wr_rows #(
       if (write_go) writing_q[slot_t'(data_req_o.tag)] <= 1'b1;
       if (data_rsp_valid_i) writing_q[slot_t'(data_rsp_i.tag)] <= 1'b0;
       if (hash_go) begin
-        answer_slot_q[request_ptr_q] <= build_slot_q;
+        answer_slot_q[request_ptr_q] <= read_slot_q;
         request_ptr_q <= !request_ptr_q;
       end
       if (ghash_rsp_valid_i) answer_ptr_q <= !answer_ptr_q;
@@ -502,21 +468,25 @@ module ime_line_dp_wr_rows #(
   ))
   else $error("ime_line_dp_wr_rows completion changed while stalled");
 
-  pad_once :
+  pad_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pad_rsp_valid_i[0] |-> pad_write && !pad_seen_q[pad_slot][pad_row])
-  else $error("ime_line_dp_wr_rows pad block out of range or received twice");
+                   pad_rsp_valid_i[0] |-> 32'(pad_rsp_i[0].index) < PadBlocks)
+  else $error("ime_line_dp_wr_rows pad block index out of range");
 
-  pad_not_while_read :
+  pad_done_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pad_write && build_q |-> pad_slot != build_slot_q)
-  else $error("ime_line_dp_wr_rows pad block for the line being built");
+                   pads_done |-> !pads_in_q[pads_done_slot])
+  else $error("ime_line_dp_wr_rows pad job finished twice");
 
-  wbuf_for_build :
+  data_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wbuf_rsp_valid_i |-> build_q && !wbuf_pending_q && !data_in_q &&
-                   slot_t'(wbuf_rsp_i.slot) == build_slot_q)
-  else $error("ime_line_dp_wr_rows write data that the build did not ask for");
+                   wbuf_rsp_valid_i |-> !data_in_q[slot_t'(wbuf_rsp_i.slot)])
+  else $error("ime_line_dp_wr_rows write data received twice");
+
+  read_complete_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   read_q |-> pads_in_q[read_slot_q] && data_in_q[read_slot_q])
+  else $error("ime_line_dp_wr_rows store row read before it is complete");
 
   ghash_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -528,14 +498,14 @@ module ime_line_dp_wr_rows #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) ghash_rsp_valid_i |-> tag_space)
   else $error("ime_line_dp_wr_rows tag queue overflow");
 
-  read_not_built :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   read_q |-> !(build_q && build_slot_q == read_slot_q))
-  else $error("ime_line_dp_wr_rows line RAM row read while it is built");
-
   tag_matches_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tag_valid |-> write_valid)
   else $error("ime_line_dp_wr_rows tag without its line");
+
+  write_is_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   data_req_valid_o |-> write_valid && read_slot_q == write_slot)
+  else $error("ime_line_dp_wr_rows memory write out of order");
 
   response_for_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

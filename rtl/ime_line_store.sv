@@ -1,12 +1,10 @@
-// Line store of ciphertext and pads, one row per line in flight
+// Line store of lines and pads, one row per line in flight
 
-// A row holds a line as it came from memory (four cipher blocks, its user bits and its error
-// flag) and one or more sets of five pad blocks, each set the result of one Ctr5 job. Pad
-// blocks from the AES lanes are registered, sorted to one RAM per set and counter index, and
-// written in the next cycle, so the blocks of one cycle never meet on a RAM and every pad
-// RAM pin comes from a flop. The last block of a job marks its row in pad_done_o as it is
-// written. One read returns the whole row a cycle after read_i, and the outputs hold until
-// the next read. The read side of ime_line_dp and ime_reenc both keep their lines here.
+// A row holds a line (four blocks, its user bits and its error flag) and one or more sets of
+// five pad blocks, each set the result of one Ctr5 job. Pad blocks from the AES lanes are
+// registered and written in the next cycle, one RAM per set and counter index, so the blocks
+// of one cycle never meet on a RAM and every pad RAM pin comes from a flop. One read returns
+// the whole row a cycle after read_i, and the outputs hold until the next read.
 module ime_line_store #(
     parameter int unsigned Rows = 64,
     parameter int unsigned PadSets = 2,

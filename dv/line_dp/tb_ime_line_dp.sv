@@ -697,16 +697,17 @@ module tb_ime_line_dp;
       if (u_dut.u_rd.check_push) cov[CovAnswerWaits]++;
       if (u_dut.out_load && u_dut.pick_other && u_dut.rd_result_valid) cov[CovStarveOverride]++;
 `ifdef IME_TB_SMALL
-      // A built line waits for its write data, or the next line waits for its pads
-      if (u_dut.g_wr_rows.u_wr.build_q && !u_dut.g_wr_rows.u_wr.data_in_q) begin
-        cov[CovWriteDataLast]++;
-      end
-      if (u_dut.g_wr_rows.u_wr.order_valid && !u_dut.g_wr_rows.u_wr.build_q &&
-          u_dut.g_wr_rows.u_wr.pad_seen_q[u_dut.g_wr_rows.u_wr.order_slot] != '1) begin
-        cov[CovWritePadsLast]++;
-      end
-      if (u_dut.g_wr_rows.u_wr.build_done && !u_dut.g_wr_rows.u_wr.write_space) begin
-        cov[CovStagingFull]++;
+      // The oldest line waits for its write data, for its pads, or for room after its tag
+      begin
+        logic head;
+        logic pads_in;
+        logic data_in;
+        head    = u_dut.g_wr_rows.u_wr.order_valid;
+        pads_in = u_dut.g_wr_rows.u_wr.pads_in_q[u_dut.g_wr_rows.u_wr.order_slot];
+        data_in = u_dut.g_wr_rows.u_wr.data_in_q[u_dut.g_wr_rows.u_wr.order_slot];
+        if (head && pads_in && !data_in) cov[CovWriteDataLast]++;
+        if (head && data_in && !pads_in) cov[CovWritePadsLast]++;
+        if (head && pads_in && data_in && !u_dut.g_wr_rows.u_wr.write_space) cov[CovStagingFull]++;
       end
 `else
       for (int e = 0; e < $size(u_dut.g_wr_entries.u_wr.entry_pads_q); e++) begin
