@@ -194,8 +194,8 @@ they land, the plaintext where a read keeps its ciphertext. Lines then leave in 
 order through the store's one read port, which is read twice for each line. The first read
 feeds the GHASH write port and the second, once the tag is back, the memory write. Both
 take the ciphertext from the store outputs through one xor with the pads, which hold while
-the request waits, so the line is never copied into flops. The unit bench measures the
-rate of back-to-back writes against a 4-cycle memory (``make test-line-dp``), which is well
+the request waits, so the line is never copied into flops. The unit bench measures 0.125
+lines a cycle of back-to-back writes against a 4-cycle memory (``make test-line-dp``), well
 above the 0.017 lines a cycle of random writes that the whole small build reaches.
 
 A partial write first reads and checks the line, merges the new bytes into the
