@@ -298,9 +298,11 @@ last run of its target at seed 1, and every failing case is in the known issues 
        small build near 200,000
      - high
      - Budgets of 56,000 and 30,000 with the other units cut
-     - - ``make synth-block`` gives ``ime_aes`` 92,421 and ``ime_ghash`` 34,700 cells on
-         the small build, both above their budgets, and the whole small build has not been
-         synthesized since the rework. The known issues list carries the misses
+     - - ``make synth-block`` gives ``ime_aes`` 82,996 and ``ime_ghash`` 33,613 cells on
+         the small build, both above their budgets, and ``make synth-small`` gives the
+         whole small build 584,002 cells on the sources before the second rework. The
+         known issues list carries the misses and the mapping script's share of the AES
+         figure
    * - R5
      - At 0.07 random writes a cycle 7 of 8 writes miss the counter cache, so 16 MSHRs
        allow at most 261 cycles a miss, and registered store reads eat the margin
@@ -315,8 +317,8 @@ Proofs
 
 The proofs that the rows name are built and run in ``make formal``. Formal proofs, in the
 verification document, gives each property, the unit it is proved on, its engine and depth.
-They are proved unit by unit with the neighbours held to their protocol, and no proof spans
-the metadata path from level 0 to the root.
+Most are proved unit by unit with the neighbours held to their protocol. One bounded proof
+spans the metadata path from level 0 to the root.
 
 .. list-table::
    :header-rows: 1
@@ -334,3 +336,12 @@ the metadata path from level 0 to the root.
    * - ``fv_drain_bound``
      - The drain's own share in ``ime_mode`` ends within its bound once nothing is left to
        wait for, unbounded. The rest of the bound is measured by the worst-case drain cases
+       and checked in simulation by ``ime_path_props``
+   * - ``fv_meta_path``
+     - Every unit property of the counter cache, both tree levels, the verifier and the root
+       holds on the joined path with memory answering in any order and with free data,
+       bounded at 14 cycles, which covers start-up and the first fetches but no answered
+       write
+   * - ``fv_minor_once``
+     - Every accepted write raises its minor exactly once, on ``ime_ctr_cache``. Built but
+       not closed, so ``make formal`` does not run it

@@ -8,12 +8,24 @@ there without failing the run, and so do the unit bench cases named here.
 Features not built
 ------------------
 
-- ``make pnr`` and the gate-level checks of a synthesized netlist are not built. Nothing has
-  been placed or routed, and the reset tree has not been timed.
+- Layout is built for single units only (``make pnr``). No whole build has been placed or
+  routed, because the small build alone has 584,002 cells, and only ``ime_root`` of the
+  small build has been taken through the flow, where it meets every check (see the
+  synthesis document, Layout). The port clock's stand-in latency of 50 ps is less than the
+  unit's own clock tree (64 to 132 ps), and the flow added 1,968 hold buffers.
+- ``make gate-test`` (one top-level case on the small build's netlist in Verilator) does
+  not build. Yosys kept the ASAP7 flip-flops as cell instances when it read the cells'
+  Liberty functions, so Verilator finds no module for ``DFFHQx4_ASAP7_75t_R`` and the other
+  flops. The bench needs behavioural models of the flop cells. ``make gate-reset`` passed on
+  the netlist of the last whole small build.
 - Level-1 pins are still kept in a table of slots, not as a count beside the cache tag. A
   probe of a cached node can therefore be refused when the slots are full and is then
   answered off chip. The tree bench case ``pins_many_probes`` counts such probes (34 on the
-  small configuration and 25 on the large one) and does not fail on them.
+  small configuration and 25 on the large one) and does not fail on them. A version with a
+  pin count beside each cache line was built, and it took random writes on the large build
+  to 0.0665 lines a cycle with no probe answered off chip. It was not taken, because
+  ``top_drain_worst_large`` and ``top_drain_full_credits`` then drained in 4,626 and 4,644
+  cycles against the bound of 4,096, where these sources give 3,204 and 3,290.
 - Metadata still moves one node or counter block per request between ``ime_mem_mst`` and its
   owners. The four-beat transfer of the small build, with each beat written into its RAM
   row as it arrives, is not built, and neither is the owner-side interface that would let
@@ -21,74 +33,91 @@ Features not built
 - The tree level keeps the new entries of its chain queue in flops, and its node store
   ports are driven from the operation decision rather than from registers. A filling row has
   no entry mask. An update to a row that is still being filled waits until the fill has
-  landed instead.
+  landed instead. A version with registered store ports, the chain's hash results in a RAM
+  and an entry mask met 480 MHz at level 1 in both builds on its own (+387.0 ps small,
+  +246.6 ps large, ``make synth-block BLOCK=ime_tree_lvl``). It added a cycle to every
+  store read and two to an update chain at every level that hashes it, and it was measured
+  at the top level only together with the pin count above, where it added about 150
+  cycles to the longest drains. It was not taken. With both versions joined to these
+  sources, ``top_stress_tamper_node`` on the small build never raised ``drain_done_o``, and
+  the cause has not been found.
 - The Murphi model of one level's pipeline (``ime_level_pipe``) still describes the
   speculative buffer with node data in its entries. It does not follow the buffer rows of
   the node store, so it checks neither the row copies nor the fill wait.
-- No proof shows that every accepted write raises its minor exactly once. The property is
-  written as a checker and runs in ``test-ctr-cache`` and in both top-level builds, but the
-  counter cache's proof environment did not finish. The proof that a write reaches the root
-  covers ``ime_root`` alone, the drain bound is proved for the share of ``ime_mode`` only,
-  and no proof spans the metadata path from level 0 to the root. Several proofs are bounded.
-  Formal proofs, in the verification document, gives each depth and its reason.
+- No proof shows that every accepted write raises its minor exactly once. ``fv_minor_once``
+  is built but does not close. PDR gave no result in about 45 minutes, and bounded checking
+  stalls at cycle 12 while the first write is answered at cycle 21, so ``make formal`` does
+  not run it. The property runs as a checker in ``test-ctr-cache`` and in both top-level
+  builds.
+- The proof over the metadata path from level 0 to the root (``fv_meta_path``) is bounded
+  at 14 cycles, which covers start-up and the first fetches but no answered write. Its tasks
+  ``reach`` and ``drain`` reach no root update and no finished drain within 22 cycles and
+  are not run by ``make formal``. Both new proofs start RAM and FIFO storage at zero. The
+  drain bound over the whole path is checked in simulation only, by ``ime_path_props``.
 
 Failing cases and missed targets
 --------------------------------
 
 - The small build's cell target of under 200,000 is missed. The last whole small build has
-  1,209,809 standard cells (``make synth-small``), on the sources before the storage rework
-  of the units. The whole build has not been synthesized since. The rework brought the
-  units below to these figures (``make synth-block``, small build), each still above its
-  budget: ``ime_tree_lvl`` level 1 35,554 against 10,000 and a middle level 24,799,
-  ``ime_mem_mst`` 52,480 against 5,000, ``ime_aes`` 92,421 against 56,000,
-  ``ime_ghash`` 34,700 against 30,000, ``ime_recover`` 16,800 against 7,000,
-  ``ime_pverify`` 11,725 against 4,000, ``ime_root`` 8,813 against 3,000 and
-  ``ime_reenc`` 7,175 against 4,000. The synthesis document gives the figures before and
-  after. ``ime_axi_slv``, ``ime_line_dp`` and ``ime_ctr_cache`` were not reworked.
-- ``ime_ctr_cache`` still keeps fill data, hash messages and the overflow block in flops
-  (70,688 cells in the last whole small build, budget 10,000), and the large build's data
-  RAM read address is driven by logic. A version that keeps fetched blocks in a fetch store
-  and reads write-backs and hash messages from the data store as they leave reached 54,663
-  cells (``make synth-block``, small, hierarchy kept), but it was not taken, because
-  ``top_shutdown_pf`` then drained in 4,110 cycles against the bound of 4,096 on the large
-  build. Its write-backs leave one every three cycles, and the shutdown's flush is still
-  running when the drain starts. Its mean MSHR hold at the random-write load rose from 197.8
-  to 218.1 cycles.
-- The small build's AES issue window stays at two jobs. With one job the dispatch loop's
-  mutant (row 7) can no longer be caught by ``test-aes``, because its extra pass then reads
-  past a one-entry queue, and no proof of it has been built. The ``ime_aes`` figure of
-  92,421 cells was measured with the one-job window, and the two-job window has not been
-  synthesized.
-- The 14 S-box sets of ``ime_aes`` take about 50,800 of its cells, 216 to 286 cells an S-box
+  584,002 standard cells (``make synth-small``), on the sources before the rework of the
+  counter cache, the host slave and the line data path. Through ``make synth-block`` on the
+  small build the units stand at: ``ime_tree_lvl`` level 1 35,554 against 10,000 and a
+  middle level 24,799; ``ime_ctr_cache`` 41,725 against 10,000; ``ime_axi_slv`` 33,865
+  against 9,000 (measured before its last change, one region-check mask shared by AR and
+  AW); ``ime_aes`` 82,996 against 56,000; ``ime_ghash`` 33,613 against 30,000;
+  ``ime_mem_mst`` 52,480 against 5,000; ``ime_recover`` 16,800 against 7,000;
+  ``ime_pverify`` 11,725 against 4,000; ``ime_root`` 8,813 against 3,000; ``ime_line_dp``
+  12,853 against 7,000; ``ime_reenc`` 7,338 against 4,000. Level 7 of the small build keeps
+  its nodes in flops (37,657 cells in the whole build).
+- ``test-line-dp`` case ``test_close_pair`` fails on the small build. Two lines that finish
+  one cycle apart share the single multiplier, and the second takes 13 cycles against the
+  unit bench's budget of 10. At the top level this happens only when the beats of two lines
+  interleave, and no top-level case measures that latency.
+- The whole small build misses 480 MHz at the slow corner before placement by 51.1 ps on
+  three endpoints (``make synth-small``). The path runs from ``pf_warn_ni`` through
+  ``ime_mode``'s sweep halt, ``ime_recover``'s AES request and the AES class arbiter into
+  the ready of the counter cache's hash requests. The AES request ports answer one
+  requester's valid with another's ready in the same cycle.
+- The whole large build misses 480 MHz at the slow corner before placement by 3,681.7 ps on
+  6,031 endpoints (``make synth-large``), on the sources before the rework of the counter
+  cache, the host slave and the line data path. Its worst paths end at node-store macro pins
+  of tree levels 1 to 3, driven by logic, and at the counter cache's data-store read
+  address. The tree level's store ports are still driven from the operation decision.
+- The 14 S-box sets of ``ime_aes`` take about half of its cells, 204 to 272 cells an S-box
   against the 128 gates of the network. The flow's ABC area script maps with no delay
-  target, so ABC maps every module for its shortest delay. The same script with a delay
-  target of one clock period maps an S-box to 130 cells. The flow's script has not been
-  changed.
-- The whole large build misses 480 MHz at the slow corner before placement by 3,490.3 ps,
-  with 13,433 failing endpoints (``make synth-large``, on the sources before the storage
-  rework). Its worst paths end at node-store macro pins of tree level 1 driven by logic.
-  The tree level's store ports are still driven from the operation decision, so this path
-  is not fixed, and the large build has not been synthesized since. Its worst level-1 path
-  in the small build runs from ``meta_rsp_valid_i`` through the operation decision to a
-  store macro's read address (+103.5 ps, ``make synth-block BLOCK=ime_tree_lvl CFG=small``).
-- The whole small build met 480 MHz before placement by 15.5 ps only, on the sources before
-  the rework. The unit runs of the reworked units all meet it on their own, but the whole
-  build has not been timed again. Hold slack of the reworked units is down to -30 ps before
-  clock tree synthesis (tree level 1), which matches a flop that drives a macro pin
-  directly against the macro's 50 ps hold requirement.
-- Random writes on the large build reach 0.0569 lines a cycle against the target
-  of 0.07 (``top_perf_random_write`` in ``make top-large``). The bench counters showed the
-  16 miss credits exhausted in 55 percent of cycles, because the level-1 pin slots are full
-  and refuse probes for nodes that are cached. The pin count beside the cache tag, which is
-  meant to remove those refusals, is not built.
-- ``top_drain_full_credits`` and ``top_shutdown_pf_worst`` fail on the large build because
-  they do not reach their starting load. The first needs all 16 miss credits held by writes
-  whose level-1 reads are still unanswered while the other update credits are in use, and
-  the 16 writes never had their reads outstanding at once. The second fails on the same
-  load, and its only trial that ran (``pf_warn_ni`` as SHUTDOWN is written) drained in 2,263
-  cycles. The drain that the bound reasons about is therefore still unmeasured. The longest
-  drains measured are 3,892 cycles (``top_drain_l1_miss_worst``) and 3,703
-  (``top_shutdown_pf``), both on the large build and within 4,096.
+  target, so ABC copies shared gates of the network to cut depth. The same script with a
+  delay target of one clock period gives 130 to 143 cells an S-box and 68,462 cells for the
+  unit, still above its budget because of the round-key registers and their muxes. Keeping
+  the S-box as its own module or keeping its nets did not help. The flow's script has not
+  been changed.
+- ``ime_ghash``'s two-level Karatsuba multiplier alone maps to about 24,300 cells, so the
+  unit cannot reach 30,000 with its present request and power logic.
+- ``ime_ctr_cache`` keeps the 512-bit overflow block in flops, because ``ime_reenc`` reads
+  the old minors from the block handed over. Its large build misses 480 MHz by 173.1 ps in
+  the wait list's free-slot search of ``ime_ctr_cache_wait`` (192 entries, 100 levels,
+  ``make synth-block BLOCK=ime_ctr_cache CFG=large``), and its tag-store address registers
+  drive all eight ways' macros, 64 in the large build.
+- Hold slack of the reworked units is down to -30 ps before clock tree synthesis (tree level
+  1), which matches a flop that drives a macro pin directly against the macro's 50 ps hold
+  requirement. Inside the RAM wrappers, a RAM that spans more than one row of macros still
+  decodes its row between the port register and the macro enables.
+- Macro pins that are not yet driven straight from a flop: the host slave's reorder RAM
+  (read address and enable from the beat decision, write enable from ``line_done``) and its
+  write-buffer RAM (write port from the W gather and merge muxes, read port from a mux),
+  the line data path's plaintext RAM (write data from an xor of store outputs, read address
+  from a mux), its fault line RAM's read port and the line store's write pins, and the
+  large build's write side of ``ime_line_dp``, which was not reworked.
+- Random writes on the large build reach RANDOM_WRITE lines a cycle against the target of
+  0.07 (``top_perf_random_write`` in ``make top-large``), with a mean counter-miss hold of
+  MSHR_MEAN cycles. The level-1 pin slots refuse probes for nodes that are cached, and the
+  miss path's largest parts are memory (106 cycles) and the counter block's CMAC (80
+  cycles). Starting the CMAC header pass when the miss is issued is not built.
+- ``top_shutdown_pf_worst`` fails on the large build. With ``pf_warn_ni`` falling as
+  SHUTDOWN is written, under the full-credit load with dirty nodes on every level, the drain
+  took 4,119 cycles against 4,096 on the sources before the counter cache's rework, and only
+  9 or 10 of the 16 level-1-miss writes had reached memory. Its level-1 reads were held long
+  before the drain, so the memory master's age rule for writes may make this state differ
+  from one where the reads were recently issued.
 - ``test-tree-large`` case ``rows_consecutive_updates`` fails its cover check on the large
   configuration at every seed. No update merged into a row right behind its copy within the
   case, so the case does not show what review row R1 asks for on that configuration. Its
@@ -102,38 +131,44 @@ Failing cases and missed targets
 - The reworked recovery and format are slower on the large build. ``top_sweep_speed`` in
   ``make top-large`` gives 0.189 lines a cycle for recovery at N = 4 and 0.245 for format,
   against 0.432 and 0.456 before. All trials of a line go out back to back through one AES
-  request port, and GHASH and the write reads share the line-bank port. The small build is
-  about level (0.187 and 0.075, against 0.209 and 0.070). No limit applies to either.
-- Random writes on the small build fell over the 16 MiB window and over the whole region,
-  from 0.0088 to 0.0073 and from 0.0050 to 0.0035 lines a cycle
-  (``top_perf_random_write_16mib`` and ``top_perf_random_write_uniform`` in
-  ``make top-small``), with a mean counter-miss hold of 595 cycles over 16 MiB. No limit
-  applies to either, and the cause has not been looked into.
+  request port, and GHASH and the write reads share the line-bank port. No limit applies.
+- Random writes on the small build are at 0.0073 lines a cycle over the 16 MiB window and
+  0.0035 over the whole region (``top_perf_random_write_16mib`` and
+  ``top_perf_random_write_uniform`` in ``make top-small``), below the 0.0088 and 0.0050 of
+  the sources before the first rework. No limit applies, and the cause has not been looked
+  into.
 
 Specification gaps
 ------------------
 
-- The specification counts a write line in flight until the host takes its burst's B, which
-  a burst with more lines than the write limit cannot meet. The host slave holds a line's
-  slot until the B only if the line finishes after the last W beat of its burst, and frees
-  it at once otherwise, so a multi-line burst with slow W beats can have more lines issued
-  and unanswered than the limit. The limit cases use one-line bursts only.
-- The specification bounds the lines in flight but not the addresses the host port may
-  accept ahead of them before their lines are split off. With one-line bursts it accepts
-  five reads and three writes beyond the limits on both builds (37 and 11 small, 133 and 67
-  large, ``top_limit_reads`` and ``top_limit_writes``). The limit cases check the lines
-  issued to memory instead.
-- The specification does not say when a line stops counting toward the limits. The limit
-  cases take the handshake of its last R beat or of its B, from the rule that a stalled
-  RREADY or BREADY holds slots.
+Each point below is left open by the interface specification. The top-level bench takes the
+engine's present behaviour or the margin named.
+
+- What a read of CTRL returns (the engine gives 0 without PSLVERR), and whether every access
+  to an unlisted register address answers PSLVERR (the engine does so).
+- The width of IDLE_CYCLES and the meaning of 0, and whether bits above the field of a
+  REGION or STOP_LOSS write make the value out of range.
+- An INCR burst that crosses a 4 KiB boundary is not among the illegal bursts answered
+  SLVERR.
+- When the W beats of a burst accepted ahead of its lines are taken, since the room that
+  WREADY waits for is not defined. The specification also does not say that a write burst
+  longer than the write limit can occur on the small build only.
+- No bound on key expansion or on the rise of KEYS_READY after a key load (the bench waits
+  4,000 cycles).
+- No latency from a failed check to ``irq_o`` or to the refusal of new requests (the bench
+  allows 16 cycles), and no cycle relation between an IRQ_STATUS bit and ``irq_o``.
+- The cache set index of the tree levels (see below).
 
 Other limits
 ------------
 
-- ``top_drain_w_held`` holds back the W beats of an accepted burst during a drain. In every
-  run the line had not taken its increment when ``pf_warn_ni`` fell and correctly got
-  SLVERR, so the rule that a line with its increment completes and the drain waits for its
-  W beats is checked but never reached.
+- ``top_drain_w_held_burst`` reaches a drain that waits for held W beats through the first
+  three lines of a burst, whose increments are persisted before ``pf_warn_ni``. In every run
+  the held line itself had not taken its increment and got SLVERR, so a line that takes its
+  increment before its own W beats arrive is never seen.
+- ``top_drain_full_credits`` holds all 16 miss credits with their level-1 reads unanswered
+  and drains in FULL_CREDITS cycles on the large build. Only 2 of the 48 later writes reached
+  memory while the reads were held, so the case does not show every update credit in use.
 - ``make test`` runs the top-level cases at seed 1, and ten random cases also at seeds 2
   and 6 (``TOP_SEED_CASES``). No other case runs at another seed in ``make test``.
 - ``top_same_line_long`` (200,000 cycles of random same-line and same-block traffic) passes
@@ -148,6 +183,8 @@ Other limits
   cases assume the node index modulo the sets and check at the memory port that their
   writes really fetched their level-1 nodes, so a different mapping fails them loudly
   rather than passing them unloaded.
+- The host slave's hazard table compares lines by a 12-bit tag, so lines a multiple of
+  256 KiB apart wait for each other. This costs throughput only.
 - A host read of a page under re-encryption waits until its line has moved, and a waiting
   stream head holds the requests behind it.
 - A FORMAT issued after reset before the record slots have been read is not refused at
@@ -170,17 +207,21 @@ Other limits
   from flops.
 - A write waiting on its line stops W beats for every line once the host slave's write
   queue is full. The specification allows it, but it costs throughput.
-- ``ime_line_dp`` in the small build builds write lines one at a time from a row RAM. Its
-  unit bench reaches 0.100 lines a cycle of back-to-back writes against a 4-cycle memory,
-  where the former flop staging reached 0.118. The top-level write figures did not change.
-- On the small build, two lines that finish one cycle apart can wait up to four more
-  cycles for the single multiplier. No test checks the read budget in that case.
-- ``ime_axi_slv`` picks its next line with its own picker rather than ``ime_rr_arb``.
+- The line data path's read side assumes that the GHASH read port takes a line in exactly
+  four beats on the small build and one on the large build. The assertion
+  ``check_leaves_as_told`` fires if that changes.
 - The bench's performance monitor counts ``l1_probes_refused_on_chip`` from the raw level-1
   probe rather than the registered one that is answered, so that diagnostic figure
   overcounts. No check uses it.
+- Mutant row 7 (the AES dispatch loop bound) is killed by the small build's AES bench only.
+  The large build's four pipelines tolerate the extra window entry.
+- The 12 response ports of ``ime_aes`` cost about 1,700 buffer cells, because the flow puts
+  a buffer on each extra output port that one net drives.
 - ``ime_reenc.sv`` has about 610 lines of logic outside its assertions, a little above the
   size at which a module is split. Its lock scan is the part to move out.
+- A test binary left in the build folder from an earlier run was once reused by
+  ``make test`` after its sources had changed, while ``make lint`` ran beside it. The cause
+  was not found. A clean build folder, as CI uses, always builds the benches.
 - ``.ci/run`` took 2,174 s in its last full run here, against the half hour aimed at.
   ``make test`` takes 1,221 s of it, with the crash sweeps at every cycle on the large
   build and the coverage counters.

@@ -570,10 +570,125 @@ placement, and hold at the fast corner before clock tree synthesis.
      - +717.4
      - not taken
      -
+   * - ``ime_ctr_cache``
+     - small
+     - second
+     - 41,725
+     - 6,096
+     - 35
+     - +183.1
+     - not read
+     - 10,000
+   * - ``ime_ctr_cache``
+     - large
+     - second
+     - 105,878
+     - 12,420
+     - 160
+     - -173.1
+     - not read
+     - 10,000
+   * - ``ime_axi_slv``
+     - small
+     - before
+     - 39,803
+     - 5,536
+     - 25
+     - +586.5
+     - not read
+     - 9,000
+   * - ``ime_axi_slv``
+     - small
+     - second
+     - 33,865
+     - 4,573
+     - 25
+     - +541.1
+     - not read
+     - 9,000
+   * - ``ime_axi_slv``
+     - large
+     - second
+     - 99,388
+     - 14,117
+     - 17
+     - +447.8
+     - not read
+     - 9,000
+   * - ``ime_line_dp``
+     - small
+     - before
+     - 22,439
+     - not read
+     - not read
+     - not read
+     - not read
+     - 7,000
+   * - ``ime_line_dp``
+     - small
+     - second
+     - 12,853
+     - 2,107
+     - 60
+     - +375.6
+     - -30.0
+     - 7,000
+   * - ``ime_line_dp``
+     - large
+     - before
+     - 88,237
+     - not read
+     - not read
+     - not read
+     - not read
+     - 7,000
+   * - ``ime_line_dp``
+     - large
+     - second
+     - 81,108
+     - 9,499
+     - 56
+     - +451.1
+     - -30.0
+     - 7,000
+   * - ``ime_reenc``
+     - small
+     - second
+     - 7,338
+     - 669
+     - 31
+     - +346.9
+     - not read
+     - 4,000
+   * - ``ime_aes``
+     - small
+     - second
+     - 82,996
+     - 8,050
+     - 12
+     - +327.8
+     - not read
+     - 56,000
+   * - ``ime_ghash``
+     - small
+     - second
+     - 33,613
+     - 3,178
+     - 0
+     - +689.4
+     - not read
+     - 30,000
 
-Every reworked unit meets 480 MHz on its own, and every one still misses its cell budget.
-The large builds of ``ime_tree_lvl``, ``ime_aes``, ``ime_recover`` and ``ime_reenc`` were
-not synthesized, so their clock on the large build is not checked. What each unit changed:
+Rows marked "second" were measured after the second rework, which moved the counter
+cache's fetched blocks into a fetch store, read its write-backs and hash messages from its
+data store as they leave and registered its store pins, and gave the host slave the line
+limits of the specification and a shared round-robin arbiter, and kept the line data path's
+lines in the re-encryption line store, now ``ime_line_store``. The ``ime_aes`` and
+``ime_ghash`` rows of that kind are the unchanged units with the two-job AES window.
+Every reworked unit meets 480 MHz on its own except the large counter cache, and every one
+still misses its cell budget. The large builds of ``ime_tree_lvl``, ``ime_aes``,
+``ime_recover`` and ``ime_reenc`` were not synthesized, so their clock on the large build
+is not checked. What each unit changed:
 
 - ``ime_tree_lvl`` keeps its speculative versions in buffer rows of the node store, so the
   buffer is a table of node, seq and state in flops. A fetched child's expected entry is
@@ -600,7 +715,7 @@ not synthesized, so their clock on the large build is not checked. What each uni
   with enable muxes.
 - ``ime_recover`` moves lines through slot rings in line order, keeps GHASH answers in a
   ring RAM, and shares one node store between counter blocks and tree nodes. ``ime_reenc``
-  keeps its lines and both pad sets in ``ime_reenc_store``, whose interface the read side of
+  keeps its lines and both pad sets in ``ime_line_store``, whose interface the read side of
   ``ime_line_dp`` could use.
 - ``ime_pverify`` keeps check and expect values in RAMs indexed by the chain's slot, and its
   early-release search is two log-depth trees (27 levels, 55 before). ``ime_root`` keeps two
@@ -862,9 +977,10 @@ them:
 
 The seven tree levels take 207,984 cells between them against a budget of 50,000. Level 7,
 the top level of the small build, has no macro and keeps its nodes in flops, so it is now
-the second-largest level. ``u_ctr_cache``, ``u_axi_slv`` and ``u_line_dp`` were not
-reworked, and ``u_aes`` is 94,806 cells against 56,000, most of it in its S-boxes (see the
-known issues). The run took 23 minutes with three jobs at a time, beside other work on this
+the second-largest level. ``u_ctr_cache``, ``u_axi_slv`` and ``u_line_dp`` had not been
+reworked at the time of this run, and ``u_aes`` is 94,806 cells against 56,000, most of it
+in its S-boxes (see the known issues). Since then ``ime_ctr_cache`` has been reworked to
+41,725 cells and ``ime_axi_slv`` to 33,865 (``make synth-block``, small, hierarchy kept). The run took 23 minutes with three jobs at a time, beside other work on this
 machine.
 
 In the eighth run the seven tree levels took 634,682 cells between them. Each level kept
@@ -880,53 +996,59 @@ synthesis step of the sixth run, beside other work on this machine.
 The large build
 ~~~~~~~~~~~~~~~
 
-The large build was synthesized and timed whole once, with ``make synth-large``, on the
-sources before the last change to the tree level's store addresses and before the host
-slave came to hold a line's slot until the host takes its last beat or its B. Its tag
-arrays of tree levels 1 to 3, which had stopped an earlier run at the flow's memory
-check, are RAMs read a cycle ahead.
+The large build was synthesized and timed whole twice with ``make synth-large``. The
+first run was on the sources before the first storage rework. The second was on the
+sources after it and before the second rework of the counter cache, the host slave and the
+line data path. It took 2 hours 23 minutes with three jobs at a time, beside other work on this machine.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 20 20 20
 
    * - Figure
-     - Large
+     - First run
+     - Second run
      - Target
-     - Measured by
    * - Standard cells, SRAM macros excluded
      - 2,989,420
+     - 1,573,613
      - none
-     - ``make synth-large``
    * - Flip-flops
      - 241,355
+     - 148,521
      - none
-     - ``make synth-large``
    * - SRAM macros
      - 621
+     - 730
      - none
-     - ``make synth-large``
    * - Worst setup slack, WC
      - -3,490.3 ps, 32 levels, 13,433 failing endpoints
+     - -3,681.7 ps, 10 levels, 6,031 failing endpoints
      - at least 0
-     - ``make synth-large``
    * - Worst hold slack, BC, before clock tree synthesis
-     - -1.9 ps, 1,024 endpoints
+     - -1.9 ps
+     - -2.3 ps
      - none before layout
-     - ``make synth-large``
 
-The worst path runs in tree level 1 from the intake queue's read pointer through the
-buffer lookup and the store operation's choice to the read address of the node store. Its
-last gate, a single ``AO21x1``, drives the address pin of 128 macros (640 fF) and takes
-4.1 ns of the path's 5.5 ns. Synthesis put no buffer on this net, whose load is macro
-pins only, and the ten worst endpoints are all pins of these macros. How much of the
-failing slack is left once such nets are buffered, which the flow does in its placement
-steps, is not known, because ``make pnr`` is not built. The small build's node stores have
-at most 16 macros a level. Reading the large build's node stores from a registered
-address, as ``ime_line_dp`` does, would take the logic off these nets at the cost of a
-cycle on every store read.
+In the second run the failing endpoints are, by unit, 2,440 in ``u_ctr_cache`` (worst
+-3,334.1 ps), 1,934 in tree level 1 (-3,681.7 ps), 1,008 in level 2 (-1,463.0 ps), 560 in
+level 3 (-387.1 ps), 71 in ``u_recover`` (-282.9 ps) and 18 in ``u_aes`` (-9.4 ps). Nearly
+all of the first four are macro address pins. In tree level 1 the worst path runs from the
+speculative buffer's head pointer through ten levels to the write address of 128 node-store
+macros, and in the counter cache from its pipeline's second stage to the read address of
+the data store's macros. The reworked counter cache registers each data bank's address for
+its own bank and misses 480 MHz by 173.1 ps in the large build on its own, on its wait list
+(``make synth-block BLOCK=ime_ctr_cache CFG=large``, see the known issues). A tree level
+with registered node-store ports met 480 MHz in the large build on its own (+246.6 ps), but
+it was not taken, for the reason the known issues give. The paths of ``u_recover`` and
+``u_aes`` start at ``pf_warn_ni``, as the small build's worst path does. The whole large
+build has not been synthesized on the sources of the second rework.
 
-The units, largest first (``units.txt``):
+In the first run the worst path ran in tree level 1 from the intake queue's read pointer
+through the buffer lookup and the store operation's choice to the read address of the node
+store. Its last gate, a single ``AO21x1``, drove the address pin of 128 macros (640 fF).
+
+The second run's units, largest first (``units.txt``):
 
 .. list-table::
    :header-rows: 1
@@ -937,80 +1059,80 @@ The units, largest first (``units.txt``):
      - Flip-flops
      - Macros
    * - ``u_aes``
-     - 325,900
-     - 15,069
+     - 328,428
+     - 15,648
      - 48
-   * - ``g_level[1].u_level``
-     - 246,865
-     - 15,599
-     - 148
-   * - ``g_level[2].u_level``
-     - 196,082
-     - 13,065
-     - 72
-   * - ``g_level[4].u_level``
-     - 195,782
-     - 14,011
-     - 16
    * - ``u_ctr_cache``
-     - 184,131
+     - 185,980
      - 23,679
      - 140
-   * - ``g_level[3].u_level``
-     - 178,077
-     - 11,842
-     - 40
-   * - ``u_mem_mst``
-     - 175,516
-     - 26,009
-     - 12
-   * - ``g_level[5].u_level``
-     - 171,255
-     - 11,956
-     - 8
-   * - ``u_recover``
-     - 170,999
-     - 14,131
-     - 10
-   * - ``g_level[6].u_level``
-     - 161,110
-     - 10,933
-     - 8
-   * - ``g_level[7].u_level``
-     - 156,023
-     - 10,447
-     - 8
-   * - ``g_level[8].u_level``
-     - 150,644
-     - 9,891
-     - 8
-   * - ``g_level[9].u_level``
-     - 148,010
-     - 10,657
-     - 0
    * - ``u_axi_slv``
-     - 136,255
-     - 17,534
+     - 139,207
+     - 17,707
      - 17
-   * - ``u_pverify``
-     - 135,568
-     - 15,725
-     - 0
+   * - ``g_level[1].u_level``
+     - 130,319
+     - 9,823
+     - 156
    * - ``u_ghash``
-     - 108,032
-     - 4,293
+     - 104,232
+     - 7,073
      - 0
    * - ``u_line_dp``
-     - 95,786
+     - 93,998
      - 10,721
      - 56
-   * - ``u_reenc``
-     - 31,635
-     - 3,856
+   * - ``u_mem_mst``
+     - 93,191
+     - 12,920
+     - 12
+   * - ``g_level[2].u_level``
+     - 81,248
+     - 7,269
+     - 80
+   * - ``g_level[3].u_level``
+     - 63,708
+     - 6,040
+     - 48
+   * - ``g_level[4].u_level``
+     - 52,297
+     - 5,323
+     - 32
+   * - ``g_level[5].u_level``
+     - 46,205
+     - 4,862
+     - 20
+   * - ``g_level[6].u_level``
+     - 44,604
+     - 5,105
+     - 8
+   * - ``u_pverify``
+     - 41,970
+     - 5,480
      - 30
+   * - ``g_level[7].u_level``
+     - 39,822
+     - 4,613
+     - 8
+   * - ``g_level[8].u_level``
+     - 33,017
+     - 4,051
+     - 8
+   * - ``u_recover``
+     - 30,270
+     - 2,186
+     - 28
+   * - ``g_level[9].u_level``
+     - 30,176
+     - 3,863
+     - 8
+   * - ``u_reenc``
+     - 17,702
+     - 541
+     - 31
    * - ``u_root``
-     - 16,209
-     - 1,746
+     - 11,698
+     - 1,426
      - 0
    * - ``u_csr``
      - 2,844
@@ -1029,11 +1151,6 @@ The units, largest first (``units.txt``):
      - 2
      - 0
 
-The nine tree levels take 1,603,848 cells and ``ime_aes`` with its four pipelines 325,900.
-The joined netlist took 10.3 GB of memory and 355 seconds to load in the flow's synthesis
-step on this machine, and its 23 unit jobs ran four at a time for about 100 minutes beside
-other work.
-
 Run to run
 ~~~~~~~~~~
 
@@ -1041,12 +1158,88 @@ The flow maps every unit with ABC, whose result moves with the order of the netl
 reads. The third run and the parallel run of the same sources differ by 3,505 cells
 (0.3 percent), and the worst slack by 73 ps. A figure here is that of one run.
 
+Layout
+------
+
+``make pnr-block BLOCK=<unit> CFG=<build>`` takes one unit through the stock flow from
+synthesis to the routed and filled layout, from the same ``config.mk`` and
+``constraint.sdc`` as synthesis, and ``make pnr`` runs the units of ``PNR_UNITS`` one after
+the other. A whole build is far past the 40,000 cells that route here in reasonable time
+and memory (the small build has 584,002), so layout runs unit by unit. A unit's ports are
+buses of hundreds of bits, so the core utilization is 25 percent (``PNR_UTILIZATION``),
+which leaves room on the die edge for the pins.
+
+The layout run differs from synthesis in two constraints, both under ``IME_LAYOUT``, which
+``make pnr`` sets. The recovery and removal checks of the asynchronous reset pins are
+timed, because the reset net is now buffered. The port delays refer to a virtual clock
+``clk_port`` with a source latency of 50 ps, which stands for the clock tree of the
+neighbouring block. Without it, every flop fed straight from a port needs a hold buffer for
+the whole insertion delay of our own tree. The first run of ``ime_root`` without it found
+1,094 hold violations after clock tree synthesis and stopped when the repair reached the
+flow's buffer limit.
+
+``syn/pnr_report.tcl`` reads the final database and writes ``layout.rpt`` with the cell
+count, the worst setup and hold slack at both corners, the recovery and removal checks,
+the unrouted nets, the router's violations from its report and the real latency of the
+clock tree at both corners. ``syn/pnr_check.py`` reads the summary line strictly and fails
+the run on negative slack, an unrouted net, a router violation, a missing report or an
+unparsed line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 12 12 12 12 18
+
+   * - Unit
+     - Cells
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - Recovery WC (ps)
+     - Removal BC (ps)
+     - Routing
+   * - ``ime_root``, small
+     - 11,195
+     - +663.4
+     - +42.2
+     - +1,333.3
+     - +56.4
+     - every net routed, no router violation
+
+The ``ime_root`` run (``make pnr-block BLOCK=ime_root CFG=small``) took 3,761 s on a
+machine loaded by other work. Its die is 68.8 um square, and its cell count includes the
+input, output and hold buffers that the flow added, 1,968 of them for hold. The slack at
+the other corner is +919.6 ps for setup and +32.7 ps for hold. The clock tree's latency is
+117 to 132 ps at the slow corner and 64 to 72 ps at the fast one, so the 50 ps that the
+port clock stands for is less than our own tree's latency. A second attempt at the
+default utilization of 45 percent passed clock tree synthesis with 1,027 hold buffers but
+did not leave global routing in 30 minutes, and was stopped.
+
+Gate-level checks
+-----------------
+
+Both checks read the netlist that ``make synth-small`` left in the build folder and run
+outside ``make test``.
+
+``make gate-reset`` compiles the netlist in Icarus with the ASAP7 cells' own models, whose
+flops start unknown, and with the SRAM macro models. Every input idles from time 0. The
+bench first checks that some control output is unknown before reset, which shows that the
+netlist really starts from x and that the check can see it. It then asserts reset for 16
+cycles and checks the handshake bits of the host, memory, APB and record ports,
+``key_ready_o``, ``drain_done_o`` and ``irq_o`` in reset and for 64 cycles after it. On the
+netlist of the last whole small build it passed, after 1,229 s of compilation and 776 s of
+simulation at 7.0 GB of memory, on a machine loaded by other work.
+
+``make gate-test`` turns each cell of the netlist into the logic of its Liberty function
+with Yosys, flattens it and runs one top-level case (``GATE_TEST``, ``top_smoke`` by
+default) on it in Verilator, because Verilator takes no UDP tables. The bench leaves out its
+performance monitor, which probes signals inside the RTL, and the properties bound into
+the units. Its one run so far stopped in the Verilator build, because Yosys had kept the
+flip-flops as cell instances (see the known issues). It ran about 20 minutes, with up to
+11 GB of memory, on the small build's netlist before it stopped.
+
 What was not run
 ----------------
 
-``make pnr`` is not built. Nothing has been placed or routed, the reset tree has not been
-built or timed, and no gate-level simulation of a synthesized netlist has been run. The
-whole builds have not been synthesized since the storage rework of the units, so the
-whole-build figures above are those of the sources before it, and the new per-unit endpoint
-sections of ``timing.rpt`` have been checked on a unit run only. ``ime_axi_slv``,
-``ime_csr`` and ``ime_mode`` have no synthesis top of their own.
+Only ``ime_root`` of the small build has been laid out, and ``make gate-test`` does not
+build yet. ``ime_csr`` and ``ime_mode`` have no synthesis top of their own. The whole
+builds were synthesized on the sources before the second rework of the counter cache, the
+host slave and the line data path, whose units were measured on their own.

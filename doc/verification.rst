@@ -868,7 +868,7 @@ their access. A read line counts until its last R beat is taken and a write line
 burst's B is taken, except that in a burst with more lines than the write limit a line
 stops counting once memory has answered its write. That count must never pass the limit.
 The cases use fresh lines on cached counters, so every line is issued to memory exactly
-once. They fail on the present host slave and are listed in the known issues.
+once. They pass on both builds.
 
 .. list-table::
    :header-rows: 1
@@ -1389,6 +1389,16 @@ can time out there.
    * - ``fv_drain_bound.cover``
      - PASS
      - 2
+
+Gate-level checks
+-----------------
+
+Two targets run the small build's synthesized netlist outside ``make test``.
+``make gate-reset`` starts it from unknown state in Icarus with the cells' own models and
+checks that every control output is known in reset and for 64 cycles after it, after first
+checking that some control output is unknown before reset. ``make gate-test`` runs one
+top-level case on the netlist in Verilator. The synthesis document, Gate-level checks,
+gives what was run and how long it took.
 
 Status
 ------

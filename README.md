@@ -60,13 +60,15 @@ a CLEAN record, re-encrypts a page on minor overflow while other pages keep flow
 drains on `pf_warn_n`, waiting for the B of every accepted write burst.
 
 The metadata, crypto and sweep units have been rebuilt so that wide values live in RAMs
-and are referred to by row. Each reworked unit meets 480 MHz on its own in `make
-synth-block`, and each still misses its cell budget. The whole builds have not been
-synthesized since that rework. The last whole small build had 1,209,809 cells against the
-target of under 200,000, and the last whole large build missed 480 MHz by 3,490.3 ps.
-SymbiYosys proofs run unit by unit in `make formal`, and `make coverage` measures line and
-branch coverage on both builds. `make pnr` is not built. Everything that is not finished
-or fails is listed in `doc/known_issues.rst`.
+and are referred to by row, and the counter cache and the host slave have been reworked a
+second time, as has the line data path. Each unit misses its cell budget. The last whole small build has 584,002
+cells against the target of under 200,000 and misses 480 MHz by 51.1 ps, and the last whole
+large build misses 480 MHz by 3,681.7 ps, both on the sources before that rework.
+SymbiYosys proofs run in `make formal`, one of them bounded over the metadata path from
+level 0 to the root, and `make coverage` measures line and branch coverage on both builds.
+`make pnr` lays out single units, and `make gate-reset` checks the small build's netlist
+from unknown state. Everything that is not finished or fails is listed in
+`doc/known_issues.rst`.
 
 ## Measured results
 
@@ -105,29 +107,36 @@ Coverage of `rtl/` from every unit and top-level run of `make test`, measured by
 | Large | 98.0% (4,415 of 4,504) | 96.1% (27,961 of 29,096) |
 | Small | 97.9% (4,410 of 4,506) | 95.8% (24,740 of 25,812) |
 
-Units of the small build after the storage rework, through `make synth-block
-BLOCK=<unit> CFG=small`, timed at the slow corner at 480 MHz (2,083 ps) before placement:
+Units of the small build, through `make synth-block BLOCK=<unit> CFG=small`, timed at the
+slow corner at 480 MHz (2,083 ps) before placement:
 
 | Unit | Standard cells | Budget | Setup slack (ps) |
 |---|---|---|---|
 | `ime_tree_lvl`, level 1 | 35,554 | 10,000 | +103.5 |
 | `ime_tree_lvl`, level 4 | 24,799 | 50,000 for seven levels | +415.6 |
-| `ime_aes` (hierarchy kept) | 92,421 | 56,000 | +192.2 |
+| `ime_aes` | 82,996 | 56,000 | +327.8 |
 | `ime_mem_mst` | 52,480 | 5,000 | +430.2 |
-| `ime_ghash` (hierarchy kept) | 34,700 | 30,000 | +642.9 |
+| `ime_ctr_cache` (hierarchy kept) | 41,725 | 10,000 | +183.1 |
+| `ime_axi_slv` (hierarchy kept) | 33,865 | 9,000 | +541.1 |
+| `ime_ghash` | 33,613 | 30,000 | +689.4 |
 | `ime_recover` | 16,800 | 7,000 | +194.5 |
 | `ime_pverify` | 11,725 | 4,000 | +1,302.3 |
 | `ime_root` | 8,813 | 3,000 | +733.9 |
-| `ime_reenc` | 7,175 | 4,000 | +342.3 |
+| `ime_line_dp` | 12,853 | 7,000 | +375.6 |
+| `ime_reenc` | 7,338 | 4,000 | +346.9 |
 
 The last whole builds, through `make synth-small` and `make synth-large` (the two halves of
-`make synth`), on the sources before the rework:
+`make synth`), on the sources before the second rework of the counter cache and the host
+slave:
 
 | Figure | Target | Small | Large |
 |---|---|---|---|
-| Standard cells, SRAM macros excluded | under 200,000, small | 1,209,809, missed | 2,989,420 |
-| Worst setup slack, slow corner | at least 0 | +15.5 ps | -3,490.3 ps, missed |
-| Worst hold slack, fast corner, before clock tree synthesis | none before layout | -1.9 ps | -1.9 ps |
+| Standard cells, SRAM macros excluded | under 200,000, small | 584,002, missed | 1,573,613 |
+| Worst setup slack, slow corner | at least 0 | -51.1 ps, missed | -3,681.7 ps, missed |
+| Worst hold slack, fast corner, before clock tree synthesis | none before layout | -2.3 ps | -2.3 ps |
+
+Layout of single units through `make pnr` and the gate-level checks are described in
+`doc/synthesis.rst`, with their results.
 
 Unit figures and the history of the runs are in `doc/synthesis.rst`.
 
@@ -143,6 +152,8 @@ make eqy-ctr-cache eqy-root-ring            # equivalence proofs of surviving mu
 make model                    # Murphi protocol models (needs Debian's rumur package)
 make synth-block BLOCK=ime_aes CFG=small    # ASAP7 synthesis of one unit
 make synth                    # ASAP7 synthesis of both whole builds
+make pnr-block BLOCK=ime_root CFG=small     # ASAP7 layout of one unit
+make gate-reset               # the small build's netlist from unknown state, in Icarus
 ```
 
 `make test` runs every unit testbench and the top-level bench on both builds, with line and
@@ -157,9 +168,9 @@ package, which provides the independent AES, GCM and CMAC values.
 | Folder | Contents |
 |---|---|
 | `rtl/` | SystemVerilog sources and their `.f` file lists (`common.f` first) |
-| `dv/` | Unit testbenches, the top-level bench in `dv/tb/`, the crypto reference generator and the code the unit benches share in `dv/common/`, the SymbiYosys proofs in `dv/formal/`, the coverage exclusions in `dv/coverage/`, and the mutant table in `dv/mutants/` |
+| `dv/` | Unit testbenches, the top-level bench in `dv/tb/`, the crypto reference generator and the code the unit benches share in `dv/common/`, the SymbiYosys proofs in `dv/formal/`, the coverage exclusions in `dv/coverage/`, the gate-level benches in `dv/gate/`, and the mutant table in `dv/mutants/` |
 | `doc/` | Interface specification, architecture, design review, protocol models, verification plan, synthesis and known issues |
 | `model/` | Murphi models of the chain protocol |
-| `syn/` | ASAP7 flow configuration, constraints and synthesis tops |
+| `syn/` | ASAP7 flow configuration, constraints, synthesis tops, and the synthesis and layout report scripts |
 | `sw/` | C register header `ime_regs.h` |
 | `scripts/` | The mutant draw, run and proof scripts, and the coverage summary |
