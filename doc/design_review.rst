@@ -308,8 +308,8 @@ last run of its target at seed 1, and every failing case is in the known issues 
        allow at most 261 cycles a miss, and registered store reads eat the margin
      - high
      - MSHR hold budget of at most 230 cycles mean
-     - - ``top_perf_random_write`` gives a mean counter-miss hold of 198.5 cycles (peak 299)
-         on the large build at 0.0569 writes a cycle, within the budget but at a rate
+     - - ``top_perf_random_write`` gives a mean counter-miss hold of 209.2 cycles (peak 283)
+         on the large build at 0.0528 writes a cycle, within the budget but at a rate
          below the 0.07 target, which is a known issue
 
 Proofs

@@ -1082,13 +1082,13 @@ allowance of 1,024 cycles (large) or 1,536 (small) running beside them, the last
 responses and the commit. The cases ``top_drain_worst`` and ``top_drain_worst_reenc`` let
 ``pf_warn_ni`` fall at four points of the traffic, once a quarter, a half, three quarters
 and all of the update credits' worth of lines are in memory, and ``top_drain_l1_miss_worst``
-once every miss credit is held by a chain that missed level 1. The first two measure 1,844
-and 2,115 cycles on the large build and 1,234 and 1,886 on the small one, and the third
-3,892 and 1,064 (``make top-large`` and ``make top-small``). None of them has every
-update credit live beside every miss credit held, so the worst case itself has not been
-measured. ``top_drain_full_credits`` tries to build that load from the ports and has not
-reached it. With every other update credit in use first, the level-1 reads of the writes
-missing level 1 were answered before the last of those writes reached memory.
+once every miss credit is held by a chain that missed level 1. The first two measure
+1,795 and 2,115 cycles on the large build and 1,243 and 1,913 on the small one, and the third
+3,853 and 1,080 (``make top-large`` and ``make top-small``). ``top_drain_full_credits``
+holds every miss credit with its level-1 read unanswered beside the update credits of the
+writes before them and drains in 3,290 cycles on the large build. The later writes do not
+reach memory while those reads are held, so every update credit in use beside every miss
+credit held has not been shown, and the worst case itself has not been measured.
 
 In the other states a falling ``pf_warn_ni`` ends as follows, within the same bound:
 

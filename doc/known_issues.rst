@@ -107,17 +107,19 @@ Failing cases and missed targets
   the line data path's plaintext RAM (write data from an xor of store outputs, read address
   from a mux), its fault line RAM's read port and the line store's write pins, and the
   large build's write side of ``ime_line_dp``, which was not reworked.
-- Random writes on the large build reach RANDOM_WRITE lines a cycle against the target of
-  0.07 (``top_perf_random_write`` in ``make top-large``), with a mean counter-miss hold of
-  MSHR_MEAN cycles. The level-1 pin slots refuse probes for nodes that are cached, and the
-  miss path's largest parts are memory (106 cycles) and the counter block's CMAC (80
-  cycles). Starting the CMAC header pass when the miss is issued is not built.
-- ``top_shutdown_pf_worst`` fails on the large build. With ``pf_warn_ni`` falling as
-  SHUTDOWN is written, under the full-credit load with dirty nodes on every level, the drain
-  took 4,119 cycles against 4,096 on the sources before the counter cache's rework, and only
-  9 or 10 of the 16 level-1-miss writes had reached memory. Its level-1 reads were held long
-  before the drain, so the memory master's age rule for writes may make this state differ
-  from one where the reads were recently issued.
+- Random writes on the large build reach 0.0528 lines a cycle against the target of 0.07
+  (``top_perf_random_write`` in ``make top-large``), with a mean counter-miss hold of 209.2
+  cycles and a peak of 283. The level-1 pin slots refused 5,251 probes of nodes that were on
+  chip, 3,414 of which were then answered off chip, and the miss path's largest parts are
+  memory (106 cycles) and the counter block's CMAC (80 cycles). Starting the CMAC header
+  pass when the miss is issued is not built.
+- ``top_shutdown_pf_worst`` fails on the large build, because it does not reach its load.
+  With ``pf_warn_ni`` falling as SHUTDOWN is written, only 10 of the 16 level-1-miss writes
+  and 14 of the 48 later writes reached memory in each of its five trials. Its longest
+  drain was 4,081 cycles, within the bound of 4,096. On the sources before the counter
+  cache's rework one trial drained in 4,119 cycles. Its level-1 reads are held long before
+  the drain, so the memory master's age rule for writes may make this state differ from
+  one where the reads were recently issued.
 - ``test-tree-large`` case ``rows_consecutive_updates`` fails its cover check on the large
   configuration at every seed. No update merged into a row right behind its copy within the
   case, so the case does not show what review row R1 asks for on that configuration. Its
@@ -167,7 +169,7 @@ Other limits
   the held line itself had not taken its increment and got SLVERR, so a line that takes its
   increment before its own W beats arrive is never seen.
 - ``top_drain_full_credits`` holds all 16 miss credits with their level-1 reads unanswered
-  and drains in FULL_CREDITS cycles on the large build. Only 2 of the 48 later writes reached
+  and drains in 3,290 cycles on the large build. Only 2 of the 48 later writes reached
   memory while the reads were held, so the case does not show every update credit in use.
 - ``make test`` runs the top-level cases at seed 1, and ten random cases also at seeds 2
   and 6 (``TOP_SEED_CASES``). No other case runs at another seed in ``make test``.

@@ -73,28 +73,27 @@ from unknown state. Everything that is not finished or fails is listed in
 ## Measured results
 
 Measured by the top-level testbench with a 100-cycle memory model, `make top-large` and
-`make top-small` (both run in `make test`), case names in parentheses. The small build's
-figures are from a run after its AES issue window went back to two jobs, and the large
-build's from the last full CI run.
+`make top-small` (both run in `make test`), case names in parentheses.
 
 | Figure | Target | Large | Small | Case |
 |---|---|---|---|---|
 | Sequential 64-byte reads, warm counter cache (lines a cycle) | at least 0.75, large | 0.800 | 0.200 | top_perf_seq_read |
 | Last memory beat to first host beat, counter hit (cycles) | at most 16 | 13 | 16 | top_read_latency |
 | The same with the AES pipelines saturated (cycles) | at most 16 | 13 | 16 | top_read_latency_saturated |
-| Random full-line writes, 512 GiB region, window whose nodes fit every level's cache (lines a cycle) | at least 0.07, large | 0.0569, missed | 0.0167 | top_perf_random_write |
-| Mean counter-miss hold at that load (cycles) | at most 230 mean | 198.5 | 201.9 | top_perf_random_write |
-| Random writes over a 16 MiB window (lines a cycle) | none | 0.0684 | 0.0073 | top_perf_random_write_16mib |
-| Uniform random writes over the whole region (lines a cycle) | none | 0.0098 | 0.0035 | top_perf_random_write_uniform |
+| Random full-line writes, 512 GiB region, window whose nodes fit every level's cache (lines a cycle) | at least 0.07, large | 0.0528, missed | 0.0157 | top_perf_random_write |
+| Mean counter-miss hold at that load (cycles) | at most 230 mean | 209.2 | 207.0 | top_perf_random_write |
+| Random writes over a 16 MiB window (lines a cycle) | none | 0.0661 | 0.0074 | top_perf_random_write_16mib |
+| Uniform random writes over the whole region (lines a cycle) | none | 0.0099 | 0.0034 | top_perf_random_write_uniform |
 | Read and write lines in flight, host always ready and with RREADY and BREADY held low | 128 and 64 large, 32 and 8 small | 128, 64 | 32, 8 | top_limit_reads, top_limit_writes, top_limit_host_backpressure |
-| Longest drain in the worst-case drain cases (cycles) | at most 4,096 | 3,892 | 1,886 | top_drain_worst, top_drain_worst_reenc, top_drain_worst_large, top_drain_l1_miss_worst |
-| Drain of a power failure during an orderly shutdown (cycles) | at most 4,096 | 3,703 | 1,944 | top_shutdown_pf |
-| Reads of other pages during a re-encryption, share of the undisturbed rate | at least three quarters | 0.909 | 0.880 | top_reenc_throughput |
+| Addresses accepted beyond the line limits, each direction | exactly 4 | 4 | 4 | top_limit_read_release, top_limit_write_release |
+| Longest drain in the worst-case drain cases (cycles) | at most 4,096 | 3,853 | 1,913 | top_drain_worst, top_drain_worst_reenc, top_drain_worst_large, top_drain_l1_miss_worst, top_drain_full_credits |
+| Drain of a power failure during an orderly shutdown (cycles) | at most 4,096 | 2,961 | 1,749 | top_shutdown_pf |
+| Reads of other pages during a re-encryption, share of the undisturbed rate | at least three quarters | 0.910 | 0.882 | top_reenc_throughput |
 | Format of a 256 KiB region (lines a cycle) | none | 0.245 | 0.075 | top_sweep_speed |
 | Recovery of a 256 KiB region, N = 4, key load included (lines a cycle) | none | 0.189 | 0.187 | top_sweep_speed |
 
 Re-encryption of one page takes 532 cycles on the large build and 853 on the small one with
-the AES pipelines to itself, and 708 and 1,237 cycles when it wins one AES grant in four
+the AES pipelines to itself, and 708 and 1,275 cycles when it wins one AES grant in four
 against a 128-cycle memory (`make test-reenc`). Every
 page of that bench run under those conditions, backpressure included, stays within the
 drain bound's allowance of 1,024 and 1,536 cycles.
