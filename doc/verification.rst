@@ -1033,7 +1033,7 @@ under ``dv/`` and the macro models under ``syn/``, so every line of ``rtl/`` cou
 no case hits fails the target unless ``dv/coverage/unhit_cover.tsv`` lists it with its
 reason.
 
-The last ``.ci/run`` measured these figures with ``make coverage``. Every cover point of the
+``make coverage`` measured these figures after the last full ``make test``. Every cover point of the
 top-level bench was hit on both builds (101 on the large build and 85 on the small one), so
 ``dv/coverage/unhit_cover.tsv`` is empty.
 
@@ -1045,11 +1045,11 @@ top-level bench was hit on both builds (101 on the large build and 85 on the sma
      - Lines
      - Branches
    * - Large
-     - 98.0 percent, 4,415 of 4,504
-     - 96.1 percent, 27,961 of 29,096
+     - 98.1 percent, 4,570 of 4,658
+     - 96.2 percent, 28,567 of 29,682
    * - Small
-     - 97.9 percent, 4,410 of 4,506
-     - 95.8 percent, 24,740 of 25,812
+     - 98.1 percent, 4,546 of 4,636
+     - 96.0 percent, 25,344 of 26,389
 
 Mutants
 -------

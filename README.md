@@ -103,8 +103,8 @@ Coverage of `rtl/` from every unit and top-level run of `make test`, measured by
 
 | Build | Lines | Branches |
 |---|---|---|
-| Large | 98.0% (4,415 of 4,504) | 96.1% (27,961 of 29,096) |
-| Small | 97.9% (4,410 of 4,506) | 95.8% (24,740 of 25,812) |
+| Large | 98.1% (4,570 of 4,658) | 96.2% (28,567 of 29,682) |
+| Small | 98.1% (4,546 of 4,636) | 96.0% (25,344 of 26,389) |
 
 Units of the small build, through `make synth-block BLOCK=<unit> CFG=small`, timed at the
 slow corner at 480 MHz (2,083 ps) before placement:
