@@ -11,7 +11,7 @@ CTR_CACHE_BENCH := dv/common/ime_mem_model.sv dv/ctr_cache/tb_ime_ctr_cache.sv \
                    dv/formal/ime_ctr_cache_props.sv dv/formal/bind_ctr_cache.sv
 CTR_CACHE_SOURCES := $(shell cat $(CTR_CACHE_RTL)) $(CTR_CACHE_RTL) $(CTR_CACHE_BENCH) \
                      dv/common/ime_bench_tests.svh
-CTR_CACHE_LINT_FILES := -f rtl/common.f -f rtl/ime_meta.f dv/ctr_cache/ime_ctr_cache_lint.sv
+CTR_CACHE_LINT_FILES := -f rtl/common.f -f rtl/ime_meta.f syn/wrappers/ime_ctr_cache_syn.sv
 
 # SYNCASYNCNET: assertions use the asynchronous reset in disable iff
 CTR_CACHE_WAIVE := -Wno-SYNCASYNCNET
@@ -37,10 +37,10 @@ test-ctr-cache: $(CTR_CACHE_OUT)/large/Vtb $(CTR_CACHE_OUT)/small/Vtb
 	  $(call cov_run,ctr_cache_small)
 
 lint-ctr-cache:
-	$(call unit_lint,$(CTR_CACHE_LINT_FILES),ime_ctr_cache_lint,$(CTR_CACHE_WAIVE),$(SMALL_PARAM))
+	$(call unit_lint,$(CTR_CACHE_LINT_FILES),ime_ctr_cache_syn,$(CTR_CACHE_WAIVE),$(SMALL_PARAM))
 
 elab-ctr-cache:
-	$(call unit_elab,$(CTR_CACHE_LINT_FILES),ime_ctr_cache_lint,$(SMALL_PARAM))
+	$(call unit_elab,$(CTR_CACHE_LINT_FILES),ime_ctr_cache_syn,$(SMALL_PARAM))
 
 # Mutant rows 16 and 17 proved equivalent to the shipped RTL with eqy. The row is applied to
 # a copy of its file, and each proof runs from reset with abc pdr, so it is unbounded. The
