@@ -224,6 +224,5 @@ Other limits
 - A test binary left in the build folder from an earlier run was once reused by
   ``make test`` after its sources had changed, while ``make lint`` ran beside it. The cause
   was not found. A clean build folder, as CI uses, always builds the benches.
-- ``.ci/run`` took 2,174 s in its last full run here, against the half hour aimed at.
-  ``make test`` takes 1,221 s of it, with the crash sweeps at every cycle on the large
-  build and the coverage counters.
+- ``.ci/run`` took 2,272 s in its last full run here, against the half hour aimed at.
+  ``make test`` takes 1,351 s of it and ``make mutants`` 887 s.

@@ -218,10 +218,9 @@ targets with 4 compile jobs each, 5 processes a top-level build and 4 mutant row
 builds go through ccache where it is installed, with the cache in the build folder, so a
 mutant's copy recompiles only the C++ files that its change touches.
 
-The last full run of ``.ci/run`` on an 8-core machine took 2,174 s. Every step passed but
-``make mutants``, in which rows 7 and 21 survived and row 35 ran out of wall-clock time. The
-fixes to those three rows followed (see Mutants), and the rows were run again on their own,
-not in a whole ``.ci/run``.
+The last full run of ``.ci/run`` on an 8-core machine took 2,272 s, and every step passed.
+It ran on the sources before the last change, which moved the counter cache's lint top onto
+its synthesis top and was checked with ``make lint-ctr-cache elab-ctr-cache`` alone.
 
 .. list-table::
    :header-rows: 1
@@ -230,22 +229,21 @@ not in a whole ``.ci/run``.
    * - Step
      - Wall time (s)
    * - ``make lint``, beside ``make test``
-     - 183
+     - 224
    * - ``make elab``, beside ``make test``
-     - 131
+     - 122
    * - ``make formal``, beside ``make test``
-     - 85
+     - 223
    * - ``make test``
-     - 1,221
+     - 1,351
    * - ``make coverage``, after ``make test``
-     - 34
+     - 33
    * - ``make mutants``, after ``make coverage``
-     - 919
+     - 887
 
-Inside ``make test`` the two top-level builds took longest (``top-large`` 1,221 s, of
-which its cases took 663 s in five processes, and ``top-small`` 544 s). The crash sweeps at
-every cycle of the large build and the coverage counters lengthened it from 830 s. The
-half-hour aim is not met.
+Inside ``make test`` the two top-level builds took longest (``top-large`` 1,350 s, of
+which its cases took 737 s in five processes, and ``top-small`` 595 s). The half-hour aim
+is not met.
 
 Test cases
 ----------
@@ -1328,17 +1326,11 @@ checks, two faults were planted in copies of the RTL: an ``ime_pverify`` that pa
 without its end record fails ``release_checked`` at cycle 2, and a buffer that pops its
 head without a release fails ``pop_after_release`` at cycle 2.
 
-``make formal`` passed all 14 runs in 85 s of wall time with ``FORMAL_JOBS=2`` in the last
-``.ci/run``, beside ``make test``, before ``fv_meta_path`` was added. Its two runs have not
-been through a whole ``make formal`` yet. Run alone, the same way ``make formal`` runs them,
-on a machine with a load average between 50 and 70, ``fv_meta_path.checked_cover`` passed
-in 228 s. In ``fv_meta_path.checked`` ABC reported no assertion failed in 14 frames after
-43 s of solver time, but preparing the model had taken 19 minutes and the run did not end
-within its 1,800 s limit, so it has no PASS yet. Whether both fit the 900 s limit of
-``make formal`` under a normal load has not been measured. Each time below includes reading and preparing the
+``make formal`` passed all 16 runs in 223 s of wall time with ``FORMAL_JOBS=2`` in the last
+``.ci/run``, beside ``make test``. Each time below includes reading and preparing the
 design, which takes most of it in the shorter runs. On a machine loaded far beyond its
-cores the conversion of a tree level for abc has taken more than 900 s, so ``make formal``
-can time out there.
+cores the conversion of a tree level for abc has taken more than 900 s, and preparing
+``fv_meta_path`` took 19 minutes, so ``make formal`` can time out there.
 
 .. list-table::
    :header-rows: 1
@@ -1347,48 +1339,54 @@ can time out there.
    * - Run
      - Result
      - Time (s)
+   * - ``fv_meta_path.checked``
+     - PASS
+     - 102
+   * - ``fv_meta_path.checked_cover``
+     - PASS
+     - 69
    * - ``fv_tree_level.level1``
      - PASS
-     - 11
+     - 19
    * - ``fv_tree_level.level2``
      - PASS
-     - 9
+     - 16
    * - ``fv_tree_level.level2_cover``
      - PASS
-     - 41
+     - 61
    * - ``fv_release_checked.order``
      - PASS
-     - 48
+     - 89
    * - ``fv_release_checked.checked``
      - PASS
-     - 13
+     - 16
    * - ``fv_release_checked.checked_cover``
      - PASS
-     - 5
+     - 8
    * - ``fv_pop_in_order.prove``
      - PASS
-     - 10
+     - 13
    * - ``fv_pop_in_order.cover``
      - PASS
-     - 3
+     - 2
    * - ``fv_write_reaches_root.prove``
      - PASS
-     - 15
+     - 23
    * - ``fv_write_reaches_root.cover``
      - PASS
-     - 3
+     - 4
    * - ``fv_faults_latched.prove``
      - PASS
-     - 5
+     - 8
    * - ``fv_faults_latched.cover``
      - PASS
      - 2
    * - ``fv_drain_bound.prove``
      - PASS
-     - 3
+     - 6
    * - ``fv_drain_bound.cover``
      - PASS
-     - 2
+     - 3
 
 Gate-level checks
 -----------------
