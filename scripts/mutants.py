@@ -263,8 +263,18 @@ def relocate():
 
 
 def run_one(row, build):
+    """Run one row in its own copy of the sources. Only the row's log is kept, in
+    <build>/mNN.log, because a copy's bench build takes about 700 MB and the rows would
+    otherwise fill the disk."""
     work = os.path.join(build, f"m{int(row['id']):02d}")
     shutil.rmtree(work, ignore_errors=True)
+    try:
+        return run_copy(row, work)
+    finally:
+        shutil.rmtree(work, ignore_errors=True)
+
+
+def run_copy(row, work):
     os.makedirs(work)
     for item in ("rtl", "dv", "syn", "scripts", "Makefile"):
         source = os.path.join(ROOT, item)
@@ -291,7 +301,7 @@ def run_one(row, build):
     except subprocess.TimeoutExpired:
         return row, "timeout", ""
     log = result.stdout + result.stderr
-    with open(os.path.join(work, "run.log"), "w") as handle:
+    with open(work + ".log", "w") as handle:
         handle.write(log)
     # The test ran when its testbench printed a verdict, an assertion or its watchdog fired
     ran = re.search(r"\d+ passed, \d+ failed|Assertion failed|Verilog \$stop|watchdog", log)
