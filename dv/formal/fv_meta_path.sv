@@ -518,61 +518,39 @@ module fv_meta_path
     end
   end
 
-  // Re-encryption answers its hand-off, and the drain holds once started
+  // Re-encryption answers its hand-off
   logic handed;
-  logic drain_q;
   logic req_held_q;
-  line_req_t req_last_q;
-  logic [3:0] stop_loss_q;
+  logic drain_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      handed      <= 1'b0;
-      drain_q     <= 1'b0;
-      req_held_q  <= 1'b0;
-      req_last_q  <= '0;
-      stop_loss_q <= '0;
+      handed <= 1'b0;
     end else begin
       if (overflow_valid && overflow_ready_i) handed <= 1'b1;
       if (reenc_done_valid_i) handed <= 1'b0;
-      drain_q     <= drain_i;
-      req_held_q  <= req_valid_i && !req_ready;
-      req_last_q  <= req;
-      stop_loss_q <= stop_loss_i;
     end
   end
 
-  // The host slave keeps at most its read and write limits of lines waiting for counters
-  logic [2:0] reads_out;
-  logic [2:0] writes_out;
-  logic       req_take;
-  logic       ctr_take;
-
-  assign req_take = req_valid_i && req_ready;
-  assign ctr_take = ctr_valid && ctr_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reads_out  <= '0;
-      writes_out <= '0;
-    end else begin
-      reads_out  <= reads_out + 3'(req_take && req.op != LineWrite) -
-                    3'(ctr_take && ctr.op != LineWrite);
-      writes_out <= writes_out + 3'(req_take && req.op == LineWrite) -
-                    3'(ctr_take && ctr.op == LineWrite);
-    end
-  end
+  ime_fv_host #(
+      .Cfg(Cfg)
+  ) u_host (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_valid_i (req_valid_i),
+      .req_ready_i (req_ready),
+      .req_i       (req),
+      .ctr_valid_i (ctr_valid),
+      .ctr_ready_i (ctr_ready_i),
+      .ctr_i       (ctr),
+      .stop_loss_i (stop_loss_i),
+      .drain_i     (drain_i),
+      .req_held_o  (req_held_q),
+      .drain_held_o(drain_q)
+  );
 
   always_comb begin
     if (rst_ni) begin
-      assume (req_op_i != line_op_e'(2'd3));
-      assume (!req_held_q || (req_valid_i && req == req_last_q));
-      assume (!req_valid_i || req_held_q ||
-              (req.op == LineWrite ? 32'(writes_out) < Cfg.wr_outstanding :
-                                     32'(reads_out) < Cfg.rd_outstanding));
-      assume (stop_loss_i >= 4'd1 && stop_loss_i <= 4'd8);
-      assume (stop_loss_q == '0 || stop_loss_i == stop_loss_q);
-      assume (!drain_q || drain_i);
       assume (!reenc_done_valid_i || handed);
       for (int u = 0; u < Units; u++) begin
         assume (!meta_rsp_valid_i[u] || meta_open[u][meta_rsp_key_i[u]] ||

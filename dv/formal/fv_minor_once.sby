@@ -18,6 +18,7 @@ cover: smtbmc yices
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS -f rtl/common.f -f rtl/ime_meta.f dv/formal/ime_fv_reset.sv \
+  dv/formal/ime_fv_host.sv \
   dv/formal/ime_ctr_cache_props.sv dv/formal/bind_ctr_cache.sv dv/formal/fv_minor_once.sv \
   --top fv_minor_once
 prep -top fv_minor_once
