@@ -7,25 +7,25 @@ module ime_fv_host
 #(
     parameter ime_cfg_t Cfg = CfgFormal
 ) (
-    input logic            clk_i,
-    input logic            rst_ni,
-    input logic            req_valid_i,
-    input logic            req_ready_i,
-    input line_req_t       req_i,
-    input logic            ctr_valid_i,
-    input logic            ctr_ready_i,
-    input line_ctr_t       ctr_i,
-    input logic      [3:0] stop_loss_i,
-    input logic            drain_i,
-    output logic           req_held_o,
-    output logic           drain_held_o
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  logic            req_valid_i,
+    input  logic            req_ready_i,
+    input  line_req_t       req_i,
+    input  logic            ctr_valid_i,
+    input  logic            ctr_ready_i,
+    input  line_ctr_t       ctr_i,
+    input  logic      [3:0] stop_loss_i,
+    input  logic            drain_i,
+    output logic            req_held_o,
+    output logic            drain_held_o
 );
 
   // Held request and settings
-  logic       req_held_q;
-  line_req_t  req_last_q;
-  logic [3:0] stop_loss_q;
-  logic       drain_q;
+  logic            req_held_q;
+  line_req_t       req_last_q;
+  logic      [3:0] stop_loss_q;
+  logic            drain_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
