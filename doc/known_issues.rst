@@ -9,7 +9,7 @@ Features not built
 ------------------
 
 - Layout is built for single units only (``make pnr``). No whole build has been placed or
-  routed, because the small build alone has 584,002 cells, and only ``ime_root`` of the
+  routed, because the small build alone has 537,684 cells, and only ``ime_root`` of the
   small build has been taken through the flow, where it meets every check (see the
   synthesis document, Layout). The port clock's stand-in latency of 50 ps is less than the
   unit's own clock tree (64 to 132 ps), and the flow added 1,968 hold buffers.
@@ -59,30 +59,30 @@ Failing cases and missed targets
 --------------------------------
 
 - The small build's cell target of under 200,000 is missed. The last whole small build has
-  584,002 standard cells (``make synth-small``), on the sources before the rework of the
-  counter cache, the host slave and the line data path. Through ``make synth-block`` on the
-  small build the units stand at: ``ime_tree_lvl`` level 1 35,554 against 10,000 and a
-  middle level 24,799; ``ime_ctr_cache`` 41,725 against 10,000; ``ime_axi_slv`` 33,865
-  against 9,000 (measured before its last change, one region-check mask shared by AR and
-  AW); ``ime_aes`` 82,996 against 56,000; ``ime_ghash`` 33,613 against 30,000;
-  ``ime_mem_mst`` 52,480 against 5,000; ``ime_recover`` 16,800 against 7,000;
-  ``ime_pverify`` 11,725 against 4,000; ``ime_root`` 8,813 against 3,000; ``ime_line_dp``
-  12,853 against 7,000; ``ime_reenc`` 7,338 against 4,000. Level 7 of the small build keeps
-  its nodes in flops (37,657 cells in the whole build).
+  537,684 standard cells (``make synth-small``). Its largest units are ``u_aes`` 97,283,
+  ``u_mem_mst`` 55,534, ``u_ctr_cache`` 42,184, tree level 1 39,360, level 7 37,875 (its
+  nodes in flops), ``u_ghash`` 34,227 and ``u_axi_slv`` 33,329, and the seven tree levels
+  take 207,708 together against 50,000. Through ``make synth-block`` on the small build the
+  units stand at: ``ime_tree_lvl`` level 1 35,554 against 10,000 and a middle level 24,799;
+  ``ime_ctr_cache`` 41,725 against 10,000; ``ime_axi_slv`` 33,865 against 9,000;
+  ``ime_aes`` 82,996 against 56,000; ``ime_ghash`` 33,613 against 30,000; ``ime_mem_mst``
+  52,480 against 5,000; ``ime_recover`` 16,800 against 7,000; ``ime_pverify`` 11,725
+  against 4,000; ``ime_root`` 8,813 against 3,000; ``ime_line_dp`` 12,853 against 7,000;
+  ``ime_reenc`` 7,338 against 4,000.
 - ``test-line-dp`` case ``test_close_pair`` fails on the small build. Two lines that finish
   one cycle apart share the single multiplier, and the second takes 13 cycles against the
   unit bench's budget of 10. At the top level this happens only when the beats of two lines
   interleave, and no top-level case measures that latency.
-- The whole small build misses 480 MHz at the slow corner before placement by 51.1 ps on
-  three endpoints (``make synth-small``). The path runs from ``pf_warn_ni`` through
+- The whole small build misses 480 MHz at the slow corner before placement by 59.3 ps on
+  26 endpoints (``make synth-small``). The path runs from ``pf_warn_ni`` through
   ``ime_mode``'s sweep halt, ``ime_recover``'s AES request and the AES class arbiter into
-  the ready of the counter cache's hash requests. The AES request ports answer one
-  requester's valid with another's ready in the same cycle.
-- The whole large build misses 480 MHz at the slow corner before placement by 3,681.7 ps on
-  6,031 endpoints (``make synth-large``), on the sources before the rework of the counter
-  cache, the host slave and the line data path. Its worst paths end at node-store macro pins
-  of tree levels 1 to 3, driven by logic, and at the counter cache's data-store read
-  address. The tree level's store ports are still driven from the operation decision.
+  the counter cache's hash stage. The AES request ports answer one requester's valid with
+  another's ready in the same cycle.
+- The whole large build misses 480 MHz at the slow corner before placement by 3,680.7 ps on
+  4,358 endpoints (``make synth-large``). Its worst paths end at node-store and tag-store
+  macro pins of tree levels 1 to 3, driven by logic, because the tree level's store ports
+  are still driven from the operation decision. The counter cache's wait-list search
+  (-188.2 ps) and ``ime_recover``'s paths from ``pf_warn_ni`` (-202.5 ps) fail as well.
 - The 14 S-box sets of ``ime_aes`` take about half of its cells, 204 to 272 cells an S-box
   against the 128 gates of the network. The flow's ABC area script maps with no delay
   target, so ABC copies shared gates of the network to cut depth. The same script with a

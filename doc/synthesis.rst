@@ -733,7 +733,7 @@ before placement.
 The small build
 ~~~~~~~~~~~~~~~
 
-The small build was synthesized whole nine times. The first run shows where the cells
+The small build was synthesized whole ten times. The first run shows where the cells
 were, and each later run includes the changes that followed from the one before.
 
 .. list-table::
@@ -789,10 +789,17 @@ were, and each later run includes the changes that followed from the one before.
      - -51.1
      - 47
      - -2.3
+   * - After the second rework of the counter cache, host slave and line data path
+     - 537,684
+     - 63,405
+     - 320
+     - -59.3
+     - 46
+     - -2.3
 
-The target of under 200,000 cells is missed by about a factor of three. The last run
-misses 480 MHz at the slow corner before placement by 51.1 ps on three endpoints. The eighth
-run met it by 15.5 ps with no failing endpoint. The
+The target of under 200,000 cells is missed by a factor of 2.7. The last run misses
+480 MHz at the slow corner before placement by 59.3 ps on 26 endpoints, and the run before
+it by 51.1 ps on three. The eighth run met it by 15.5 ps with no failing endpoint. The
 fourth run was the third run's sources through the parallel flow (1,170,843 cells,
 -752.6 ps). The fifth and sixth, before and after a change to the drain's write-response
 wait, gave the same figures within a few cells, the sixth with its worst path 0.7 ps
@@ -847,17 +854,17 @@ The worst path of the eighth run crossed two units. It started at the read-data 
 register of ``ime_mem_mst`` and ended at a fault flag of the recovery line sweep in
 ``ime_recover``, 47 levels.
 
-The worst path of the last run, also 47 levels, starts at ``pf_warn_ni`` and crosses four
-units. It runs through ``ime_mode``'s sweep halt into ``ime_recover``'s request to
+The worst path of the last two runs, 46 and 47 levels, starts at ``pf_warn_ni`` and crosses
+four units. It runs through ``ime_mode``'s sweep halt into ``ime_recover``'s request to
 ``ime_aes``, through the AES class arbiter into the ready of the counter cache's hash
-requests, and ends at the job count of the counter cache's hash stage. The AES request
+requests, and ends at the block register of the counter cache's hash stage. The AES request
 ports still answer a requester's valid with another's ready in the same cycle, and the
-sweep halt is decoded from the port without a register. All three failing endpoints are on
-this path, and the worst register-to-register path has +60.8 ps. Hold fails by up to
-2.3 ps on 2,767 macro data pins driven straight from flops, which layout fixes with delay
-cells.
+sweep halt is decoded from the port without a register. In the last run all 26 failing
+endpoints are on this path, and the worst register-to-register path has +63.4 ps. Hold
+fails by up to 2.3 ps on 2,797 macro data pins driven straight from flops, which layout
+fixes with delay cells.
 
-The last run's units, largest first (``units.txt``), with the eighth run's cells beside
+The last run's units, largest first (``units.txt``), with the ninth run's cells beside
 them:
 
 .. list-table::
@@ -868,92 +875,92 @@ them:
      - Cells
      - Flip-flops
      - Macros
-     - Cells, eighth run
+     - Cells, ninth run
    * - ``u_aes``
-     - 94,806
+     - 97,283
      - 8,051
      - 12
-     - 106,385
-   * - ``u_ctr_cache``
-     - 72,947
-     - 11,195
-     - 21
-     - 70,688
+     - 94,806
    * - ``u_mem_mst``
-     - 55,720
+     - 55,534
      - 6,623
      - 19
-     - 123,376
-   * - ``u_axi_slv``
-     - 40,043
-     - 5,553
-     - 25
-     - 40,012
+     - 55,720
+   * - ``u_ctr_cache``
+     - 42,184
+     - 6,096
+     - 35
+     - 72,947
    * - ``g_level[1].u_level``
-     - 39,226
+     - 39,360
      - 4,143
      - 29
-     - 133,397
+     - 39,226
    * - ``g_level[7].u_level``
-     - 37,657
+     - 37,875
      - 5,892
      - 0
-     - 78,362
+     - 37,657
    * - ``u_ghash``
      - 34,227
      - 3,179
      - 0
-     - 35,235
+     - 34,227
+   * - ``u_axi_slv``
+     - 33,329
+     - 4,573
+     - 25
+     - 40,043
    * - ``g_level[2].u_level``
-     - 31,531
+     - 31,482
      - 3,636
      - 20
-     - 98,948
+     - 31,531
    * - ``g_level[4].u_level``
-     - 27,241
+     - 27,245
      - 3,490
      - 8
-     - 81,444
+     - 27,241
    * - ``g_level[3].u_level``
-     - 26,790
+     - 26,750
      - 3,383
      - 12
-     - 88,285
-   * - ``u_line_dp``
-     - 24,415
-     - 3,852
-     - 35
-     - 24,638
+     - 26,790
    * - ``g_level[5].u_level``
-     - 23,994
+     - 23,748
      - 3,181
      - 8
-     - 77,994
+     - 23,994
    * - ``g_level[6].u_level``
-     - 21,545
+     - 21,248
      - 2,959
      - 8
-     - 76,252
+     - 21,545
    * - ``u_recover``
-     - 20,522
+     - 20,533
      - 1,678
      - 27
-     - 81,059
+     - 20,522
+   * - ``u_line_dp``
+     - 13,104
+     - 2,109
+     - 62
+     - 24,415
    * - ``u_pverify``
-     - 11,882
+     - 12,199
      - 2,427
      - 24
-     - 53,200
+     - 11,882
    * - ``u_root``
      - 9,031
      - 1,128
      - 0
-     - 11,225
+     - 9,031
    * - ``u_reenc``
-     - 7,220
-     - 525
+     - 7,347
+     - 669
      - 31
-     - 24,104
+     - 7,220
    * - ``u_csr``
      - 2,646
      - 160
@@ -975,13 +982,14 @@ them:
      - 0
      - 5
 
-The seven tree levels take 207,984 cells between them against a budget of 50,000. Level 7,
-the top level of the small build, has no macro and keeps its nodes in flops, so it is now
-the second-largest level. ``u_ctr_cache``, ``u_axi_slv`` and ``u_line_dp`` had not been
-reworked at the time of this run, and ``u_aes`` is 94,806 cells against 56,000, most of it
-in its S-boxes (see the known issues). Since then ``ime_ctr_cache`` has been reworked to
-41,725 cells and ``ime_axi_slv`` to 33,865 (``make synth-block``, small, hierarchy kept). The run took 23 minutes with three jobs at a time, beside other work on this
-machine.
+The seven tree levels take 207,708 cells between them against a budget of 50,000. Level 7,
+the top level of the small build, has no macro and keeps its nodes in flops, so it is the
+second-largest level. Against the ninth run, the second rework took ``u_ctr_cache`` from
+72,947 to 42,184 cells, ``u_axi_slv`` from 40,043 to 33,329 and ``u_line_dp`` from 24,415
+to 13,104. ``u_aes`` moved from 94,806 to 97,283 cells with unchanged sources, which is
+within the run-to-run spread of its S-boxes, and is most of the miss against its 56,000
+(see the known issues). The run took 29 minutes with four jobs at a time, beside other
+work on this machine.
 
 In the eighth run the seven tree levels took 634,682 cells between them. Each level kept
 its speculative buffer, chain queue, hash jobs and tags in flops, with lookups by node over
@@ -996,160 +1004,194 @@ synthesis step of the sixth run, beside other work on this machine.
 The large build
 ~~~~~~~~~~~~~~~
 
-The large build was synthesized and timed whole twice with ``make synth-large``. The
-first run was on the sources before the first storage rework. The second was on the
-sources after it and before the second rework of the counter cache, the host slave and the
-line data path. It took 2 hours 23 minutes with three jobs at a time, beside other work on this machine.
+The large build was synthesized and timed whole three times with ``make synth-large``. The
+first run was on the sources before the first storage rework, the second on the sources
+after it, and the third on the sources after the second rework of the counter cache, the
+host slave and the line data path. The third run took 50 minutes with four jobs at a time,
+beside the small build's run and other work on this machine, and the second 2 hours 23
+minutes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 28 18 18 18 18
 
    * - Figure
      - First run
      - Second run
+     - Third run
      - Target
    * - Standard cells, SRAM macros excluded
      - 2,989,420
      - 1,573,613
+     - 1,445,191
      - none
    * - Flip-flops
      - 241,355
      - 148,521
+     - 133,881
      - none
    * - SRAM macros
      - 621
      - 730
+     - 750
      - none
    * - Worst setup slack, WC
      - -3,490.3 ps, 32 levels, 13,433 failing endpoints
      - -3,681.7 ps, 10 levels, 6,031 failing endpoints
+     - -3,680.7 ps, 10 levels, 4,358 failing endpoints
      - at least 0
    * - Worst hold slack, BC, before clock tree synthesis
      - -1.9 ps
      - -2.3 ps
+     - -2.3 ps, 3,931 endpoints
      - none before layout
 
-In the second run the failing endpoints are, by unit, 2,440 in ``u_ctr_cache`` (worst
--3,334.1 ps), 1,934 in tree level 1 (-3,681.7 ps), 1,008 in level 2 (-1,463.0 ps), 560 in
-level 3 (-387.1 ps), 71 in ``u_recover`` (-282.9 ps) and 18 in ``u_aes`` (-9.4 ps). Nearly
-all of the first four are macro address pins. In tree level 1 the worst path runs from the
-speculative buffer's head pointer through ten levels to the write address of 128 node-store
-macros, and in the counter cache from its pipeline's second stage to the read address of
-the data store's macros. The reworked counter cache registers each data bank's address for
-its own bank and misses 480 MHz by 173.1 ps in the large build on its own, on its wait list
-(``make synth-block BLOCK=ime_ctr_cache CFG=large``, see the known issues). A tree level
-with registered node-store ports met 480 MHz in the large build on its own (+246.6 ps), but
-it was not taken, for the reason the known issues give. The paths of ``u_recover`` and
-``u_aes`` start at ``pf_warn_ni``, as the small build's worst path does. The whole large
-build has not been synthesized on the sources of the second rework.
+In the third run the failing endpoints are, by unit, 1,933 in tree level 1 (worst
+-3,680.7 ps), 1,008 in level 2 (-1,455.2 ps), 796 in ``u_ctr_cache`` (-188.2 ps), 560 in
+level 3 (-362.3 ps), 51 in ``u_recover`` (-202.5 ps) and 10 in level 6 (-6.8 ps). Nearly all
+of the tree levels' endpoints are node-store and tag-store macro pins. In tree level 1 the
+worst path runs from the speculative buffer's head pointer through ten levels to the write
+address of 128 tag-store and node-store macros, because the tree level's store ports are
+still driven from the operation decision. The counter cache's 796 endpoints are the wait
+list's free-slot search (192 entries), the path that the unit misses on its own. The
+paths of ``u_recover`` start at ``pf_warn_ni``, as the small build's worst path does. The
+second run had 2,440 failing endpoints in the counter cache (-3,334.1 ps) at the data
+store's read address, which its rework now registers per bank, and 18 in ``u_aes``
+(-9.4 ps). A tree level with registered node-store ports met 480 MHz in the large build
+on its own (+246.6 ps), but it is not in these sources, for the reason the known issues
+give.
 
 In the first run the worst path ran in tree level 1 from the intake queue's read pointer
 through the buffer lookup and the store operation's choice to the read address of the node
 store. Its last gate, a single ``AO21x1``, drove the address pin of 128 macros (640 fF).
 
-The second run's units, largest first (``units.txt``):
+The third run's units, largest first (``units.txt``), with the second run's cells beside
+them:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 32 17 17 17 17
 
    * - Unit
      - Cells
      - Flip-flops
      - Macros
+     - Cells, second run
    * - ``u_aes``
-     - 328,428
+     - 314,338
      - 15,648
      - 48
-   * - ``u_ctr_cache``
-     - 185,980
-     - 23,679
-     - 140
-   * - ``u_axi_slv``
-     - 139,207
-     - 17,707
-     - 17
+     - 328,428
    * - ``g_level[1].u_level``
-     - 130,319
+     - 130,047
      - 9,823
      - 156
+     - 130,319
+   * - ``u_ctr_cache``
+     - 107,249
+     - 12,420
+     - 160
+     - 185,980
+   * - ``u_axi_slv``
+     - 105,591
+     - 14,188
+     - 17
+     - 139,207
    * - ``u_ghash``
      - 104,232
      - 7,073
      - 0
-   * - ``u_line_dp``
-     - 93,998
-     - 10,721
-     - 56
+     - 104,232
    * - ``u_mem_mst``
-     - 93,191
+     - 92,963
      - 12,920
      - 12
+     - 93,191
+   * - ``u_line_dp``
+     - 91,053
+     - 9,509
+     - 56
+     - 93,998
    * - ``g_level[2].u_level``
-     - 81,248
+     - 81,285
      - 7,269
      - 80
+     - 81,248
    * - ``g_level[3].u_level``
-     - 63,708
+     - 63,685
      - 6,040
      - 48
+     - 63,708
    * - ``g_level[4].u_level``
-     - 52,297
+     - 52,232
      - 5,323
      - 32
+     - 52,297
    * - ``g_level[5].u_level``
-     - 46,205
+     - 46,240
      - 4,862
      - 20
+     - 46,205
    * - ``g_level[6].u_level``
-     - 44,604
+     - 44,391
      - 5,105
      - 8
+     - 44,604
    * - ``u_pverify``
-     - 41,970
+     - 42,170
      - 5,480
      - 30
+     - 41,970
    * - ``g_level[7].u_level``
-     - 39,822
+     - 39,832
      - 4,613
      - 8
+     - 39,822
    * - ``g_level[8].u_level``
-     - 33,017
+     - 33,060
      - 4,051
      - 8
+     - 33,017
    * - ``u_recover``
-     - 30,270
+     - 30,329
      - 2,186
      - 28
+     - 30,270
    * - ``g_level[9].u_level``
-     - 30,176
+     - 30,217
      - 3,863
      - 8
+     - 30,176
    * - ``u_reenc``
-     - 17,702
-     - 541
+     - 19,038
+     - 1,891
      - 31
+     - 17,702
    * - ``u_root``
      - 11,698
      - 1,426
      - 0
+     - 11,698
    * - ``u_csr``
      - 2,844
      - 160
      - 0
+     - 2,844
    * - ``top``
      - 2,324
      - 1
      - 0
+     - 2,324
    * - ``u_mode``
      - 368
      - 28
      - 0
+     - 368
    * - ``u_rst_sync``
      - 5
      - 2
      - 0
+     - 5
 
 Run to run
 ~~~~~~~~~~
@@ -1165,7 +1207,7 @@ Layout
 synthesis to the routed and filled layout, from the same ``config.mk`` and
 ``constraint.sdc`` as synthesis, and ``make pnr`` runs the units of ``PNR_UNITS`` one after
 the other. A whole build is far past the 40,000 cells that route here in reasonable time
-and memory (the small build has 584,002), so layout runs unit by unit. A unit's ports are
+and memory (the small build has 537,684), so layout runs unit by unit. A unit's ports are
 buses of hundreds of bits, so the core utilization is 25 percent (``PNR_UTILIZATION``),
 which leaves room on the die edge for the pins.
 
