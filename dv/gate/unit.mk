@@ -1,5 +1,6 @@
-# Checks of a synthesized whole-build netlist, outside make test. Both read the netlist
-# that make synth-small (or synth-large, with GATE_CFG=large) left in the build folder.
+# Checks of synthesized netlists, outside make test. gate-reset and gate-test read the
+# netlist that make synth-small (or synth-large, with GATE_CFG=large) left in the build
+# folder, gate-root that of one synthesized unit.
 
 IVERILOG     ?= iverilog
 VVP          ?= vvp
@@ -11,9 +12,13 @@ GATE_TEST    ?= top_smoke
 GATE_STDCELL := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_LIBERTY := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 GATE_MACROS  := $(filter-out syn/models/ime_sim_%,$(shell sed -e 's://.*::' syn/models/models.f))
+# Combinational cells only. The flops and latches come from our own models.
+GATE_LIBS    := $(sort $(wildcard $(addprefix $(GATE_LIBERTY)/asap7sc7p5t_,$(addsuffix _RVT_SS_*.lib.gz,AO INVBUF OA SIMPLE))))
+GATE_CELLS   := syn/models/asap7_seq_cells.sv
+GATE_ROOT_NETLIST ?= $(BUILD)/syn/ime_root_small/orfs/results/asap7/ime_root_small/base/1_2_yosys.v
 GATE_DEFINES := $(if $(filter large,$(GATE_CFG)),+define+IME_GATE_LARGE,)
 
-.PHONY: gate-reset gate-test gate-netlist
+.PHONY: gate-reset gate-test gate-netlist gate-root gate-root-netlist
 
 gate-netlist:
 	@test -n "$(FLOW_HOME)" && test -d "$(GATE_STDCELL)" || \
@@ -45,27 +50,35 @@ gate-reset: gate-netlist $(GATE_BUILD)/ports.vh
 	grep -q "gate-reset: PASS" $(GATE_BUILD)/reset.log || exit 1; \
 	echo "gate-reset: ran in $$(( $$(date +%s) - start )) s"
 
-# One top-level case on the netlist in Verilator. Yosys turns each cell into the logic of
-# its Liberty function and flattens the design, because Verilator takes no UDP tables. The
-# macros stay boxes and get the simulation models.
-$(GATE_BUILD)/flat.v: $(GATE_NETLIST)
-	@mkdir -p $(GATE_BUILD)
-	@echo "gate-test: $(GATE_TOP), cell functions from Liberty"
-	@$(YOSYS) -q -l $(GATE_BUILD)/flat.log -p " \
-	  read_liberty -ignore_miss_func $(sort $(wildcard $(GATE_LIBERTY)/asap7sc7p5t_*_RVT_SS_*.lib.gz)); \
-	  read_verilog -sv -lib $(GATE_MACROS); \
-	  read_verilog $(GATE_NETLIST); \
-	  hierarchy -top $(GATE_TOP); flatten; opt_clean; \
-	  write_verilog -noattr $@" > /dev/null || { tail -n 30 $(GATE_BUILD)/flat.log; exit 1; }
+# Verilator takes no UDP tables. Yosys therefore turns each combinational cell of a netlist
+# into the logic of its Liberty function and flattens the design, while the flops, latches
+# and macros stay instances of our models. A cell with neither stops the run.
+# $(1) netlist, $(2) top module, $(3) output
+define gate_flat
+	@mkdir -p $(dir $(3))
+	@test $(words $(GATE_LIBS)) -eq 4 || { echo "gate: ASAP7 Liberty files missing in $(GATE_LIBERTY)"; exit 1; }
+	@TMPDIR=/tmp $(YOSYS) -q -l $(basename $(3)).log -p " \
+	  read_liberty -ignore_miss_func $(GATE_LIBS); \
+	  read_verilog -sv -lib $(GATE_MACROS) $(GATE_CELLS); \
+	  read_verilog $(1); \
+	  hierarchy -check -top $(2); flatten -noscopeinfo; opt_clean; \
+	  write_verilog -noattr $(3)" > /dev/null || { tail -n 30 $(basename $(3)).log; exit 1; }
+endef
 
-$(GATE_BUILD)/tb/tb: $(GATE_BUILD)/flat.v $(wildcard dv/tb/*.sv dv/tb/*.svh)
+# One top-level case on the netlist in Verilator. The bench leaves out its performance
+# monitor, which probes signals inside the RTL.
+$(GATE_BUILD)/flat.v: $(GATE_NETLIST) $(GATE_CELLS)
+	@echo "gate-test: $(GATE_TOP), cell functions from Liberty"
+	$(call gate_flat,$(GATE_NETLIST),$(GATE_TOP),$@)
+
+$(GATE_BUILD)/tb/tb: $(GATE_BUILD)/flat.v $(GATE_CELLS) $(wildcard dv/tb/*.sv dv/tb/*.svh)
 	@mkdir -p $(GATE_BUILD)/tb
 	@echo "gate-test: $(GATE_TOP), bench build"
 	@start=$$(date +%s); \
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
 	  -j $(JOBS) --x-assign unique --x-initial unique -Idv/tb dv/tb/tb.vlt \
 	  $(if $(filter small,$(GATE_CFG)),+define+IME_TB_SMALL) +define+IME_TB_GATE \
-	  rtl/ime_pkg.sv $(GATE_BUILD)/flat.v -f syn/models/models.f $(TB_TOP_BENCH) dv/tb/tb_top.sv \
+	  rtl/ime_pkg.sv $(GATE_BUILD)/flat.v $(GATE_CELLS) -f syn/models/models.f $(TB_TOP_BENCH) dv/tb/tb_top.sv \
 	  --top-module tb_top -Mdir $(GATE_BUILD)/tb -o tb > $(GATE_BUILD)/tb_build.log 2>&1 || \
 	  { tail -n 40 $(GATE_BUILD)/tb_build.log; exit 1; }; \
 	echo "gate-test: built in $$(( $$(date +%s) - start )) s"
@@ -76,3 +89,28 @@ gate-test: gate-netlist $(GATE_BUILD)/tb/tb
 	  | tee $(GATE_BUILD)/test.log; \
 	test $${PIPESTATUS[0]} -eq 0 && grep -q "^1 passed, 0 failed" $(GATE_BUILD)/test.log || exit 1; \
 	echo "gate-test: $(GATE_TEST) ran in $$(( $$(date +%s) - start )) s"
+
+# The ime_root unit bench on the small netlist of make synth-block BLOCK=ime_root CFG=small,
+# which proves the cell models on a unit before the whole build
+GATE_ROOT_BUILD := $(BUILD)/gate/root
+
+$(GATE_ROOT_BUILD)/flat.v: $(GATE_ROOT_NETLIST) $(GATE_CELLS)
+	@echo "gate-root: cell functions from Liberty"
+	$(call gate_flat,$(GATE_ROOT_NETLIST),ime_root_syn,$@)
+
+$(GATE_ROOT_BUILD)/tb/tb: $(GATE_ROOT_BUILD)/flat.v $(GATE_CELLS) dv/gate/ime_root_gate.sv dv/root/tb_ime_root.sv
+	@mkdir -p $(@D)
+	@echo "gate-root: bench build"
+	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+	  -j $(JOBS) --x-assign unique --x-initial unique -Idv/common -DSMALL \
+	  rtl/ime_pkg.sv $(GATE_ROOT_BUILD)/flat.v $(GATE_CELLS) dv/gate/ime_root_gate.sv dv/root/tb_ime_root.sv \
+	  --top-module tb_ime_root -Mdir $(@D) -o tb > $(GATE_ROOT_BUILD)/tb_build.log 2>&1 || \
+	  { tail -n 40 $(GATE_ROOT_BUILD)/tb_build.log; exit 1; }
+
+gate-root-netlist:
+	@test -s $(GATE_ROOT_NETLIST) || \
+	  { echo "gate-root: no netlist at $(GATE_ROOT_NETLIST), run make synth-block BLOCK=ime_root CFG=small"; exit 1; }
+
+gate-root: gate-root-netlist $(GATE_ROOT_BUILD)/tb/tb
+	$(GATE_ROOT_BUILD)/tb/tb +verilator+seed+7 +verilator+rand+reset+2 | tee $(GATE_ROOT_BUILD)/test.log; \
+	  test $${PIPESTATUS[0]} -eq 0
