@@ -1395,8 +1395,11 @@ Two targets run the small build's synthesized netlist outside ``make test``.
 ``make gate-reset`` starts it from unknown state in Icarus with the cells' own models and
 checks that every control output is known in reset and for 64 cycles after it, after first
 checking that some control output is unknown before reset. ``make gate-test`` runs one
-top-level case on the netlist in Verilator. The synthesis document, Gate-level checks,
-gives what was run and how long it took.
+top-level case on the netlist in Verilator, with our own models of the ASAP7 flip-flops and
+latches. ``make gate-root`` first runs the ``ime_root`` unit bench on that unit's small
+netlist from ``make synth-block BLOCK=ime_root CFG=small``, which shows the cell models
+and the netlist conversion on a unit that builds in two minutes. The synthesis document,
+Gate-level checks, gives what was run and how long it took.
 
 Status
 ------

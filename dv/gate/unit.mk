@@ -71,17 +71,23 @@ $(GATE_BUILD)/flat.v: $(GATE_NETLIST) $(GATE_CELLS)
 	@echo "gate-test: $(GATE_TOP), cell functions from Liberty"
 	$(call gate_flat,$(GATE_NETLIST),$(GATE_TOP),$@)
 
+# Verilator holds about 13 GB for the small netlist, so it only writes the C++ and has
+# ended before the compiler starts
 $(GATE_BUILD)/tb/tb: $(GATE_BUILD)/flat.v $(GATE_CELLS) $(wildcard dv/tb/*.sv dv/tb/*.svh)
 	@mkdir -p $(GATE_BUILD)/tb
 	@echo "gate-test: $(GATE_TOP), bench build"
 	@start=$$(date +%s); \
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
-	  -j $(JOBS) --x-assign unique --x-initial unique -Idv/tb dv/tb/tb.vlt \
+	$(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+	  --x-assign unique --x-initial unique -Idv/tb dv/tb/tb.vlt \
 	  $(if $(filter small,$(GATE_CFG)),+define+IME_TB_SMALL) +define+IME_TB_GATE \
 	  rtl/ime_pkg.sv $(GATE_BUILD)/flat.v $(GATE_CELLS) -f syn/models/models.f $(TB_TOP_BENCH) dv/tb/tb_top.sv \
 	  --top-module tb_top -Mdir $(GATE_BUILD)/tb -o tb > $(GATE_BUILD)/tb_build.log 2>&1 || \
 	  { tail -n 40 $(GATE_BUILD)/tb_build.log; exit 1; }; \
-	echo "gate-test: built in $$(( $$(date +%s) - start )) s"
+	echo "gate-test: C++ written in $$(( $$(date +%s) - start )) s"; \
+	start=$$(date +%s); \
+	$(MAKE) --no-print-directory -C $(GATE_BUILD)/tb -f Vtb_top.mk -j $(JOBS) >> $(GATE_BUILD)/tb_build.log 2>&1 || \
+	  { tail -n 40 $(GATE_BUILD)/tb_build.log; exit 1; }; \
+	echo "gate-test: compiled in $$(( $$(date +%s) - start )) s"
 
 gate-test: gate-netlist $(GATE_BUILD)/tb/tb
 	@start=$$(date +%s); \
