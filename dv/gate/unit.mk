@@ -72,7 +72,8 @@ $(GATE_BUILD)/flat.v: $(GATE_NETLIST) $(GATE_CELLS)
 	$(call gate_flat,$(GATE_NETLIST),$(GATE_TOP),$@)
 
 # Verilator holds about 13 GB for the small netlist, so it only writes the C++ and has
-# ended before the compiler starts
+# ended before the compiler starts. The C++ comes to some 320 MB in about 270 files and is
+# compiled file by file without optimization, which the one short case can afford.
 $(GATE_BUILD)/tb/tb: $(GATE_BUILD)/flat.v $(GATE_CELLS) $(wildcard dv/tb/*.sv dv/tb/*.svh)
 	@mkdir -p $(GATE_BUILD)/tb
 	@echo "gate-test: $(GATE_TOP), bench build"
@@ -85,7 +86,8 @@ $(GATE_BUILD)/tb/tb: $(GATE_BUILD)/flat.v $(GATE_CELLS) $(wildcard dv/tb/*.sv dv
 	  { tail -n 40 $(GATE_BUILD)/tb_build.log; exit 1; }; \
 	echo "gate-test: C++ written in $$(( $$(date +%s) - start )) s"; \
 	start=$$(date +%s); \
-	$(MAKE) --no-print-directory -C $(GATE_BUILD)/tb -f Vtb_top.mk -j $(JOBS) >> $(GATE_BUILD)/tb_build.log 2>&1 || \
+	$(MAKE) --no-print-directory -C $(GATE_BUILD)/tb -f Vtb_top.mk -j $(JOBS) \
+	  OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 >> $(GATE_BUILD)/tb_build.log 2>&1 || \
 	  { tail -n 40 $(GATE_BUILD)/tb_build.log; exit 1; }; \
 	echo "gate-test: compiled in $$(( $$(date +%s) - start )) s"
 
