@@ -1,11 +1,12 @@
 // AES service: stored round keys, class arbiter, job issue, pipelines and result routing
 
 // Requests from the pad, re-encryption, recovery and hash ports meet in a weighted arbiter
-// that grants one job a cycle into a short issue queue. The queue spreads Single, Ctr5 and
-// the first pass of Cmac jobs over Cfg.aes_pipes round pipelines, and returning CMAC passes
-// take their pipeline back first. During a power-fail drain re-encryption wins two grants in
-// three while it asks. Results go straight to the port that asked, with no backpressure and
-// in any order across requests.
+// whose grant is registered, so a port sees its ready from a flop in the cycle after the
+// choice and the granted job goes into a short issue queue on that handshake. The queue
+// spreads Single, Ctr5 and the first pass of Cmac jobs over Cfg.aes_pipes round pipelines,
+// and returning CMAC passes take their pipeline back first. During a power-fail drain
+// re-encryption wins two grants in three while it asks. Results go straight to the port that
+// asked, with no backpressure and in any order across requests.
 module ime_aes
   import ime_pkg::*;
 #(
@@ -136,7 +137,9 @@ module ime_aes
   logic [PadPorts-1:0] pad_valid;
   req_t [PadPorts-1:0] pad_req;
   logic [PadPorts-1:0] pad_ready;
+  logic [PadPorts-1:0] pad_fire;
   logic [PadPorts-1:0] pad_eligible;
+  logic [NumHashPorts-1:0] hash_fire;
   logic [NumHashPorts-1:0] hash_eligible;
   logic [AesClasses-1:0] class_req;
   logic [AesClasses-1:0] class_gnt;
@@ -146,15 +149,21 @@ module ime_aes
   logic [PortIdxWidth-1:0] hash_idx;
   logic hash_arb_valid;
   logic class_req_hash;
-  logic accept;
+  logic grant_open;
   logic class_ack;
   logic arb_ack;
   logic reenc_first;
   logic [1:0] reenc_run_q;
   logic [AesClasses-1:0] arb_gnt;
   logic [ClassIdxWidth-1:0] arb_idx;
-  logic [PadPorts-1:0] pad_pick;
-  logic [NumHashPorts-1:0] hash_pick;
+  logic [PadPorts-1:0] pad_gnt_q;
+  logic [NumHashPorts-1:0] hash_gnt_q;
+  aes_class_e gnt_class_q;
+  logic [PortIdxWidth-1:0] gnt_port_q;
+  logic gnt_pending;
+  logic cmac_pending;
+  logic slot_next;
+  logic fire;
   logic recover_header;
   aes_kind_e win_kind;
   key_sel_e win_key;
@@ -167,9 +176,11 @@ module ime_aes
   logic push;
   job_t push_job;
   logic issue_ready;
+  logic issue_room_next;
 
   // CMAC slots
   logic slot_free;
+  logic slot_spare;
   logic [PipeIdxWidth-1:0] alloc_pipe;
   logic [SlotIdxWidth-1:0] alloc_slot;
   logic alloc;
@@ -243,14 +254,20 @@ module ime_aes
   assign pad_req[2] = reenc_req_i;
   assign pad_req[3] = recover_req_i;
 
-  // A job needs its key loaded, and a CMAC job a free slot
+  // The arbiter chooses a cycle ahead of the handshake, from the requests it sees now. A CMAC
+  // job is chosen only if a slot stays free beside a CMAC grant already out, so that the
+  // choice is seldom wasted. The ready below repeats every check from flops, because a port
+  // that is granted again as its request is taken may present a different one next.
+  assign cmac_pending = (hash_gnt_q != '0) || pad_gnt_q[PadPorts-1];
+  assign slot_next = cmac_pending ? slot_spare : slot_free;
+
   always_comb begin
     for (int i = 0; i < PadPorts; i++) begin
       pad_eligible[i] = pad_valid[i] && key_loaded[pad_req[i].key]
-                        && (pad_req[i].kind != AesCmac || slot_free);
+                        && (pad_req[i].kind != AesCmac || slot_next);
     end
     for (int h = 0; h < NumHashPorts; h++) begin
-      hash_eligible[h] = hash_valid_i[h] && key_loaded[hash_req_i[h].key] && slot_free;
+      hash_eligible[h] = hash_valid_i[h] && key_loaded[hash_req_i[h].key] && slot_next;
     end
     class_req = '0;
     for (int i = 0; i < PadPorts; i++) begin
@@ -309,29 +326,56 @@ module ime_aes
 
   assign class_req_hash = hash_arb_valid;
 
-  // The key setup pass goes ahead of any port
-  assign zero_ack = issue_ready && zero_req;
-  assign zero_push = zero_ack;
+  // The key setup pass goes ahead of any port, so no grant is made while it waits
+  assign grant_open = issue_room_next && !zero_req;
+  assign class_ack = class_valid && grant_open;
 
-  assign accept = issue_ready && !zero_push;
-  assign class_ack = class_valid && accept;
+  // Registered grant
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pad_gnt_q   <= '0;
+      hash_gnt_q  <= '0;
+      gnt_class_q <= AesClassReadPad;
+      gnt_port_q  <= '0;
+    end else begin
+      for (int i = 0; i < PadPorts; i++) begin
+        pad_gnt_q[i] <= class_ack && class_gnt[PadClass[i]];
+      end
+      hash_gnt_q <= (class_ack && class_gnt[AesClassHash]) ? hash_gnt : '0;
+      if (class_ack) begin
+        gnt_class_q <= aes_class_e'(class_idx);
+        gnt_port_q  <= class_gnt[AesClassHash] ? hash_idx : '0;
+      end
+    end
+  end
 
+  assign gnt_pending = (pad_gnt_q != '0) || (hash_gnt_q != '0);
+
+  // Ready from the registered grant and flops only, besides the port's own key and kind
   for (genvar i = 0; i < PadPorts; i++) begin : g_pad_ready
-    assign pad_ready[i] = accept && class_gnt[PadClass[i]];
+    assign pad_ready[i] = pad_gnt_q[i] && issue_ready && key_loaded[pad_req[i].key]
+                          && (pad_req[i].kind != AesCmac || slot_free);
+    assign pad_fire[i] = pad_valid[i] && pad_ready[i];
+  end
+
+  for (genvar h = 0; h < NumHashPorts; h++) begin : g_hash_ready
+    assign hash_ready_o[h] = hash_gnt_q[h] && issue_ready && key_loaded[hash_req_i[h].key]
+                             && slot_free;
+    assign hash_fire[h] = hash_valid_i[h] && hash_ready_o[h];
   end
 
   assign rd_pad_ready_o = pad_ready[0];
   assign wr_pad_ready_o = pad_ready[1];
   assign reenc_ready_o = pad_ready[2];
   assign recover_ready_o = pad_ready[3];
-  assign hash_ready_o = (accept && class_gnt[AesClassHash]) ? hash_gnt : '0;
+  assign fire = (pad_fire != '0) || (hash_fire != '0);
+  assign zero_push = zero_req && issue_ready && !fire;
+  assign zero_ack = zero_push;
 
-  // Granted job, an AND-OR of the one-hot grant over the ports. Hash ports carry only Cmac
-  // and the pad and re-encryption ports never do, so only the recovery port chooses between
-  // a header and a plain block.
+  // Granted job, an AND-OR of the registered one-hot grant over the ports. Hash ports carry
+  // only Cmac and the pad and re-encryption ports never do, so only the recovery port
+  // chooses between a header and a plain block.
   always_comb begin
-    for (int i = 0; i < PadPorts; i++) pad_pick[i] = class_gnt[PadClass[i]];
-    hash_pick = class_gnt[AesClassHash] ? hash_gnt : '0;
     recover_header = (recover_req_i.kind == AesCmac);
 
     win_kind = aes_kind_e'('0);
@@ -340,29 +384,29 @@ module ime_aes
     win_block = '0;
     win_child = '0;
     for (int i = 0; i < PadPorts; i++) begin
-      win_kind = aes_kind_e'(win_kind | ({$bits(aes_kind_e) {pad_pick[i]}} & pad_req[i].kind));
-      win_key  = key_sel_e'(win_key | (pad_pick[i] & pad_req[i].key));
-      win_tag |= {AesTagWidth{pad_pick[i]}} & pad_req[i].tag;
+      win_kind = aes_kind_e'(win_kind | ({$bits(aes_kind_e) {pad_gnt_q[i]}} & pad_req[i].kind));
+      win_key  = key_sel_e'(win_key | (pad_gnt_q[i] & pad_req[i].key));
+      win_tag |= {AesTagWidth{pad_gnt_q[i]}} & pad_req[i].tag;
       if (i != PadPorts - 1) begin
-        win_block |= {BlockWidth{pad_pick[i]}} & pad_req[i].msg[BlockWidth-1:0];
+        win_block |= {BlockWidth{pad_gnt_q[i]}} & pad_req[i].msg[BlockWidth-1:0];
       end
     end
-    win_block |= {BlockWidth{pad_pick[PadPorts-1] && !recover_header}}
+    win_block |= {BlockWidth{pad_gnt_q[PadPorts-1] && !recover_header}}
                  & recover_req_i.msg[BlockWidth-1:0];
-    win_block |= {BlockWidth{pad_pick[PadPorts-1] && recover_header}}
+    win_block |= {BlockWidth{pad_gnt_q[PadPorts-1] && recover_header}}
                  & recover_req_i.msg[CmacMsgWidth-1-:BlockWidth];
-    win_child |= {ChildWidth{pad_pick[PadPorts-1]}} & recover_req_i.msg[ChildWidth-1:0];
+    win_child |= {ChildWidth{pad_gnt_q[PadPorts-1]}} & recover_req_i.msg[ChildWidth-1:0];
     for (int h = 0; h < NumHashPorts; h++) begin
-      win_kind = aes_kind_e'(win_kind | ({$bits(aes_kind_e) {hash_pick[h]}} & hash_req_i[h].kind));
-      win_key  = key_sel_e'(win_key | (hash_pick[h] & hash_req_i[h].key));
-      win_tag |= {AesTagWidth{hash_pick[h]}} & hash_req_i[h].tag;
-      win_block |= {BlockWidth{hash_pick[h]}} & hash_req_i[h].msg[CmacMsgWidth-1-:BlockWidth];
-      win_child |= {ChildWidth{hash_pick[h]}} & hash_req_i[h].msg[ChildWidth-1:0];
+      win_kind = aes_kind_e'(win_kind | ({$bits(aes_kind_e) {hash_gnt_q[h]}} & hash_req_i[h].kind));
+      win_key  = key_sel_e'(win_key | (hash_gnt_q[h] & hash_req_i[h].key));
+      win_tag |= {AesTagWidth{hash_gnt_q[h]}} & hash_req_i[h].tag;
+      win_block |= {BlockWidth{hash_gnt_q[h]}} & hash_req_i[h].msg[CmacMsgWidth-1-:BlockWidth];
+      win_child |= {ChildWidth{hash_gnt_q[h]}} & hash_req_i[h].msg[ChildWidth-1:0];
     end
 
     win_job.internal = 1'b0;
-    win_job.cls = aes_class_e'(class_idx);
-    win_job.port = class_gnt[AesClassHash] ? hash_idx : '0;
+    win_job.cls = gnt_class_q;
+    win_job.port = gnt_port_q;
     win_job.kind = win_kind;
     win_job.key = win_key;
     win_job.tag = win_tag;
@@ -376,9 +420,9 @@ module ime_aes
     zero_job.key = zero_key;
   end
 
-  assign push = zero_push || class_ack;
+  assign push = zero_push || fire;
   assign push_job = zero_push ? zero_job : win_job;
-  assign alloc = class_ack && (win_kind == AesCmac);
+  assign alloc = fire && (win_kind == AesCmac);
 
   ime_aes_issue #(
       .Pipes (Pipes),
@@ -389,7 +433,9 @@ module ime_aes
       .rst_ni       (rst_ni),
       .push_i       (push),
       .push_job_i   (push_job),
+      .pending_i    (gnt_pending),
       .ready_o      (issue_ready),
+      .room_next_o  (issue_room_next),
       .avail_i      (~reentry_valid),
       .issue_valid_o(issue_valid),
       .issue_job_o  (issue_job),
@@ -405,6 +451,7 @@ module ime_aes
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .free_o         (slot_free),
+      .spare_o        (slot_spare),
       .alloc_pipe_o   (alloc_pipe),
       .alloc_slot_o   (alloc_slot),
       .alloc_i        (alloc),
@@ -528,8 +575,14 @@ module ime_aes
 
     pad_grant_needs_key :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        pad_ready[i] |-> pad_valid[i] && key_loaded[pad_req[i].key])
-    else $error("ime_aes granted a request whose key is not loaded");
+        pad_fire[i] |-> key_loaded[pad_req[i].key] && issue_ready)
+    else $error("ime_aes took a request whose key is not loaded");
+
+    pad_ready_registered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pad_ready[i] |-> $past(
+        class_ack && class_gnt[PadClass[i]]
+    ))
+    else $error("ime_aes pad-class ready without a grant the cycle before");
   end
 
   for (genvar i = 0; i < PadPorts - 1; i++) begin : g_pad_kind_check
@@ -554,15 +607,27 @@ module ime_aes
 
     hash_grant_needs_key_and_slot :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        hash_ready_o[h] |-> hash_valid_i[h] && key_loaded[hash_req_i[h].key] && slot_free)
-    else $error("ime_aes hash request granted without a key or a slot");
+        hash_fire[h] |-> key_loaded[hash_req_i[h].key] && slot_free && issue_ready)
+    else $error("ime_aes hash request taken without a key or a slot");
+
+    hash_ready_registered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) hash_ready_o[h] |-> $past(
+        class_ack && class_gnt[AesClassHash] && hash_gnt[h]
+    ))
+    else $error("ime_aes hash ready without a grant the cycle before");
   end
 
   one_grant_per_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {pad_ready, hash_ready_o, zero_push}
+      {pad_gnt_q, hash_gnt_q}
+  ) && $onehot0(
+      {pad_fire, hash_fire, zero_push}
   ))
-  else $error("ime_aes more than one job granted in a cycle");
+  else $error("ime_aes more than one job granted or taken in a cycle");
+
+  grant_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_pending |-> issue_ready)
+  else $error("ime_aes grant made without room in the issue queue");
 
   drain_reenc_share :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -583,11 +648,11 @@ module ime_aes
     owed_add = '0;
     owed_sub = '0;
     for (int i = 0; i < PadPorts; i++) begin
-      if (pad_ready[i])
+      if (pad_fire[i])
         owed_add[i] = (pad_req[i].kind == AesCtr5) ? CountWidth'(5) : CountWidth'(1);
     end
     for (int h = 0; h < NumHashPorts; h++) begin
-      if (hash_ready_o[h]) owed_add[PadPorts+h] = CountWidth'(1);
+      if (hash_fire[h]) owed_add[PadPorts+h] = CountWidth'(1);
       owed_sub[PadPorts+h] = CountWidth'(hash_rsp_valid_o[h]);
     end
     owed_sub[0] = CountWidth'($countones(rd_pad_rsp_valid_o));

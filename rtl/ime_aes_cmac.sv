@@ -18,6 +18,7 @@ module ime_aes_cmac #(
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
     output logic                                                 free_o,
+    output logic                                                 spare_o,
     output logic              [PipeIdxWidth-1:0]                 alloc_pipe_o,
     output logic              [SlotIdxWidth-1:0]                 alloc_slot_o,
     input  logic                                                 alloc_i,
@@ -35,6 +36,8 @@ module ime_aes_cmac #(
 );
 
   localparam logic [2:0] LastPass = 3'd4;
+  localparam int unsigned Slots = Pipes * SlotsPerPipe;
+  localparam int unsigned CountWidth = $clog2(Slots + 1);
 
   logic [Pipes-1:0][SlotsPerPipe-1:0] busy_q;
   logic [Pipes-1:0][SlotsPerPipe-1:0] alloc_mask;
@@ -49,6 +52,8 @@ module ime_aes_cmac #(
   logic [Pipes-1:0] write_q;
   logic [SlotIdxWidth-1:0] write_slot_q;
   logic [ChildWidth-1:0] write_data_q;
+  logic [CountWidth-1:0] busy_count_q;
+  logic [CountWidth-1:0] freed;
 
   // Child in block order, block k at bits [128k +: 128]
   for (genvar k = 0; k < ChildBlocks; k++) begin : g_child
@@ -156,7 +161,29 @@ module ime_aes_cmac #(
     end
   end
 
+  // Two slots or more free, for a choice made beside a CMAC grant that is still out
+  always_comb begin
+    freed = '0;
+    for (int p = 0; p < Pipes; p++) begin
+      freed = freed + CountWidth'(leaving[p] && out_ctx_i[p].index == LastPass);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_count_q <= '0;
+    end else begin
+      busy_count_q <= busy_count_q + CountWidth'(alloc_i) - freed;
+    end
+  end
+
+  assign spare_o = (32'(busy_count_q) + 2 <= Slots);
+
 `ifndef SYNTHESIS
+  busy_count_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(busy_count_q) == $countones(busy_q))
+  else $error("ime_aes_cmac busy slot count out of step");
+
   alloc_only_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_i |-> (free_o && !busy_q[alloc_pipe_o][alloc_slot_o]))

@@ -17,7 +17,9 @@ module ime_aes_issue #(
     input  logic                             rst_ni,
     input  logic                             push_i,
     input  job_t                             push_job_i,
+    input  logic                             pending_i,
     output logic                             ready_o,
+    output logic                             room_next_o,
     input  logic [Pipes-1:0]                 avail_i,
     output logic [Pipes-1:0]                 issue_valid_o,
     output job_t                             issue_job_o  [Pipes],
@@ -46,6 +48,10 @@ module ime_aes_issue #(
   endfunction
 
   assign ready_o = !valid_q[Depth-1];
+
+  // Room for a push in the next cycle, whatever this cycle pushes. pending_i stands for a push
+  // that may come this cycle, and a job that finishes this cycle makes room for it.
+  assign room_next_o = !valid_q[Depth-2] || (finished != '0) || (!valid_q[Depth-1] && !pending_i);
 
   // Two CMAC jobs of one port started together would finish together on a port that
   // returns one result a cycle, so a younger one waits until the older one has started.
@@ -141,6 +147,10 @@ module ime_aes_issue #(
   end
 
 `ifndef SYNTHESIS
+  room_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) room_next_o |=> ready_o || !pending_i)
+  else $error("ime_aes_issue promised room that is not there");
+
   push_only_when_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> ready_o)
   else $error("ime_aes_issue job pushed into a full window");

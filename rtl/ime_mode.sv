@@ -99,6 +99,7 @@ module ime_mode
   logic                  sweep_start_q;
   logic                  format_locked_q;
   logic                  pf_seen_q;
+  logic                  sweep_halt_q;
   logic                  format_allowed;
 
   assign pf_warn = !pf_warn_ni;
@@ -327,11 +328,21 @@ module ime_mode
                           (mode_q == ModeFormatting && step_q == StepCommit) ? RecFormatting :
                           RecClosed;
 
+  // The sweep halts a cycle after the warning, so that pf_warn_ni reaches no request port of
+  // the sweep. The halt still comes before StepHalt looks at the sweep's busy flag.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_halt_q <= 1'b0;
+    end else begin
+      sweep_halt_q <= (mode_q inside {ModeFormatting, ModeRecovering}) &&
+                      (pf_warn || pf_seen_q || step_q == StepHalt);
+    end
+  end
+
   // The sweep's root goes into the root register before the CLOSED commit
   assign sweep_start_o = sweep_start_q;
   assign sweep_format_o = (mode_q == ModeFormatting);
-  assign sweep_halt_o = (mode_q inside {ModeFormatting, ModeRecovering}) &&
-                        (pf_warn || pf_seen_q || step_q == StepHalt);
+  assign sweep_halt_o = sweep_halt_q;
   assign root_load_o = (mode_q inside {ModeFormatting, ModeRecovering}) &&
                        (step_q == StepSweep) && sweep_done_i && sweep_ok_i && !pf_warn &&
                        !pf_seen_q;
