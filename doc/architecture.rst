@@ -649,10 +649,20 @@ class starves and a sequential read stream gets the pipelines it needs. During a
 drain re-encryption wins two grants in three while it asks, because the drain bound gives
 its page a fixed time (the interface specification, section Re-encryption, has the rule).
 
-The granted job is picked from the ports by an AND-OR over the one-hot grant and goes
-straight into the issue queue, which holds the job being spread over the pipelines and at
-most one more on the small build (four more on the large build). A hash job's 64-byte child
-is registered in the grant cycle and written into its slot in the next, so the message
+The arbiter's grant is registered. A port sees ready in the cycle after it was chosen, and
+that ready comes from the grant flop and from flops of ime_aes only (the key loaded, room in
+the issue queue, a free CMAC slot), picked by the key and kind of the port's own request. One
+requester's valid therefore never reaches another requester's ready in the same cycle. The
+arbiter keeps choosing a port while it asks, including in the cycle its request is taken, so
+a port that streams requests is served every cycle. A port that stops after that cycle
+leaves one grant unused. The arbiter chooses a CMAC job only when a slot stays free beside a
+CMAC grant that is still out, and it chooses nothing unless the issue queue will have room in
+the next cycle.
+
+The taken job is picked from the ports by an AND-OR over the registered one-hot grant and
+goes into the issue queue, which holds the job being spread over the pipelines and at most
+one more on the small build (four more on the large build). A hash job's 64-byte child is
+registered in the cycle it is taken and written into its slot in the next, so the message
 RAM's pins are driven from flops.
 
 Each pipeline stage holds one round. The S-boxes use the published depth-16 gate network

@@ -1131,7 +1131,8 @@ shown in every case (see the known issues list).
 In STOPPED a falling ``pf_warn_ni`` goes to HALTED with ``drain_done_o`` set and commits
 nothing, as soon as the host has taken the B of every accepted write burst. A boot in progress runs to its end and is followed by a drain only if it
 enters RUNNING or RECOVERING. In FORMATTING and RECOVERING the sweep issues no new
-request, and the engine waits until the sweep's outstanding requests are answered, no
+request after the first clock edge at which ``pf_warn_ni`` is sampled low. The halt is
+registered, so a request may still be issued in the cycle that this edge ends. The engine waits until the sweep's outstanding requests are answered, no
 memory write is outstanding and the host has taken the B of every accepted write burst,
 then enters HALTED without a commit. A FORMATTING or CLOSED
 commit that has already been offered to the record port is completed first, which leaves

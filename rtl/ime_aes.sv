@@ -398,7 +398,7 @@ module ime_aes
     win_child |= {ChildWidth{pad_gnt_q[PadPorts-1]}} & recover_req_i.msg[ChildWidth-1:0];
     for (int h = 0; h < NumHashPorts; h++) begin
       win_kind = aes_kind_e'(win_kind | ({$bits(aes_kind_e) {hash_gnt_q[h]}} & hash_req_i[h].kind));
-      win_key  = key_sel_e'(win_key | (hash_gnt_q[h] & hash_req_i[h].key));
+      win_key = key_sel_e'(win_key | (hash_gnt_q[h] & hash_req_i[h].key));
       win_tag |= {AesTagWidth{hash_gnt_q[h]}} & hash_req_i[h].tag;
       win_block |= {BlockWidth{hash_gnt_q[h]}} & hash_req_i[h].msg[CmacMsgWidth-1-:BlockWidth];
       win_child |= {ChildWidth{hash_gnt_q[h]}} & hash_req_i[h].msg[ChildWidth-1:0];
@@ -648,8 +648,7 @@ module ime_aes
     owed_add = '0;
     owed_sub = '0;
     for (int i = 0; i < PadPorts; i++) begin
-      if (pad_fire[i])
-        owed_add[i] = (pad_req[i].kind == AesCtr5) ? CountWidth'(5) : CountWidth'(1);
+      if (pad_fire[i]) owed_add[i] = (pad_req[i].kind == AesCtr5) ? CountWidth'(5) : CountWidth'(1);
     end
     for (int h = 0; h < NumHashPorts; h++) begin
       if (hash_fire[h]) owed_add[PadPorts+h] = CountWidth'(1);

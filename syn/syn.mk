@@ -35,6 +35,8 @@ SYN_PARAMS_ime_tree_lvl = Level $(or $(LEVEL),1)
 SYN_NAME_ime_tree_lvl = _l$(or $(LEVEL),1)
 SYN_LIST_ime_mem_mst := rtl/ime_meta.f
 SYN_LIST_ime_axi_slv := rtl/ime_host.f
+# ime_mode sits in the top's list, so its run reads every unit's list as well
+SYN_LIST_ime_mode    := $(filter-out rtl/common.f,$(UNIT_LISTS)) rtl/top.f
 
 # Absolute paths of the sources in some .f lists
 syn_sources = $(abspath $(shell sed -e 's://.*::' -e 's:#.*::' $(1)))
