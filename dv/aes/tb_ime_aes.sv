@@ -133,6 +133,11 @@ module tb_ime_aes;
   longint last_accept;
   longint reenc_done_cycle;
   longint grants_while_reenc[NumPorts];
+  longint ready_checks;
+
+  // Ready and request of every port just after a rising edge, before the bench drives
+  logic [NumPorts-1:0] ready_after_edge;
+  aes_req_t [NumPorts-1:0] req_after_edge;
 
   string vec_dir;
 
@@ -458,6 +463,15 @@ module tb_ime_aes;
           fail("ready or result valid while in reset");
         end
       end else begin
+        // A ready may follow the port's own request but no other port's valid
+        for (int p = 0; p < NumPorts; p++) begin
+          if (port_req[p] == req_after_edge[p]) begin
+            ready_checks++;
+            if (port_ready[p] != ready_after_edge[p]) begin
+              fail($sformatf("port %0d ready changed within a cycle while its request held", p));
+            end
+          end
+        end
         for (int p = 0; p < NumPorts; p++) begin
           if (port_valid[p] && port_ready[p]) begin
             if (port_valid[PortReenc]) grants_while_reenc[p]++;
@@ -487,6 +501,16 @@ module tb_ime_aes;
           end
         end
       end
+    end
+  end
+
+  // Taken after the flops have settled and before the drive at the falling edge
+  initial begin
+    forever begin
+      @(posedge clk);
+      #0.1;
+      ready_after_edge = port_ready;
+      req_after_edge   = port_req;
     end
   end
 
@@ -1053,6 +1077,7 @@ module tb_ime_aes;
     sbox_in = '0;
     measuring = 1'b0;
     cycle = 0;
+    ready_checks = 0;
     accept_seq = 0;
     done_max_seq = -1;
     inversions = 0;
@@ -1099,6 +1124,9 @@ module tb_ime_aes;
         "MEASURED aes %s cycles with one key loading and blocks under the other in flight: %0d",
         config_name(), key_window_cycles);
     check(key_window_cycles != 0, "no cycle loaded one key with blocks under the other in flight");
+    $display("MEASURED aes %s cycles in which a held request's ready was checked: %0d",
+             config_name(), ready_checks);
+    check(ready_checks != 0, "no ready was checked against other ports' requests");
     check(scoreboard.size() == 0, $sformatf("%0d requests never answered", scoreboard.size()));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_ime_aes failed");
