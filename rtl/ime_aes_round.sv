@@ -11,18 +11,30 @@ module ime_aes_round #(
   localparam int unsigned StateBytes = 16;
   localparam int unsigned Columns = 4;
   localparam int unsigned BlockWidth = ime_pkg::BlockWidth;
+  localparam logic [BlockWidth-1:0] ByteLow7 = {StateBytes{8'h7f}};
+  localparam logic [BlockWidth-1:0] ByteHigh = {StateBytes{8'h80}};
 
   // Byte n sits in bits [127-8n -: 8], column c holds bytes 4c to 4c+3
   logic [StateBytes-1:0][7:0] in_bytes;
   logic [StateBytes-1:0][7:0] sub_bytes;
   logic [BlockWidth-1:0] shifted;
   logic [BlockWidth-1:0] mixed;
-  logic [StateBytes-1:0][7:0] pair_sum;
-  logic [Columns-1:0][7:0] column_sum;
 
-  // Multiply one byte by x in GF(2^8)
-  function automatic logic [7:0] xtime(logic [7:0] value);
-    return {value[6:0], 1'b0} ^ (value[7] ? 8'h1b : 8'h00);
+  // xtime on every byte at once
+  function automatic logic [BlockWidth-1:0] xtime(logic [BlockWidth-1:0] value);
+    logic [BlockWidth-1:0] high;
+    high = value & ByteHigh;
+    return ((value & ByteLow7) << 1) ^ (high >> 7) ^ (high >> 6) ^ (high >> 4) ^ (high >> 3);
+  endfunction
+
+  // Every column word rotated up by the given number of bytes
+  function automatic logic [BlockWidth-1:0] rotate_columns(logic [BlockWidth-1:0] value,
+                                                           int unsigned bytes);
+    logic [BlockWidth-1:0] result;
+    for (int c = 0; c < Columns; c++) begin
+      result[32*c+:32] = (value[32*c+:32] << (8 * bytes)) | (value[32*c+:32] >> (32 - 8 * bytes));
+    end
+    return result;
   endfunction
 
   // SubBytes
@@ -46,21 +58,18 @@ module ime_aes_round #(
     end
   end
 
-  // MixColumns, each output byte as 2 (s_r + s_r+1) + s_r + the column's sum, which shares
-  // the pair sums and the column sum between the four rows
-  always_comb begin
-    for (int c = 0; c < Columns; c++) begin
-      for (int r = 0; r < 4; r++) begin
-        pair_sum[4*c+r] = shifted[BlockWidth-1-8*(4*c+r)-:8]
-                          ^ shifted[BlockWidth-1-8*(4*c+(r+1)%4)-:8];
-      end
-      column_sum[c] = pair_sum[4*c] ^ pair_sum[4*c+2];
-      for (int r = 0; r < 4; r++) begin
-        mixed[BlockWidth-1-8*(4*c+r)-:8] = xtime(pair_sum[4*c+r]) ^
-            shifted[BlockWidth-1-8*(4*c+r)-:8] ^ column_sum[c];
-      end
-    end
-  end
+  // MixColumns
+  assign mixed = xtime(
+      shifted
+  ) ^ xtime(
+      rotate_columns(shifted, 1)
+  ) ^ rotate_columns(
+      shifted, 1
+  ) ^ rotate_columns(
+      shifted, 2
+  ) ^ rotate_columns(
+      shifted, 3
+  );
 
   assign state_o = (Last ? shifted : mixed) ^ round_key_i;
 
