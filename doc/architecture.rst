@@ -507,7 +507,8 @@ accepted, and it asks ime_root for the CLOSED and CLEAN commits.
        root, and a passing one is followed by a CLOSED commit and RUNNING. A failing one
        returns to STOPPED with the lock set by the fault. ``pf_warn_ni`` low in either
        sweep halts it, waits for its outstanding requests and every memory write, and
-       enters HALTED without a commit
+       enters HALTED without a commit. The halt reaches the sweep from a flop, one cycle
+       after the warning, so the warning pin has no path into the AES request ports
 
 The drain's wait uses three signals. A counter goes up when a write line gets its counter
 and down when that line completes after its memory B. A quiet signal says that the counter
