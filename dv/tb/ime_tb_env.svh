@@ -130,6 +130,7 @@ class ime_tb_env;
     mem.last_r_cycle.delete();
     mem.error_lines.delete();
     mem.read_error_lines.delete();
+    mem.write_error_lines.delete();
     mem.count_accesses = 1'b0;
     mem.access_count.delete();
     mem.track_reads = 1'b0;

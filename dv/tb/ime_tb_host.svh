@@ -125,7 +125,10 @@ class ime_tb_host;
     ax.len = 8'(txn.len);
     ax.size = 3'(txn.size);
     ax.burst = txn.burst;
-    ax.cache = 4'b0011;
+    ax.lock = txn.lock;
+    ax.cache = txn.cache;
+    ax.prot = txn.prot;
+    ax.qos = txn.qos;
     return ax;
   endfunction
 
@@ -166,7 +169,7 @@ class ime_tb_host;
       req.w.data = w_current.wdata[w_beat];
       req.w.strb = w_current.wstrb[w_beat];
       req.w.last = w_beat == w_current.len;
-      req.w.user = '0;
+      req.w.user = w_current.wuser;
     end
 
     if (ar_current == null && ar_queue.size() != 0 && !rng.chance(ar_gap)) begin
@@ -187,7 +190,8 @@ class ime_tb_host;
       aw_current.addr_done  = 1'b1;
       aw_current.cycle_addr = cycle;
       model.on_write_addr(aw_current);
-      cover_burst(aw_current);
+      if (aw_current.illegal) ime_tb_cover::hit("host_write_illegal");
+      else cover_burst(aw_current);
       writes.push_back(aw_current);
       aw_current = null;
       last_write = cycle;
@@ -210,7 +214,8 @@ class ime_tb_host;
       ar_current.addr_done  = 1'b1;
       ar_current.cycle_addr = cycle;
       model.on_read_addr(ar_current);
-      cover_burst(ar_current);
+      if (ar_current.illegal) ime_tb_cover::hit("host_read_illegal");
+      else cover_burst(ar_current);
       reads.push_back(ar_current);
       ar_current = null;
     end

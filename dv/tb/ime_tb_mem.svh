@@ -58,6 +58,7 @@ class ime_tb_mem;
   logic [ime_pkg::MemIdWidth-1:0] meta_write_id[mem_line_t][$];
   ime_pkg::axi_resp_e error_lines[mem_line_t];
   ime_pkg::axi_resp_e read_error_lines[mem_line_t];
+  ime_pkg::axi_resp_e write_error_lines[mem_line_t];
 
   longint unsigned data_reads;
   longint unsigned data_writes;
@@ -395,6 +396,7 @@ class ime_tb_mem;
     entry.data = data;
     entry.user = user;
     entry.resp = error_lines.exists(addr) ? error_lines[addr] : ime_pkg::AxiOkay;
+    if (write_error_lines.exists(addr)) entry.resp = write_error_lines[addr];
     if (is_meta(ax.addr)) begin
       meta_writes++;
       if (user != '0) tb_error($sformatf("metadata write %h with nonzero WUSER", ax.addr));

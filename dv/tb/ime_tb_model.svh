@@ -152,6 +152,12 @@ class ime_tb_model;
     return ime_pkg::AxiOkay;
   endfunction
 
+  // A burst AXI4 does not allow is answered as a whole, by its start address
+  function ime_pkg::axi_resp_e expect_run(ime_tb_txn txn, int unsigned run);
+    if (!txn.illegal) return expect_for(txn.run_line[run]);
+    return in_region(line_idx_t'(txn.addr >> 6)) ? ime_pkg::AxiSlverr : ime_pkg::AxiDecerr;
+  endfunction
+
   // Host side
 
   function void on_write_addr(ime_tb_txn txn);
@@ -160,13 +166,14 @@ class ime_tb_model;
     txn.run_write.delete();
     for (int unsigned r = 0; r < txn.runs(); r++) begin
       ime_tb_line_write   write = new();
-      ime_pkg::axi_resp_e expected = expect_for(txn.run_line[r]);
+      ime_pkg::axi_resp_e expected = expect_run(txn, r);
       write.txn  = txn;
       write.run  = r;
       write.line = txn.run_line[r];
       txn.run_merge(r, write.data, write.mask);
       txn.run_expect.push_back(expected);
-      txn.run_either.push_back(mode == ExpectEither && expected != ime_pkg::AxiDecerr);
+      txn.run_either.push_back(mode == ExpectEither && expected != ime_pkg::AxiDecerr &&
+                               !txn.illegal);
       txn.run_write.push_back(write);
       if (expected == ime_pkg::AxiOkay || txn.run_either[r]) begin
         ime_tb_line_state state = line_state(write.line);
@@ -193,9 +200,10 @@ class ime_tb_model;
     txn.run_either.delete();
     txn.run_low_version.delete();
     for (int unsigned r = 0; r < txn.runs(); r++) begin
-      ime_pkg::axi_resp_e expected = expect_for(txn.run_line[r]);
+      ime_pkg::axi_resp_e expected = expect_run(txn, r);
       txn.run_expect.push_back(expected);
-      txn.run_either.push_back(mode == ExpectEither && expected != ime_pkg::AxiDecerr);
+      txn.run_either.push_back(mode == ExpectEither && expected != ime_pkg::AxiDecerr &&
+                               !txn.illegal);
       if (expected != ime_pkg::AxiDecerr) begin
         txn.run_low_version.push_back(low_version(txn.run_line[r], txn.cycle_addr));
       end else begin

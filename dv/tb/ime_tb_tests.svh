@@ -129,7 +129,16 @@ class ime_tb_tests;
         "top_drain_bready_held",
         "top_drain_w_held",
         "top_drain_w_held_burst",
-        "top_boot_after_locked_drain"
+        "top_boot_after_locked_drain",
+        "top_illegal_bursts",
+        "top_mem_error_counter",
+        "top_mem_error_node",
+        "top_mem_error_write",
+        "top_mem_error_persist",
+        "top_boot_records",
+        "top_wrong_key",
+        "top_format_locked_running",
+        "top_pf_stopped"
     };
     // The worst-case drain is specified for the large build
     foreach (all[i])
@@ -150,6 +159,7 @@ class ime_tb_tests;
     if (limit_budget(name) != 0) return limit_budget(name);
     if (limit_rules_budget(name) != 0) return limit_rules_budget(name);
     if (drain_edges_budget(name) != 0) return drain_edges_budget(name);
+    if (features_budget(name) != 0) return features_budget(name);
     case (name)
       "top_sweep_speed": return 600_000;
       "top_registers_header": return 60_000;
@@ -324,6 +334,15 @@ class ime_tb_tests;
       "top_drain_w_held": top_drain_w_held();
       "top_drain_w_held_burst": top_drain_w_held_burst();
       "top_boot_after_locked_drain": top_boot_after_locked_drain();
+      "top_illegal_bursts": top_illegal_bursts();
+      "top_mem_error_counter": top_mem_error_counter();
+      "top_mem_error_node": top_mem_error_node();
+      "top_mem_error_write": top_mem_error_write();
+      "top_mem_error_persist": top_mem_error_persist();
+      "top_boot_records": top_boot_records();
+      "top_wrong_key": top_wrong_key();
+      "top_format_locked_running": top_format_locked_running();
+      "top_pf_stopped": top_pf_stopped();
       default: known = 1'b0;
     endcase
   endtask
@@ -2129,4 +2148,5 @@ class ime_tb_tests;
   `include "ime_tb_tests_limit_rules.svh"
   `include "ime_tb_tests_regs.svh"
   `include "ime_tb_tests_drain_edges.svh"
+  `include "ime_tb_tests_features.svh"
 endclass

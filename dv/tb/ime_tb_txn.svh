@@ -11,6 +11,13 @@ class ime_tb_txn;
   int unsigned len;
   int unsigned size;
   ime_pkg::axi_burst_e burst;
+  // Attributes the engine ignores, and a burst AXI4 does not allow
+  logic lock;
+  logic [3:0] cache = 4'b0011;
+  logic [2:0] prot;
+  logic [3:0] qos;
+  logic wuser;
+  bit illegal;
 
   // Per beat
   addr_t beat_addr[$];
