@@ -138,7 +138,8 @@ class ime_tb_tests;
         "top_boot_records",
         "top_wrong_key",
         "top_format_locked_running",
-        "top_pf_stopped"
+        "top_pf_stopped",
+        "top_stress_crash_mix"
     };
     // The worst-case drain is specified for the large build
     foreach (all[i])
@@ -343,6 +344,7 @@ class ime_tb_tests;
       "top_wrong_key": top_wrong_key();
       "top_format_locked_running": top_format_locked_running();
       "top_pf_stopped": top_pf_stopped();
+      "top_stress_crash_mix": top_stress_crash_mix();
       default: known = 1'b0;
     endcase
   endtask

@@ -8,6 +8,7 @@
       return 60_000;
       "top_boot_records", "top_pf_stopped": return 80_000;
       "top_format_locked_running": return 150_000;
+      "top_stress_crash_mix": return 100_000 + 120_000 * crash_rounds();
       default: return 0;
     endcase
   endfunction
@@ -456,4 +457,103 @@
     if (!ok) return;
     random_traffic(0, 256, 30, 60, 10, 16, ok);
     env.check_invariants();
+  endtask
+
+  // Mixed crashes
+
+  function int unsigned crash_rounds();
+    int unsigned rounds = 4;
+    void'($value$plusargs("crash_rounds=%d", rounds));
+    return rounds;
+  endfunction
+
+  // Rounds of random traffic over a 64 KiB region with a random N and two pages a few
+  // writes from overflow, each ended by pf_warn_n at a random cycle, a power cut at
+  // drain_done and a recovery. One round in four flips a tag on the bus under the traffic
+  // instead, so the drain follows a lock and the boot still recovers. Those rounds keep to
+  // pages 8 to 15, because a page moved under a lock is not recovered.
+  task top_stress_crash_mix();
+    bit ok;
+    block_idx_t blocks[$];
+    block_idx_t hot[$] = '{3, 6};
+    int unsigned hot_lines[2];
+    env.region_log2 = 16;
+    env.stop_loss = int'(env.rng.range(1, 8));
+    for (int b = 0; b < 16; b++) blocks.push_back(block_idx_t'(b));
+    void'(env.build_image(blocks));
+    foreach (hot[i]) begin
+      hot_lines[i] = int'(env.rng.below(64));
+      for (int off = 0; off < 64; off++) begin
+        env.image.first_ctr[hot[i]].minor[off] = 7'(MinorMax - 12 + int'(env.rng.below(8)));
+      end
+      env.image.first_ctr[hot[i]].minor[hot_lines[i]] = 7'(MinorMax - int'(env.rng.below(4)));
+    end
+    env.finish_image();
+    env.boot_clean(ok);
+    if (!ok) return;
+    tb_info($sformatf("crash mix: N = %0d, %0d rounds", env.stop_loss, crash_rounds()));
+
+    for (int unsigned round = 0; round < crash_rounds(); round++) begin
+      bit tamper = round != 0 && env.rng.chance(25);
+      longint unsigned cycles;
+      line_idx_t bad = line_idx_t'(64 * env.rng.range(8, 15) + env.rng.below(64));
+      line_idx_t first = tamper ? line_idx_t'(512) : line_idx_t'(0);
+      longint unsigned span = tamper ? 512 : 1024;
+      ime_tb_txn txn;
+      int unsigned bursts = 30 + int'(env.rng.below(50));
+      env.id_range = 32;
+      env.host.set_stalls(int'(env.rng.below(40)), int'(env.rng.below(40)));
+      env.mem.set_stalls(int'(env.rng.below(40)), int'(env.rng.below(40)));
+      env.mem.latency = 100;
+      env.mem.jitter = int'(env.rng.below(60));
+      env.mem.reorder = 1'b1;
+      env.nv.stall = 20;
+
+      if (tamper) begin
+        read_line(bad, txn);
+        env.mem.flip_tag_once[mem_line_t'(bad)] = 1'b1;
+        env.model.line_expect[bad] = ime_pkg::AxiSlverr;
+        env.model.mode = ExpectEither;
+        env.model.skip_limit = 64;
+      end
+      for (int unsigned i = 0; i < bursts; i++) begin
+        int unsigned pick = int'(env.rng.below(20));
+        line_idx_t line = line_idx_t'(first + env.rng.below(span));
+        if (tamper && i == 10) env.host.read(env.line_txn(1'b0, bad));
+        if (line == bad) continue;
+        if (!tamper && pick < 3) begin
+          int unsigned which = int'(env.rng.below(2));
+          env.host.write(env.line_txn(1'b1, line_idx_t'(64 * hot[which] + hot_lines[which])));
+        end else if (pick < 9) begin
+          env.host.write(env.line_txn(1'b1, line));
+        end else if (pick < 13) begin
+          env.host.write(env.random_burst(1'b1, first, span, 1'b1));
+        end else begin
+          env.host.read(env.random_burst(1'b0, first, span, 1'b0));
+        end
+      end
+
+      if (tamper) begin
+        longint unsigned start = cycle;
+        while (!env.vif.irq && cycle - start < 20000) @(posedge env.vif.clk);
+        env.expect_fault(ime_pkg::FaultDataTag, 0, 40'(bad));
+        env.wait_cycles(env.rng.below(60));
+      end else begin
+        env.wait_cycles(env.rng.below(1500));
+      end
+      tb_info($sformatf("round %0d: pf_warn_n at cycle %0d%s", round, cycle,
+                        tamper ? " after a tag fault" : ""));
+      drain(cycles, ok);
+      if (!ok) return;
+      env.wait_accepted(20000, ok);
+      if (!ok) return;
+      if (env.model.reenc.num() != 0) tb_error("a page is left half re-encrypted by the drain");
+      check_drain_record();
+      if (test_errors != 0) return;
+      power_cycle();
+      env.model.line_expect.delete();
+      boot_recover($sformatf("recovery after round %0d", round), ok);
+      if (!ok) return;
+    end
+    recovered_traffic();
   endtask
