@@ -245,6 +245,122 @@ Inside ``make test`` the two top-level builds took longest (``top-large`` 1,350 
 which its cases took 737 s in five processes, and ``top-small`` 595 s). The half-hour aim
 is not met.
 
+Features and their top-level cases
+----------------------------------
+
+Every feature of the requirements has at least one top-level case on both builds, checked
+against the reference model. The table names the cases that aim at each feature. Many
+more cases touch it in passing, because every data write at the memory port is matched
+against the model's encryption and every case that ends with the invariants checks the
+root and the memory. Cases marked (large) run on the large build only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Feature
+     - Cases
+     - Checked against the model by
+   * - Line encryption and tag, IV of line, major and minor
+     - ``top_smoke``, ``top_burst_types``, ``top_many_ids``, ``top_backpressure``,
+       ``top_stress_mixed``, and ``make crypto-check`` for the model's own crypto
+     - Every memory write matched to the encryption and tag of its plaintext under its
+       next counter, read data against the newest version, no IV repeated
+   * - Partial and narrow writes by read-modify-write
+     - ``top_partial_narrow``, ``top_same_line``, ``top_same_block``,
+       ``top_overflow_partial_write``, ``top_same_line_long``
+     - Merged plaintext of every line run, atomic against other requests on the line
+   * - Burst mapping to lines, ID order, interleaving
+     - ``top_burst_types``, ``top_many_ids``, ``top_same_line``, ``top_limit_host_backpressure``
+     - Beat lanes, RLAST, per-ID order and the combined BRESP of every burst
+   * - Split counters, one increment a write, persist every N
+     - ``top_persist_reorder_n1``, ``top_recover_stop_loss``, ``top_pf_after_lower_n``,
+       ``top_sweep_pf_traffic_n1`` to ``_n8``, ``top_mem_error_persist``
+     - Minor of every write, stored blocks lag by less than N, block exactly N-1 behind
+   * - Overflow re-encryption while other pages flow
+     - ``top_overflow_with_traffic``, ``top_overflow_partial_write``, ``top_reenc_*``,
+       ``top_same_line_overflow``, ``top_stress_crash_mix``
+     - Every line under (major+1, 0), then the waiting write under minor 1, one page at a
+       time, read share during the page
+   * - Tree, update chains, merging, speculative buffers and root
+     - ``top_counter_miss``, ``top_upd_then_veri_same_node``, ``top_upd_miss_only_l1``,
+       ``top_merge_*``, ``top_early_counter_fill``, ``top_shutdown_every_level``
+     - ROOT, the newest record and every node written by a shutdown against the tree
+       folded over the model's counters
+   * - Tamper detection, splice and replay
+     - ``top_tamper_line``, ``top_tamper_tag``, ``top_tamper_counter``,
+       ``top_tamper_node``, ``top_splice``, ``top_replay``, ``top_replay_after_reboot``,
+       ``top_merge_fetched_node_tampered``, ``top_stress_tamper_line``,
+       ``top_stress_tamper_node``, ``top_wrong_key``
+     - SLVERR with poison on the line, nothing written under the lock
+   * - Fault reporting (kind, level, address, count, interrupt)
+     - Every tamper case, ``top_mem_error``, ``top_mem_error_counter``,
+       ``top_mem_error_node``, ``top_mem_error_write``, ``top_mem_error_persist``
+     - FAULT_INFO, FAULT_ADDR, IRQ_STATUS.FAULT and ``irq_o`` against the fault the
+       case planted
+   * - Lock until reset, and the lock's record
+     - ``top_tamper_*``, ``top_locked_start_stopped``, ``top_locked_shutdown``,
+       ``top_locked_format_halted``, ``top_lock_node_fault_stays_open``,
+       ``top_boot_after_locked_drain``, ``top_format_locked_running``
+     - Later requests SLVERR, commands refused, CLOSED record with the model's root after a
+       data fault and no commit after a metadata fault
+   * - Crash recovery by trial decryption
+     - ``top_sweep_pf_traffic_*``, ``top_sweep_cut_drain_*``, ``top_recover_*``,
+       ``top_pf_cut_recover``, ``top_lock_transient_tag_recovers``,
+       ``top_stress_crash_mix``
+     - Recovered counters and rebuilt tree in memory exact, same root, and a write of every
+       line written before the crash under the next counter
+   * - Record slots, boot outcomes and idle commits
+     - ``top_root_idle_commit``, ``top_unwarned_reset_restore_locks``,
+       ``top_reset_quiet_then_boot``, ``top_boot_records``
+     - Slot, seq, state, root and N of every commit, the slot chosen in serial order, a
+       record of another region refused
+   * - Format
+     - ``top_format_twice_iv_unique``, ``top_reset_midtraffic_then_format``,
+       ``top_reset_during_format``, ``top_pf_during_format``, ``top_format_locked_running``,
+       ``top_sweep_speed``
+     - Every line, counter block and node of the region exact, next generation, no IV
+       repeated across formats
+   * - Orderly shutdown
+     - ``top_shutdown_clean``, ``top_shutdown_every_level``, ``top_shutdown_pf``,
+       ``top_reset_during_shutdown``, ``top_shutdown_pf_worst`` (large)
+     - CLEAN record with the model's root, every block and node in memory exact
+   * - Power-fail drain and its bound
+     - ``top_drain_*``, ``top_sweep_*``, ``top_pf_*``, ``top_reenc_pf_points``,
+       ``top_stress_crash_mix``, ``top_pf_stopped``
+     - Responses of the lines in flight, CLOSED record with the model's root, drain time
+       against 4,096 cycles
+   * - Registers and interrupts
+     - ``top_registers``, ``top_registers_header``, ``top_key_refused``,
+       ``top_pf_stopped``
+     - Register map, reset values and fields typed from the specification, each
+       IRQ_STATUS bit and ``irq_o``
+   * - Key load and KEYS_READY
+     - Every case, ``top_key_refused``, ``top_reset_ports_first_cycle``, ``top_wrong_key``
+     - Keys taken only in STOPPED, a wrong key locks on the first check
+   * - Error responses
+     - ``top_decerr``, ``top_before_start``, ``top_mem_error``, ``top_illegal_bursts``
+     - DECERR beyond the region, SLVERR before RUNNING and for illegal bursts, poison, no
+       memory access, exclusive access answered OKAY
+   * - Line limits and flow control
+     - ``top_limit_*``, ``top_stress_fill_release``
+     - Lines issued to memory against the limits, and every burst answered once
+   * - Reset alone, in mid-traffic and the first cycle after it
+     - ``top_reset_*``
+     - Ports quiet in reset, requests after it answered as in STOPPED
+   * - Performance figures
+     - ``top_perf_seq_read``, ``top_perf_random_write*``, ``top_read_latency*``,
+       ``top_reenc_throughput``
+     - Model data checks stay on while the figures are taken
+   * - Both builds
+     - Every case on both, except ``top_drain_worst_large``, ``top_drain_full_credits``
+       and ``top_shutdown_pf_worst``
+     - The same model, sized by the build
+
+Some outcomes that the specification gives have no top-level case yet: a memory error on a
+line, counter-block or node write during a format, the saturation of the fault count at
+0xFFFF, and a wrong key at a recovery.
+
 Test cases
 ----------
 
@@ -572,6 +688,48 @@ case ends with the invariants below.
        Prints the format rate, from FORMAT to the CLOSED commit, and the recovery rate,
        from the reset to the CLOSED commit with the key load and register set-up included,
        both in lines a cycle
+   * - ``top_illegal_bursts``
+     - Reserved burst type, beats wider than the bus, WRAP of another length and unaligned
+       WRAP, as reads and writes inside and beyond the region. SLVERR or DECERR on every
+       beat with poison, W beats taken before the B, no memory access and no fault. Then
+       120 bursts mix them into legal traffic whose AxLOCK, AxCACHE, AxPROT, AxQOS and
+       WUSER are random, and an exclusive access is answered OKAY
+   * - ``top_mem_error_counter``, ``top_mem_error_node``
+     - Memory answers SLVERR to the read of an uncached counter block, or of an uncached
+       node at a random level. ``FaultCounter`` with the block index or ``FaultNode`` with
+       the level and node index, lock, no commit afterwards
+   * - ``top_mem_error_write``
+     - Memory answers SLVERR to a data line's write. BRESP SLVERR and ``FaultMemError``
+       without a lock, other lines keep working, and the next read of the line fails its
+       tag check and locks, with the first fault kept and two counted. The lock's CLOSED
+       record holds the model's root with the line's increment
+   * - ``top_mem_error_persist``
+     - N = 1, and memory answers SLVERR to a counter block's persist write.
+       ``FaultCounter`` with the block index, lock, no commit afterwards
+   * - ``top_boot_records``
+     - A CLEAN record of seq 0 beside a CLOSED one of seq 0xFFFF_FFFF boots the CLEAN one,
+       and the first commit is seq 1 in slot 0. Equal seqs boot slot 0. A record of another
+       region sets CONFIG_ERR and CMD_REFUSED and touches nothing. An OPEN record at
+       generation 0xFFFF locks, and FORMAT is then refused
+   * - ``top_wrong_key``
+     - A clean boot with another data key locks on the first read with ``FaultDataTag``,
+       and with another tree key on the first counter fetch with ``FaultCounter`` or
+       ``FaultNode``
+   * - ``top_format_locked_running``
+     - A data-tag lock in RUNNING, then FORMAT. STOPPED and LOCKED, every line and node of
+       the region exact, and the next boot runs the new region
+   * - ``top_pf_stopped``
+     - ``pf_warn_ni`` in STOPPED without and with keys. HALTED, ``drain_done_o``,
+       DRAIN_DONE in STATUS and IRQ_STATUS with ``irq_o``, no record or memory access, and
+       START refused. Then ``pf_warn_ni`` right after START on a CLEAN record. HALTED with
+       either no commit or a CLOSED one with the model's root, and the next boot runs
+   * - ``top_stress_crash_mix``
+     - A 64 KiB region, a random N and two pages a few writes from overflow. Four rounds
+       (``+crash_rounds``) of random traffic ended by ``pf_warn_ni`` at a random cycle, a
+       power cut at ``drain_done_o`` and a recovery. One round in four flips a tag on the
+       bus under traffic first, so the drain follows a lock and the boot still recovers.
+       Each drain is checked as in ``top_reenc_pf_points``, and every written line is
+       written again after the last recovery
 
 The engine has one reset input, ``rst_ni``, and one clock domain, so a reset of the
 engine alone is the only reset there is. Every case starts with one. It lands in
