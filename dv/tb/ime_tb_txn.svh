@@ -12,11 +12,11 @@ class ime_tb_txn;
   int unsigned size;
   ime_pkg::axi_burst_e burst;
   // Attributes the engine ignores, and a burst AXI4 does not allow
-  logic lock;
+  logic lock = 1'b0;
   logic [3:0] cache = 4'b0011;
-  logic [2:0] prot;
-  logic [3:0] qos;
-  logic wuser;
+  logic [2:0] prot = 3'b000;
+  logic [3:0] qos = 4'h0;
+  logic wuser = 1'b0;
   bit illegal;
 
   // Per beat
