@@ -390,6 +390,8 @@
         env.load_keys(keys);
         if (!keys) return;
         env.configure();
+      end else begin
+        env.write_reg(RegIrqEnable, env.irq_enable);
       end
       commits = env.nv_store.history.size();
       reads = int'(env.nv.reads);
