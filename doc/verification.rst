@@ -176,6 +176,8 @@ Running the tests
      - More log lines, for example every record commit
    * - ``TB_TOP_ARGS=+perf_writes=8192``
      - More writes in the random write figures
+   * - ``TB_TOP_ARGS=+crash_rounds=20``
+     - More drain, power cut and recovery rounds in ``top_stress_crash_mix`` (4 otherwise)
    * - ``TB_TOP_ARGS=+sweep_stride=8``
      - Another stride for the crash sweeps (1 otherwise)
    * - ``TB_TOP_ARGS=+sweep_from=120``
