@@ -200,6 +200,8 @@ module ime_top
   logic                                             verify_fault_valid;
   fault_t                                           verify_fault;
   logic                                             verify_lock;
+  logic                                             meta_error_q;
+  logic                                             meta_fail;
 
   // Counter cache side ports
   logic                                             inc_pending;
@@ -301,6 +303,18 @@ module ime_top
       .irq_o            (irq_o)
   );
 
+  // A memory error on a counter block or node counts as a failed check of it, so nothing is
+  // committed after it, as after a hash mismatch
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_error_q <= 1'b0;
+    end else if (ctr_fault_valid || (|level_fault_valid)) begin
+      meta_error_q <= 1'b1;
+    end
+  end
+
+  assign meta_fail = verify_lock || meta_error_q;
+
   // Faults from every unit, a report is any kind other than none
   assign faults[0] = line_fault;
   assign faults[1] = ctr_fault_valid ? ctr_fault : '0;
@@ -339,7 +353,7 @@ module ime_top
       .mem_writes_idle_i (mem_writes_idle),
       .root_load_o       (root_load),
       .lock_i            (lock),
-      .meta_fail_i       (verify_lock),
+      .meta_fail_i       (meta_fail),
       .pf_warn_ni        (pf_warn_ni),
       .write_ctr_i       (write_ctr),
       .write_done_i      (write_done),
@@ -646,7 +660,7 @@ module ime_top
       .root_value_i      (sweep_root),
       .running_i         (running),
       .lock_i            (lock),
-      .meta_fail_i       (verify_lock),
+      .meta_fail_i       (meta_fail),
       .inc_pending_i     (inc_pending),
       .writes_open_o     (writes_open),
       .quiet_i           (quiet),
