@@ -229,6 +229,7 @@ module ime_ctr_cache
   wait_req_t replay_req;
   logic [Lists-1:0] list_empty;
   logic wait_full;
+  logic wait_idle;
 
   // MSHRs
   logic mshr_hit;
@@ -586,7 +587,8 @@ module ime_ctr_cache
       .replay_list_o (replay_list),
       .replay_req_o  (replay_req),
       .empty_o       (list_empty),
-      .full_o        (wait_full)
+      .full_o        (wait_full),
+      .idle_o        (wait_idle)
   );
 
   ime_ctr_cache_replay #(
@@ -698,7 +700,7 @@ module ime_ctr_cache
   // A page still offered when a drain begins is never taken, because no page starts in a
   // drain, so the drain does not wait for it. Nor does it wait for a sweep, which stops in a
   // drain because caches are not written back there.
-  assign idle_o = !init && (stage_valid == '0) && issue_idle && !replay_valid &&
+  assign idle_o = !init && (stage_valid == '0) && issue_idle && wait_idle &&
                   !(ovf_offer && !drain_i) && !commit_valid &&
                   (list_empty == '1) && mshr_idle && chain_idle && hash_idle && meta_idle &&
                   !ctr_valid_o && !(sweep_active && !drain_i);

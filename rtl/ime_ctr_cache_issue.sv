@@ -31,7 +31,7 @@ module ime_ctr_cache_issue
     input  logic                                           req_valid_i,
     input  line_req_t                                      req_i,
     output logic                                           req_ready_o,
-    // Replays popped from the waiting lists, one cycle after the pop
+    // Replays popped from the waiting lists, two cycles after the pop
     input  logic                                           replay_valid_i,
     input  wait_req_t                                      replay_req_i,
     input  logic      [ ListIdxWidth-1:0]                  replay_list_i,
@@ -178,8 +178,8 @@ module ime_ctr_cache_issue
       .count_o    (rq_count)
   );
 
-  // A pop lands one cycle later, so room is kept for it
-  assign replay_room_o = (32'(rq_count) + 2 <= ReplayDepth);
+  // A pop lands two cycles later, so room is kept for it and the one before
+  assign replay_room_o = (32'(rq_count) + 3 <= ReplayDepth);
 
   // New writes
   assign req_ready_o   = !init_i && (input_read ? take_read : gate_in_ready);

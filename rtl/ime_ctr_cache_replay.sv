@@ -82,7 +82,7 @@ module ime_ctr_cache_replay #(
       .valid_o  (pop_any)
   );
 
-  // The popped request lands in the replay queue one cycle later, with room kept for it
+  // The popped request lands in the replay queue two cycles later, with room kept for it
   assign pop_o      = pop_any && replay_room_i;
   assign pop_list_o = pop_idx;
 
