@@ -222,14 +222,9 @@ module ime_ctr_cache
   // Waiting lists
   logic wait_append;
   logic [ListIdxWidth-1:0] wait_append_list;
-  logic wait_pop;
-  logic [ListIdxWidth-1:0] wait_pop_list;
   logic replay_valid;
   logic [ListIdxWidth-1:0] replay_list;
   wait_req_t replay_req;
-  logic [Lists-1:0] list_empty;
-  logic wait_full;
-  logic wait_idle;
 
   // MSHRs
   logic mshr_hit;
@@ -247,10 +242,7 @@ module ime_ctr_cache
   logic [MshrIdxWidth-1:0] mshr_fill_idx;
   logic [BlockIdxWidth-1:0] mshr_fill_block;
   logic [Ways-1:0] protect_ways;
-  logic [Mshrs-1:0] mshr_free_ok;
-  logic [Mshrs-1:0] mshr_valid;
-  logic [Mshrs-1:0] mshr_filled;
-  logic mshr_idle;
+  logic miss_idle;
   logic fetch_valid;
   logic [BlockIdxWidth-1:0] fetch_block;
 
@@ -518,103 +510,68 @@ module ime_ctr_cache
   );
 
   // ---------------------------------------------------------------------------------------
-  // MSHRs
+  // MSHRs, waiting lists and replays
   // ---------------------------------------------------------------------------------------
 
   assign fetch_valid = meta_rsp_valid_i && !meta_rsp_i.write;
 
-  ime_ctr_cache_mshr #(
-      .Cfg(Cfg)
-  ) u_mshr (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .lock_i           (lock_i),
-      .lookup_block_i   (block_of(s2_q.req.line)),
-      .lookup_hit_o     (mshr_hit),
-      .lookup_idx_o     (mshr_hit_idx),
-      .alloc_i          (mshr_alloc),
-      .alloc_idx_o      (mshr_alloc_idx),
-      .free_count_o     (mshr_free_count),
-      .start_i          (stage_valid[3] && s4_act == ActAllocate),
-      .start_idx_i      (s4_q.mshr),
-      .start_seq_i      (next_seq),
-      .fetch_valid_i    (fetch_valid),
-      .fetch_idx_i      (MshrIdxWidth'(meta_rsp_i.tag)),
-      .fetch_block_o    (fetch_block),
-      .hash_valid_o     (mshr_hash_valid),
-      .hash_idx_o       (mshr_hash_idx),
-      .hash_block_o     (mshr_hash_block),
-      .hash_take_i      (mshr_hash_take),
-      .hash_done_i      (hash_veri_done),
-      .hash_done_idx_i  (hash_veri_idx),
-      .hash_done_seq_o  (mshr_done_seq),
-      .hash_done_block_o(mshr_done_block),
-      .release_valid_i  (release_valid_i),
-      .release_i        (release_i),
-      .fill_valid_o     (mshr_fill_valid),
-      .fill_idx_o       (mshr_fill_idx),
-      .fill_block_o     (mshr_fill_block),
-      .fill_take_i      (take_fill),
-      .fill_done_i      (fill_done),
-      .fill_retry_i     (fill_retry),
-      .fill_result_idx_i(s4_q.mshr),
-      .fill_set_i       (s4_q.set),
-      .fill_way_i       (s4_q.way),
-      .protect_set_i    (s2_q.set),
-      .protect_ways_o   (protect_ways),
-      .free_ok_i        (mshr_free_ok),
-      .valid_o          (mshr_valid),
-      .filled_o         (mshr_filled),
-      .idle_o           (mshr_idle)
-  );
-
-  // ---------------------------------------------------------------------------------------
-  // Waiting lists and replays
-  // ---------------------------------------------------------------------------------------
-
-  ime_ctr_cache_wait #(
-      .Entries(WaitEntries),
-      .Lists  (Lists)
-  ) u_wait (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .append_i      (wait_append),
-      .append_list_i (wait_append_list),
-      .append_req_i  ('{req: s4_q.req, pin: s4_q.pin}),
-      .pop_i         (wait_pop),
-      .pop_list_i    (wait_pop_list),
-      .replay_valid_o(replay_valid),
-      .replay_list_o (replay_list),
-      .replay_req_o  (replay_req),
-      .empty_o       (list_empty),
-      .full_o        (wait_full),
-      .idle_o        (wait_idle)
-  );
-
-  ime_ctr_cache_replay #(
-      .Mshrs      (Mshrs),
+  ime_ctr_cache_miss #(
+      .Cfg        (Cfg),
+      .WaitEntries(WaitEntries),
       .ReplayDepth(ReplayDepth)
-  ) u_replay (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .lock_i(lock_i),
-      .drain_i(drain_i),
+  ) u_miss (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .lock_i            (lock_i),
+      .drain_i           (drain_i),
+      .lookup_block_i    (block_of(s2_q.req.line)),
+      .lookup_hit_o      (mshr_hit),
+      .lookup_idx_o      (mshr_hit_idx),
+      .alloc_i           (mshr_alloc),
+      .alloc_idx_o       (mshr_alloc_idx),
+      .free_count_o      (mshr_free_count),
+      .start_i           (stage_valid[3] && s4_act == ActAllocate),
+      .start_idx_i       (s4_q.mshr),
+      .start_seq_i       (next_seq),
+      .fetch_valid_i     (fetch_valid),
+      .fetch_idx_i       (MshrIdxWidth'(meta_rsp_i.tag)),
+      .fetch_block_o     (fetch_block),
+      .hash_valid_o      (mshr_hash_valid),
+      .hash_idx_o        (mshr_hash_idx),
+      .hash_block_o      (mshr_hash_block),
+      .hash_take_i       (mshr_hash_take),
+      .hash_done_i       (hash_veri_done),
+      .hash_done_idx_i   (hash_veri_idx),
+      .hash_done_seq_o   (mshr_done_seq),
+      .hash_done_block_o (mshr_done_block),
+      .release_valid_i   (release_valid_i),
+      .release_i         (release_i),
+      .fill_valid_o      (mshr_fill_valid),
+      .fill_idx_o        (mshr_fill_idx),
+      .fill_block_o      (mshr_fill_block),
+      .fill_take_i       (take_fill),
+      .fill_done_i       (fill_done),
+      .fill_retry_i      (fill_retry),
+      .fill_result_idx_i (s4_q.mshr),
+      .fill_set_i        (s4_q.set),
+      .fill_way_i        (s4_q.way),
+      .protect_set_i     (s2_q.set),
+      .protect_ways_o    (protect_ways),
+      .append_i          (wait_append),
+      .append_list_i     (wait_append_list),
+      .append_req_i      ('{req: s4_q.req, pin: s4_q.pin}),
       .overflow_pending_i(hold_valid),
-      .list_empty_i(list_empty),
-      .mshr_valid_i(mshr_valid),
-      .mshr_filled_i(mshr_filled),
-      .mshr_free_ok_o(mshr_free_ok),
-      .replay_room_i(replay_room),
-      .pop_o(wait_pop),
-      .pop_list_o(wait_pop_list),
-      .join_i({
+      .replay_room_i     (replay_room),
+      .replay_valid_o    (replay_valid),
+      .replay_list_o     (replay_list),
+      .replay_req_o      (replay_req),
+      .join_i            ({
         stage_valid[2] && s3_act == ActAppend, stage_valid[1] && s2_q.kind == OpRequest && mshr_hit
       }),
-      .join_idx_i({s3_q.mshr, mshr_hit_idx}),
-      .append_i(wait_append),
-      .append_list_i(wait_append_list),
-      .done_i(stage_valid[3] && s4_q.kind == OpRequest && s4_q.replay),
-      .done_list_i(s4_q.list)
+      .join_idx_i        ({s3_q.mshr, mshr_hit_idx}),
+      .done_i            (stage_valid[3] && s4_q.kind == OpRequest && s4_q.replay),
+      .done_list_i       (s4_q.list),
+      .idle_o            (miss_idle)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -700,16 +657,12 @@ module ime_ctr_cache
   // A page still offered when a drain begins is never taken, because no page starts in a
   // drain, so the drain does not wait for it. Nor does it wait for a sweep, which stops in a
   // drain because caches are not written back there.
-  assign idle_o = !init && (stage_valid == '0) && issue_idle && wait_idle &&
+  assign idle_o = !init && (stage_valid == '0) && issue_idle &&
                   !(ovf_offer && !drain_i) && !commit_valid &&
-                  (list_empty == '1) && mshr_idle && chain_idle && hash_idle && meta_idle &&
+                  miss_idle && chain_idle && hash_idle && meta_idle &&
                   !ctr_valid_o && !(sweep_active && !drain_i);
 
 `ifndef SYNTHESIS
-  wait_never_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_append |-> !wait_full)
-  else $error("more waiting requests than line slots");
-
   // Credits in use never exceed the configuration, with the ones reserved in the pipeline
   credits_with_reservations :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

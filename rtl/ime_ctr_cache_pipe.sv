@@ -318,25 +318,22 @@ module ime_ctr_cache_pipe
       s4_act_q   <= ActNone;
       s4_state_q <= '0;
     end else begin
+      // Operations move on every cycle, each user qualifies them by the stage's valid
       s1_valid_q <= s0_take;
-      if (s0_take) s1_q <= s0_op;
+      s1_q       <= s0_op;
       s2_valid_q <= s1_valid_q;
-      if (s1_valid_q) s2_q <= s1_q;
+      s2_q       <= s1_q;
       s3_valid_q <= s2_valid_q;
-      if (s2_valid_q) begin
-        s3_q       <= s2_q;
-        s3_q.way   <= s2_way;
-        s3_act_q   <= s2_act;
-        s3_state_q <= s2_state;
-        if (s2_act == ActAppend) s3_q.mshr <= mshr_hit_idx_i;
-        if (s2_act == ActAllocate) s3_q.mshr <= mshr_alloc_idx_i;
-      end
+      s3_q       <= s2_q;
+      s3_q.way   <= s2_way;
+      s3_act_q   <= s2_act;
+      s3_state_q <= s2_state;
+      if (s2_act == ActAppend) s3_q.mshr <= mshr_hit_idx_i;
+      if (s2_act == ActAllocate) s3_q.mshr <= mshr_alloc_idx_i;
       s4_valid_q <= s3_valid_q;
-      if (s3_valid_q) begin
-        s4_q       <= s3_q;
-        s4_act_q   <= s3_act_q;
-        s4_state_q <= s3_state_q;
-      end
+      s4_q       <= s3_q;
+      s4_act_q   <= s3_act_q;
+      s4_state_q <= s3_state_q;
     end
   end
 
@@ -346,8 +343,8 @@ module ime_ctr_cache_pipe
   ) u_store (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .tag_re_i         (s1_valid_q),
-      .tag_raddr_i      (s1_q.set),
+      .tag_re_i         (s0_take),
+      .tag_raddr_i      (s0_op.set),
       .tag_rdata_o      (tag_rdata),
       .tag_we_i         (tag_we),
       .tag_waddr_i      (tag_waddr),

@@ -1,7 +1,8 @@
 // Tag, data and fetch stores of the counter cache
 
 // Every store pin is driven from a register that is set one cycle ahead. The tag store has one
-// RAM per way, so a change writes one way only. The data store is cut into banks of 256 rows
+// RAM per way, so a change writes one way only, and every group of four ways has its own pin
+// registers. The data store is cut into banks of 256 rows
 // (16 macros each), and every bank has its own address and enable registers. Fetched blocks
 // land in the fetch store by MSHR and are copied into the data store by the fill. The data and
 // fetch read ports serve the pipeline first and the side readers (hash and write-back loaders)
@@ -21,7 +22,7 @@ module ime_ctr_cache_store
 ) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
-    // Tag reads of the first stage, writes decided by the fourth
+    // Tag reads of the first stage, decided at the entry, writes decided by the fourth
     input  logic                                              tag_re_i,
     input  logic       [  SetIdxWidth-1:0]                    tag_raddr_i,
     output way_state_t [         Ways-1:0]                    tag_rdata_o,
@@ -69,38 +70,55 @@ module ime_ctr_cache_store
     return (Banks > 1) ? BankIdxWidth'(row >> BankAddrWidth) : '0;
   endfunction
 
-  // Tag store, one RAM a way sharing the address and data registers
-  logic       [       Ways-1:0] tag_we_q;
-  logic       [SetIdxWidth-1:0] tag_waddr_q;
-  way_state_t                   tag_wdata_q;
+  // Tag store, one RAM a way, and pin registers for each group of ways. The copies are kept
+  // apart in synthesis, because merged they would drive the macros of every way.
+  localparam int unsigned GroupWays = (Ways < 4) ? Ways : 4;
+  localparam int unsigned TagGroups = Ways / GroupWays;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_we_q    <= '0;
-      tag_waddr_q <= '0;
-      tag_wdata_q <= '0;
-    end else begin
-      tag_we_q <= tag_we_i;
-      if (tag_we_i != '0) begin
-        tag_waddr_q <= tag_waddr_i;
-        tag_wdata_q <= tag_wdata_i;
-      end
-    end
+  if (TagGroups * GroupWays != Ways) begin : g_group_check
+    $error("ime_ctr_cache_store needs a way count that is a whole number of groups");
   end
 
-  for (genvar w = 0; w < Ways; w++) begin : g_way
-    ime_ram_1r1w #(
-        .Depth(Sets),
-        .Width($bits(way_state_t))
-    ) u_tags (
-        .clk_i  (clk_i),
-        .we_i   (tag_we_q[w]),
-        .waddr_i(tag_waddr_q),
-        .wdata_i(tag_wdata_q),
-        .re_i   (tag_re_i),
-        .raddr_i(tag_raddr_i),
-        .rdata_o(tag_rdata_o[w])
-    );
+  for (genvar g = 0; g < TagGroups; g++) begin : g_tag_group
+    logic                   re_q;
+    logic [SetIdxWidth-1:0] raddr_q;
+    logic [  GroupWays-1:0] we_q;
+    logic [SetIdxWidth-1:0] waddr_q;
+    way_state_t             wdata_q;
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        re_q    <= 1'b0;
+        raddr_q <= '0;
+        we_q    <= '0;
+        waddr_q <= '0;
+        wdata_q <= '0;
+      end else begin
+        re_q <= tag_re_i;
+        if (tag_re_i) raddr_q <= tag_raddr_i;
+        we_q <= tag_we_i[g*GroupWays+:GroupWays];
+        if (tag_we_i != '0) begin
+          waddr_q <= tag_waddr_i;
+          wdata_q <= tag_wdata_i;
+        end
+      end
+    end
+
+    for (genvar w = 0; w < GroupWays; w++) begin : g_way
+      ime_ram_1r1w #(
+          .Depth(Sets),
+          .Width($bits(way_state_t))
+      ) u_tags (
+          .clk_i  (clk_i),
+          .we_i   (we_q[w]),
+          .waddr_i(waddr_q),
+          .wdata_i(wdata_q),
+          .re_i   (re_q),
+          .raddr_i(raddr_q),
+          .rdata_o(tag_rdata_o[g*GroupWays+w])
+      );
+    end
   end
 
   // Data read port, the side readers take turns
@@ -135,8 +153,9 @@ module ime_ctr_cache_store
   logic [BankIdxWidth-1:0]                read_bank_q;
   logic [BankIdxWidth-1:0]                out_bank_q;
 
+  // Loaded every cycle, the write enables say when it counts
   always_ff @(posedge clk_i) begin
-    if (data_we_i) wdata_q <= data_wdata_i;
+    wdata_q <= data_wdata_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -13,6 +13,7 @@ rtl/ime_ctr_cache_meta.sv
 rtl/ime_ctr_cache_store.sv
 rtl/ime_ctr_cache_sweep.sv
 rtl/ime_ctr_cache_replay.sv
+rtl/ime_ctr_cache_miss.sv
 rtl/ime_ctr_cache_overflow.sv
 rtl/ime_ctr_cache_lookup.sv
 rtl/ime_ctr_cache_update.sv

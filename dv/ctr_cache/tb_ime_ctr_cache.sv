@@ -918,9 +918,9 @@ module tb_ime_ctr_cache;
       begin
         repeat (600) begin
           @(negedge clk);
-          if (u_dut.u_mshr.free_count == 0 && req_valid && !req_ready) stalls++;
-          if (32'(Cfg.ctr_mshrs - u_dut.u_mshr.free_count) > max_fetching) begin
-            max_fetching = Cfg.ctr_mshrs - u_dut.u_mshr.free_count;
+          if (u_dut.u_miss.u_mshr.free_count == 0 && req_valid && !req_ready) stalls++;
+          if (32'(Cfg.ctr_mshrs - u_dut.u_miss.u_mshr.free_count) > max_fetching) begin
+            max_fetching = Cfg.ctr_mshrs - u_dut.u_miss.u_mshr.free_count;
           end
         end
       end

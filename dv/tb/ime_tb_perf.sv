@@ -215,8 +215,8 @@ module ime_tb_perf;
   function automatic void sample();
     logic [Mshrs-1:0] valid;
     logic [Mshrs-1:0] filled;
-    valid  = tb_top.u_dut.u_top.u_ctr_cache.u_mshr.valid_q;
-    filled = tb_top.u_dut.u_top.u_ctr_cache.u_mshr.filled_q;
+    valid  = tb_top.u_dut.u_top.u_ctr_cache.u_miss.u_mshr.valid_q;
+    filled = tb_top.u_dut.u_top.u_ctr_cache.u_miss.u_mshr.filled_q;
     for (int m = 0; m < Mshrs; m++) begin
       if (valid[m] && !mshr_valid_prev[m]) mshr_start[m] = cycle;
       if (perf_on && filled[m] && !mshr_filled_prev[m]) begin
