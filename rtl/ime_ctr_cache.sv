@@ -236,8 +236,9 @@ module ime_ctr_cache
   logic [MshrIdxWidth-1:0] mshr_hash_idx;
   logic [BlockIdxWidth-1:0] mshr_hash_block;
   logic mshr_hash_take;
-  logic [SeqWidth-1:0] mshr_done_seq;
-  logic [BlockIdxWidth-1:0] mshr_done_block;
+  logic [MshrIdxWidth-1:0] check_idx;
+  logic [SeqWidth-1:0] check_seq;
+  logic [BlockIdxWidth-1:0] check_block;
   logic mshr_fill_valid;
   logic [MshrIdxWidth-1:0] mshr_fill_idx;
   logic [BlockIdxWidth-1:0] mshr_fill_block;
@@ -501,8 +502,9 @@ module ime_ctr_cache
       .upd_done_entry_o (chain_hash_entry),
       .veri_done_o      (hash_veri_done),
       .veri_done_idx_o  (hash_veri_idx),
-      .veri_done_seq_i  (mshr_done_seq),
-      .veri_done_block_i(mshr_done_block),
+      .check_idx_o      (check_idx),
+      .check_seq_i      (check_seq),
+      .check_block_i    (check_block),
       .check_valid_o    (check_valid_o),
       .check_o          (check_o),
       .check_ready_i    (check_ready_i),
@@ -542,8 +544,9 @@ module ime_ctr_cache
       .hash_take_i       (mshr_hash_take),
       .hash_done_i       (hash_veri_done),
       .hash_done_idx_i   (hash_veri_idx),
-      .hash_done_seq_o   (mshr_done_seq),
-      .hash_done_block_o (mshr_done_block),
+      .check_idx_i       (check_idx),
+      .check_seq_o       (check_seq),
+      .check_block_o     (check_block),
       .release_valid_i   (release_valid_i),
       .release_i         (release_i),
       .fill_valid_o      (mshr_fill_valid),

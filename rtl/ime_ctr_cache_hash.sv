@@ -51,9 +51,10 @@ module ime_ctr_cache_hash
     output logic       [        EntryWidth-1:0]                    upd_done_entry_o,
     output logic                                                   veri_done_o,
     output logic       [      MshrIdxWidth-1:0]                    veri_done_idx_o,
-    input  logic       [          SeqWidth-1:0]                    veri_done_seq_i,
-    input  logic       [     BlockIdxWidth-1:0]                    veri_done_block_i,
-    // Check records
+    // Check records, their sequence number and block read from the MSHR by index
+    output logic       [      MshrIdxWidth-1:0]                    check_idx_o,
+    input  logic       [          SeqWidth-1:0]                    check_seq_i,
+    input  logic       [     BlockIdxWidth-1:0]                    check_block_i,
     output logic                                                   check_valid_o,
     output check_rec_t                                             check_o,
     input  logic                                                   check_ready_i,
@@ -65,6 +66,14 @@ module ime_ctr_cache_hash
   localparam int unsigned JobIdxWidth = (JobDepth > 1) ? $clog2(JobDepth) : 1;
   localparam int unsigned CountWidth = $clog2(JobDepth + 1);
   localparam logic [JobIdxWidth-1:0] LastJob = JobIdxWidth'(JobDepth - 1);
+
+  // A check record waits as its MSHR and hash. The MSHR keeps its block and sequence number
+  // until it is freed, which takes a fill after the chain has passed, or a lock, under which
+  // no MSHR is allocated again.
+  typedef struct packed {
+    logic [MshrIdxWidth-1:0] idx;
+    logic [EntryWidth-1:0]   hash;
+  } check_wait_t;
 
   // UPD job queue, its rows visible to the entry
   logic       [       JobDepth-1:0]                    job_valid_q;
@@ -87,7 +96,8 @@ module ime_ctr_cache_hash
   logic                                                req_valid_q;
   aes_req_t                                            req_q;
   logic       [      LineWidth-1:0]                    load_data;
-  check_rec_t                                          check_in;
+  check_wait_t                                         check_in;
+  check_wait_t                                         check_head;
   logic                                                check_in_ready;
   logic       [$clog2(Mshrs+1)-1:0]                    unused_check_count;
   logic       [                2:0]                    unused_rsp_index;
@@ -185,14 +195,12 @@ module ime_ctr_cache_hash
   assign veri_done_o      = hash_rsp_valid_i && (hash_rsp_i.tag[AesTagWidth-1] == TagVeri);
   assign veri_done_idx_o  = MshrIdxWidth'(hash_rsp_i.tag);
 
-  assign check_in.seq     = veri_done_seq_i;
-  assign check_in.level   = '0;
-  assign check_in.index   = veri_done_block_i;
+  assign check_in.idx     = veri_done_idx_o;
   assign check_in.hash    = mac_entry(hash_rsp_i.block);
 
   // One record per MSHR at most, so the queue never refuses one
   ime_fifo #(
-      .T    (check_rec_t),
+      .T    (check_wait_t),
       .Depth(Mshrs)
   ) u_check (
       .clk_i      (clk_i),
@@ -203,9 +211,15 @@ module ime_ctr_cache_hash
       .in_data_i  (check_in),
       .out_valid_o(check_valid_o),
       .out_ready_i(check_ready_i),
-      .out_data_o (check_o),
+      .out_data_o (check_head),
       .count_o    (unused_check_count)
   );
+
+  assign check_idx_o   = check_head.idx;
+  assign check_o.seq   = check_seq_i;
+  assign check_o.level = '0;
+  assign check_o.index = check_block_i;
+  assign check_o.hash  = check_head.hash;
 
   assign idle_o = !req_valid_q && (load_stage_q == '0) && (job_count_q == '0) && !check_valid_o;
 

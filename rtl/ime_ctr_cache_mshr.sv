@@ -41,8 +41,10 @@ module ime_ctr_cache_mshr
     input  logic                           hash_take_i,
     input  logic                           hash_done_i,
     input  logic     [   MshrIdxWidth-1:0] hash_done_idx_i,
-    output logic     [       SeqWidth-1:0] hash_done_seq_o,
-    output logic     [  BlockIdxWidth-1:0] hash_done_block_o,
+    // Check record waiting to leave
+    input  logic     [   MshrIdxWidth-1:0] check_idx_i,
+    output logic     [       SeqWidth-1:0] check_seq_o,
+    output logic     [  BlockIdxWidth-1:0] check_block_o,
     // Releases
     input  logic                           release_valid_i,
     input  release_t                       release_i,
@@ -124,8 +126,8 @@ module ime_ctr_cache_mshr
   assign fetch_block_o     = block_q[fetch_idx_i];
   assign hash_valid_o      = (hash_want != '0);
   assign hash_block_o      = block_q[hash_idx_o];
-  assign hash_done_seq_o   = seq_q[hash_done_idx_i];
-  assign hash_done_block_o = block_q[hash_done_idx_i];
+  assign check_seq_o       = seq_q[check_idx_i];
+  assign check_block_o     = block_q[check_idx_i];
   assign fill_valid_o      = (fill_want != '0);
   assign fill_block_o      = block_q[fill_idx_o];
   assign valid_o           = valid_q;
