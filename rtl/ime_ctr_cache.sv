@@ -647,14 +647,16 @@ module ime_ctr_cache
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_valid_o <= 1'b0;
-      fault_o       <= '0;
     end else begin
       fault_valid_o <= meta_rsp_valid_i && meta_rsp_i.error;
-      fault_o.kind <= FaultCounter;
-      fault_o.level <= '0;
-      fault_o.index <= meta_rsp_i.write ? LineIdxWidth'(meta_rsp_i.data[BlockIdxWidth-1:0]) :
-                                          LineIdxWidth'(fetch_block);
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fault_o.kind  <= FaultCounter;
+    fault_o.level <= '0;
+    fault_o.index <= meta_rsp_i.write ? LineIdxWidth'(meta_rsp_i.data[BlockIdxWidth-1:0]) :
+                                        LineIdxWidth'(fetch_block);
   end
 
   // A page still offered when a drain begins is never taken, because no page starts in a

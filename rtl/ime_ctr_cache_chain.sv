@@ -171,23 +171,26 @@ module ime_ctr_cache_chain
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      out_op_q    <= ChainVeri;
-      out_seq_q   <= '0;
-      out_pin_q   <= '0;
+      out_valid_q  <= 1'b0;
+      out_op_q     <= ChainVeri;
       out_l1_pin_q <= 1'b0;
-      emit_seq_q  <= '0;
+      emit_seq_q   <= '0;
     end else begin
       if (emit) begin
-        out_valid_q <= 1'b1;
-        out_op_q    <= upd_q[emit_slot] ? ChainUpd : ChainVeri;
-        out_seq_q   <= emit_seq_q;
-        out_pin_q   <= pin_idx_q[emit_slot];
+        out_valid_q  <= 1'b1;
+        out_op_q     <= upd_q[emit_slot] ? ChainUpd : ChainVeri;
         out_l1_pin_q <= upd_q[emit_slot] && l1_pin_q[emit_slot];
-        emit_seq_q  <= emit_seq_q + 1'b1;
+        emit_seq_q   <= emit_seq_q + 1'b1;
       end else if (sent) begin
         out_valid_q <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit) begin
+      out_seq_q <= emit_seq_q;
+      out_pin_q <= pin_idx_q[emit_slot];
     end
   end
 
@@ -215,7 +218,6 @@ module ime_ctr_cache_chain
       miss_q      <= '0;
       l1_pin_q    <= '0;
       ready_q     <= '0;
-      pin_idx_q   <= '0;
       next_seq_q  <= '0;
       upd_used_q  <= '0;
       miss_used_q <= '0;
@@ -234,7 +236,6 @@ module ime_ctr_cache_chain
         miss_q[start_slot]    <= (start_op_i == ChainUpd) && start_miss_i;
         l1_pin_q[start_slot]  <= (start_op_i == ChainUpd) && start_pin_i;
         ready_q[start_slot]   <= (start_op_i == ChainVeri);
-        pin_idx_q[start_slot] <= pin_add_idx;
         next_seq_q            <= next_seq_q + 1'b1;
       end
       upd_used_q  <= upd_used_q + CreditWidth'(start_i && start_op_i == ChainUpd) -
@@ -242,6 +243,11 @@ module ime_ctr_cache_chain
       miss_used_q <= miss_used_q + CreditWidth'(start_i && start_op_i == ChainUpd && start_miss_i) -
                      CreditWidth'(miss_returns);
     end
+  end
+
+  // Pin entry of each slot, read only for a started UPD
+  always_ff @(posedge clk_i) begin
+    if (start_i) pin_idx_q[start_slot] <= pin_add_idx;
   end
 
   assign upd_used_o  = upd_used_q;

@@ -107,9 +107,6 @@ module ime_ctr_cache_hash
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_valid_q <= '0;
-      job_slot_q  <= '0;
-      job_block_q <= '0;
-      job_row_q   <= '0;
       job_head_q  <= '0;
       job_tail_q  <= '0;
       job_count_q <= '0;
@@ -120,12 +117,17 @@ module ime_ctr_cache_hash
       end
       if (upd_push_i) begin
         job_valid_q[job_tail_q] <= 1'b1;
-        job_slot_q[job_tail_q] <= upd_slot_i;
-        job_block_q[job_tail_q] <= upd_block_i;
-        job_row_q[job_tail_q] <= upd_row_i;
         job_tail_q <= (job_tail_q == LastJob) ? '0 : job_tail_q + 1'b1;
       end
       job_count_q <= job_count_q + CountWidth'(upd_push_i) - CountWidth'(job_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (upd_push_i) begin
+      job_slot_q[job_tail_q]  <= upd_slot_i;
+      job_block_q[job_tail_q] <= upd_block_i;
+      job_row_q[job_tail_q]   <= upd_row_i;
     end
   end
 
@@ -148,22 +150,26 @@ module ime_ctr_cache_hash
     if (!rst_ni) begin
       load_stage_q <= '0;
       load_veri_q  <= 1'b0;
-      load_tag_q   <= '0;
-      load_block_q <= '0;
       veri_turn_q  <= 1'b0;
     end else begin
       load_stage_q <= {load_stage_q[0], fetch_grant_i || data_grant_i};
       if (fetch_grant_i) begin
-        load_veri_q  <= 1'b1;
-        load_tag_q   <= {TagVeri, (AesTagWidth - 1)'(veri_idx_i)};
-        load_block_q <= veri_block_i;
-        veri_turn_q  <= 1'b0;
+        load_veri_q <= 1'b1;
+        veri_turn_q <= 1'b0;
       end else if (data_grant_i) begin
-        load_veri_q  <= 1'b0;
-        load_tag_q   <= {TagUpd, (AesTagWidth - 1)'(job_slot_q[job_head_q])};
-        load_block_q <= job_block_q[job_head_q];
-        veri_turn_q  <= 1'b1;
+        load_veri_q <= 1'b0;
+        veri_turn_q <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fetch_grant_i) begin
+      load_tag_q   <= {TagVeri, (AesTagWidth - 1)'(veri_idx_i)};
+      load_block_q <= veri_block_i;
+    end else if (data_grant_i) begin
+      load_tag_q   <= {TagUpd, (AesTagWidth - 1)'(job_slot_q[job_head_q])};
+      load_block_q <= job_block_q[job_head_q];
     end
   end
 
@@ -172,15 +178,19 @@ module ime_ctr_cache_hash
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
-      req_q       <= '0;
     end else if (load_stage_q[1]) begin
       req_valid_q <= 1'b1;
-      req_q.kind  <= AesCmac;
-      req_q.key   <= KeyTree;
-      req_q.tag   <= load_tag_q;
-      req_q.msg   <= {cmac_header_t'{level: '0, zero: '0, index: 64'(load_block_q)}, load_data};
     end else if (hash_ready_i) begin
       req_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_stage_q[1]) begin
+      req_q.kind <= AesCmac;
+      req_q.key  <= KeyTree;
+      req_q.tag  <= load_tag_q;
+      req_q.msg  <= {cmac_header_t'{level: '0, zero: '0, index: 64'(load_block_q)}, load_data};
     end
   end
 

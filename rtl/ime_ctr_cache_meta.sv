@@ -88,35 +88,39 @@ module ime_ctr_cache_meta
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_stage_q <= '0;
-      load_block_q <= '0;
     end else begin
       load_stage_q <= {load_stage_q[0], data_grant_i};
-      if (data_grant_i) load_block_q <= head.index;
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (data_grant_i) load_block_q <= head.index;
+  end
+
   // Request register. The tag only tells write answers apart in traces, the answer names the
-  // block in its data.
+  // block in its data. A fetch leaves the data as it was, the memory master ignores it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       meta_valid_o <= 1'b0;
-      meta_req_o   <= '0;
-    end else if (victim_i || load_stage_q[1]) begin
-      meta_valid_o     <= 1'b1;
+    end else if (victim_i || load_stage_q[1] || take_fetch) begin
+      meta_valid_o <= 1'b1;
+    end else if (meta_ready_i) begin
+      meta_valid_o <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (victim_i || load_stage_q[1]) begin
       meta_req_o.write <= 1'b1;
       meta_req_o.level <= '0;
       meta_req_o.index <= victim_i ? victim_block_i : load_block_q;
       meta_req_o.tag   <= MemTagWidth'(victim_i ? victim_block_i : load_block_q);
       meta_req_o.data  <= data_rdata_i;
     end else if (take_fetch) begin
-      meta_valid_o     <= 1'b1;
       meta_req_o.write <= 1'b0;
       meta_req_o.level <= '0;
       meta_req_o.index <= head.index;
       meta_req_o.tag   <= head.tag;
-      meta_req_o.data  <= '0;
-    end else if (meta_ready_i) begin
-      meta_valid_o <= 1'b0;
     end
   end
 

@@ -1,10 +1,9 @@
 // Miss status registers of the counter cache
 
-// An MSHR holds one missing counter block from its allocation until it has been filled into
-// the cache and its waiting requests have moved on. Its fetched block lands in the fetch store
-// row of the same index. It offers the block for hashing, marks it released when its VERI chain passes (early or in order), and then asks
-// the cache pipeline for a fill. A filled line stays protected from eviction until the MSHR
-// is freed, so the waiting requests are sure to hit.
+// An MSHR holds one missing counter block from allocation until it is filled and its waiting
+// requests have moved on. Its fetched block lands in the fetch store row of the same index. It
+// offers the block for hashing, is released when its VERI chain passes, and then asks for a fill.
+// A filled line is protected from eviction until the MSHR is freed, so the waiting requests hit.
 module ime_ctr_cache_mshr
   import ime_pkg::*;
 #(
@@ -41,7 +40,6 @@ module ime_ctr_cache_mshr
     input  logic                           hash_take_i,
     input  logic                           hash_done_i,
     input  logic     [   MshrIdxWidth-1:0] hash_done_idx_i,
-    // Check record waiting to leave
     input  logic     [   MshrIdxWidth-1:0] check_idx_i,
     output logic     [       SeqWidth-1:0] check_seq_o,
     output logic     [  BlockIdxWidth-1:0] check_block_o,

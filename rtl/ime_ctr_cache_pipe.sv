@@ -302,39 +302,36 @@ module ime_ctr_cache_pipe
   assign s3_act_o        = s3_act_q;
   assign s4_act_o        = s4_act_q;
 
-  // Stage registers
+  // Stage registers. Operations move on every cycle, and every user qualifies them by the
+  // stage's valid, so only the valids and the decisions are reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
-      s1_q       <= '0;
       s2_valid_q <= 1'b0;
-      s2_q       <= '0;
       s3_valid_q <= 1'b0;
-      s3_q       <= '0;
       s3_act_q   <= ActNone;
-      s3_state_q <= '0;
       s4_valid_q <= 1'b0;
-      s4_q       <= '0;
       s4_act_q   <= ActNone;
-      s4_state_q <= '0;
     end else begin
-      // Operations move on every cycle, each user qualifies them by the stage's valid
       s1_valid_q <= s0_take;
-      s1_q       <= s0_op;
       s2_valid_q <= s1_valid_q;
-      s2_q       <= s1_q;
       s3_valid_q <= s2_valid_q;
-      s3_q       <= s2_q;
-      s3_q.way   <= s2_way;
       s3_act_q   <= s2_act;
-      s3_state_q <= s2_state;
-      if (s2_act == ActAppend) s3_q.mshr <= mshr_hit_idx_i;
-      if (s2_act == ActAllocate) s3_q.mshr <= mshr_alloc_idx_i;
       s4_valid_q <= s3_valid_q;
-      s4_q       <= s3_q;
       s4_act_q   <= s3_act_q;
-      s4_state_q <= s3_state_q;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_q       <= s0_op;
+    s2_q       <= s1_q;
+    s3_q       <= s2_q;
+    s3_q.way   <= s2_way;
+    s3_state_q <= s2_state;
+    if (s2_act == ActAppend) s3_q.mshr <= mshr_hit_idx_i;
+    if (s2_act == ActAllocate) s3_q.mshr <= mshr_alloc_idx_i;
+    s4_q       <= s3_q;
+    s4_state_q <= s3_state_q;
   end
 
   ime_ctr_cache_store #(

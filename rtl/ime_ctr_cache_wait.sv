@@ -94,24 +94,20 @@ module ime_ctr_cache_wait
   // Request RAM, with its pins registered
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_q     <= 1'b0;
-      write_idx_q <= '0;
-      write_req_q <= '0;
-      read_q      <= 1'b0;
-      read_idx_q  <= '0;
-      read_list_q <= '0;
+      write_q <= 1'b0;
+      read_q  <= 1'b0;
     end else begin
       write_q <= append_i;
-      if (append_i) begin
-        write_idx_q <= alloc_idx;
-        write_req_q <= append_req_i;
-      end
-      read_q <= pop_i;
-      if (pop_i) begin
-        read_idx_q  <= pop_idx;
-        read_list_q <= pop_list_i;
-      end
+      read_q  <= pop_i;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    write_idx_q <= alloc_idx;
+    write_req_q <= append_req_i;
+    read_idx_q  <= pop_idx;
+    read_list_q <= pop_list_i;
+    if (read_q) replay_list_o <= read_list_q;
   end
 
   ime_ram_1r1w #(
@@ -127,20 +123,23 @@ module ime_ctr_cache_wait
       .rdata_o(replay_req_o)
   );
 
+  // Links, each written by the append after its entry and read only by the pop that follows
+  always_ff @(posedge clk_i) begin
+    if (append_i && !empty_o[append_list_i] &&
+        !(pop_i && pop_list_i == append_list_i && pop_last)) begin
+      next_q[tail_q[append_list_i]] <= alloc_idx;
+    end
+  end
+
   // Lists
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_q         <= '0;
       head_q         <= '0;
       tail_q         <= '0;
       count_q        <= '0;
       replay_valid_o <= 1'b0;
-      replay_list_o  <= '0;
     end else begin
       replay_valid_o <= read_q;
-      if (read_q) begin
-        replay_list_o <= read_list_q;
-      end
 
       // Pop the head, its entry returns to the ring at once
       if (pop_i) begin
@@ -153,8 +152,6 @@ module ime_ctr_cache_wait
         tail_q[append_list_i] <= alloc_idx;
         if (empty_o[append_list_i] || (pop_i && pop_list_i == append_list_i && pop_last)) begin
           head_q[append_list_i] <= alloc_idx;
-        end else begin
-          next_q[tail_q[append_list_i]] <= alloc_idx;
         end
         if (pop_i && pop_list_i == append_list_i) begin
           count_q[append_list_i] <= count_q[append_list_i];
