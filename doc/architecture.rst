@@ -241,10 +241,14 @@ Counter cache
 The counter cache is a pipeline of an entry and four stages. The entry admits one
 operation (a fill, a page commit, a replayed or new request, or a sweep step), the first
 stage reads the tag set, the second compares it and picks a way, the third reads the data
-row, and the fourth answers, increments, persists and starts chains. Every pin of its stores is driven from a
-register that the stage before decided. The tags sit in one RAM a way, so a change writes
-only its own way. The data store of the large build is cut into eight banks of 256 rows, 16
-macros each, and every bank has its own address and enable registers.
+row, and the fourth answers, increments, persists and starts chains. Every pin of its
+stores is driven from a register that the stage before decided. The tags sit in one RAM a
+way, so a change writes only its own way, and every group of four ways has its own copy of
+the tag pin registers, so no register drives the macros of more than four ways. The data
+store of the large build is cut into eight banks of 256 rows, 16 macros each, and every bank
+has its own address and enable registers. The stage registers and the data store's write
+data load every cycle and carry no reset, because each user qualifies them by the stage's
+valid or the write enable. The same holds for the other payload registers of the unit.
 
 The pipeline does not forward. Instead an operation waits at the entry while an older one
 that may change its set (a write, a fill, a commit or a sweep step) is still in one of the
@@ -270,6 +274,18 @@ increment left it. The hash request register and the metadata request register a
 only block-wide registers, and both are loaded from the stores. The side readers (the
 hash loader and the metadata loader) use the data store's read port when the pipeline
 leaves it free, and the entry leaves out one operation when a side reader has waited.
+
+A request that misses joins the waiting list of the MSHR that fetches its block, and a
+write of a page under re-encryption waits in the overflow list. The lists are linked
+through one request RAM with an entry for every line request that can be outstanding (40
+in the small build, 192 in the large one). A free entry is taken from a counter until every
+entry has been used once and afterwards from a ring of returned entries, so allocation
+never searches the entries. The RAM's pins are registered, so a popped request reaches the
+entry two cycles after its pop, and the replay queue keeps room for two pops in flight.
+Check records of fetched blocks wait as the MSHR index and the hash, and the sequence
+number and block are read from the MSHR as the record leaves. The MSHR keeps them until it
+is freed, which needs its fill and so the chain's pass, or a lock, under which no MSHR is
+allocated again.
 
 A sweep (after a lowered stop-loss interval, or for a shutdown) walks the sets first, so
 its steps do not wait for one another at the entry. It stops taking steps when a drain
