@@ -231,12 +231,12 @@ module ime_ctr_cache_chain
         ready_q[hash_slot_i] <= 1'b1;
       end
       if (start_i) begin
-        live_q[start_slot]    <= 1'b1;
-        upd_q[start_slot]     <= (start_op_i == ChainUpd);
-        miss_q[start_slot]    <= (start_op_i == ChainUpd) && start_miss_i;
-        l1_pin_q[start_slot]  <= (start_op_i == ChainUpd) && start_pin_i;
-        ready_q[start_slot]   <= (start_op_i == ChainVeri);
-        next_seq_q            <= next_seq_q + 1'b1;
+        live_q[start_slot]   <= 1'b1;
+        upd_q[start_slot]    <= (start_op_i == ChainUpd);
+        miss_q[start_slot]   <= (start_op_i == ChainUpd) && start_miss_i;
+        l1_pin_q[start_slot] <= (start_op_i == ChainUpd) && start_pin_i;
+        ready_q[start_slot]  <= (start_op_i == ChainVeri);
+        next_seq_q           <= next_seq_q + 1'b1;
       end
       upd_used_q  <= upd_used_q + CreditWidth'(start_i && start_op_i == ChainUpd) -
                      CreditWidth'(upd_returns);

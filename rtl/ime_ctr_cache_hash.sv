@@ -76,31 +76,31 @@ module ime_ctr_cache_hash
   } check_wait_t;
 
   // UPD job queue, its rows visible to the entry
-  logic       [       JobDepth-1:0]                    job_valid_q;
-  logic       [       JobDepth-1:0][ SlotIdxWidth-1:0] job_slot_q;
-  logic       [       JobDepth-1:0][BlockIdxWidth-1:0] job_block_q;
-  logic       [       JobDepth-1:0][LineAddrWidth-1:0] job_row_q;
-  logic       [    JobIdxWidth-1:0]                    job_head_q;
-  logic       [    JobIdxWidth-1:0]                    job_tail_q;
-  logic       [     CountWidth-1:0]                    job_count_q;
-  logic                                                job_pop;
+  logic        [       JobDepth-1:0]                    job_valid_q;
+  logic        [       JobDepth-1:0][ SlotIdxWidth-1:0] job_slot_q;
+  logic        [       JobDepth-1:0][BlockIdxWidth-1:0] job_block_q;
+  logic        [       JobDepth-1:0][LineAddrWidth-1:0] job_row_q;
+  logic        [    JobIdxWidth-1:0]                    job_head_q;
+  logic        [    JobIdxWidth-1:0]                    job_tail_q;
+  logic        [     CountWidth-1:0]                    job_count_q;
+  logic                                                 job_pop;
 
   // Loader and request register
-  logic                                                load_free;
-  logic                                                pick_veri;
-  logic                                                veri_turn_q;
-  logic       [                1:0]                    load_stage_q;
-  logic                                                load_veri_q;
-  logic       [    AesTagWidth-1:0]                    load_tag_q;
-  logic       [  BlockIdxWidth-1:0]                    load_block_q;
-  logic                                                req_valid_q;
-  aes_req_t                                            req_q;
-  logic       [      LineWidth-1:0]                    load_data;
-  check_wait_t                                         check_in;
-  check_wait_t                                         check_head;
-  logic                                                check_in_ready;
-  logic       [$clog2(Mshrs+1)-1:0]                    unused_check_count;
-  logic       [                2:0]                    unused_rsp_index;
+  logic                                                 load_free;
+  logic                                                 pick_veri;
+  logic                                                 veri_turn_q;
+  logic        [                1:0]                    load_stage_q;
+  logic                                                 load_veri_q;
+  logic        [    AesTagWidth-1:0]                    load_tag_q;
+  logic        [  BlockIdxWidth-1:0]                    load_block_q;
+  logic                                                 req_valid_q;
+  aes_req_t                                             req_q;
+  logic        [      LineWidth-1:0]                    load_data;
+  check_wait_t                                          check_in;
+  check_wait_t                                          check_head;
+  logic                                                 check_in_ready;
+  logic        [$clog2(Mshrs+1)-1:0]                    unused_check_count;
+  logic        [                2:0]                    unused_rsp_index;
 
   assign job_pop = data_grant_i;
 
@@ -225,11 +225,11 @@ module ime_ctr_cache_hash
       .count_o    (unused_check_count)
   );
 
-  assign check_idx_o   = check_head.idx;
-  assign check_o.seq   = check_seq_i;
+  assign check_idx_o = check_head.idx;
+  assign check_o.seq = check_seq_i;
   assign check_o.level = '0;
   assign check_o.index = check_block_i;
-  assign check_o.hash  = check_head.hash;
+  assign check_o.hash = check_head.hash;
 
   assign idle_o = !req_valid_q && (load_stage_q == '0) && (job_count_q == '0) && !check_valid_o;
 

@@ -121,16 +121,16 @@ module ime_ctr_cache_mshr
     end
   end
 
-  assign fetch_block_o     = block_q[fetch_idx_i];
-  assign hash_valid_o      = (hash_want != '0);
-  assign hash_block_o      = block_q[hash_idx_o];
-  assign check_seq_o       = seq_q[check_idx_i];
-  assign check_block_o     = block_q[check_idx_i];
-  assign fill_valid_o      = (fill_want != '0);
-  assign fill_block_o      = block_q[fill_idx_o];
-  assign valid_o           = valid_q;
-  assign filled_o          = filled_q;
-  assign idle_o            = (valid_q == '0);
+  assign fetch_block_o = block_q[fetch_idx_i];
+  assign hash_valid_o  = (hash_want != '0);
+  assign hash_block_o  = block_q[hash_idx_o];
+  assign check_seq_o   = seq_q[check_idx_i];
+  assign check_block_o = block_q[check_idx_i];
+  assign fill_valid_o  = (fill_want != '0);
+  assign fill_block_o  = block_q[fill_idx_o];
+  assign valid_o       = valid_q;
+  assign filled_o      = filled_q;
+  assign idle_o        = (valid_q == '0);
 
   always_comb begin
     protect_ways_o = '0;

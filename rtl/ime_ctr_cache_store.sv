@@ -80,11 +80,11 @@ module ime_ctr_cache_store
   end
 
   for (genvar g = 0; g < TagGroups; g++) begin : g_tag_group
-    logic                   re_q;
-    logic [SetIdxWidth-1:0] raddr_q;
-    logic [  GroupWays-1:0] we_q;
-    logic [SetIdxWidth-1:0] waddr_q;
-    way_state_t             wdata_q;
+    logic                         re_q;
+    logic       [SetIdxWidth-1:0] raddr_q;
+    logic       [  GroupWays-1:0] we_q;
+    logic       [SetIdxWidth-1:0] waddr_q;
+    way_state_t                   wdata_q;
 
     (* keep *)
     always_ff @(posedge clk_i or negedge rst_ni) begin

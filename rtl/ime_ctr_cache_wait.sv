@@ -43,7 +43,7 @@ module ime_ctr_cache_wait
   // Free entries
   logic      [   CountWidth-1:0]                    fresh_q;
   logic                                             fresh_left;
-  logic      [EntryIdxWidth-1:0]                    ring_q     [Entries];
+  logic      [EntryIdxWidth-1:0]                    ring_q       [Entries];
   logic      [EntryIdxWidth-1:0]                    ring_head_q;
   logic      [EntryIdxWidth-1:0]                    ring_tail_q;
   logic      [   CountWidth-1:0]                    ring_count_q;
