@@ -222,13 +222,9 @@ module ime_ctr_cache
   // Waiting lists
   logic wait_append;
   logic [ListIdxWidth-1:0] wait_append_list;
-  logic wait_pop;
-  logic [ListIdxWidth-1:0] wait_pop_list;
   logic replay_valid;
   logic [ListIdxWidth-1:0] replay_list;
   wait_req_t replay_req;
-  logic [Lists-1:0] list_empty;
-  logic wait_full;
 
   // MSHRs
   logic mshr_hit;
@@ -240,16 +236,14 @@ module ime_ctr_cache
   logic [MshrIdxWidth-1:0] mshr_hash_idx;
   logic [BlockIdxWidth-1:0] mshr_hash_block;
   logic mshr_hash_take;
-  logic [SeqWidth-1:0] mshr_done_seq;
-  logic [BlockIdxWidth-1:0] mshr_done_block;
+  logic [MshrIdxWidth-1:0] check_idx;
+  logic [SeqWidth-1:0] check_seq;
+  logic [BlockIdxWidth-1:0] check_block;
   logic mshr_fill_valid;
   logic [MshrIdxWidth-1:0] mshr_fill_idx;
   logic [BlockIdxWidth-1:0] mshr_fill_block;
   logic [Ways-1:0] protect_ways;
-  logic [Mshrs-1:0] mshr_free_ok;
-  logic [Mshrs-1:0] mshr_valid;
-  logic [Mshrs-1:0] mshr_filled;
-  logic mshr_idle;
+  logic miss_idle;
   logic fetch_valid;
   logic [BlockIdxWidth-1:0] fetch_block;
 
@@ -477,142 +471,110 @@ module ime_ctr_cache
       .JobDepth     (HashDepth),
       .LineAddrWidth(LineAddrWidth)
   ) u_hash (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .upd_push_i       (s4_increment),
-      .upd_slot_i       (next_seq[SlotIdxWidth-1:0]),
-      .upd_block_i      (block_of(s4_q.req.line)),
-      .upd_row_i        (s4_row),
-      .upd_count_o      (hash_count),
-      .job_valid_o      (job_valid),
-      .job_row_o        (job_row),
-      .veri_valid_i     (mshr_hash_valid),
-      .veri_idx_i       (mshr_hash_idx),
-      .veri_block_i     (mshr_hash_block),
-      .veri_take_o      (mshr_hash_take),
-      .data_want_o      (hash_want),
-      .data_row_o       (hash_row),
-      .data_grant_i     (hash_grant),
-      .data_rdata_i     (data_rdata),
-      .fetch_want_o     (veri_want),
-      .fetch_idx_o      (veri_want_idx),
-      .fetch_grant_i    (veri_grant),
-      .fetch_rdata_i    (fetch_rdata),
-      .hash_valid_o     (hash_valid_o),
-      .hash_req_o       (hash_req_o),
-      .hash_ready_i     (hash_ready_i),
-      .hash_rsp_valid_i (hash_rsp_valid_i),
-      .hash_rsp_i       (hash_rsp_i),
-      .upd_done_o       (chain_hash_valid),
-      .upd_done_slot_o  (chain_hash_slot),
-      .upd_done_entry_o (chain_hash_entry),
-      .veri_done_o      (hash_veri_done),
-      .veri_done_idx_o  (hash_veri_idx),
-      .veri_done_seq_i  (mshr_done_seq),
-      .veri_done_block_i(mshr_done_block),
-      .check_valid_o    (check_valid_o),
-      .check_o          (check_o),
-      .check_ready_i    (check_ready_i),
-      .idle_o           (hash_idle)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .upd_push_i      (s4_increment),
+      .upd_slot_i      (next_seq[SlotIdxWidth-1:0]),
+      .upd_block_i     (block_of(s4_q.req.line)),
+      .upd_row_i       (s4_row),
+      .upd_count_o     (hash_count),
+      .job_valid_o     (job_valid),
+      .job_row_o       (job_row),
+      .veri_valid_i    (mshr_hash_valid),
+      .veri_idx_i      (mshr_hash_idx),
+      .veri_block_i    (mshr_hash_block),
+      .veri_take_o     (mshr_hash_take),
+      .data_want_o     (hash_want),
+      .data_row_o      (hash_row),
+      .data_grant_i    (hash_grant),
+      .data_rdata_i    (data_rdata),
+      .fetch_want_o    (veri_want),
+      .fetch_idx_o     (veri_want_idx),
+      .fetch_grant_i   (veri_grant),
+      .fetch_rdata_i   (fetch_rdata),
+      .hash_valid_o    (hash_valid_o),
+      .hash_req_o      (hash_req_o),
+      .hash_ready_i    (hash_ready_i),
+      .hash_rsp_valid_i(hash_rsp_valid_i),
+      .hash_rsp_i      (hash_rsp_i),
+      .upd_done_o      (chain_hash_valid),
+      .upd_done_slot_o (chain_hash_slot),
+      .upd_done_entry_o(chain_hash_entry),
+      .veri_done_o     (hash_veri_done),
+      .veri_done_idx_o (hash_veri_idx),
+      .check_idx_o     (check_idx),
+      .check_seq_i     (check_seq),
+      .check_block_i   (check_block),
+      .check_valid_o   (check_valid_o),
+      .check_o         (check_o),
+      .check_ready_i   (check_ready_i),
+      .idle_o          (hash_idle)
   );
 
   // ---------------------------------------------------------------------------------------
-  // MSHRs
+  // MSHRs, waiting lists and replays
   // ---------------------------------------------------------------------------------------
 
   assign fetch_valid = meta_rsp_valid_i && !meta_rsp_i.write;
 
-  ime_ctr_cache_mshr #(
-      .Cfg(Cfg)
-  ) u_mshr (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .lock_i           (lock_i),
-      .lookup_block_i   (block_of(s2_q.req.line)),
-      .lookup_hit_o     (mshr_hit),
-      .lookup_idx_o     (mshr_hit_idx),
-      .alloc_i          (mshr_alloc),
-      .alloc_idx_o      (mshr_alloc_idx),
-      .free_count_o     (mshr_free_count),
-      .start_i          (stage_valid[3] && s4_act == ActAllocate),
-      .start_idx_i      (s4_q.mshr),
-      .start_seq_i      (next_seq),
-      .fetch_valid_i    (fetch_valid),
-      .fetch_idx_i      (MshrIdxWidth'(meta_rsp_i.tag)),
-      .fetch_block_o    (fetch_block),
-      .hash_valid_o     (mshr_hash_valid),
-      .hash_idx_o       (mshr_hash_idx),
-      .hash_block_o     (mshr_hash_block),
-      .hash_take_i      (mshr_hash_take),
-      .hash_done_i      (hash_veri_done),
-      .hash_done_idx_i  (hash_veri_idx),
-      .hash_done_seq_o  (mshr_done_seq),
-      .hash_done_block_o(mshr_done_block),
-      .release_valid_i  (release_valid_i),
-      .release_i        (release_i),
-      .fill_valid_o     (mshr_fill_valid),
-      .fill_idx_o       (mshr_fill_idx),
-      .fill_block_o     (mshr_fill_block),
-      .fill_take_i      (take_fill),
-      .fill_done_i      (fill_done),
-      .fill_retry_i     (fill_retry),
-      .fill_result_idx_i(s4_q.mshr),
-      .fill_set_i       (s4_q.set),
-      .fill_way_i       (s4_q.way),
-      .protect_set_i    (s2_q.set),
-      .protect_ways_o   (protect_ways),
-      .free_ok_i        (mshr_free_ok),
-      .valid_o          (mshr_valid),
-      .filled_o         (mshr_filled),
-      .idle_o           (mshr_idle)
-  );
-
-  // ---------------------------------------------------------------------------------------
-  // Waiting lists and replays
-  // ---------------------------------------------------------------------------------------
-
-  ime_ctr_cache_wait #(
-      .Entries(WaitEntries),
-      .Lists  (Lists)
-  ) u_wait (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .append_i      (wait_append),
-      .append_list_i (wait_append_list),
-      .append_req_i  ('{req: s4_q.req, pin: s4_q.pin}),
-      .pop_i         (wait_pop),
-      .pop_list_i    (wait_pop_list),
-      .replay_valid_o(replay_valid),
-      .replay_list_o (replay_list),
-      .replay_req_o  (replay_req),
-      .empty_o       (list_empty),
-      .full_o        (wait_full)
-  );
-
-  ime_ctr_cache_replay #(
-      .Mshrs      (Mshrs),
+  ime_ctr_cache_miss #(
+      .Cfg        (Cfg),
+      .WaitEntries(WaitEntries),
       .ReplayDepth(ReplayDepth)
-  ) u_replay (
+  ) u_miss (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .lock_i(lock_i),
       .drain_i(drain_i),
+      .lookup_block_i(block_of(s2_q.req.line)),
+      .lookup_hit_o(mshr_hit),
+      .lookup_idx_o(mshr_hit_idx),
+      .alloc_i(mshr_alloc),
+      .alloc_idx_o(mshr_alloc_idx),
+      .free_count_o(mshr_free_count),
+      .start_i(stage_valid[3] && s4_act == ActAllocate),
+      .start_idx_i(s4_q.mshr),
+      .start_seq_i(next_seq),
+      .fetch_valid_i(fetch_valid),
+      .fetch_idx_i(MshrIdxWidth'(meta_rsp_i.tag)),
+      .fetch_block_o(fetch_block),
+      .hash_valid_o(mshr_hash_valid),
+      .hash_idx_o(mshr_hash_idx),
+      .hash_block_o(mshr_hash_block),
+      .hash_take_i(mshr_hash_take),
+      .hash_done_i(hash_veri_done),
+      .hash_done_idx_i(hash_veri_idx),
+      .check_idx_i(check_idx),
+      .check_seq_o(check_seq),
+      .check_block_o(check_block),
+      .release_valid_i(release_valid_i),
+      .release_i(release_i),
+      .fill_valid_o(mshr_fill_valid),
+      .fill_idx_o(mshr_fill_idx),
+      .fill_block_o(mshr_fill_block),
+      .fill_take_i(take_fill),
+      .fill_done_i(fill_done),
+      .fill_retry_i(fill_retry),
+      .fill_result_idx_i(s4_q.mshr),
+      .fill_set_i(s4_q.set),
+      .fill_way_i(s4_q.way),
+      .protect_set_i(s2_q.set),
+      .protect_ways_o(protect_ways),
+      .append_i(wait_append),
+      .append_list_i(wait_append_list),
+      .append_req_i('{req: s4_q.req, pin: s4_q.pin}),
       .overflow_pending_i(hold_valid),
-      .list_empty_i(list_empty),
-      .mshr_valid_i(mshr_valid),
-      .mshr_filled_i(mshr_filled),
-      .mshr_free_ok_o(mshr_free_ok),
       .replay_room_i(replay_room),
-      .pop_o(wait_pop),
-      .pop_list_o(wait_pop_list),
+      .replay_valid_o(replay_valid),
+      .replay_list_o(replay_list),
+      .replay_req_o(replay_req),
       .join_i({
         stage_valid[2] && s3_act == ActAppend, stage_valid[1] && s2_q.kind == OpRequest && mshr_hit
       }),
       .join_idx_i({s3_q.mshr, mshr_hit_idx}),
-      .append_i(wait_append),
-      .append_list_i(wait_append_list),
       .done_i(stage_valid[3] && s4_q.kind == OpRequest && s4_q.replay),
-      .done_list_i(s4_q.list)
+      .done_list_i(s4_q.list),
+      .idle_o(miss_idle)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -685,29 +647,27 @@ module ime_ctr_cache
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_valid_o <= 1'b0;
-      fault_o       <= '0;
     end else begin
       fault_valid_o <= meta_rsp_valid_i && meta_rsp_i.error;
-      fault_o.kind <= FaultCounter;
-      fault_o.level <= '0;
-      fault_o.index <= meta_rsp_i.write ? LineIdxWidth'(meta_rsp_i.data[BlockIdxWidth-1:0]) :
-                                          LineIdxWidth'(fetch_block);
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fault_o.kind <= FaultCounter;
+    fault_o.level <= '0;
+    fault_o.index <= meta_rsp_i.write ? LineIdxWidth'(meta_rsp_i.data[BlockIdxWidth-1:0]) :
+                                        LineIdxWidth'(fetch_block);
   end
 
   // A page still offered when a drain begins is never taken, because no page starts in a
   // drain, so the drain does not wait for it. Nor does it wait for a sweep, which stops in a
   // drain because caches are not written back there.
-  assign idle_o = !init && (stage_valid == '0) && issue_idle && !replay_valid &&
+  assign idle_o = !init && (stage_valid == '0) && issue_idle &&
                   !(ovf_offer && !drain_i) && !commit_valid &&
-                  (list_empty == '1) && mshr_idle && chain_idle && hash_idle && meta_idle &&
+                  miss_idle && chain_idle && hash_idle && meta_idle &&
                   !ctr_valid_o && !(sweep_active && !drain_i);
 
 `ifndef SYNTHESIS
-  wait_never_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_append |-> !wait_full)
-  else $error("more waiting requests than line slots");
-
   // Credits in use never exceed the configuration, with the ones reserved in the pipeline
   credits_with_reservations :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

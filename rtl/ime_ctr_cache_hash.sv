@@ -51,9 +51,10 @@ module ime_ctr_cache_hash
     output logic       [        EntryWidth-1:0]                    upd_done_entry_o,
     output logic                                                   veri_done_o,
     output logic       [      MshrIdxWidth-1:0]                    veri_done_idx_o,
-    input  logic       [          SeqWidth-1:0]                    veri_done_seq_i,
-    input  logic       [     BlockIdxWidth-1:0]                    veri_done_block_i,
-    // Check records
+    // Check records, their sequence number and block read from the MSHR by index
+    output logic       [      MshrIdxWidth-1:0]                    check_idx_o,
+    input  logic       [          SeqWidth-1:0]                    check_seq_i,
+    input  logic       [     BlockIdxWidth-1:0]                    check_block_i,
     output logic                                                   check_valid_o,
     output check_rec_t                                             check_o,
     input  logic                                                   check_ready_i,
@@ -66,40 +67,46 @@ module ime_ctr_cache_hash
   localparam int unsigned CountWidth = $clog2(JobDepth + 1);
   localparam logic [JobIdxWidth-1:0] LastJob = JobIdxWidth'(JobDepth - 1);
 
+  // A check record waits as its MSHR and hash. The MSHR keeps its block and sequence number
+  // until it is freed, which takes a fill after the chain has passed, or a lock, under which
+  // no MSHR is allocated again.
+  typedef struct packed {
+    logic [MshrIdxWidth-1:0] idx;
+    logic [EntryWidth-1:0]   hash;
+  } check_wait_t;
+
   // UPD job queue, its rows visible to the entry
-  logic       [       JobDepth-1:0]                    job_valid_q;
-  logic       [       JobDepth-1:0][ SlotIdxWidth-1:0] job_slot_q;
-  logic       [       JobDepth-1:0][BlockIdxWidth-1:0] job_block_q;
-  logic       [       JobDepth-1:0][LineAddrWidth-1:0] job_row_q;
-  logic       [    JobIdxWidth-1:0]                    job_head_q;
-  logic       [    JobIdxWidth-1:0]                    job_tail_q;
-  logic       [     CountWidth-1:0]                    job_count_q;
-  logic                                                job_pop;
+  logic        [       JobDepth-1:0]                    job_valid_q;
+  logic        [       JobDepth-1:0][ SlotIdxWidth-1:0] job_slot_q;
+  logic        [       JobDepth-1:0][BlockIdxWidth-1:0] job_block_q;
+  logic        [       JobDepth-1:0][LineAddrWidth-1:0] job_row_q;
+  logic        [    JobIdxWidth-1:0]                    job_head_q;
+  logic        [    JobIdxWidth-1:0]                    job_tail_q;
+  logic        [     CountWidth-1:0]                    job_count_q;
+  logic                                                 job_pop;
 
   // Loader and request register
-  logic                                                load_free;
-  logic                                                pick_veri;
-  logic                                                veri_turn_q;
-  logic       [                1:0]                    load_stage_q;
-  logic                                                load_veri_q;
-  logic       [    AesTagWidth-1:0]                    load_tag_q;
-  logic       [  BlockIdxWidth-1:0]                    load_block_q;
-  logic                                                req_valid_q;
-  aes_req_t                                            req_q;
-  logic       [      LineWidth-1:0]                    load_data;
-  check_rec_t                                          check_in;
-  logic                                                check_in_ready;
-  logic       [$clog2(Mshrs+1)-1:0]                    unused_check_count;
-  logic       [                2:0]                    unused_rsp_index;
+  logic                                                 load_free;
+  logic                                                 pick_veri;
+  logic                                                 veri_turn_q;
+  logic        [                1:0]                    load_stage_q;
+  logic                                                 load_veri_q;
+  logic        [    AesTagWidth-1:0]                    load_tag_q;
+  logic        [  BlockIdxWidth-1:0]                    load_block_q;
+  logic                                                 req_valid_q;
+  aes_req_t                                             req_q;
+  logic        [      LineWidth-1:0]                    load_data;
+  check_wait_t                                          check_in;
+  check_wait_t                                          check_head;
+  logic                                                 check_in_ready;
+  logic        [$clog2(Mshrs+1)-1:0]                    unused_check_count;
+  logic        [                2:0]                    unused_rsp_index;
 
   assign job_pop = data_grant_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_valid_q <= '0;
-      job_slot_q  <= '0;
-      job_block_q <= '0;
-      job_row_q   <= '0;
       job_head_q  <= '0;
       job_tail_q  <= '0;
       job_count_q <= '0;
@@ -110,12 +117,17 @@ module ime_ctr_cache_hash
       end
       if (upd_push_i) begin
         job_valid_q[job_tail_q] <= 1'b1;
-        job_slot_q[job_tail_q] <= upd_slot_i;
-        job_block_q[job_tail_q] <= upd_block_i;
-        job_row_q[job_tail_q] <= upd_row_i;
         job_tail_q <= (job_tail_q == LastJob) ? '0 : job_tail_q + 1'b1;
       end
       job_count_q <= job_count_q + CountWidth'(upd_push_i) - CountWidth'(job_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (upd_push_i) begin
+      job_slot_q[job_tail_q]  <= upd_slot_i;
+      job_block_q[job_tail_q] <= upd_block_i;
+      job_row_q[job_tail_q]   <= upd_row_i;
     end
   end
 
@@ -138,22 +150,26 @@ module ime_ctr_cache_hash
     if (!rst_ni) begin
       load_stage_q <= '0;
       load_veri_q  <= 1'b0;
-      load_tag_q   <= '0;
-      load_block_q <= '0;
       veri_turn_q  <= 1'b0;
     end else begin
       load_stage_q <= {load_stage_q[0], fetch_grant_i || data_grant_i};
       if (fetch_grant_i) begin
-        load_veri_q  <= 1'b1;
-        load_tag_q   <= {TagVeri, (AesTagWidth - 1)'(veri_idx_i)};
-        load_block_q <= veri_block_i;
-        veri_turn_q  <= 1'b0;
+        load_veri_q <= 1'b1;
+        veri_turn_q <= 1'b0;
       end else if (data_grant_i) begin
-        load_veri_q  <= 1'b0;
-        load_tag_q   <= {TagUpd, (AesTagWidth - 1)'(job_slot_q[job_head_q])};
-        load_block_q <= job_block_q[job_head_q];
-        veri_turn_q  <= 1'b1;
+        load_veri_q <= 1'b0;
+        veri_turn_q <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fetch_grant_i) begin
+      load_tag_q   <= {TagVeri, (AesTagWidth - 1)'(veri_idx_i)};
+      load_block_q <= veri_block_i;
+    end else if (data_grant_i) begin
+      load_tag_q   <= {TagUpd, (AesTagWidth - 1)'(job_slot_q[job_head_q])};
+      load_block_q <= job_block_q[job_head_q];
     end
   end
 
@@ -162,15 +178,19 @@ module ime_ctr_cache_hash
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
-      req_q       <= '0;
     end else if (load_stage_q[1]) begin
       req_valid_q <= 1'b1;
-      req_q.kind  <= AesCmac;
-      req_q.key   <= KeyTree;
-      req_q.tag   <= load_tag_q;
-      req_q.msg   <= {cmac_header_t'{level: '0, zero: '0, index: 64'(load_block_q)}, load_data};
     end else if (hash_ready_i) begin
       req_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_stage_q[1]) begin
+      req_q.kind <= AesCmac;
+      req_q.key  <= KeyTree;
+      req_q.tag  <= load_tag_q;
+      req_q.msg  <= {cmac_header_t'{level: '0, zero: '0, index: 64'(load_block_q)}, load_data};
     end
   end
 
@@ -185,14 +205,12 @@ module ime_ctr_cache_hash
   assign veri_done_o      = hash_rsp_valid_i && (hash_rsp_i.tag[AesTagWidth-1] == TagVeri);
   assign veri_done_idx_o  = MshrIdxWidth'(hash_rsp_i.tag);
 
-  assign check_in.seq     = veri_done_seq_i;
-  assign check_in.level   = '0;
-  assign check_in.index   = veri_done_block_i;
+  assign check_in.idx     = veri_done_idx_o;
   assign check_in.hash    = mac_entry(hash_rsp_i.block);
 
   // One record per MSHR at most, so the queue never refuses one
   ime_fifo #(
-      .T    (check_rec_t),
+      .T    (check_wait_t),
       .Depth(Mshrs)
   ) u_check (
       .clk_i      (clk_i),
@@ -203,9 +221,15 @@ module ime_ctr_cache_hash
       .in_data_i  (check_in),
       .out_valid_o(check_valid_o),
       .out_ready_i(check_ready_i),
-      .out_data_o (check_o),
+      .out_data_o (check_head),
       .count_o    (unused_check_count)
   );
+
+  assign check_idx_o = check_head.idx;
+  assign check_o.seq = check_seq_i;
+  assign check_o.level = '0;
+  assign check_o.index = check_block_i;
+  assign check_o.hash = check_head.hash;
 
   assign idle_o = !req_valid_q && (load_stage_q == '0) && (job_count_q == '0) && !check_valid_o;
 
