@@ -119,10 +119,6 @@ module ime_root
   logic        [   EntryWidth-1:0]                 pop_root;
   logic                                            expect_in_ready;
   logic                                            end_in_ready;
-  expect_rec_t                                     expect_in;
-  end_rec_t                                        end_in;
-  logic        [              1:0]                 unused_expect_count;
-  logic        [              1:0]                 unused_end_count;
   logic                                            boot_root_load;
   logic        [   EntryWidth-1:0]                 boot_root;
 
@@ -148,47 +144,45 @@ module ime_root
   assign take_chain = chain_valid_i && chain_ready_o;
   assign chain_append = take_chain && (chain_i.op == ChainUpd) && !chain_trusted_upd;
 
-  // The expected entry is the root before this chain's update
-  assign expect_in.seq = chain_i.seq;
-  assign expect_in.level = TopLevel;
-  assign expect_in.entry = newest_root;
+  // Expect and end records leave through one register each. A stage that holds a record the
+  // verifier has not taken stops the next chain.
+  logic                expect_valid_q;
+  logic [SeqWidth-1:0] expect_seq_q;
+  logic [EntryWidth-1:0] expect_entry_q;
+  logic                end_valid_q;
+  logic [SeqWidth-1:0] end_seq_q;
+  logic                end_trusted_q;
 
-  // Every chain that reaches the root ends here, a VERI is trusted only on the register
-  assign end_in.seq = chain_i.seq;
-  assign end_in.level = RootLevel;
-  assign end_in.trusted = (chain_i.op == ChainVeri) && (count_q == '0);
+  assign expect_in_ready = !expect_valid_q || expect_ready_i;
+  assign end_in_ready    = !end_valid_q || end_ready_i;
 
-  ime_fifo #(
-      .T    (expect_rec_t),
-      .Depth(2)
-  ) u_expect (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (take_chain && chain_i.child_fetched),
-      .in_ready_o (expect_in_ready),
-      .in_data_i  (expect_in),
-      .out_valid_o(expect_valid_o),
-      .out_ready_i(expect_ready_i),
-      .out_data_o (expect_o),
-      .count_o    (unused_expect_count)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_valid_q <= 1'b0;
+      end_valid_q    <= 1'b0;
+    end else begin
+      if (expect_in_ready) expect_valid_q <= take_chain && chain_i.child_fetched;
+      if (end_in_ready) end_valid_q <= take_chain;
+    end
+  end
 
-  ime_fifo #(
-      .T    (end_rec_t),
-      .Depth(2)
-  ) u_end (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (take_chain),
-      .in_ready_o (end_in_ready),
-      .in_data_i  (end_in),
-      .out_valid_o(end_valid_o),
-      .out_ready_i(end_ready_i),
-      .out_data_o (end_o),
-      .count_o    (unused_end_count)
-  );
+  // The expected entry is the root before this chain's update. Every chain that reaches the
+  // root ends here, and a VERI is trusted only on the register.
+  always_ff @(posedge clk_i) begin
+    if (take_chain && chain_i.child_fetched) begin
+      expect_seq_q   <= chain_i.seq;
+      expect_entry_q <= newest_root;
+    end
+    if (take_chain) begin
+      end_seq_q     <= chain_i.seq;
+      end_trusted_q <= (chain_i.op == ChainVeri) && (count_q == '0);
+    end
+  end
+
+  assign expect_valid_o = expect_valid_q;
+  assign expect_o       = '{seq: expect_seq_q, level: TopLevel, entry: expect_entry_q};
+  assign end_valid_o    = end_valid_q;
+  assign end_o          = '{seq: end_seq_q, level: RootLevel, trusted: end_trusted_q};
 
   // A release pops every head entry of its chain or an older one. Each entry is ordered
   // against the release where it sits, and only the last popped root goes through a mux.
@@ -242,25 +236,39 @@ module ime_root
   // Record port: boot reads and commits
   // ---------------------------------------------------------------------------------------
 
+  // The newest record without its magic and reserved bits, which are implied once it is valid
+  typedef struct packed {
+    logic [31:0]                seq;
+    logic [63:0]                root;
+    rec_state_e                 state;
+    logic [GenerationWidth-1:0] generation;
+    logic [7:0]                 region_log2;
+    logic [7:0]                 stop_loss;
+  } newest_t;
+
   state_e                              state_q;
   logic                                read_slot_q;
+  logic                                reread_q;
   logic                                boot_asked_q;
-  root_record_t                        slot_rec_q        [2];
   logic                                slots_read_q;
   logic                                any_valid_q;
   logic                                last_slot_q;
-  root_record_t                        newest_rec;
+  newest_t                             newest_q;
+  logic                                first_valid_q;
+  logic                                second_valid_q;
+  logic          [               31:0] first_seq_q;
+  root_record_t                        read_rec;
+  logic                                read_valid;
+  logic                                take_read;
+  logic                                pick1;
+  logic                                decide_reread;
+  logic                                decide_any;
   logic          [GenerationWidth-1:0] generation_q;
   rec_state_e                          commit_state_q;
   root_record_t                        commit_rec;
   logic                                commit_slot;
   logic                                commit_external_q;
   logic                                nv_sent;
-  logic                                valid0;
-  logic                                valid1;
-  logic                                pick1;
-  root_record_t                        picked;
-  logic                                unused_picked;
   logic          [               31:0] idle_count_q;
   logic                                idle_long;
   logic                                want_open;
@@ -270,25 +278,31 @@ module ime_root
   rec_state_e                          commit_state_next;
   boot_outcome_e                       outcome;
   boot_outcome_e                       boot_outcome_q;
+  logic                                unused_read_rec;
+  rec_state_e                          newest_state;
 
-  assign valid0 = record_valid(slot_rec_q[0].magic, slot_rec_q[0].state);
-  assign valid1 = record_valid(slot_rec_q[1].magic, slot_rec_q[1].state);
-  assign pick1  = valid1 && (!valid0 || seq_newer(slot_rec_q[1].seq, slot_rec_q[0].seq));
-  assign picked = pick1 ? slot_rec_q[1] : slot_rec_q[0];
+  // Only a valid record is kept, so the register stays at its reset value of zero until one
+  // is read. The check on the read data is a compare with constants.
+  assign read_rec        = root_record_t'(nv_rsp_i.rdata);
+  assign read_valid      = record_valid(read_rec.magic, read_rec.state);
+  assign take_read       = (state_q == StWait) && nv_rsp_i.rvalid && read_valid;
+  assign unused_read_rec = ^read_rec.zero;
 
-  // The picked record itself is reported through the slot mirror
-  assign unused_picked = ^{picked.magic, picked.seq, picked.stop_loss, picked.zero};
-
-  // The two registers mirror the slots, and the newest record is the one last read or written
-  assign newest_rec = any_valid_q ? slot_rec_q[last_slot_q] : '0;
+  // Slot 0 is read first and a valid slot 1 overwrites it. When slot 0 turns out newer after
+  // all it is read once more, so only one record is held.
+  assign pick1 = !reread_q && second_valid_q &&
+                 (!first_valid_q || seq_newer(newest_q.seq, first_seq_q));
+  assign decide_reread = !reread_q && first_valid_q && second_valid_q && !pick1;
+  assign decide_any    = reread_q || first_valid_q || second_valid_q;
+  assign newest_state  = any_valid_q ? newest_q.state : RecInvalid;
 
   // Boot outcome of the newest valid record
   always_comb begin
-    if (!valid0 && !valid1) outcome = BootNeedFormat;
-    else if (picked.state == RecFormatting) outcome = BootNeedFormat;
-    else if (picked.state == RecOpen) outcome = BootOpenFault;
-    else if (picked.region_log2 != 8'(ctl_i.region_log2)) outcome = BootConfigErr;
-    else if (picked.state == RecClean) outcome = BootRun;
+    if (!decide_any) outcome = BootNeedFormat;
+    else if (newest_q.state == RecFormatting) outcome = BootNeedFormat;
+    else if (newest_q.state == RecOpen) outcome = BootOpenFault;
+    else if (newest_q.region_log2 != 8'(ctl_i.region_log2)) outcome = BootConfigErr;
+    else if (newest_q.state == RecClean) outcome = BootRun;
     else outcome = BootRecover;
   end
 
@@ -296,9 +310,9 @@ module ime_root
   assign idle_long = (idle_count_q >= ctl_i.idle_cycles);
 
   assign want_external = commit_valid_i;
-  assign want_open = running_i && !lock_i && inc_pending_i && (newest_rec.state != RecOpen);
+  assign want_open = running_i && !lock_i && inc_pending_i && (newest_state != RecOpen);
   assign want_idle     = running_i && !meta_fail_i && idle_long && quiet_i && !inc_pending_i &&
-                         ((newest_rec.state == RecOpen) || (root_q != newest_rec.root));
+                         ((newest_state == RecOpen) || (root_q != newest_q.root));
   assign commit_start  = (state_q == StIdle) && slots_read_q &&
                          (want_external || want_open || want_idle);
 
@@ -312,7 +326,7 @@ module ime_root
   always_comb begin
     commit_rec             = '0;
     commit_rec.magic       = RecordMagic;
-    commit_rec.seq         = newest_rec.seq + 1'b1;
+    commit_rec.seq         = (any_valid_q ? newest_q.seq : '0) + 1'b1;
     commit_rec.root        = root_q;
     commit_rec.state       = commit_state_q;
     commit_rec.generation  = generation_q;
@@ -343,10 +357,13 @@ module ime_root
     if (!rst_ni) begin
       state_q           <= StIdle;
       read_slot_q       <= 1'b0;
+      reread_q          <= 1'b0;
       boot_asked_q      <= 1'b0;
       slots_read_q      <= 1'b0;
       any_valid_q       <= 1'b0;
       last_slot_q       <= 1'b1;
+      first_valid_q     <= 1'b0;
+      second_valid_q    <= 1'b0;
       generation_q      <= '0;
       commit_state_q    <= RecClosed;
       commit_external_q <= 1'b0;
@@ -362,6 +379,7 @@ module ime_root
           if (start_i || (commit_valid_i && !slots_read_q)) begin
             state_q      <= StRead;
             read_slot_q  <= 1'b0;
+            reread_q     <= 1'b0;
             boot_asked_q <= start_i;
           end else if (commit_start) begin
             state_q           <= StCommit;
@@ -374,34 +392,42 @@ module ime_root
         end
         StWait: begin
           if (nv_rsp_i.rvalid) begin
-            if (read_slot_q) begin
-              state_q <= StDecide;
+            if (read_slot_q || reread_q) begin
+              state_q        <= StDecide;
+              second_valid_q <= read_valid;
             end else begin
-              state_q     <= StRead;
-              read_slot_q <= 1'b1;
+              state_q       <= StRead;
+              read_slot_q   <= 1'b1;
+              first_valid_q <= read_valid;
             end
           end
         end
         StDecide: begin
-          state_q      <= StIdle;
-          slots_read_q <= 1'b1;
-          any_valid_q  <= valid0 || valid1;
-          last_slot_q  <= pick1;
-          generation_q <= (valid0 || valid1) ? picked.generation : '0;
-          if (boot_asked_q) begin
-            boot_done_o    <= 1'b1;
-            boot_outcome_q <= outcome;
-            if (outcome == BootOpenFault) begin
-              fault_valid_o <= 1'b1;
-              fault_o       <= '{kind: FaultOpenRecord, level: '0, index: '0};
+          if (decide_reread) begin
+            state_q     <= StRead;
+            read_slot_q <= 1'b0;
+            reread_q    <= 1'b1;
+          end else begin
+            state_q      <= StIdle;
+            slots_read_q <= 1'b1;
+            any_valid_q  <= decide_any;
+            last_slot_q  <= pick1;
+            generation_q <= decide_any ? newest_q.generation : '0;
+            if (boot_asked_q) begin
+              boot_done_o    <= 1'b1;
+              boot_outcome_q <= outcome;
+              if (outcome == BootOpenFault) begin
+                fault_valid_o <= 1'b1;
+                fault_o       <= '{kind: FaultOpenRecord, level: '0, index: '0};
+              end
             end
           end
         end
         StCommit: begin
           if (nv_sent) begin
-            state_q      <= StIdle;
-            any_valid_q  <= 1'b1;
-            last_slot_q  <= commit_slot;
+            state_q     <= StIdle;
+            any_valid_q <= 1'b1;
+            last_slot_q <= commit_slot;
           end
         end
         default: state_q <= StIdle;
@@ -414,20 +440,42 @@ module ime_root
     end
   end
 
-  // Slot mirrors, written by boot reads and by commits as the port takes them. They hold
-  // data only and need no reset, because any_valid_q gates the newest record.
-  always_ff @(posedge clk_i) begin
-    if (state_q == StWait && nv_rsp_i.rvalid) begin
-      slot_rec_q[read_slot_q] <= root_record_t'(nv_rsp_i.rdata);
-    end else if (state_q == StCommit && nv_sent) begin
-      slot_rec_q[commit_slot] <= commit_rec;
+  // The newest record, from a valid boot read or a commit as the port takes it. The seq of
+  // slot 0 is kept for the choice once slot 1 has replaced it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      newest_q    <= '0;
+      first_seq_q <= '0;
+    end else begin
+      if (take_read) begin
+        newest_q <= '{
+            seq: read_rec.seq,
+            root: read_rec.root,
+            state: read_rec.state,
+            generation: read_rec.generation,
+            region_log2: read_rec.region_log2,
+            stop_loss: read_rec.stop_loss
+        };
+      end else if (state_q == StCommit && nv_sent) begin
+        newest_q <= '{
+            seq: commit_rec.seq,
+            root: commit_rec.root,
+            state: commit_rec.state,
+            generation: commit_rec.generation,
+            region_log2: commit_rec.region_log2,
+            stop_loss: commit_rec.stop_loss
+        };
+      end
+      if (state_q == StWait && nv_rsp_i.rvalid && !read_slot_q && !reread_q) begin
+        first_seq_q <= read_rec.seq;
+      end
     end
   end
 
   // The root of a clean or closed record is loaded at boot
-  assign boot_root_load = (state_q == StDecide) && boot_asked_q &&
+  assign boot_root_load = (state_q == StDecide) && !decide_reread && boot_asked_q &&
                           (outcome == BootRun || outcome == BootRecover);
-  assign boot_root = picked.root;
+  assign boot_root = newest_q.root;
 
   assign commit_ready_o = (state_q == StCommit) && commit_external_q && nv_sent;
 
@@ -444,7 +492,7 @@ module ime_root
   end
 
   // Writes pass once the newest record is OPEN, and stop when a commit of another state starts
-  assign writes_open_o = slots_read_q && (newest_rec.state == RecOpen) &&
+  assign writes_open_o = slots_read_q && (newest_state == RecOpen) &&
                          !(state_q == StCommit && commit_state_q != RecOpen);
 
   // Outcome flags, valid with boot_done_o
@@ -455,9 +503,18 @@ module ime_root
   assign boot_open_fault_o = (boot_outcome_q == BootOpenFault);
 
   assign slots_read_o = slots_read_q;
-  assign record_o = newest_rec;
+  always_comb begin
+    record_o             = '0;
+    record_o.magic       = any_valid_q ? RecordMagic : '0;
+    record_o.seq         = newest_q.seq;
+    record_o.root        = newest_q.root;
+    record_o.state       = newest_q.state;
+    record_o.generation  = newest_q.generation;
+    record_o.region_log2 = newest_q.region_log2;
+    record_o.stop_loss   = newest_q.stop_loss;
+  end
   assign generation_o = generation_q;
-  assign record_seq_o = newest_rec.seq;
+  assign record_seq_o = newest_q.seq;
   assign busy_o = (count_q != '0) || (state_q != StIdle) || expect_valid_o || end_valid_o;
 
 `ifndef SYNTHESIS
@@ -502,7 +559,7 @@ module ime_root
   else $error("commit request changed before it was taken");
 
   open_before_increment :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) writes_open_o |-> newest_rec.state == RecOpen)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) writes_open_o |-> newest_state == RecOpen)
   else $error("writes open without an OPEN record");
 `endif
 
