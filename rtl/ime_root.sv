@@ -108,7 +108,9 @@ module ime_root
   logic        [      Entries-1:0][EntryWidth-1:0] buf_root_q;
   logic        [EntryIdxWidth-1:0]                 head_q;
   logic        [   CountWidth-1:0]                 count_q;
-  logic        [   EntryWidth-1:0]                 newest_root;
+  logic        [   EntryWidth-1:0]                 newest_root_q;
+  logic                                            root_changed_q;
+  logic                                            root_write;
   logic        [EntryIdxWidth-1:0]                 tail_idx;
   logic        [EntryIdxWidth-1:0]                 last_idx;
   logic                                            buf_full;
@@ -134,7 +136,6 @@ module ime_root
 
   assign tail_idx = ring(head_q, 32'(count_q));
   assign last_idx = ring(head_q, 32'(count_q) + Entries - 1);
-  assign newest_root = (count_q != '0) ? buf_root_q[last_idx] : root_q;
   assign buf_full = (32'(count_q) == Entries);
 
   // An UPD needs a buffer entry unless it is trusted and nothing is buffered
@@ -171,7 +172,7 @@ module ime_root
   always_ff @(posedge clk_i) begin
     if (take_chain && chain_i.child_fetched) begin
       expect_seq_q   <= chain_i.seq;
-      expect_entry_q <= newest_root;
+      expect_entry_q <= newest_root_q;
     end
     if (take_chain) begin
       end_seq_q     <= chain_i.seq;
@@ -205,22 +206,31 @@ module ime_root
     pop_root = buf_root_q[ring(head_q, 32'(pop_count) + Entries - 1)];
   end
 
+  // The newest root, buffered or not, is kept beside the buffer for the expect records. Pops
+  // leave it alone, because the last pop makes the register equal to it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      root_q  <= '0;
-      head_q  <= '0;
-      count_q <= '0;
+      root_q        <= '0;
+      newest_root_q <= '0;
+      head_q        <= '0;
+      count_q       <= '0;
     end else if (root_load_i || boot_root_load) begin
-      root_q  <= root_load_i ? root_value_i : boot_root;
-      head_q  <= '0;
-      count_q <= '0;
+      root_q        <= root_load_i ? root_value_i : boot_root;
+      newest_root_q <= root_load_i ? root_value_i : boot_root;
+      head_q        <= '0;
+      count_q       <= '0;
     end else begin
       if (pop_count != '0) root_q <= pop_root;
       if (take_chain && chain_trusted_upd) root_q <= chain_i.entry;
+      if (take_chain && chain_i.op == ChainUpd) newest_root_q <= chain_i.entry;
       head_q  <= ring(head_q, 32'(pop_count));
       count_q <= count_q + CountWidth'(chain_append) - pop_count;
     end
   end
+
+  // The register has changed since the last commit when it was written after the record was
+  // taken. A root loaded at boot is the record's own.
+  assign root_write = root_load_i || (pop_count != '0) || (take_chain && chain_trusted_upd);
 
   // Entries are read only below the count, so they need no reset
   always_ff @(posedge clk_i) begin
@@ -312,7 +322,7 @@ module ime_root
   assign want_external = commit_valid_i;
   assign want_open = running_i && !lock_i && inc_pending_i && (newest_state != RecOpen);
   assign want_idle     = running_i && !meta_fail_i && idle_long && quiet_i && !inc_pending_i &&
-                         ((newest_state == RecOpen) || (root_q != newest_q.root));
+                         ((newest_state == RecOpen) || root_changed_q);
   assign commit_start  = (state_q == StIdle) && slots_read_q &&
                          (want_external || want_open || want_idle);
 
@@ -488,6 +498,16 @@ module ime_root
       idle_count_q <= '0;
     end else if (!idle_long) begin
       idle_count_q <= idle_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      root_changed_q <= 1'b0;
+    end else if (root_write) begin
+      root_changed_q <= 1'b1;
+    end else if (boot_root_load || (state_q == StCommit && nv_sent)) begin
+      root_changed_q <= 1'b0;
     end
   end
 
