@@ -76,11 +76,18 @@ module ime_pverify
 
   for (genvar j = 0; j < Levels; j++) begin : g_pair
     localparam int unsigned Depth = (j == 0) ? Cfg.ctr_mshrs : Cfg.spec_entries;
+    // Each level up has an eighth of the nodes, so its rows keep three index bits fewer
+    localparam int LevelIndexBits = int'(IndexWidth) - 3 * int'(j);
+    localparam int unsigned LevelIndexWidth = (LevelIndexBits > 0) ? LevelIndexBits : 1;
+
+    logic [LevelIndexWidth-1:0] level_fault_index;
+
+    assign fault_index[j] = IndexWidth'(level_fault_index);
 
     ime_pverify_pair #(
         .Depth     (Depth),
         .Window    (Window),
-        .IndexWidth(IndexWidth)
+        .IndexWidth(LevelIndexWidth)
     ) u_pair (
         .clk_i              (clk_i),
         .rst_ni             (rst_ni),
@@ -97,7 +104,7 @@ module ime_pverify
         .fault_read_i       (fault_read[j]),
         .fault_slot_i       (fault_slot_q),
         .fault_index_valid_o(fault_index_valid[j]),
-        .fault_index_o      (fault_index[j])
+        .fault_index_o      (level_fault_index)
     );
   end
 
@@ -223,42 +230,52 @@ module ime_pverify
     end
   end
 
-  // Bad records of this cycle, the oldest chain first and then the lowest level. Every pair
-  // of levels is ordered at once by the distance of its slot from the head, to avoid a chain
-  // of compares through all levels.
-  slot_t [Levels-1:0]             distance;
-  logic  [Levels-1:0][Levels-1:0] ahead;
-  logic  [Levels-1:0]             oldest;
-  logic  [LevelIdxWidth-1:0]      bad_level;
-  slot_t                          oldest_slot;
-  logic                           oldest_has_index;
+  // Bad records of this cycle, the oldest chain first and then the lowest level. Each level's
+  // distance from the head is taken at once, and a tree of two-way picks keeps the nearer one,
+  // the lower level on a tie.
+  localparam int unsigned PickRounds = (Levels > 1) ? $clog2(Levels) : 1;
+  localparam int unsigned PickLeaves = 1 << PickRounds;
+
+  typedef struct packed {
+    logic                     valid;
+    slot_t                    distance;
+    logic [LevelIdxWidth-1:0] level;
+    slot_t                    slot;
+    logic                     has_index;
+  } bad_pick_t;
+
+  function automatic bad_pick_t nearer(bad_pick_t low, bad_pick_t high);
+    return (low.valid && (!high.valid || low.distance <= high.distance)) ? low : high;
+  endfunction
+
+  slot_t     [    Levels-1:0] distance;
+  bad_pick_t [PickLeaves-1:0] picks;
+  bad_pick_t                  oldest_pick;
+  logic      [LevelIdxWidth-1:0] bad_level;
+  slot_t                      oldest_slot;
+  logic                       oldest_has_index;
 
   always_comb begin
-    for (int unsigned j = 0; j < Levels; j++) distance[j] = bad_slot[j] - head_slot;
-
-    ahead = '0;
+    picks = '0;
     for (int unsigned j = 0; j < Levels; j++) begin
-      for (int unsigned k = j + 1; k < Levels; k++) begin
-        ahead[j][k] = (distance[j] <= distance[k]);
-        ahead[k][j] = !ahead[j][k];
+      distance[j] = bad_slot[j] - head_slot;
+      picks[j]    = '{
+          valid: bad_valid[j],
+          distance: distance[j],
+          level: LevelIdxWidth'(j),
+          slot: bad_slot[j],
+          has_index: bad_has_index[j]
+      };
+    end
+    for (int unsigned r = 0; r < PickRounds; r++) begin
+      for (int unsigned i = 0; i < (PickLeaves >> (r + 1)); i++) begin
+        picks[i] = nearer(picks[2*i], picks[2*i+1]);
       end
     end
-
-    for (int unsigned j = 0; j < Levels; j++) begin
-      oldest[j] = bad_valid[j];
-      for (int unsigned k = 0; k < Levels; k++) begin
-        if (k != j && bad_valid[k] && !ahead[j][k]) oldest[j] = 1'b0;
-      end
-    end
-
-    bad_level        = '0;
-    oldest_slot      = '0;
-    oldest_has_index = 1'b0;
-    for (int unsigned j = 0; j < Levels; j++) begin
-      bad_level        |= oldest[j] ? LevelIdxWidth'(j) : '0;
-      oldest_slot      |= oldest[j] ? bad_slot[j] : '0;
-      oldest_has_index |= oldest[j] && bad_has_index[j];
-    end
+    oldest_pick      = picks[0];
+    bad_level        = oldest_pick.level;
+    oldest_slot      = oldest_pick.slot;
+    oldest_has_index = oldest_pick.has_index;
   end
 
   // The fault is the first bad record. Its check row is read back for the index, which
@@ -396,23 +413,18 @@ module ime_pverify
   assert property (@(posedge clk_i) disable iff (!rst_ni) failed_q |=> !release_valid_o)
   else $error("ime_pverify release after a failure");
 
+  // No bad record of this cycle is nearer the head, or as near on a lower level
   function automatic logic oldest_is_first();
-    slot_t chosen;
-    logic  first;
-    chosen = '0;
+    logic first;
+    first = oldest_pick.valid;
     for (int unsigned j = 0; j < Levels; j++) begin
-      if (oldest[j]) chosen = distance[j];
+      if (bad_valid[j] && (distance[j] < oldest_pick.distance ||
+                           (distance[j] == oldest_pick.distance && j < 32'(oldest_pick.level)))) begin
+        first = 1'b0;
+      end
     end
-    first = 1'b1;
-    for (int unsigned j = 0; j < Levels; j++) begin
-      if (bad_valid[j] && distance[j] < chosen) first = 1'b0;
-    end
-    return first;
+    return first && bad_valid[oldest_pick.level];
   endfunction
-
-  one_oldest_bad :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (bad_valid != '0) |-> $onehot(oldest))
-  else $error("ime_pverify no single oldest bad record");
 
   oldest_bad_reported :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (bad_valid != '0) |-> oldest_is_first())

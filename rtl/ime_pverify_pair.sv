@@ -297,7 +297,7 @@ module ime_pverify_pair
   index_in_region :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    check_valid_i |-> (check_i.index >> IndexWidth) == '0)
-  else $error("ime_pverify_pair check index beyond the largest region");
+  else $error("ime_pverify_pair check index beyond the node count of its level");
 
   queue_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
