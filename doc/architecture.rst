@@ -370,12 +370,16 @@ fetches can be open at that level, and a record that finds it full fails closed.
 second half of a pair queues its slot for the level's read register, both rows are read
 together and compared in the next cycle, and an equal pair clears its open bit. A chain's
 release therefore leaves the verifier five cycles after its last record arrives, one cycle
-later than when the values sat in flops. The flops that remain are, for every slot, an open bit per level and
-the ended, trusted, early and counter-pair bits.
+later than when the values sat in flops. The flops that remain are, for every slot, an open
+bit per level and the ended, trusted, early and counter-pair bits. A check row keeps only
+the index bits its level can have, three fewer for each level up, because a node has eight
+children.
 
 When several levels report a mismatch in one cycle, the fault names the oldest chain and,
-within that chain, the lowest level. The order is taken from each slot's distance to the
-head, so all levels are compared at once. The fault's node index is read back from the
+within that chain, the lowest level. Each level's slot is turned into its distance from the
+head, and a tree of two-way picks keeps the nearer record, or the lower level on a tie, so
+the choice takes a logarithmic number of compares rather than one for every pair of
+levels. The fault's node index is read back from the
 check row after the lock, which is why the fault report follows the lock by three cycles.
 
 The early release looks for the oldest trusted candidate above the head slot and, if there
@@ -439,12 +443,19 @@ would be accepted with repeated IVs. With it, the only way back from an unwarned
 format. An idle commit of a CLOSED record, after IDLE_CYCLES with nothing live, means that
 a reset at a quiet moment recovers without a warning.
 
-ime_root keeps a copy of each slot, written when a boot read returns and when the port
-takes a commit. The newest record, its seq, state and root are read from the copy of the
-slot that was picked or written last, so they are not stored a second time. The root
-buffer stays in flops, four entries in the small build and eight in the large one. A
-release pops every older-or-equal entry into the root register at once, and a RAM with a
-registered read could only give the head entry in that cycle.
+ime_root keeps one record, the newest, without its magic and reserved bits. At boot slot 0
+is read into it and only the seq and validity of slot 0 are kept aside. A valid slot 1
+then replaces it, and if slot 0 turns out to be the newer one after all, slot 0 is read a
+third time. A commit replaces the record when the port takes it. Whether the root has
+changed since the last commit is a flag, set by every write of the root register and
+cleared by a commit, so the idle commit compares no roots.
+
+The root buffer stays in flops, four entries in the small build and eight in the large
+one. A release pops every older-or-equal entry into the root register at once, and a RAM
+with a registered read could only give the head entry in that cycle. The newest root, for
+the expect records, is a register of its own beside the buffer. Expect and end records
+leave through one register each, and a chain waits while either holds a record that the
+verifier has not taken.
 
 Counter blocks are persisted every N updates, N from 1 to 8 and set at run time. A block
 in memory lags its lines by at most N-1 increments once the persist has landed. Recovery

@@ -730,8 +730,9 @@ difference taken modulo 2^32 lies in 1 to 2^31-1), and slot 0 wins a tie. A comm
 the slot that does not hold the newest valid record (slot 0 when neither is valid) with
 seq one more than the newest (1 when neither is valid). A commit is complete when the
 write has been transferred, because the port makes it durable and atomic at that point.
-Reads are issued one at a time, slot 0 first. The engine holds a request stable until it
-is transferred.
+Reads are issued one at a time, slot 0 first and then slot 1. When both slots are valid and
+slot 0 holds the newer record, slot 0 is read a third time, because the engine keeps only
+one record. The engine holds a request stable until it is transferred.
 
 Record states
 ~~~~~~~~~~~~~
