@@ -78,7 +78,9 @@ module ime_pverify_pair
     expect_entry_q <= expect_i.entry;
   end
 
-  // Pool lookup
+  // Pool lookup. A chain sends one check and one expect per level, and a slot is reused only
+  // after its chain is released, so a waiting entry of the same slot is always the partner
+  // and its kind need not be compared. The kind is kept for the assertions only.
   logic        [   Depth-1:0] pool_valid_q;
   pool_entry_t                pool_q         [Depth];
   logic                       check_found;
@@ -107,11 +109,11 @@ module ime_pverify_pair
     high_free      = 1'b0;
     high_slot      = '0;
     for (int unsigned i = 0; i < Depth; i++) begin
-      if (pool_valid_q[i] && !pool_q[i].is_check && pool_q[i].slot == check_slot_q) begin
+      if (pool_valid_q[i] && pool_q[i].slot == check_slot_q) begin
         check_found   = 1'b1;
         check_partner = IdxWidth'(i);
       end
-      if (pool_valid_q[i] && pool_q[i].is_check && pool_q[i].slot == expect_slot_q) begin
+      if (pool_valid_q[i] && pool_q[i].slot == expect_slot_q) begin
         expect_found   = 1'b1;
         expect_partner = IdxWidth'(i);
       end
@@ -298,6 +300,16 @@ module ime_pverify_pair
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    check_valid_i |-> (check_i.index >> IndexWidth) == '0)
   else $error("ime_pverify_pair check index beyond the node count of its level");
+
+  check_partner_is_expect :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   check_valid_q && check_found |-> !pool_q[check_partner].is_check)
+  else $error("ime_pverify_pair second check record for a slot");
+
+  expect_partner_is_check :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   expect_valid_q && expect_found |-> pool_q[expect_partner].is_check)
+  else $error("ime_pverify_pair second expect record for a slot");
 
   queue_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
