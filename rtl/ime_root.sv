@@ -103,29 +103,29 @@ module ime_root
   // Root register and root buffer
   // ---------------------------------------------------------------------------------------
 
-  logic        [   EntryWidth-1:0]                 root_q;
-  logic        [      Entries-1:0][  SeqWidth-1:0] buf_seq_q;
-  logic        [      Entries-1:0][EntryWidth-1:0] buf_root_q;
-  logic        [EntryIdxWidth-1:0]                 head_q;
-  logic        [   CountWidth-1:0]                 count_q;
-  logic        [   EntryWidth-1:0]                 newest_root_q;
-  logic                                            root_changed_q;
-  logic                                            root_write;
-  logic        [EntryIdxWidth-1:0]                 tail_idx;
-  logic        [EntryIdxWidth-1:0]                 last_idx;
-  logic                                            buf_full;
-  logic                                            take_chain;
-  logic                                            chain_append;
-  logic                                            chain_trusted_upd;
-  logic        [   CountWidth-1:0]                 pop_count;
-  logic        [   EntryWidth-1:0]                 pop_root;
-  logic                                            expect_in_ready;
-  logic                                            end_in_ready;
-  logic                                            boot_root_load;
-  logic        [   EntryWidth-1:0]                 boot_root;
+  logic [   EntryWidth-1:0]                 root_q;
+  logic [      Entries-1:0][  SeqWidth-1:0] buf_seq_q;
+  logic [      Entries-1:0][EntryWidth-1:0] buf_root_q;
+  logic [EntryIdxWidth-1:0]                 head_q;
+  logic [   CountWidth-1:0]                 count_q;
+  logic [   EntryWidth-1:0]                 newest_root_q;
+  logic                                     root_changed_q;
+  logic                                     root_write;
+  logic [EntryIdxWidth-1:0]                 tail_idx;
+  logic [EntryIdxWidth-1:0]                 last_idx;
+  logic                                     buf_full;
+  logic                                     take_chain;
+  logic                                     chain_append;
+  logic                                     chain_trusted_upd;
+  logic [   CountWidth-1:0]                 pop_count;
+  logic [   EntryWidth-1:0]                 pop_root;
+  logic                                     expect_in_ready;
+  logic                                     end_in_ready;
+  logic                                     boot_root_load;
+  logic [   EntryWidth-1:0]                 boot_root;
 
   // Only the region size and the idle time are used here
-  logic                                            unused_ctl;
+  logic                                     unused_ctl;
   assign unused_ctl = ^{ctl_i.meta_base, ctl_i.stop_loss};
 
   // The entry count is a power of two, so the ring index wraps by itself
@@ -147,12 +147,12 @@ module ime_root
 
   // Expect and end records leave through one register each. A stage that holds a record the
   // verifier has not taken stops the next chain.
-  logic                expect_valid_q;
-  logic [SeqWidth-1:0] expect_seq_q;
+  logic                  expect_valid_q;
+  logic [  SeqWidth-1:0] expect_seq_q;
   logic [EntryWidth-1:0] expect_entry_q;
-  logic                end_valid_q;
-  logic [SeqWidth-1:0] end_seq_q;
-  logic                end_trusted_q;
+  logic                  end_valid_q;
+  logic [  SeqWidth-1:0] end_seq_q;
+  logic                  end_trusted_q;
 
   assign expect_in_ready = !expect_valid_q || expect_ready_i;
   assign end_in_ready    = !end_valid_q || end_ready_i;
@@ -203,7 +203,7 @@ module ime_root
         if (releasable[i] && (32'(pop_count) == i)) pop_count = pop_count + 1'b1;
       end
     end
-    pop_root = buf_root_q[ring(head_q, 32'(pop_count) + Entries - 1)];
+    pop_root = buf_root_q[ring(head_q, 32'(pop_count)+Entries-1)];
   end
 
   // The newest root, buffered or not, is kept beside the buffer for the expect records. Pops
@@ -293,18 +293,19 @@ module ime_root
 
   // Only a valid record is kept, so the register stays at its reset value of zero until one
   // is read. The check on the read data is a compare with constants.
-  assign read_rec        = root_record_t'(nv_rsp_i.rdata);
-  assign read_valid      = record_valid(read_rec.magic, read_rec.state);
-  assign take_read       = (state_q == StWait) && nv_rsp_i.rvalid && read_valid;
+  assign read_rec = root_record_t'(nv_rsp_i.rdata);
+  assign read_valid = record_valid(read_rec.magic, read_rec.state);
+  assign take_read = (state_q == StWait) && nv_rsp_i.rvalid && read_valid;
   assign unused_read_rec = ^read_rec.zero;
 
   // Slot 0 is read first and a valid slot 1 overwrites it. When slot 0 turns out newer after
   // all it is read once more, so only one record is held.
-  assign pick1 = !reread_q && second_valid_q &&
-                 (!first_valid_q || seq_newer(newest_q.seq, first_seq_q));
+  assign pick1 = !reread_q && second_valid_q && (!first_valid_q || seq_newer(
+      newest_q.seq, first_seq_q
+  ));
   assign decide_reread = !reread_q && first_valid_q && second_valid_q && !pick1;
-  assign decide_any    = reread_q || first_valid_q || second_valid_q;
-  assign newest_state  = any_valid_q ? newest_q.state : RecInvalid;
+  assign decide_any = reread_q || first_valid_q || second_valid_q;
+  assign newest_state = any_valid_q ? newest_q.state : RecInvalid;
 
   // Boot outcome of the newest valid record
   always_comb begin
