@@ -273,6 +273,8 @@ module ime_root
   logic                                pick1;
   logic                                decide_reread;
   logic                                decide_any;
+  logic                                valid0;
+  logic                                valid1;
   logic          [GenerationWidth-1:0] generation_q;
   rec_state_e                          commit_state_q;
   root_record_t                        commit_rec;
@@ -300,16 +302,16 @@ module ime_root
 
   // Slot 0 is read first and a valid slot 1 overwrites it. When slot 0 turns out newer after
   // all it is read once more, so only one record is held.
-  assign pick1 = !reread_q && second_valid_q && (!first_valid_q || seq_newer(
-      newest_q.seq, first_seq_q
-  ));
-  assign decide_reread = !reread_q && first_valid_q && second_valid_q && !pick1;
-  assign decide_any = reread_q || first_valid_q || second_valid_q;
+  assign valid0 = first_valid_q;
+  assign valid1 = second_valid_q;
+  assign pick1 = !reread_q && valid1 && (!valid0 || seq_newer(newest_q.seq, first_seq_q));
+  assign decide_reread = !reread_q && valid0 && valid1 && !pick1;
+  assign decide_any = valid0 || valid1;
   assign newest_state = any_valid_q ? newest_q.state : RecInvalid;
 
   // Boot outcome of the newest valid record
   always_comb begin
-    if (!decide_any) outcome = BootNeedFormat;
+    if (!valid0 && !valid1) outcome = BootNeedFormat;
     else if (newest_q.state == RecFormatting) outcome = BootNeedFormat;
     else if (newest_q.state == RecOpen) outcome = BootOpenFault;
     else if (newest_q.region_log2 != 8'(ctl_i.region_log2)) outcome = BootConfigErr;
