@@ -2,9 +2,10 @@
 
 // Chains enter a chain queue in seq order and leave it in the same order, while fetches and
 // hash jobs overlap. One central operation a cycle (buffer pop, check load, job submit,
-// flush step or intake) owns the tags, the buffer table and the node store, and a second
-// cycle finishes it when it needs the store's read data. Cache lines and buffered versions
-// are rows of the one node store, so operations on one node follow each other through it.
+// flush step or intake) owns the tags, the buffer table and the node store, and when it
+// reads the store it is finished two cycles later, once the registered read returns. Cache
+// lines and buffered versions are rows of the one node store, so operations on one node
+// follow each other through it.
 // Every node has at most one hash job in ime_aes: updates that arrive meanwhile merge into
 // the newest version, the newest waiting chain takes the next job and the older ones end
 // here.
@@ -195,6 +196,9 @@ module ime_tree_lvl
   /* verilator lint_off UNUSEDSIGNAL */
   finish_t                                      finish_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                                         finish_wait;
+  logic                                         evict_valid;
+  node_t                                        evict_node;
   tree_node_t                                   store_rdata;
   logic                                         write_busy;
   logic                                         mem_busy;
@@ -367,7 +371,7 @@ module ime_tree_lvl
   op_e  op;
   logic finish_busy;
 
-  assign finish_busy = (finish_q.kind != FinNone);
+  assign finish_busy = (finish_q.kind != FinNone) || finish_wait;
 
   // The intake decision settles last, so it only picks between the other operations'
   // outcome and OpIntake at the very end. An intake is only chosen when early_op is OpNone,
@@ -377,19 +381,18 @@ module ime_tree_lvl
   logic pop_go;
   logic check_go;
   logic submit_go;
-  logic fill_now;
-  logic fill_busy;
+  logic fill_held;
   logic in_store_write;
   logic in_fill_clash;
 
   // A pop waits for a free write-back register whether or not it will need it, because its
-  // victim is only known at the end of this cycle. A pop, a check and a copy write the store
-  // in their second cycle, which belongs to a node arriving now, so they wait for it.
-  assign pop_go         = pop_ready && !write_busy && !fill_now;
-  assign check_go       = check_found && !hash_pending && !fill_now;
+  // victim is only known at the end of this cycle. No operation that writes the store starts
+  // while a fetched node waits for the store's write port.
+  assign pop_go         = pop_ready && !write_busy && !fill_held;
+  assign check_go       = check_found && !hash_pending && !fill_held;
   assign submit_go      = submit_found && !hash_pending;
-  assign in_store_write = in_trusted_update || in_merge;
-  assign in_fill_clash  = (in_store_write && fill_busy) || (in_copy && fill_now);
+  assign in_store_write = in_trusted_update || in_merge || in_copy;
+  assign in_fill_clash  = in_store_write && fill_held;
 
   always_comb begin
     early_op = OpNone;
@@ -500,6 +503,8 @@ module ime_tree_lvl
       .pop_dirty_i        (pop_entry.dirty),
       .view_node_o        (view_node),
       .view_pinned_i      (view_pinned),
+      .evict_valid_o      (evict_valid),
+      .evict_node_o       (evict_node),
       .check_buf_i        (check_entry),
       .check_node_i       (check_buf_entry.node),
       .check_expect_i     (check_buf_entry.fetch_expect),
@@ -523,11 +528,11 @@ module ime_tree_lvl
       .flush_ready_o      (flush_ready),
       .flush_busy_o       (flush_busy_o),
       .finish_o           (finish_q),
+      .finish_wait_o      (finish_wait),
       .store_rdata_o      (store_rdata),
       .write_busy_o       (write_busy),
       .busy_o             (mem_busy),
-      .fill_now_o         (fill_now),
-      .fill_busy_o        (fill_busy),
+      .fill_held_o        (fill_held),
       .fill_valid_o       (fill_valid),
       .fill_buf_o         (fill_buf),
       .fill_error_o       (fill_error),
@@ -662,7 +667,7 @@ module ime_tree_lvl
   // Hash jobs
   // ---------------------------------------------------------------------------------------
 
-  // Every job is loaded from the store's read data, in the second cycle of its operation
+  // Every job is loaded from the store's read data, when its operation finishes
   assign hash_done_slot = hash_rsp_check ? buf_entries[hash_rsp_entry].slot :
                                            chain_entries[hash_rsp_chain].slot;
   assign job_valid = (finish_q.kind == FinSubmit) || (finish_q.kind == FinCheck);
@@ -689,7 +694,8 @@ module ime_tree_lvl
   if (Level == 1) begin : g_probe
     logic probe_on_chip;
 
-    assign probe_on_chip = find_hit[FindProbe] || probe_cache_hit;
+    assign probe_on_chip = find_hit[FindProbe] ||
+                           (probe_cache_hit && !(evict_valid && evict_node == pending_probe_node));
 
     ime_tree_lvl_pin #(
         .Slots     (PinSlots),
@@ -717,7 +723,7 @@ module ime_tree_lvl
     logic unused_probe;
     assign unused_probe    = probe_valid_i ^ (^probe_node_i) ^ (^intake_pins) ^
                              find_hit[FindProbe] ^ (^find_idx[FindProbe]) ^ probe_cache_hit ^
-                             (^pin_query_node);
+                             (^pin_query_node) ^ evict_valid ^ (^evict_node);
     assign probe_ready_o = 1'b0;
     assign probe_valid_o = 1'b0;
     assign probe_on_chip_o = 1'b0;

@@ -1,14 +1,14 @@
 // Cache tags, node store and write-backs of one tree level
 
 // The level's central operation drives the tags and the one-read one-write node store,
-// whose rows hold the cache lines and, past them, one row a speculative buffer entry. An
-// operation that reads the store leaves its work in the finish register for the next cycle,
-// when the read data is there. A pop reads its buffer row and chooses its way in its own
-// cycle, and writes the tags and the cache line in the next, so the victim choice never
-// reaches the store's addresses. A fetched node waits one cycle in the fill register and is
-// then written into its row, and the level starts no store write that would meet it. Dirty
-// victims and flushed lines go to memory through ime_tree_lvl_mem, which also issues the
-// node fetches.
+// whose rows hold the cache lines and, past them, one row a speculative buffer entry. Every
+// store port is decided a cycle ahead into a port register, one set per entry RAM, so the
+// macros see flops only and an operation's read data comes two cycles after its decision,
+// when the finish register holds its work. A pop reads its buffer row and chooses its way,
+// and writes the tags and the cache line when its read data is there. A fetched node is
+// written into its row as it arrives unless the write port is taken, and then waits one
+// cycle in the fill register. Dirty victims and flushed lines go to memory through
+// ime_tree_lvl_mem, which also issues the node fetches.
 module ime_tree_lvl_store
   import ime_pkg::*;
   import ime_tree_lvl_pkg::*;
@@ -58,6 +58,8 @@ module ime_tree_lvl_store
     input  logic                                          pop_dirty_i,
     output logic       [         Ways-1:0][NodeWidth-1:0] view_node_o,
     input  logic       [         Ways-1:0]                view_pinned_i,
+    output logic                                          evict_valid_o,
+    output logic       [    NodeWidth-1:0]                evict_node_o,
     // Check job on the oldest loaded entry, with the fetching chain's own update
     input  logic       [EntryIdxWidth-1:0]                check_buf_i,
     input  logic       [    NodeWidth-1:0]                check_node_i,
@@ -84,14 +86,14 @@ module ime_tree_lvl_store
     input  logic                                          flush_probe_i,
     output logic                                          flush_ready_o,
     output logic                                          flush_busy_o,
-    // Work of the cycle after a store read
+    // Work of an operation once its store read data is there, and the cycle before that
     output finish_t                                       finish_o,
+    output logic                                          finish_wait_o,
     output tree_node_t                                    store_rdata_o,
     output logic                                          write_busy_o,
     output logic                                          busy_o,
     // Fetched node into its buffer row
-    output logic                                          fill_now_o,
-    output logic                                          fill_busy_o,
+    output logic                                          fill_held_o,
     output logic                                          fill_valid_o,
     output logic       [EntryIdxWidth-1:0]                fill_buf_o,
     output logic                                          fill_error_o,
@@ -141,12 +143,15 @@ module ime_tree_lvl_store
   endfunction
 
   way_t                      victim_ptr_q;
+  finish_t                   finish_next;
+  finish_t                   finish_wait_q;
   finish_t                   finish_q;
   logic                      flush_active_q;
   logic    [LineAddrWidth:0] flush_line_q;
   line_t                     flush_line_next;
 
-  assign finish_o = finish_q;
+  assign finish_o      = finish_q;
+  assign finish_wait_o = (finish_wait_q.kind != FinNone);
 
   // ---------------------------------------------------------------------------------------
   // Tags and store
@@ -198,8 +203,7 @@ module ime_tree_lvl_store
       .Lookups    (Lookups),
       .ViewLookup (LookPop),
       .LookupsUsed((Level == 1) ? {Lookups{1'b1}} : ~(Lookups'(1) << LookProbe)),
-      .RamMinBits (TagRamMinBits),
-      .StoreRows  (StoreRows)
+      .RamMinBits (TagRamMinBits)
   ) u_tags (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -223,26 +227,22 @@ module ime_tree_lvl_store
       .tag_dirty_i  (tag_dirty),
       .new_set_i    (set_of(pop_node_i)),
       .new_way_i    (new_way),
-      .new_node_i   (pop_node_i),
-      .store_re_i   (store_re),
-      .store_raddr_i(store_raddr),
-      .store_we_i   (store_we),
-      .store_waddr_i(store_waddr),
-      .store_wdata_i(store_wdata),
-      .store_rdata_o(store_rdata)
+      .new_node_i   (pop_node_i)
   );
 
   // ---------------------------------------------------------------------------------------
   // Victim of a pop
   // ---------------------------------------------------------------------------------------
 
-  // Way chosen in the pop's first cycle. Nothing else runs before its second cycle, so the
-  // tags and pins it saw still hold then. A probe in between is answered from the tags after
-  // the write, so evicting its node is still seen correctly.
+  // Way chosen when the pop is decided. Nothing else runs before it commits two cycles
+  // later, so the tags and pins it saw still hold then. A probe that arrives in between is
+  // answered in the commit cycle from the tags before the write, so the level answers it off
+  // chip if it names the victim.
   typedef struct packed {
     logic  hit;
     logic  to_memory;
     way_t  way;
+    logic  victim_valid;
     logic  victim_dirty;
     node_t victim_node;
     logic  dirty;
@@ -261,6 +261,8 @@ module ime_tree_lvl_store
   assign pop_hit    = lookup_hit[LookPop];
   assign view_set   = set_of(pop_node_i);
   assign pop_commit = (finish_q.kind == FinPop);
+  assign evict_valid_o = pop_commit && pop_plan_q.victim_valid;
+  assign evict_node_o = pop_plan_q.victim_node;
 
   // An invalid way first, then the first unpinned way from the rotating pointer. The ways
   // are rotated so that the pointer's way comes first, and searched as one vector.
@@ -290,6 +292,7 @@ module ime_tree_lvl_store
       pop_plan_q.hit <= pop_hit;
       pop_plan_q.to_memory <= pop_to_memory;
       pop_plan_q.way <= pop_hit ? lookup_way[LookPop] : pop_victim;
+      pop_plan_q.victim_valid <= !pop_hit && !pop_to_memory && view_valid[pop_victim];
       pop_plan_q.victim_dirty <= !pop_hit && !pop_to_memory && pop_victim_dirty;
       pop_plan_q.victim_node <= view_node[pop_victim];
       pop_plan_q.dirty <= pop_hit ? (view_dirty[lookup_way[LookPop]] || pop_dirty_i) : pop_dirty_i;
@@ -305,48 +308,11 @@ module ime_tree_lvl_store
   end
 
   // ---------------------------------------------------------------------------------------
-  // Fill register
+  // Store reads and tag writes
   // ---------------------------------------------------------------------------------------
 
-  // A fetched node is written into its row one cycle after it arrives. An operation whose
-  // finish writes the store is not started in the cycle a node arrives, and an intake that
-  // writes the store waits while the fill register is full, so the fill never meets another
-  // write.
-  logic       fill_q;
-  entry_idx_t fill_buf_q;
-  logic       fill_error_q;
-  tree_node_t fill_data_q;
-
-  assign fill_now_o   = meta_rsp_valid_i && !meta_rsp_i.write;
-  assign fill_busy_o  = fill_q;
-  assign fill_valid_o = fill_q;
-  assign fill_buf_o   = fill_buf_q;
-  assign fill_error_o = fill_error_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_q       <= 1'b0;
-      fill_buf_q   <= '0;
-      fill_error_q <= 1'b0;
-    end else begin
-      fill_q <= fill_now_o;
-      if (fill_now_o) begin
-        fill_buf_q   <= entry_idx_t'(meta_rsp_i.tag);
-        fill_error_q <= meta_rsp_i.error;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fill_now_o) fill_data_q <= meta_rsp_i.data;
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // Tag writes and store port use
-  // ---------------------------------------------------------------------------------------
-
-  // The intake's addresses and data are driven whenever no other operation uses the store,
-  // and only its write enables follow the intake decision, which settles last. Its read is
+  // The intake's read address is driven whenever no other operation reads the store, and
+  // only its write enables follow the intake decision, which settles last. Its read is
   // harmless when the intake is not taken, because the read data is only used through the
   // finish register. A buffered node is read and written in the row of its newest entry.
   row_t in_row;
@@ -358,18 +324,14 @@ module ime_tree_lvl_store
   );
 
   always_comb begin
-    tag_we                   = 1'b0;
-    tag_new                  = 1'b0;
-    tag_set                  = set_of(in_node_i);
-    tag_way                  = lookup_way[LookIntake];
-    tag_node                 = in_node_i;
-    tag_dirty                = 1'b1;
-    store_re                 = in_read_i;
-    store_raddr              = in_row;
-    store_we                 = '0;
-    store_waddr              = in_row;
-    store_wdata              = '0;
-    store_wdata[in_offset_i] = in_entry_i;
+    tag_we      = 1'b0;
+    tag_new     = 1'b0;
+    tag_set     = set_of(in_node_i);
+    tag_way     = lookup_way[LookIntake];
+    tag_node    = in_node_i;
+    tag_dirty   = 1'b1;
+    store_re    = in_read_i;
+    store_raddr = in_row;
     unique case (op_i)
       OpPop: begin
         store_raddr = buf_row(pop_buf_i);
@@ -396,36 +358,7 @@ module ime_tree_lvl_store
       default: ;
     endcase
 
-    if (intake_i && in_trusted_update_i) begin
-      store_we[in_offset_i] = 1'b1;
-      tag_we                = 1'b1;
-    end
-    if (intake_i && in_merge_i) store_we[in_offset_i] = 1'b1;
-
-    if (fill_q) begin
-      store_we    = '1;
-      store_waddr = buf_row(fill_buf_q);
-      store_wdata = fill_data_q;
-    end
-
-    // Second cycle of an operation, while no other runs. A copy writes the new entry's row
-    // from the source row read in the first cycle, with one entry replaced.
-    unique case (finish_q.kind)
-      FinCopy: begin
-        store_we                     = '1;
-        store_waddr                  = buf_row(finish_q.entry);
-        store_wdata                  = store_rdata;
-        store_wdata[finish_q.offset] = finish_q.value;
-      end
-      FinCheck: begin
-        // The fetching chain's own update goes in once the raw node is on its way to the check
-        store_we[finish_q.offset]    = finish_q.update;
-        store_waddr                  = buf_row(finish_q.entry);
-        store_wdata                  = '0;
-        store_wdata[finish_q.offset] = finish_q.value;
-      end
-      default: ;
-    endcase
+    if (intake_i && in_trusted_update_i) tag_we = 1'b1;
 
     if (pop_commit && !pop_plan_q.to_memory) begin
       tag_we      = 1'b1;
@@ -434,60 +367,208 @@ module ime_tree_lvl_store
       tag_way     = pop_plan_q.way;
       tag_node    = pop_node_i;
       tag_dirty   = pop_plan_q.dirty;
-      store_we    = '1;
-      store_waddr = line_of(pop_node_i, pop_plan_q.way);
-      store_wdata = store_rdata;
       // The victim is read in the cycle it is overwritten, which returns the old line
       store_raddr = line_of(pop_node_i, pop_plan_q.way);
       store_re    = pop_plan_q.victim_dirty;
     end
   end
 
+  // ---------------------------------------------------------------------------------------
+  // Store writes
+  // ---------------------------------------------------------------------------------------
+
+  // An intake writes in its own cycle and a finish two cycles after its decision. The two
+  // never meet, because no operation starts while a finish is pending.
+  logic                      op_write;
+  logic [EntriesPerNode-1:0] op_we;
+  row_t                      op_waddr;
+  tree_node_t                op_wdata;
+
+  always_comb begin
+    op_we                 = '0;
+    op_waddr              = in_row;
+    op_wdata              = '0;
+    op_wdata[in_offset_i] = in_entry_i;
+    if (intake_i && (in_trusted_update_i || in_merge_i)) op_we[in_offset_i] = 1'b1;
+
+    // A copy writes the new entry's row from the source row, with one entry replaced
+    unique case (finish_q.kind)
+      FinCopy: begin
+        op_we                     = '1;
+        op_waddr                  = buf_row(finish_q.entry);
+        op_wdata                  = store_rdata;
+        op_wdata[finish_q.offset] = finish_q.value;
+      end
+      FinCheck: begin
+        // The fetching chain's own update goes in once the raw node is on its way to the check
+        op_we[finish_q.offset]    = finish_q.update;
+        op_waddr                  = buf_row(finish_q.entry);
+        op_wdata                  = '0;
+        op_wdata[finish_q.offset] = finish_q.value;
+      end
+      default: ;
+    endcase
+
+    if (pop_commit && !pop_plan_q.to_memory) begin
+      op_we    = '1;
+      op_waddr = line_of(pop_node_i, pop_plan_q.way);
+      op_wdata = store_rdata;
+    end
+    op_write = (op_we != '0);
+  end
+
+  // A fetched node goes straight to the store port unless an operation writes in its cycle.
+  // Then it waits in the fill register, and while that is full the level starts no operation
+  // that writes the store, so a held node always goes out in the next cycle.
+  logic       fill_arrive;
+  logic       fill_direct;
+  logic       fill_hold;
+  logic       fill_held_q;
+  entry_idx_t fill_buf_q;
+  logic       fill_error_q;
+  tree_node_t fill_data_q;
+
+  assign fill_arrive  = meta_rsp_valid_i && !meta_rsp_i.write;
+  assign fill_direct  = fill_arrive && !fill_held_q && !op_write;
+  assign fill_hold    = fill_arrive && (fill_held_q || op_write);
+  assign fill_held_o  = fill_held_q;
+  assign fill_valid_o = fill_held_q || fill_direct;
+  assign fill_buf_o   = fill_held_q ? fill_buf_q : entry_idx_t'(meta_rsp_i.tag);
+  assign fill_error_o = fill_held_q ? fill_error_q : meta_rsp_i.error;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      finish_q <= '0;
+      fill_held_q  <= 1'b0;
+      fill_buf_q   <= '0;
+      fill_error_q <= 1'b0;
     end else begin
-      finish_q <= '0;
-      unique case (op_i)
-        OpPop: begin
-          finish_q.kind <= FinPop;
-        end
-        OpCheck: begin
-          finish_q.kind    <= FinCheck;
-          finish_q.capture <= check_expect_i;
-          finish_q.seq     <= check_seq_i;
-          finish_q.update  <= check_update_i;
-          finish_q.entry   <= check_buf_i;
-          finish_q.offset  <= check_offset_i;
-          finish_q.value   <= check_entry_i;
-          finish_q.node    <= check_node_i;
-        end
-        OpSubmit: begin
-          finish_q.kind  <= FinSubmit;
-          finish_q.chain <= submit_chain_i;
-          finish_q.node  <= submit_node_i;
-        end
-        OpFlush: begin
-          if (line_dirty) begin
-            finish_q.kind <= FinWriteBack;
-            finish_q.node <= line_node;
-          end
-        end
-        default: ;
-      endcase
-      if (intake_i && in_read_i) begin
-        finish_q.kind    <= in_copy_i ? FinCopy : FinExpect;
-        finish_q.capture <= in_child_fetched_i;
-        finish_q.seq     <= in_seq_i;
-        finish_q.chain   <= in_chain_i;
-        finish_q.entry   <= in_buf_i;
-        finish_q.offset  <= in_offset_i;
-        finish_q.value   <= in_entry_i;
+      fill_held_q <= fill_hold;
+      if (fill_hold) begin
+        fill_buf_q   <= entry_idx_t'(meta_rsp_i.tag);
+        fill_error_q <= meta_rsp_i.error;
       end
-      if (pop_commit && pop_plan_q.victim_dirty) begin
-        finish_q.kind <= FinWriteBack;
-        finish_q.node <= pop_plan_q.victim_node;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_hold) fill_data_q <= meta_rsp_i.data;
+  end
+
+  always_comb begin
+    store_we    = op_we;
+    store_waddr = op_waddr;
+    store_wdata = op_wdata;
+    if (fill_held_q) begin
+      store_we    = '1;
+      store_waddr = buf_row(fill_buf_q);
+      store_wdata = fill_data_q;
+    end else if (fill_direct) begin
+      store_we    = '1;
+      store_waddr = buf_row(entry_idx_t'(meta_rsp_i.tag));
+      store_wdata = meta_rsp_i.data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Node store
+  // ---------------------------------------------------------------------------------------
+
+  // Every macro pin is driven from a port register. Each entry RAM has its own address
+  // registers, so one register drives the macros of one RAM only.
+  logic [EntriesPerNode-1:0]                   port_re_q;
+  logic [EntriesPerNode-1:0]                   port_we_q;
+  (* keep *) row_t [EntriesPerNode-1:0]        port_raddr_q;
+  (* keep *) row_t [EntriesPerNode-1:0]        port_waddr_q;
+  tree_node_t                                  port_wdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_re_q <= '0;
+      port_we_q <= '0;
+    end else begin
+      port_re_q <= {EntriesPerNode{store_re}};
+      port_we_q <= store_we;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    port_wdata_q <= store_wdata;
+    for (int unsigned e = 0; e < EntriesPerNode; e++) begin
+      port_raddr_q[e] <= store_raddr;
+      port_waddr_q[e] <= store_waddr;
+    end
+  end
+
+  for (genvar e = 0; e < EntriesPerNode; e++) begin : g_store
+    ime_ram_1r1w #(
+        .Depth(StoreRows),
+        .Width(EntryWidth)
+    ) u_store (
+        .clk_i  (clk_i),
+        .we_i   (port_we_q[e]),
+        .waddr_i(port_waddr_q[e]),
+        .wdata_i(port_wdata_q[e]),
+        .re_i   (port_re_q[e]),
+        .raddr_i(port_raddr_q[e]),
+        .rdata_o(store_rdata[e])
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Finish pipeline
+  // ---------------------------------------------------------------------------------------
+
+  always_comb begin
+    finish_next = '0;
+    unique case (op_i)
+      OpPop: begin
+        finish_next.kind = FinPop;
       end
+      OpCheck: begin
+        finish_next.kind    = FinCheck;
+        finish_next.capture = check_expect_i;
+        finish_next.seq     = check_seq_i;
+        finish_next.update  = check_update_i;
+        finish_next.entry   = check_buf_i;
+        finish_next.offset  = check_offset_i;
+        finish_next.value   = check_entry_i;
+        finish_next.node    = check_node_i;
+      end
+      OpSubmit: begin
+        finish_next.kind  = FinSubmit;
+        finish_next.chain = submit_chain_i;
+        finish_next.node  = submit_node_i;
+      end
+      OpFlush: begin
+        if (line_dirty) begin
+          finish_next.kind = FinWriteBack;
+          finish_next.node = line_node;
+        end
+      end
+      default: ;
+    endcase
+    if (intake_i && in_read_i) begin
+      finish_next.kind    = in_copy_i ? FinCopy : FinExpect;
+      finish_next.capture = in_child_fetched_i;
+      finish_next.seq     = in_seq_i;
+      finish_next.chain   = in_chain_i;
+      finish_next.entry   = in_buf_i;
+      finish_next.offset  = in_offset_i;
+      finish_next.value   = in_entry_i;
+    end
+    if (pop_commit && pop_plan_q.victim_dirty) begin
+      finish_next.kind = FinWriteBack;
+      finish_next.node = pop_plan_q.victim_node;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      finish_wait_q <= '0;
+      finish_q      <= '0;
+    end else begin
+      finish_wait_q <= finish_next;
+      finish_q      <= finish_wait_q;
     end
   end
 
@@ -504,7 +585,7 @@ module ime_tree_lvl_store
   logic       flush_blocked;
 
   assign write_busy_o = write_busy;
-  assign busy_o       = mem_busy || fill_q;
+  assign busy_o       = mem_busy || fill_held_q || (port_we_q != '0);
 
   always_comb begin
     write_valid = 1'b0;
@@ -586,7 +667,8 @@ module ime_tree_lvl_store
         flush_line_q   <= '0;
       end else if (op_i == OpFlush) begin
         flush_line_q <= flush_line_q + 1'b1;
-      end else if (flush_active_q && flush_done && finish_q.kind == FinNone && !mem_busy) begin
+      end else if (flush_active_q && flush_done && finish_q.kind == FinNone &&
+                   finish_wait_q.kind == FinNone && !mem_busy) begin
         flush_active_q <= 1'b0;
       end
     end
@@ -621,11 +703,8 @@ module ime_tree_lvl_store
   else $error("ime_tree_lvl_store pinned line chosen as victim");
 
   fill_meets_no_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   fill_q |-> !(intake_i && (in_trusted_update_i || in_merge_i)) &&
-                              !(pop_commit && !pop_plan_q.to_memory) &&
-                              (finish_q.kind != FinCopy) && (finish_q.kind != FinCheck))
-  else $error("ime_tree_lvl_store fill met another store write");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_held_q |-> !op_write)
+  else $error("ime_tree_lvl_store held fill met another store write");
 
   intake_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) intake_i |-> (op_i == OpNone))
@@ -633,7 +712,8 @@ module ime_tree_lvl_store
 
   finish_after_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (op_i != OpNone) || intake_i |-> finish_q.kind == FinNone)
+                   (op_i != OpNone) || intake_i |->
+                   finish_q.kind == FinNone && finish_wait_q.kind == FinNone)
   else $error("ime_tree_lvl_store operation started before the last one finished");
 `endif
 

@@ -1,5 +1,4 @@
-// Node cache of one tree level: tags, valid and dirty bits, and the node store, one RAM per
-// entry, whose rows past the cache lines hold the speculative buffer's versions
+// Node cache tags of one tree level: tags, valid and dirty bits
 
 // Valid and dirty bits are flops. A tag array over RamMinBits goes into ime_ram_1r1w, one
 // copy per read port, all written together, and a smaller one stays in flops. Either way
@@ -18,14 +17,12 @@ module ime_tree_lvl_tags
     parameter int unsigned ViewLookup = 1,
     parameter logic [Lookups-1:0] LookupsUsed = '1,
     parameter int unsigned RamMinBits = 4096,
-    parameter int unsigned StoreRows = Lines,
     localparam int unsigned Sets = Lines / Ways,
     localparam int unsigned SetBits = $clog2(Sets),
     localparam int unsigned SetWidth = (SetBits > 0) ? SetBits : 1,
     localparam int unsigned WayBits = $clog2(Ways),
     localparam int unsigned WayWidth = (WayBits > 0) ? WayBits : 1,
-    localparam int unsigned LineAddrWidth = (Lines > 1) ? $clog2(Lines) : 1,
-    localparam int unsigned RowAddrWidth = (StoreRows > 1) ? $clog2(StoreRows) : 1
+    localparam int unsigned LineAddrWidth = (Lines > 1) ? $clog2(Lines) : 1
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
@@ -54,14 +51,7 @@ module ime_tree_lvl_tags
     // Same write of a new tag, from registered state only
     input  logic       [      SetWidth-1:0]                new_set_i,
     input  logic       [      WayWidth-1:0]                new_way_i,
-    input  logic       [     NodeWidth-1:0]                new_node_i,
-    // Node store, read data one cycle after the read
-    input  logic                                           store_re_i,
-    input  logic       [  RowAddrWidth-1:0]                store_raddr_i,
-    input  logic       [EntriesPerNode-1:0]                store_we_i,
-    input  logic       [  RowAddrWidth-1:0]                store_waddr_i,
-    input  tree_node_t                                     store_wdata_i,
-    output tree_node_t                                     store_rdata_o
+    input  logic       [     NodeWidth-1:0]                new_node_i
 );
 
   localparam int unsigned TagBits = (NodeWidth > SetBits) ? NodeWidth - SetBits : 0;
@@ -228,22 +218,6 @@ module ime_tree_lvl_tags
       valid_q[tag_set_i][tag_way_i] <= 1'b1;
       dirty_q[tag_set_i][tag_way_i] <= tag_dirty_i;
     end
-  end
-
-  // Node store
-  for (genvar e = 0; e < EntriesPerNode; e++) begin : g_store
-    ime_ram_1r1w #(
-        .Depth(StoreRows),
-        .Width(EntryWidth)
-    ) u_store (
-        .clk_i  (clk_i),
-        .we_i   (store_we_i[e]),
-        .waddr_i(store_waddr_i),
-        .wdata_i(store_wdata_i[e]),
-        .re_i   (store_re_i),
-        .raddr_i(store_raddr_i),
-        .rdata_o(store_rdata_o[e])
-    );
   end
 
 `ifndef SYNTHESIS
