@@ -117,9 +117,7 @@ module ime_tree_lvl
     logic       sealed;
     seq_t       fetch_seq;
     logic       fetch_expect;
-    logic       fetch_update;
     offset_t    fetch_offset;
-    queue_idx_t fetch_queue;
     slot_idx_t  slot;
     logic       error;
   } buf_entry_t;
@@ -150,7 +148,6 @@ module ime_tree_lvl
   typedef struct packed {
     finish_e               kind;
     logic                  capture;
-    logic                  update;
     seq_t                  seq;
     queue_idx_t            chain;
     entry_idx_t            entry;
@@ -192,7 +189,7 @@ module ime_tree_lvl
   logic                                         probe_cache_hit;
   node_t                                        flush_node;
   logic                                         flush_ready;
-  // The store alone uses the value and update fields of the finish register
+  // The store alone uses the value field of the finish register
   /* verilator lint_off UNUSEDSIGNAL */
   finish_t                                      finish_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -312,7 +309,6 @@ module ime_tree_lvl
       .slot_new_i       (in_slot_new),
       .slots_i          (slots),
       .chain_full_i     (chain_full),
-      .chain_tail_i     (chain_tail),
       .buf_full_i       (buf_full),
       .stall_o          (in_stall),
       .update_o         (in_update),
@@ -391,7 +387,7 @@ module ime_tree_lvl
   assign pop_go         = pop_ready && !write_busy && !fill_held;
   assign check_go       = check_found && !hash_pending && !fill_held;
   assign submit_go      = submit_found && !hash_pending;
-  assign in_store_write = in_trusted_update || in_merge || in_copy;
+  assign in_store_write = in_trusted_update || in_merge || in_copy || (in_miss && in_update);
   assign in_fill_clash  = in_store_write && fill_held;
 
   always_comb begin
@@ -489,6 +485,7 @@ module ime_tree_lvl
       .in_seq_i           (in_msg.seq),
       .in_read_i          (intake_valid && in_read),
       .in_copy_i          (in_copy),
+      .in_update_i        (in_update),
       .in_trusted_update_i(in_trusted_update),
       .in_miss_i          (in_miss),
       .in_merge_i         (in_merge),
@@ -509,9 +506,7 @@ module ime_tree_lvl
       .check_node_i       (check_buf_entry.node),
       .check_expect_i     (check_buf_entry.fetch_expect),
       .check_seq_i        (check_buf_entry.fetch_seq),
-      .check_update_i     (check_buf_entry.fetch_update),
       .check_offset_i     (check_buf_entry.fetch_offset),
-      .check_entry_i      (chain_entries[check_buf_entry.fetch_queue].entry),
       .submit_node_i      (submit_node),
       .submit_node_next_i (submit_node_next),
       .submit_buf_hit_i   (submit_buf_hit),

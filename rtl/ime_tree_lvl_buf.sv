@@ -253,8 +253,8 @@ module ime_tree_lvl_buf
   merge_into_open_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    merge_i |-> buf_valid_q[source_idx_i] && !buf_q[source_idx_i].sealed &&
-                               buf_q[source_idx_i].state == BufReady)
-  else $error("ime_tree_lvl_buf merge into a sealed or unchecked entry");
+                               buf_q[source_idx_i].state != BufLoaded)
+  else $error("ime_tree_lvl_buf merge into a sealed entry or one waiting for its check");
 
   seal_live_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) seal_i |-> buf_valid_q[seal_idx_i])

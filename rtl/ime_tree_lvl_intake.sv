@@ -49,7 +49,6 @@ module ime_tree_lvl_intake
     input  logic         [ SlotIdxWidth-1:0] slot_new_i,
     input  node_slot_t   [        Slots-1:0] slots_i,
     input  logic                             chain_full_i,
-    input  logic         [   QueueWidth-1:0] chain_tail_i,
     input  logic                             buf_full_i,
     // Decision
     output logic                             stall_o,
@@ -139,8 +138,11 @@ module ime_tree_lvl_intake
     slot_o = slot_hit_i ? slot_found_i : slot_new_i;
     cache_hit = !buf_hit_i && cache_hit_i;
     miss_o = !buf_hit_i && !cache_hit_i;
-    // A node whose fetch has not been loaded for its check yet takes no other chain
-    pending = buf_hit_i && (buf_entry_i.state != BufReady);
+    // A node whose fetch has not been loaded for its check yet takes no other chain, except
+    // an update that needs no expected entry from it, which lands under the row's mask
+    // while the node is still on its way
+    pending = buf_hit_i && (buf_entry_i.state != BufReady) &&
+              !(buf_entry_i.state == BufFetch && update_o && !msg.child_fetched);
     merge_o = update_o && buf_hit_i && !buf_entry_i.sealed;
     copy_o = update_o && ((cache_hit && msg.spec) || (buf_hit_i && buf_entry_i.sealed));
     trusted_update_o = update_o && cache_hit && !msg.spec;
@@ -178,9 +180,7 @@ module ime_tree_lvl_intake
     new_entry_o.dirty        = update_o;
     new_entry_o.fetch_seq    = msg.seq;
     new_entry_o.fetch_expect = msg.child_fetched;
-    new_entry_o.fetch_update = update_o;
     new_entry_o.fetch_offset = offset_o;
-    new_entry_o.fetch_queue  = chain_tail_i;
     new_entry_o.slot         = slot_o;
 
     // The older waiter on this node is merged into the new version

@@ -7,8 +7,10 @@
 // when the finish register holds its work. A pop reads its buffer row and chooses its way,
 // and writes the tags and the cache line when its read data is there. A fetched node is
 // written into its row as it arrives unless the write port is taken, and then waits one
-// cycle in the fill register. Dirty victims and flushed lines go to memory through
-// ime_tree_lvl_mem, which also issues the node fetches.
+// cycle in the fill register. Updates may land in a row whose node is still being fetched.
+// Its mask marks their entries, and the fill puts the arriving entries that they cover into
+// the entry's shadow row, from which the check reads them. Dirty victims and flushed lines
+// go to memory through ime_tree_lvl_mem, which also issues the node fetches.
 module ime_tree_lvl_store
   import ime_pkg::*;
   import ime_tree_lvl_pkg::*;
@@ -43,6 +45,7 @@ module ime_tree_lvl_store
     input  logic       [     SeqWidth-1:0]                in_seq_i,
     input  logic                                          in_read_i,
     input  logic                                          in_copy_i,
+    input  logic                                          in_update_i,
     input  logic                                          in_trusted_update_i,
     input  logic                                          in_miss_i,
     input  logic                                          in_merge_i,
@@ -65,9 +68,7 @@ module ime_tree_lvl_store
     input  logic       [    NodeWidth-1:0]                check_node_i,
     input  logic                                          check_expect_i,
     input  logic       [     SeqWidth-1:0]                check_seq_i,
-    input  logic                                          check_update_i,
     input  logic       [  OffsetWidth-1:0]                check_offset_i,
-    input  logic       [   EntryWidth-1:0]                check_entry_i,
     // Job submission on a buffered or cached node
     input  logic       [    NodeWidth-1:0]                submit_node_i,
     input  logic       [    NodeWidth-1:0]                submit_node_next_i,
@@ -111,7 +112,7 @@ module ime_tree_lvl_store
   localparam int unsigned SetBits = $clog2(Sets);
   localparam int unsigned SetWidth = (SetBits > 0) ? SetBits : 1;
   localparam int unsigned LineAddrWidth = (Lines > 1) ? $clog2(Lines) : 1;
-  localparam int unsigned StoreRows = Lines + Entries;
+  localparam int unsigned StoreRows = Lines + 2 * Entries;
   localparam int unsigned RowAddrWidth = $clog2(StoreRows);
   localparam int unsigned Lookups = 4;
   localparam int unsigned LookIntake = 0;
@@ -138,17 +139,33 @@ module ime_tree_lvl_store
     return row_t'(Lines + 32'(entry));
   endfunction
 
+  function automatic row_t shadow_row(entry_idx_t entry);
+    return row_t'(Lines + Entries + 32'(entry));
+  endfunction
+
+  // Row of each entry RAM for a buffer entry, its masked entries in the shadow row
+  typedef row_t [EntriesPerNode-1:0] rows_t;
+
+  function automatic rows_t split_rows(entry_idx_t entry, logic [EntriesPerNode-1:0] mask);
+    rows_t rows;
+    for (int unsigned e = 0; e < EntriesPerNode; e++) begin
+      rows[e] = mask[e] ? shadow_row(entry) : buf_row(entry);
+    end
+    return rows;
+  endfunction
+
   function automatic way_t way_after(way_t way, int unsigned step);
     return way_t'((32'(way) + step) & (Ways - 1));
   endfunction
 
-  way_t                      victim_ptr_q;
-  finish_t                   finish_next;
-  finish_t                   finish_wait_q;
-  finish_t                   finish_q;
-  logic                      flush_active_q;
-  logic    [LineAddrWidth:0] flush_line_q;
-  line_t                     flush_line_next;
+  way_t                                      victim_ptr_q;
+  logic    [Entries-1:0][EntriesPerNode-1:0] mask_q;
+  finish_t                                   finish_next;
+  finish_t                                   finish_wait_q;
+  finish_t                                   finish_q;
+  logic                                      flush_active_q;
+  logic    [LineAddrWidth:0]                 flush_line_q;
+  line_t                                     flush_line_next;
 
   assign finish_o      = finish_q;
   assign finish_wait_o = (finish_wait_q.kind != FinNone);
@@ -175,9 +192,9 @@ module ime_tree_lvl_store
   logic                                           tag_dirty;
   way_t                                           new_way;
   logic                                           store_re;
-  row_t                                           store_raddr;
+  rows_t                                          store_raddr;
   logic       [EntriesPerNode-1:0]                store_we;
-  row_t                                           store_waddr;
+  rows_t                                          store_waddr;
   tree_node_t                                     store_wdata;
   tree_node_t                                     store_rdata;
 
@@ -331,23 +348,25 @@ module ime_tree_lvl_store
     tag_node    = in_node_i;
     tag_dirty   = 1'b1;
     store_re    = in_read_i;
-    store_raddr = in_row;
+    store_raddr = {EntriesPerNode{in_row}};
     unique case (op_i)
       OpPop: begin
-        store_raddr = buf_row(pop_buf_i);
+        store_raddr = {EntriesPerNode{buf_row(pop_buf_i)}};
         store_re    = 1'b1;
       end
       OpCheck: begin
-        store_raddr = buf_row(check_buf_i);
+        // The fetched node as it arrived, for its check hash and its child's expected entry
+        store_raddr = split_rows(check_buf_i, mask_q[check_buf_i]);
         store_re    = 1'b1;
       end
       OpSubmit: begin
-        store_raddr = submit_buf_hit_i ? buf_row(submit_buf_i) :
-            line_of(submit_node_i, lookup_way[LookSubmit]);
+        store_raddr = {EntriesPerNode{submit_buf_hit_i ? buf_row(submit_buf_i) :
+                                                         line_of(submit_node_i,
+                                                                 lookup_way[LookSubmit])}};
         store_re = 1'b1;
       end
       OpFlush: begin
-        store_raddr = row_t'(flush_line_q[LineAddrWidth-1:0]);
+        store_raddr = {EntriesPerNode{row_t'(flush_line_q[LineAddrWidth-1:0])}};
         store_re    = line_dirty;
         tag_we      = line_dirty;
         tag_set     = set_of(line_node);
@@ -368,7 +387,7 @@ module ime_tree_lvl_store
       tag_node    = pop_node_i;
       tag_dirty   = pop_plan_q.dirty;
       // The victim is read in the cycle it is overwritten, which returns the old line
-      store_raddr = line_of(pop_node_i, pop_plan_q.way);
+      store_raddr = {EntriesPerNode{line_of(pop_node_i, pop_plan_q.way)}};
       store_re    = pop_plan_q.victim_dirty;
     end
   end
@@ -378,18 +397,24 @@ module ime_tree_lvl_store
   // ---------------------------------------------------------------------------------------
 
   // An intake writes in its own cycle and a finish two cycles after its decision. The two
-  // never meet, because no operation starts while a finish is pending.
+  // never meet, because no operation starts while a finish is pending. An update that
+  // fetches its node writes its entry into the new row at once, under the row's mask.
   logic                      op_write;
   logic [EntriesPerNode-1:0] op_we;
   row_t                      op_waddr;
   tree_node_t                op_wdata;
+  logic                      in_fetch_update;
+
+  assign in_fetch_update = in_miss_i && in_update_i;
 
   always_comb begin
     op_we                 = '0;
-    op_waddr              = in_row;
+    op_waddr              = in_fetch_update ? buf_row(in_buf_i) : in_row;
     op_wdata              = '0;
     op_wdata[in_offset_i] = in_entry_i;
-    if (intake_i && (in_trusted_update_i || in_merge_i)) op_we[in_offset_i] = 1'b1;
+    if (intake_i && (in_trusted_update_i || in_merge_i || in_fetch_update)) begin
+      op_we[in_offset_i] = 1'b1;
+    end
 
     // A copy writes the new entry's row from the source row, with one entry replaced
     unique case (finish_q.kind)
@@ -397,13 +422,6 @@ module ime_tree_lvl_store
         op_we                     = '1;
         op_waddr                  = buf_row(finish_q.entry);
         op_wdata                  = store_rdata;
-        op_wdata[finish_q.offset] = finish_q.value;
-      end
-      FinCheck: begin
-        // The fetching chain's own update goes in once the raw node is on its way to the check
-        op_we[finish_q.offset]    = finish_q.update;
-        op_waddr                  = buf_row(finish_q.entry);
-        op_wdata                  = '0;
         op_wdata[finish_q.offset] = finish_q.value;
       end
       default: ;
@@ -456,16 +474,32 @@ module ime_tree_lvl_store
 
   always_comb begin
     store_we    = op_we;
-    store_waddr = op_waddr;
+    store_waddr = {EntriesPerNode{op_waddr}};
     store_wdata = op_wdata;
     if (fill_held_q) begin
       store_we    = '1;
-      store_waddr = buf_row(fill_buf_q);
+      store_waddr = split_rows(fill_buf_q, mask_q[fill_buf_q]);
       store_wdata = fill_data_q;
     end else if (fill_direct) begin
       store_we    = '1;
-      store_waddr = buf_row(entry_idx_t'(meta_rsp_i.tag));
+      store_waddr = split_rows(fill_buf_o, mask_q[fill_buf_o]);
       store_wdata = meta_rsp_i.data;
+    end
+  end
+
+  // Entry masks of the buffer rows. A row allocated by an update that fetches its node
+  // starts with that update's entry, and every merge adds its entry. The mask only matters
+  // until the fill has landed, because later updates wait for the check read.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q <= '0;
+    end else if (intake_i) begin
+      if (in_merge_i) begin
+        mask_q[in_source_i][in_offset_i] <= 1'b1;
+      end else if (in_miss_i || in_copy_i) begin
+        mask_q[in_buf_i]              <= '0;
+        mask_q[in_buf_i][in_offset_i] <= in_fetch_update;
+      end
     end
   end
 
@@ -494,8 +528,8 @@ module ime_tree_lvl_store
   always_ff @(posedge clk_i) begin
     port_wdata_q <= store_wdata;
     for (int unsigned e = 0; e < EntriesPerNode; e++) begin
-      port_raddr_q[e] <= store_raddr;
-      port_waddr_q[e] <= store_waddr;
+      port_raddr_q[e] <= store_raddr[e];
+      port_waddr_q[e] <= store_waddr[e];
     end
   end
 
@@ -528,10 +562,8 @@ module ime_tree_lvl_store
         finish_next.kind    = FinCheck;
         finish_next.capture = check_expect_i;
         finish_next.seq     = check_seq_i;
-        finish_next.update  = check_update_i;
         finish_next.entry   = check_buf_i;
         finish_next.offset  = check_offset_i;
-        finish_next.value   = check_entry_i;
         finish_next.node    = check_node_i;
       end
       OpSubmit: begin

@@ -343,6 +343,7 @@ module tb_tree;
   int unsigned                    cover_write_held;
   int unsigned                    cover_refetch;
   int unsigned                    cover_probe_refused;
+  int unsigned                    cover_fill_mask;
 
   // ---------------------------------------------------------------------------------------
   // Tree model, folded from the counters
@@ -806,15 +807,20 @@ module tb_tree;
         end
         // Pipeline cases of the level model: a read of the store right behind a trusted
         // write to the same line, merges close to a fill, and a merge into an entry whose
-        // chain has ended and waits for its release
+        // chain has ended and waits for its release. The write's job submission takes the
+        // three cycles after it, so four cycles is as close as the read can follow.
         if (g_lvl[k].u_lvl.op == 3'd5 && g_lvl[k].u_lvl.in_read &&
             g_lvl[k].u_lvl.in_msg.child_fetched && trusted_at != 0 &&
-            cycle - trusted_at <= 3 && g_lvl[k].u_lvl.in_node == trusted_node) begin
+            cycle - trusted_at <= 4 && g_lvl[k].u_lvl.in_node == trusted_node) begin
           cover_store_reread++;
         end
         if (g_lvl[k].u_lvl.op == 3'd5 && g_lvl[k].u_lvl.in_trusted_update) begin
           trusted_at   = cycle;
           trusted_node = g_lvl[k].u_lvl.in_node;
+        end
+        if (g_lvl[k].u_lvl.op == 3'd5 && g_lvl[k].u_lvl.in_merge &&
+            g_lvl[k].u_lvl.buf_entries[g_lvl[k].u_lvl.in_buf].state == 2'd0) begin
+          cover_fill_mask++;
         end
         if (g_lvl[k].u_lvl.op == 3'd5 && g_lvl[k].u_lvl.in_merge) begin
           cover_merge++;
@@ -2236,6 +2242,36 @@ module tb_tree;
     end_test("rows_consecutive_updates");
   endtask
 
+  // Buffer rows, review row R2: a second update to a node that the first update is still
+  // fetching, swept over the time left before the node arrives, once on the same entry.
+  // It lands in the filling row under the row's mask, and the root and memory checks show
+  // that neither the fill nor the check hash of the fetched node lost it.
+  task automatic test_rows_update_while_filling();
+    int unsigned mask_before;
+    begin_test("rows_update_while_filling");
+    relax_credits();
+    mask_before = cover_fill_mask;
+    for (int delay = 0; delay < 12 && !abort; delay++) begin
+      int unsigned second;
+      second        = (delay == 5) ? 1 : 2 + (delay % 6);
+      mem_lat_min   = 40;
+      mem_lat_max   = 40;
+      mem_ready_pct = 100;
+      preload(block_at(3, 1));
+      preload(block_at(3, second));
+      upd(block_at(3, 1));
+      step(3 * delay);
+      upd(block_at(3, second));
+      final_check();
+      reset_keep();
+    end
+    if (cover_fill_mask == mask_before) begin
+      $display("ERROR: no update landed in a row that was still being filled");
+      errors++;
+    end
+    end_test("rows_update_while_filling");
+  endtask
+
   // Buffer rows, review row R3: releases into full level-1 sets with dirty victims while
   // the memory holds off most requests, so write-backs wait with their data in the level
   // while later fetches and releases go on
@@ -2421,6 +2457,7 @@ module tb_tree;
     if (wanted("pipe_fill_merge")) test_pipe_fill_merge();
     if (wanted("pipe_pop_merge")) test_pipe_pop_merge();
     if (wanted("rows_consecutive_updates")) test_rows_consecutive_updates();
+    if (wanted("rows_update_while_filling")) test_rows_update_while_filling();
     if (wanted("rows_writeback_backpressure")) test_rows_writeback_backpressure();
     if (wanted("release_writeback_same_node")) test_release_writeback_same_node();
     if (wanted("pins_many_probes")) test_pins_many_probes();
@@ -2438,6 +2475,7 @@ module tb_tree;
     $display(
         "coverage: merge behind copy %0d, release with dirty victim %0d, write held %0d, read behind write-back %0d, probe on chip without pin %0d",
         cover_copy_merge, cover_pop_victim, cover_write_held, cover_refetch, cover_probe_refused);
+    $display("coverage: update into a filling row %0d", cover_fill_mask);
     if (skipped_tests != 0) $display("%0d skipped", skipped_tests);
     if (known_failed_tests != 0) $display("%0d known failures", known_failed_tests);
     $display("%0d passed, %0d failed", passed_tests, failed_tests);
