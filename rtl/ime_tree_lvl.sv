@@ -122,18 +122,17 @@ module ime_tree_lvl
     logic       error;
   } buf_entry_t;
 
-  // entry holds the new child entry until the hash of this chain's version replaces it
+  // The chain's hash result is kept in the chain queue's RAM
   typedef struct packed {
-    chain_state_e          state;
-    seq_t                  seq;
-    logic                  update;
-    logic                  fetched;
-    logic                  spec;
-    logic                  trusted;
-    slot_idx_t             slot;
-    node_t                 node;
-    offset_t               offset;
-    logic [EntryWidth-1:0] entry;
+    chain_state_e state;
+    seq_t         seq;
+    logic         update;
+    logic         fetched;
+    logic         spec;
+    logic         trusted;
+    slot_idx_t    slot;
+    node_t        node;
+    offset_t      offset;
   } chain_entry_t;
 
   // Hash job state of one node

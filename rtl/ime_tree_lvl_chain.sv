@@ -2,7 +2,10 @@
 
 // Chains are taken in at the tail in seq order and leave from the head in the same order,
 // once their state is final. Hash results and merges update entries anywhere in the queue.
-// The head sends its end record to ime_pverify as it leaves.
+// The hash results live in a RAM beside the state, written through a port register, and a
+// chain counts as hashed once its result has landed. The head's result is read from an
+// address registered as the head moves, so a hashed head leaves one cycle after it becomes
+// the head. The head sends its end record to ime_pverify as it leaves.
 module ime_tree_lvl_chain
   import ime_pkg::*;
   import ime_tree_lvl_pkg::*;
@@ -49,10 +52,19 @@ module ime_tree_lvl_chain
 
   typedef logic [IdxWidth-1:0] idx_t;
 
-  logic         [Depth-1:0] chain_valid_q;
-  chain_entry_t [Depth-1:0] chain_q;
-  idx_t                     chain_head_q;
-  idx_t                     chain_tail_q;
+  logic         [     Depth-1:0] chain_valid_q;
+  chain_entry_t [     Depth-1:0] chain_q;
+  idx_t                          chain_head_q;
+  idx_t                          chain_tail_q;
+  idx_t                          head_next;
+
+  // Hash result RAM and its port registers
+  logic                          hash_we_q;
+  idx_t                          hash_waddr_q;
+  logic         [EntryWidth-1:0] hash_wdata_q;
+  idx_t                          hash_raddr_q;
+  logic         [EntryWidth-1:0] head_hash;
+  logic                          head_hash_valid_q;
 
   assign valid_o   = chain_valid_q;
   assign entries_o = chain_q;
@@ -74,8 +86,10 @@ module ime_tree_lvl_chain
                              (head.state == ChainHashed);
 
   assign head_sends_chain = (head.state == ChainForward) || (head.state == ChainHashed);
-  assign head_ready = chain_valid_q[chain_head_q] && head_final;
+  assign head_ready = chain_valid_q[chain_head_q] && head_final &&
+                      (head.state != ChainHashed || head_hash_valid_q);
   assign emit = head_ready && (!head_sends_chain || chain_ready_i);
+  assign head_next = emit ? chain_head_q + 1'b1 : chain_head_q;
 
 
   always_comb begin
@@ -86,7 +100,7 @@ module ime_tree_lvl_chain
     chain_o.child_fetched = head.fetched;
     chain_o.seq           = head.seq;
     chain_o.index         = BlockIdxWidth'(head.node);
-    chain_o.entry         = (head.state == ChainHashed) ? head.entry : '0;
+    chain_o.entry         = (head.state == ChainHashed) ? head_hash : '0;
   end
 
   assign end_valid_o = emit && (head.state == ChainEnd);
@@ -105,10 +119,7 @@ module ime_tree_lvl_chain
         chain_head_q                <= chain_head_q + 1'b1;
       end
 
-      if (hash_valid_i) begin
-        chain_q[hash_chain_i].entry <= hash_entry_i;
-        chain_q[hash_chain_i].state <= ChainHashed;
-      end
+      if (hash_we_q) chain_q[hash_waddr_q].state <= ChainHashed;
 
       if (push_i) begin
         chain_valid_q[chain_tail_q] <= 1'b1;
@@ -125,7 +136,42 @@ module ime_tree_lvl_chain
     end
   end
 
+  ime_ram_1r1w #(
+      .Depth(Depth),
+      .Width(EntryWidth)
+  ) u_hash (
+      .clk_i  (clk_i),
+      .we_i   (hash_we_q),
+      .waddr_i(hash_waddr_q),
+      .wdata_i(hash_wdata_q),
+      .re_i   (1'b1),
+      .raddr_i(hash_raddr_q),
+      .rdata_o(head_hash)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hash_we_q         <= 1'b0;
+      hash_waddr_q      <= '0;
+      hash_raddr_q      <= '0;
+      head_hash_valid_q <= 1'b0;
+    end else begin
+      hash_we_q         <= hash_valid_i;
+      hash_waddr_q      <= hash_chain_i;
+      hash_raddr_q      <= head_next;
+      head_hash_valid_q <= chain_valid_q[chain_head_q] && (head.state == ChainHashed) && !emit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    hash_wdata_q <= hash_entry_i;
+  end
+
 `ifndef SYNTHESIS
+  head_hash_address :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hash_raddr_q == chain_head_q)
+  else $error("ime_tree_lvl_chain hash read address differs from the head");
+
   chain_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    chain_valid_o && !chain_ready_i |=> chain_valid_o && $stable(

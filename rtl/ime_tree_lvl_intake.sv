@@ -164,7 +164,6 @@ module ime_tree_lvl_intake
     new_chain_o.slot    = slot_o;
     new_chain_o.node    = node_o;
     new_chain_o.offset  = offset_o;
-    new_chain_o.entry   = msg.entry;
     if (update_o) begin
       new_chain_o.state = ChainWait;
     end else if (miss_o) begin
