@@ -90,47 +90,71 @@ when the answer was due anyway.
 
 A tree level keeps its cache lines and its speculative versions in one node store, eight
 ``ime_ram_1r1w`` banks of one 64-bit entry each. The rows past the cache lines are the
-buffer rows, one for each buffer entry, and the speculative buffer itself is a table in
-flops of node, sequence number and state for each entry. Because the store is banked by
-entry, an update that merges into a buffered version or updates a cached line writes one
-entry of its row. A version made from a cached line or from a sealed buffer entry is a
-copy, read from the source row in one cycle and written with the new entry in place in the
-next. A release reads the entry's row and writes it into the chosen cache line in the
-next cycle, the cycle in which a dirty victim is read out for its write-back. Hash jobs
-and the expected entries of fetched children are taken from the store's read data in the
-second cycle of the operation that read them, and an expected entry goes to ime_pverify
-at once instead of waiting in the chain queue.
+buffer rows, one for each buffer entry, followed by one shadow row for each buffer entry,
+and the speculative buffer itself is a table in flops of node, sequence number and state
+for each entry. Because the store is banked by entry, an update that merges into a
+buffered version or updates a cached line writes one entry of its row. A version made
+from a cached line or from a sealed buffer entry is a copy, read from the source row and
+written with the new entry in place once the read data is there. Hash jobs and the
+expected entries of fetched children are taken from the store's read data when the
+operation that read them finishes, and an expected entry goes to ime_pverify at once
+instead of waiting in the chain queue.
 
-Every store operation is a central operation, and the next one starts only after the last
-has written, so two operations on one node never overlap in the store. A fetched node
-arrives without backpressure. It waits one cycle in a fill register and is then written
-into its row, and the level starts no copy, check or release in the cycle a node arrives,
-and no intake that writes the store while the fill register is full, so the fill never
-meets another write. An update to a node whose fetch has not been checked yet waits, so a
-filling row is never merged into or copied.
+Every pin of the store's macros is driven from a port register. The level decides each
+store access a cycle ahead and registers its addresses, enables and write data, with one
+set of address registers for each entry bank, so no register drives more than one bank's
+macros. A read's data therefore comes two cycles after the operation was decided, and the
+operation waits that long in a finish pipeline of two registers. Every store operation is
+a central operation, and the next one starts only after the last has finished, so two
+operations on one node never overlap in the store. Reads and writes pass through the same
+one-cycle delay, so they reach the banks in the order in which they were decided.
+
+A fetched node arrives without backpressure and goes straight to the write port registers,
+unless an intake or a finishing operation writes the store in that cycle. Then it waits one
+cycle in a fill register, and while that register is full the level starts no operation
+that writes the store, so a waiting node always goes out in the next cycle. The buffer
+entry counts as loaded from the cycle its node goes to the port.
+
+A row that is being filled carries a mask of the entries that updates have written since
+the fetch. The update that fetches the node writes its own entry into the new row at
+intake, and a later update whose chain needs no expected entry from the node merges into
+the row while the node is still on its way, where it used to wait for the check. The fill
+writes the entries under the mask into the entry's shadow row and the others into the
+buffer row, and the check reads each entry from the row that holds it as it arrived. The
+check hash and the child's expected entry are therefore taken over the fetched node, while
+the buffer row holds the newest version. Once the node has landed, the mask is frozen.
+Updates, and chains that need an expected entry, then wait until the check has read the
+row, and no version is copied from a row that is still being filled.
+
+The chain queue keeps the hash result of each chain in a small ``ime_ram_1r1w`` beside its
+state. A result is written through a port register, and the chain counts as hashed once
+its result has landed. The head's result is read from an address that is registered as
+the head moves, so a hashed chain leaves one cycle after it becomes the head.
 
 A level's central operation has to fit one cycle at 480 MHz, so nothing in it depends on
 the speculative buffer's head pointer. Each buffer entry keeps a newest flag, cleared when
 a later entry of the same node is allocated, and a lookup by node is a one-hot OR of the
 matching newest entries. An age matrix picks the oldest fetched entry for its check, and
-whether each entry's seq has been released is registered a cycle ahead. A pop takes two
-cycles. The first reads the entry's row and chooses the way (the node's own way on a hit,
-otherwise an invalid or unpinned victim) and registers it, and the second writes the tags
-and the cache line and pops the buffer. Nothing else runs in between, so the tags and pins that the choice saw
-still hold. A pop waits for the write-back register to be free even when it turns out not
-to need it.
+whether each entry's seq has been released is registered a cycle ahead. A pop is decided
+with its way (the node's own way on a hit, otherwise an invalid or unpinned victim), which
+is registered while the entry's row is read, and it commits two cycles later by writing
+the tags and the cache line and popping the buffer. Nothing else runs in between, so the
+tags and pins that the choice saw still hold. A level-1 probe that arrives in between is
+answered in the commit cycle from the tags before the write, so the level answers it off
+chip if it names the victim. A pop waits for the write-back register to be free even when
+it turns out not to need it.
 
 The intake decision settles last, because it waits for the head chain's buffer and cache
 lookups. The other operations are therefore chosen without it, and an intake, which is
 only taken when none of them is, is added at the end. Where a next value depends on
 whether the intake is taken (the next head chain, the next submit node and the next
 buffer head, whose tag rows are read a cycle ahead), both outcomes are formed and the
-decision picks one through a single mux. The node store's addresses and write data come
-from the head chain whenever no other operation uses the store, and only its write enables
-wait for the decision. A read for a chain that is then not taken does no harm, because
-read data is only used through the finish register. The tag array itself is written only
-in the second cycle of a pop, from registered state, so its write never waits for the
-decision either.
+decision picks one through a single mux. The node store's read address comes from the
+head chain whenever no other operation reads the store, and the intake's write enables
+wait for the decision, all of them into the port registers. A read for a chain that is
+then not taken does no harm, because read data is only used through the finish pipeline.
+The tag array itself is written only when a pop commits, from registered state, so its
+write never waits for the decision either.
 
 Read path
 ---------
