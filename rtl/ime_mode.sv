@@ -211,13 +211,15 @@ module ime_mode
         ModeDraining: begin
           unique case (step_q)
             StepWait: begin
-              if (writes_settled && host_done) begin
-                if (meta_fail_i) begin
+              // A failed check stops every release, so a chain behind a full speculative
+              // buffer never ends. The drain then waits only for the writes holding a counter.
+              if (meta_fail_i) begin
+                if ((live_writes_q == '0) && host_done) begin
                   mode_q       <= ModeHalted;
                   drain_done_q <= 1'b1;
-                end else begin
-                  step_q <= StepCommit;
                 end
+              end else if (writes_settled && host_done) begin
+                step_q <= StepCommit;
               end
             end
             StepCommit: begin
