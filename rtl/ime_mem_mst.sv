@@ -1,7 +1,8 @@
 // Memory AXI4 master shared by the data path and the metadata levels
 
 // Every request is one line. Reads take an ID from a free pool per class, so responses may
-// return in any order, and the beats of a line are gathered per ID in lane RAMs. Metadata
+// return in any order, and the beats of a line are gathered per ID in lane RAMs. Each class
+// has one answer bus that every port shares, and a port's valid says which one it is for. Metadata
 // ports are granted one at a time by a registered ready, and taken requests pass in order
 // through one short queue, while a write's line goes straight into its row of the write
 // table. In that table a later write replaces a queued one or waits for the B of the one in
@@ -33,18 +34,18 @@ module ime_mem_mst
     input  data_rd_req_t [NumDataPorts-1:0] data_rd_req_i,
     output logic         [NumDataPorts-1:0] data_rd_ready_o,
     output logic         [NumDataPorts-1:0] data_rd_rsp_valid_o,
-    output data_rd_rsp_t [NumDataPorts-1:0] data_rd_rsp_o,
+    output data_rd_rsp_t                    data_rd_rsp_o,
     input  logic         [NumDataPorts-1:0] data_wr_valid_i,
     input  data_wr_req_t [NumDataPorts-1:0] data_wr_req_i,
     output logic         [NumDataPorts-1:0] data_wr_ready_o,
     output logic         [NumDataPorts-1:0] data_wr_rsp_valid_o,
-    output data_wr_rsp_t [NumDataPorts-1:0] data_wr_rsp_o,
+    output data_wr_rsp_t                    data_wr_rsp_o,
     // Metadata lines
     input  logic         [NumMetaPorts-1:0] meta_valid_i,
     input  meta_req_t    [NumMetaPorts-1:0] meta_req_i,
     output logic         [NumMetaPorts-1:0] meta_ready_o,
     output logic         [NumMetaPorts-1:0] meta_rsp_valid_o,
-    output meta_rsp_t    [NumMetaPorts-1:0] meta_rsp_o,
+    output meta_rsp_t                       meta_rsp_o,
     // Memory
     output mem_req_t                        mem_req_o,
     input  mem_rsp_t                        mem_rsp_i,
@@ -62,6 +63,8 @@ module ime_mem_mst
   localparam int unsigned MetaReadIdxWidth = (MetaReadIds > 1) ? $clog2(MetaReadIds) : 1;
   localparam int unsigned PortWidth = (DataPortWidth > MetaPortWidth) ? DataPortWidth
                                                                        : MetaPortWidth;
+  // Level 0 has the most entries, so its index width holds every level's
+  localparam int unsigned IndexWidth = Cfg.region_log2_max - 12;
 
   if (DataReadIds > (1 << IdLowWidth) || MetaReadIds > (1 << IdLowWidth) ||
       DataWriteIds > (1 << IdLowWidth) || MetaWriteEntries > (1 << IdLowWidth)) begin : g_id_check
@@ -100,7 +103,7 @@ module ime_mem_mst
     logic                     meta;
     logic [IdLowWidth-1:0]    id;
     logic [LevelWidth-1:0]    level;
-    logic [BlockIdxWidth-1:0] index;
+    logic [IndexWidth-1:0]    index;
     logic [LineIdxWidth-1:0]  line;
   } ar_stage_t;
 
@@ -110,7 +113,7 @@ module ime_mem_mst
     logic [MetaPortWidth-1:0] port;
     logic [MemTagWidth-1:0]   tag;
     logic [LevelWidth-1:0]    level;
-    logic [BlockIdxWidth-1:0] index;
+    logic [IndexWidth-1:0]    index;
     logic [EntryIdxWidth-1:0] row;
   } meta_head_t;
 
@@ -118,7 +121,7 @@ module ime_mem_mst
     logic                     meta;
     logic [IdLowWidth-1:0]    id;
     logic [LevelWidth-1:0]    level;
-    logic [BlockIdxWidth-1:0] index;
+    logic [IndexWidth-1:0]    index;
     logic [LineIdxWidth-1:0]  line;
     logic [LineWidth-1:0]     data;
     logic [TagWidth-1:0]      user;
@@ -128,7 +131,7 @@ module ime_mem_mst
     logic                     meta;
     logic [IdLowWidth-1:0]    id;
     logic [LevelWidth-1:0]    level;
-    logic [BlockIdxWidth-1:0] index;
+    logic [IndexWidth-1:0]    index;
     logic [LineIdxWidth-1:0]  line;
   } w_head_t;
 
@@ -164,6 +167,7 @@ module ime_mem_mst
       .NumMetaPorts(NumMetaPorts),
       .Entries     (MetaWriteEntries),
       .QueueDepth  (IntakeDepth),
+      .IndexWidth  (IndexWidth),
       .head_t      (meta_head_t)
   ) u_intake (
       .clk_i       (clk_i),
@@ -196,7 +200,7 @@ module ime_mem_mst
   logic                                        w_take_meta;
   logic [EntryIdxWidth-1:0]                    w_issue_entry;
   logic [   LevelWidth-1:0]                    w_issue_level;
-  logic [BlockIdxWidth-1:0]                    w_issue_index;
+  logic [   IndexWidth-1:0]                    w_issue_index;
   logic [    LineWidth-1:0]                    meta_wdata;
   logic                                        meta_wdata_valid;
   logic                                        b_fifo_out_valid;
@@ -205,15 +209,15 @@ module ime_mem_mst
   logic                                        b_error;
   logic                                        b_room;
   logic                                        b_pop;
-  logic [ NumMetaPorts-1:0]                    ack_out_valid;
-  logic [ NumMetaPorts-1:0][  MemTagWidth-1:0] ack_out_tag;
-  logic [ NumMetaPorts-1:0]                    ack_out_error;
-  logic [ NumMetaPorts-1:0][BlockIdxWidth-1:0] ack_out_index;
-  logic [ NumMetaPorts-1:0]                    ack_pop;
+  logic [ NumMetaPorts-1:0]                    ack_port;
+  logic [  MemTagWidth-1:0]                    ack_tag;
+  logic                                        ack_error;
+  logic [   IndexWidth-1:0]                    ack_index;
+  logic                                        meta_line_q;
   logic                                        table_idle;
   logic [  MetaReadIds-1:0]                    open_read_valid;
   logic [  MetaReadIds-1:0][   LevelWidth-1:0] open_read_level;
-  logic [  MetaReadIds-1:0][BlockIdxWidth-1:0] open_read_index;
+  logic [  MetaReadIds-1:0][   IndexWidth-1:0] open_read_index;
   logic                                        resp_valid;
   logic [ReadSlotWidth-1:0]                    resp_slot;
   logic                                        resp_slot_meta;
@@ -224,6 +228,7 @@ module ime_mem_mst
       .Entries          (MetaWriteEntries),
       .Reads            (MetaReadIds),
       .WriteBackAgeLimit(WriteBackAgeLimit),
+      .IndexWidth       (IndexWidth),
       .head_t           (meta_head_t)
   ) u_wtab (
       .clk_i            (clk_i),
@@ -258,11 +263,11 @@ module ime_mem_mst
       .b_error_i        (b_error),
       .b_room_o         (b_room),
       .b_pop_i          (b_pop && b_meta),
-      .ack_valid_o      (ack_out_valid),
-      .ack_tag_o        (ack_out_tag),
-      .ack_error_o      (ack_out_error),
-      .ack_index_o      (ack_out_index),
-      .ack_pop_i        (ack_pop),
+      .ack_port_o       (ack_port),
+      .ack_tag_o        (ack_tag),
+      .ack_error_o      (ack_error),
+      .ack_index_o      (ack_index),
+      .line_out_i       (meta_line_q),
       .idle_o           (table_idle)
   );
 
@@ -271,8 +276,6 @@ module ime_mem_mst
   // ---------------------------------------------------------------------------------------
 
   logic      [    ReadSlots-1:0]                  rd_busy_q;
-  logic      [    ReadSlots-1:0][  PortWidth-1:0] rd_port_q;
-  logic      [    ReadSlots-1:0][MemTagWidth-1:0] rd_tag_q;
 
   logic                                           head_read;
   logic      [ NumDataPorts-1:0]                  data_rd_gnt;
@@ -538,41 +541,72 @@ module ime_mem_mst
       .resp_error_o(resp_error)
   );
 
-  // The line's port and tag are looked up at its last beat, so each port's valid leaves
-  // from a register of its own
-  logic [NumDataPorts-1:0] data_rd_rsp_q;
-  logic [NumMetaPorts-1:0] meta_rd_rsp_q;
-  logic [ MemTagWidth-1:0] resp_tag_q;
+  // Port and tag of every read slot, written from registers one cycle after the grant and
+  // read at the line's last beat, so they come out of the RAM beside the line
+  typedef struct packed {
+    logic [PortWidth-1:0]   port;
+    logic [MemTagWidth-1:0] tag;
+  } slot_info_t;
 
-  assign last_meta = (32'(last_slot) >= DataReadIds);
-  assign last_port = rd_port_q[last_slot];
+  logic                     info_we_q;
+  logic [ReadSlotWidth-1:0] info_waddr_q;
+  slot_info_t               info_wdata_q;
+  slot_info_t               info_rdata;
+  logic                     data_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      data_rd_rsp_q <= '0;
-      meta_rd_rsp_q <= '0;
-      resp_tag_q    <= '0;
-    end else begin
-      for (int p = 0; p < NumDataPorts; p++) begin
-        data_rd_rsp_q[p] <= last_valid && !last_meta && (last_port == PortWidth'(p));
-      end
-      for (int p = 0; p < NumMetaPorts; p++) begin
-        meta_rd_rsp_q[p] <= last_valid && last_meta && (last_port == PortWidth'(p));
-      end
-      if (last_valid) resp_tag_q <= rd_tag_q[last_slot];
+    if (!rst_ni) info_we_q <= 1'b0;
+    else info_we_q <= ar_take_meta || ar_take_data;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_take_meta) begin
+      info_waddr_q      <= ReadSlotWidth'(32'(meta_rd_id) + DataReadIds);
+      info_wdata_q.port <= PortWidth'(head.port);
+      info_wdata_q.tag  <= head.tag;
+    end else if (ar_take_data) begin
+      info_waddr_q      <= data_rd_id;
+      info_wdata_q.port <= PortWidth'(data_rd_idx);
+      info_wdata_q.tag  <= data_rd_req_i[data_rd_idx].tag;
     end
   end
 
-  assign resp_tag = resp_tag_q;
+  ime_ram_1r1w #(
+      .Depth(ReadSlots),
+      .Width($bits(slot_info_t))
+  ) u_slot_info (
+      .clk_i  (clk_i),
+      .we_i   (info_we_q),
+      .waddr_i(info_waddr_q),
+      .wdata_i(info_wdata_q),
+      .re_i   (last_valid),
+      .raddr_i(last_slot),
+      .rdata_o(info_rdata)
+  );
+
+  assign last_meta = (32'(last_slot) >= DataReadIds);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_line_q <= 1'b0;
+      meta_line_q <= 1'b0;
+    end else begin
+      data_line_q <= last_valid && !last_meta;
+      meta_line_q <= last_valid && last_meta;
+    end
+  end
+
+  assign last_port = info_rdata.port;
+  assign resp_tag  = info_rdata.tag;
 
   always_comb begin
     for (int p = 0; p < NumDataPorts; p++) begin
-      data_rd_rsp_valid_o[p] = data_rd_rsp_q[p];
-      data_rd_rsp_o[p].tag   = resp_tag;
-      data_rd_rsp_o[p].data  = resp_data;
-      data_rd_rsp_o[p].user  = resp_user;
-      data_rd_rsp_o[p].error = resp_error;
+      data_rd_rsp_valid_o[p] = data_line_q && (last_port == PortWidth'(p));
     end
+    data_rd_rsp_o.tag   = resp_tag;
+    data_rd_rsp_o.data  = resp_data;
+    data_rd_rsp_o.user  = resp_user;
+    data_rd_rsp_o.error = resp_error;
   end
 
   // A metadata line's return releases a write that waits for it
@@ -580,8 +614,8 @@ module ime_mem_mst
   assign resp_meta_idx  = MetaReadIdxWidth'(32'(resp_slot) - DataReadIds);
 
   // Addresses of metadata reads in flight, for the write table
-  logic [MetaReadIds-1:0][   LevelWidth-1:0] rd_level_q;
-  logic [MetaReadIds-1:0][BlockIdxWidth-1:0] rd_index_q;
+  logic [MetaReadIds-1:0][LevelWidth-1:0] rd_level_q;
+  logic [MetaReadIds-1:0][IndexWidth-1:0] rd_index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -605,22 +639,13 @@ module ime_mem_mst
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_busy_q <= '0;
-      rd_port_q <= '0;
-      rd_tag_q  <= '0;
     end else begin
       if (resp_valid) begin
         rd_busy_q[resp_slot] <= 1'b0;
       end
       for (int i = 0; i < ReadSlots; i++) begin
-        if (ar_take_meta && meta_slot_pick[i]) begin
+        if ((ar_take_meta && meta_slot_pick[i]) || (ar_take_data && data_slot_pick[i])) begin
           rd_busy_q[i] <= 1'b1;
-          rd_port_q[i] <= PortWidth'(head.port);
-          rd_tag_q[i]  <= head.tag;
-        end
-        if (ar_take_data && data_slot_pick[i]) begin
-          rd_busy_q[i] <= 1'b1;
-          rd_port_q[i] <= PortWidth'(data_rd_idx);
-          rd_tag_q[i]  <= data_rd_req_i[data_rd_idx].tag;
         end
       end
     end
@@ -667,9 +692,9 @@ module ime_mem_mst
   always_comb begin
     for (int p = 0; p < NumDataPorts; p++) begin
       data_wr_rsp_valid_o[p] = b_pop && !b_meta && (wr_port_q[b_slot] == PortWidth'(p));
-      data_wr_rsp_o[p].tag   = wr_tag_q[b_slot];
-      data_wr_rsp_o[p].error = b_error;
     end
+    data_wr_rsp_o.tag   = wr_tag_q[b_slot];
+    data_wr_rsp_o.error = b_error;
   end
 
   // Data write slot pool
@@ -695,18 +720,16 @@ module ime_mem_mst
   // ---------------------------------------------------------------------------------------
 
   // A write answer names its block or node in the low data bits for the fault log. Its
-  // other data bits are those of the shared read line, so the wide part is not muxed per port.
+  // other data bits are those of the read line bus and mean nothing.
   always_comb begin
     for (int p = 0; p < NumMetaPorts; p++) begin
-      ack_pop[p] = ack_out_valid[p] && !meta_rd_rsp_q[p];
-      meta_rsp_valid_o[p] = meta_rd_rsp_q[p] || ack_out_valid[p];
-      meta_rsp_o[p].write = !meta_rd_rsp_q[p];
-      meta_rsp_o[p].tag = meta_rd_rsp_q[p] ? resp_tag : ack_out_tag[p];
-      meta_rsp_o[p].data[LineWidth-1:BlockIdxWidth] = resp_data[LineWidth-1:BlockIdxWidth];
-      meta_rsp_o[p].data[BlockIdxWidth-1:0] = meta_rd_rsp_q[p] ? resp_data[BlockIdxWidth-1:0]
-                                                                : ack_out_index[p];
-      meta_rsp_o[p].error = meta_rd_rsp_q[p] ? resp_error : ack_out_error[p];
+      meta_rsp_valid_o[p] = (meta_line_q && (last_port == PortWidth'(p))) || ack_port[p];
     end
+    meta_rsp_o.write = !meta_line_q;
+    meta_rsp_o.tag   = meta_line_q ? resp_tag : ack_tag;
+    meta_rsp_o.error = meta_line_q ? resp_error : ack_error;
+    meta_rsp_o.data  = resp_data;
+    if (!meta_line_q) meta_rsp_o.data[BlockIdxWidth-1:0] = BlockIdxWidth'(ack_index);
   end
 
   // ---------------------------------------------------------------------------------------
@@ -716,10 +739,17 @@ module ime_mem_mst
   assign writes_idle_o = intake_idle && table_idle && (wr_busy_q == '0) && !w_stage_valid_q &&
                          !w_bus_busy;
   assign idle_o        = writes_idle_o && (rd_busy_q == '0) &&
-                         !ar_stage_valid_q && !ar_bus_busy && !b_fifo_out_valid &&
-                         (ack_out_valid == '0);
+                         !ar_stage_valid_q && !ar_bus_busy && !b_fifo_out_valid;
 
 `ifndef SYNTHESIS
+  // Indices beyond the largest region never occur, so the master keeps only IndexWidth bits
+  function automatic logic index_fits(meta_req_t [NumMetaPorts-1:0] requests);
+    for (int p = 0; p < NumMetaPorts; p++) begin
+      if (meta_valid_i[p] && (requests[p].index >> IndexWidth) != '0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   b_slot_in_use :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    b_fifo_out_valid && !b_meta |-> wr_busy_q[b_slot])
@@ -751,12 +781,23 @@ module ime_mem_mst
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ar_take_meta && head_take_write))
   else $error("ime_mem_mst queue head issued as a read and a write at once");
 
-  // Each port's answer follows its read slot's port
+  // Each line is answered on the port of its read slot
   line_answer_one_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   $onehot0({data_rd_rsp_q, meta_rd_rsp_q}) &&
-                   (resp_valid == ({data_rd_rsp_q, meta_rd_rsp_q} != '0)))
+                   $onehot0({data_rd_rsp_valid_o, meta_rsp_valid_o & {NumMetaPorts{meta_line_q}}}) &&
+                   (resp_valid == ({data_rd_rsp_valid_o,
+                                    meta_rsp_valid_o & {NumMetaPorts{meta_line_q}}} != '0)))
   else $error("ime_mem_mst read line answered on no port or on several");
+
+  line_answer_matches_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   resp_valid |-> (meta_line_q == resp_slot_meta) && (data_line_q == !resp_slot_meta))
+  else $error("ime_mem_mst answer class differs from the line's read slot");
+
+  meta_index_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   meta_valid_i != '0 |-> index_fits(meta_req_i))
+  else $error("ime_mem_mst metadata index past the largest region");
 
   for (genvar p = 0; p < NumDataPorts; p++) begin : g_data_stable
     data_rd_stable :

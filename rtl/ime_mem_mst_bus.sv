@@ -44,6 +44,7 @@ module ime_mem_mst_bus
   localparam logic [3:0] QosMetaRead = 4'd2;
   localparam logic [3:0] QosData = 4'd1;
   localparam logic [3:0] QosMetaWrite = 4'd0;
+  localparam int unsigned IndexWidth = Cfg.region_log2_max - 12;
 
   // Level start offsets inside the metadata window
   typedef logic [MemAddrWidth-1:0] addr_t;
@@ -58,7 +59,7 @@ module ime_mem_mst_bus
   endfunction
 
   function automatic addr_t meta_address(addr_t base, logic [LevelWidth-1:0] level,
-                                         logic [BlockIdxWidth-1:0] index);
+                                         logic [IndexWidth-1:0] index);
     addr_t offset;
     offset = '0;
     for (int unsigned k = 0; k <= Cfg.tree_levels; k++) begin

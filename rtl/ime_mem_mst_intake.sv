@@ -11,6 +11,7 @@ module ime_mem_mst_intake
     parameter int unsigned NumMetaPorts = 4,
     parameter int unsigned Entries = 16,
     parameter int unsigned QueueDepth = 4,
+    parameter int unsigned IndexWidth = BlockIdxWidth,
     parameter type head_t = logic,
     localparam int unsigned MetaPortWidth = (NumMetaPorts > 1) ? $clog2(NumMetaPorts) : 1,
     localparam int unsigned EntryIdxWidth = (Entries > 1) ? $clog2(Entries) : 1,
@@ -144,7 +145,7 @@ module ime_mem_mst_intake
   assign queue_in.port  = taken_port;
   assign queue_in.tag   = taken.tag;
   assign queue_in.level = taken.level;
-  assign queue_in.index = taken.index;
+  assign queue_in.index = IndexWidth'(taken.index);
   assign queue_in.row   = row_i;
 
   ime_fifo #(

@@ -1,8 +1,8 @@
 // Read data of the memory master: beats gathered per ID into whole lines
 
-// Every R beat is registered, then written into the lane RAM of its beat at its read
-// slot. The last beat reads the earlier lanes back, so the whole line leaves one cycle
-// after it with the first beat's user bits and an error if any beat had one.
+// Every R beat is registered with its read slot, then written into the lane RAM of its beat
+// at that slot. The last beat reads the earlier lanes back, so the whole line leaves one
+// cycle after it with the first beat's user bits and an error if any beat had one.
 module ime_mem_mst_rdata
   import ime_pkg::*;
 #(
@@ -41,12 +41,14 @@ module ime_mem_mst_rdata
   localparam int unsigned IdLowWidth = MemIdWidth - 1;
 
   logic                     r_valid_q;
-  logic [   MemIdWidth-1:0] r_id_q;
+  logic [ReadSlotWidth-1:0] r_slot_q;
   logic [    DataWidth-1:0] r_data_q;
   logic                     r_error_q;
   logic                     r_last_q;
+  logic                     r_last_valid_q;
   logic [     TagWidth-1:0] r_user_q;
   logic [ReadSlotWidth-1:0] r_slot;
+  logic [ReadSlotWidth-1:0] r_slot_in;
 
   logic                     resp_valid_q;
   logic [ReadSlotWidth-1:0] resp_slot_q;
@@ -57,18 +59,25 @@ module ime_mem_mst_rdata
   assign resp_slot_o  = resp_slot_q;
   assign resp_error_o = resp_error_q;
 
+  // Metadata slots follow the data slots
+  assign r_slot_in = r_id_i[MemIdWidth-1] ?
+      ReadSlotWidth'(32'(r_id_i[IdLowWidth-1:0]) + DataReadIds) :
+      ReadSlotWidth'(r_id_i[IdLowWidth-1:0]);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r_valid_q <= 1'b0;
-      r_id_q    <= '0;
-      r_data_q  <= '0;
-      r_error_q <= 1'b0;
-      r_last_q  <= 1'b0;
-      r_user_q  <= '0;
+      r_valid_q      <= 1'b0;
+      r_last_valid_q <= 1'b0;
+      r_slot_q       <= '0;
+      r_data_q       <= '0;
+      r_error_q      <= 1'b0;
+      r_last_q       <= 1'b0;
+      r_user_q       <= '0;
     end else begin
-      r_valid_q <= r_valid_i && r_ready_i;
+      r_valid_q      <= r_valid_i && r_ready_i;
+      r_last_valid_q <= r_valid_i && r_ready_i && r_last_i;
       if (r_valid_i && r_ready_i) begin
-        r_id_q    <= r_id_i;
+        r_slot_q  <= r_slot_in;
         r_data_q  <= r_data_i;
         r_error_q <= (r_resp_i != AxiOkay);
         r_last_q  <= r_last_i;
@@ -77,10 +86,9 @@ module ime_mem_mst_rdata
     end
   end
 
-  assign last_slot_o = r_slot;
-
-  assign r_slot = r_id_q[MemIdWidth-1] ? ReadSlotWidth'(32'(r_id_q[IdLowWidth-1:0]) + DataReadIds)
-                                       : ReadSlotWidth'(r_id_q[IdLowWidth-1:0]);
+  assign r_slot       = r_slot_q;
+  assign last_slot_o  = r_slot_q;
+  assign last_valid_o = r_last_valid_q;
 
   if (Beats > 1) begin : g_gather
     logic [ReadSlots-1:0][BeatWidth-1:0] beat_q;
@@ -144,9 +152,8 @@ module ime_mem_mst_rdata
       end
     end
 
-    assign resp_data_o  = {resp_last_q, lane_rdata};
-    assign resp_user_o  = lane_user;
-    assign last_valid_o = r_valid_q && r_last_q;
+    assign resp_data_o = {resp_last_q, lane_rdata};
+    assign resp_user_o = lane_user;
 
 `ifndef SYNTHESIS
     last_on_final_beat :
@@ -178,9 +185,8 @@ module ime_mem_mst_rdata
       end
     end
 
-    assign resp_data_o  = resp_last_q;
-    assign resp_user_o  = resp_user_q;
-    assign last_valid_o = r_valid_q;
+    assign resp_data_o = resp_last_q;
+    assign resp_user_o = resp_user_q;
   end
 
 `ifndef SYNTHESIS
@@ -191,9 +197,14 @@ module ime_mem_mst_rdata
 
   r_id_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   r_valid_q |-> (r_id_q[MemIdWidth-1] ? 32'(r_id_q[IdLowWidth-1:0]) < MetaReadIds
-                                                        : 32'(r_id_q[IdLowWidth-1:0]) < DataReadIds))
+                   r_valid_i && r_ready_i |->
+                   (r_id_i[MemIdWidth-1] ? 32'(r_id_i[IdLowWidth-1:0]) < MetaReadIds
+                                         : 32'(r_id_i[IdLowWidth-1:0]) < DataReadIds))
   else $error("R beat ID out of range");
+
+  last_flag_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_last_valid_q == (r_valid_q && r_last_q))
+  else $error("ime_mem_mst_rdata last-beat register out of step with its beat");
 
   line_for_busy_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resp_valid_q |-> slot_busy_i[resp_slot_q])

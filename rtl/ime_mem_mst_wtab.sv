@@ -6,7 +6,8 @@
 // for that one's B, and a write behind a read in flight waits for that read's line, so the
 // order of one address holds without holding the queue. A read at the queue head is held off
 // while its address is in the table. The oldest ready entries go to the bus after data
-// writes, or ahead of them once one has waited WriteBackAgeLimit.
+// writes, or ahead of them once one has waited WriteBackAgeLimit. Answers leave one at a
+// time through a single register, in cycles that carry no metadata read line.
 module ime_mem_mst_wtab
   import ime_pkg::*;
 #(
@@ -14,6 +15,7 @@ module ime_mem_mst_wtab
     parameter int unsigned Entries = 16,
     parameter int unsigned Reads = 8,
     parameter int unsigned WriteBackAgeLimit = 256,
+    parameter int unsigned IndexWidth = BlockIdxWidth,
     parameter type head_t = logic,
     localparam int unsigned MetaPortWidth = (NumMetaPorts > 1) ? $clog2(NumMetaPorts) : 1,
     localparam int unsigned EntryIdxWidth = (Entries > 1) ? $clog2(Entries) : 1,
@@ -38,7 +40,7 @@ module ime_mem_mst_wtab
     // Metadata reads in flight, from their grant until their line has returned
     input  logic     [        Reads-1:0]                read_valid_i,
     input  logic     [        Reads-1:0][ LevelWidth-1:0] read_level_i,
-    input  logic     [        Reads-1:0][BlockIdxWidth-1:0] read_index_i,
+    input  logic     [        Reads-1:0][   IndexWidth-1:0] read_index_i,
     input  logic                                        read_done_i,
     input  logic     [ ReadIdxWidth-1:0]                read_done_idx_i,
     // Issue to the write stage, the line follows from the RAM one cycle after the stage
@@ -47,7 +49,7 @@ module ime_mem_mst_wtab
     output logic                                        issue_o,
     output logic     [EntryIdxWidth-1:0]                issue_entry_o,
     output logic     [   LevelWidth-1:0]                issue_level_o,
-    output logic     [BlockIdxWidth-1:0]                issue_index_o,
+    output logic     [   IndexWidth-1:0]                issue_index_o,
     output logic     [    LineWidth-1:0]                issue_data_o,
     output logic                                        issue_data_valid_o,
     // B of a metadata write
@@ -56,23 +58,16 @@ module ime_mem_mst_wtab
     input  logic                                        b_error_i,
     output logic                                        b_room_o,
     input  logic                                        b_pop_i,
-    // Answers to the ports
-    output logic     [ NumMetaPorts-1:0]                ack_valid_o,
-    output logic     [ NumMetaPorts-1:0][MemTagWidth-1:0] ack_tag_o,
-    output logic     [ NumMetaPorts-1:0]                ack_error_o,
-    output logic     [ NumMetaPorts-1:0][BlockIdxWidth-1:0] ack_index_o,
-    input  logic     [ NumMetaPorts-1:0]                ack_pop_i,
+    // Write answer, one-hot by port, and the metadata read line that goes ahead of it
+    output logic     [ NumMetaPorts-1:0]                ack_port_o,
+    output logic     [  MemTagWidth-1:0]                ack_tag_o,
+    output logic                                        ack_error_o,
+    output logic     [   IndexWidth-1:0]                ack_index_o,
+    input  logic                                        line_out_i,
     output logic                                        idle_o
 );
 
   localparam int unsigned AgeWidth = $clog2(WriteBackAgeLimit + 1);
-  localparam int unsigned AckDepth = 2;
-
-  typedef struct packed {
-    logic [MemTagWidth-1:0]   tag;
-    logic [BlockIdxWidth-1:0] index;
-    logic                     error;
-  } ack_t;
 
   // Index of a one-hot entry vector, an OR tree per index bit
   function automatic logic [EntryIdxWidth-1:0] entry_of(logic [Entries-1:0] onehot);
@@ -103,7 +98,7 @@ module ime_mem_mst_wtab
   logic [Entries-1:0]                    entry_read_wait_q;
   logic [Entries-1:0][ ReadIdxWidth-1:0] entry_read_q;
   logic [Entries-1:0][   LevelWidth-1:0] entry_level_q;
-  logic [Entries-1:0][BlockIdxWidth-1:0] entry_index_q;
+  logic [Entries-1:0][   IndexWidth-1:0] entry_index_q;
   logic [Entries-1:0][MetaPortWidth-1:0] entry_port_q;
   logic [Entries-1:0][  MemTagWidth-1:0] entry_tag_q;
   logic [Entries-1:0][     AgeWidth-1:0] entry_age_q;
@@ -136,8 +131,7 @@ module ime_mem_mst_wtab
   logic                     head_reads_two;
   logic [ ReadIdxWidth-1:0] head_read_idx;
   logic [        Reads-1:0] read_hit;
-  logic [ NumMetaPorts-1:0] ack_in_ready;
-  logic [ NumMetaPorts-1:0] ack_push_b;
+  logic                     ack_room;
   logic                     replace_ack_ok;
   logic                     w_take_meta;
   logic [EntryIdxWidth-1:0] w_issue_entry;
@@ -181,8 +175,7 @@ module ime_mem_mst_wtab
 
   // A replaced write is answered at once, its data can no longer reach memory
   assign head_replace = (head_queued != '0);
-  assign replace_ack_ok = ack_in_ready[entry_port_q[head_replace_idx]] &&
-                          !ack_push_b[entry_port_q[head_replace_idx]];
+  assign replace_ack_ok = ack_room && !b_pop_i;
   assign head_take_o = active_i && head_write && !head_reads_two &&
                        (!head_replace || replace_ack_ok);
 
@@ -267,8 +260,8 @@ module ime_mem_mst_wtab
   // Entry state
   // ---------------------------------------------------------------------------------------
 
-  // A metadata B waits while its port's answer queue is full
-  assign b_room_o = ack_in_ready[entry_port_q[b_entry_i]];
+  // A metadata B waits while the answer register is taken
+  assign b_room_o = ack_room;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -346,50 +339,59 @@ module ime_mem_mst_wtab
   // Write answers
   // ---------------------------------------------------------------------------------------
 
-  for (genvar p = 0; p < NumMetaPorts; p++) begin : g_ack
-    ack_t                          ack_in;
-    ack_t                          ack_out;
-    logic [$clog2(AckDepth+1)-1:0] unused_ack_count;
+  logic                    ack_valid_q;
+  logic [NumMetaPorts-1:0] ack_port_q;
+  logic [ MemTagWidth-1:0] ack_tag_q;
+  logic                    ack_error_q;
+  logic [  IndexWidth-1:0] ack_index_q;
+  logic                    ack_pop;
+  logic                    ack_push;
+  logic [EntryIdxWidth-1:0] ack_entry;
 
-    assign ack_push_b[p] = b_pop_i && (entry_port_q[b_entry_i] == MetaPortWidth'(p));
+  // A read line owns the answer bus in its cycle, so the answer waits one
+  assign ack_pop   = ack_valid_q && !line_out_i;
+  assign ack_room  = !ack_valid_q || ack_pop;
+  assign ack_push  = b_pop_i || (head_take_o && head_replace);
+  assign ack_entry = b_pop_i ? b_entry_i : head_replace_idx;
 
-    always_comb begin
-      if (ack_push_b[p]) begin
-        ack_in.tag   = entry_tag_q[b_entry_i];
-        ack_in.index = entry_index_q[b_entry_i];
-        ack_in.error = b_error_i;
-      end else begin
-        ack_in.tag   = entry_tag_q[head_replace_idx];
-        ack_in.index = entry_index_q[head_replace_idx];
-        ack_in.error = 1'b0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_valid_q <= 1'b0;
+      ack_port_q  <= '0;
+      ack_tag_q   <= '0;
+      ack_error_q <= 1'b0;
+      ack_index_q <= '0;
+    end else begin
+      if (ack_push) begin
+        ack_valid_q <= 1'b1;
+        for (int p = 0; p < NumMetaPorts; p++) begin
+          ack_port_q[p] <= (entry_port_q[ack_entry] == MetaPortWidth'(p));
+        end
+        ack_tag_q   <= entry_tag_q[ack_entry];
+        ack_error_q <= b_pop_i && b_error_i;
+        ack_index_q <= entry_index_q[ack_entry];
+      end else if (ack_pop) begin
+        ack_valid_q <= 1'b0;
       end
     end
-
-    ime_fifo #(
-        .T    (ack_t),
-        .Depth(AckDepth)
-    ) u_ack_fifo (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .flush_i(1'b0),
-        .in_valid_i (ack_push_b[p] || (head_take_o && head_replace &&
-                                       (entry_port_q[head_replace_idx] == MetaPortWidth'(p)))),
-        .in_ready_o(ack_in_ready[p]),
-        .in_data_i(ack_in),
-        .out_valid_o(ack_valid_o[p]),
-        .out_ready_i(ack_pop_i[p]),
-        .out_data_o(ack_out),
-        .count_o(unused_ack_count)
-    );
-
-    assign ack_tag_o[p]   = ack_out.tag;
-    assign ack_error_o[p] = ack_out.error;
-    assign ack_index_o[p] = ack_out.index;
   end
 
-  assign idle_o = (entry_used_q == '0) && !ram_re_q;
+  assign ack_port_o  = ack_port_q & {NumMetaPorts{ack_pop}};
+  assign ack_tag_o   = ack_tag_q;
+  assign ack_error_o = ack_error_q;
+  assign ack_index_o = ack_index_q;
+
+  assign idle_o = (entry_used_q == '0) && !ram_re_q && !ack_valid_q;
 
 `ifndef SYNTHESIS
+  ack_port_one_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_valid_q |-> $onehot(ack_port_q))
+  else $error("ime_mem_mst_wtab write answer for no port or for several");
+
+  one_answer_a_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(b_pop_i && head_take_o && head_replace))
+  else $error("ime_mem_mst_wtab two write answers in one cycle");
+
   b_entry_in_use :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    b_valid_i |-> entry_valid_q[b_entry_i] && entry_issued_q[b_entry_i])
@@ -401,7 +403,7 @@ module ime_mem_mst_wtab
 
   // The issued address against every read in flight, which the table itself never compares
   function automatic logic read_open_at(logic [LevelWidth-1:0] level,
-                                        logic [BlockIdxWidth-1:0] index);
+                                        logic [IndexWidth-1:0] index);
     for (int r = 0; r < Reads; r++) begin
       if (read_valid_i[r] && read_level_i[r] == level && read_index_i[r] == index) return 1'b1;
     end

@@ -175,6 +175,9 @@ module ime_top
   logic         [      MetaPorts-1:0]               meta_ready;
   logic         [      MetaPorts-1:0]               meta_rsp_valid;
   meta_rsp_t    [      MetaPorts-1:0]               meta_rsp;
+  data_rd_rsp_t                                     data_rd_answer;
+  data_wr_rsp_t                                     data_wr_answer;
+  meta_rsp_t                                        meta_answer;
   logic                                             mem_idle;
   logic                                             mem_writes_idle;
 
@@ -897,22 +900,32 @@ module ime_top
       .data_rd_req_i      (data_rd_req),
       .data_rd_ready_o    (data_rd_ready),
       .data_rd_rsp_valid_o(data_rd_rsp_valid),
-      .data_rd_rsp_o      (data_rd_rsp),
+      .data_rd_rsp_o      (data_rd_answer),
       .data_wr_valid_i    (data_wr_valid),
       .data_wr_req_i      (data_wr_req),
       .data_wr_ready_o    (data_wr_ready),
       .data_wr_rsp_valid_o(data_wr_rsp_valid),
-      .data_wr_rsp_o      (data_wr_rsp),
+      .data_wr_rsp_o      (data_wr_answer),
       .meta_valid_i       (meta_valid),
       .meta_req_i         (meta_req),
       .meta_ready_o       (meta_ready),
       .meta_rsp_valid_o   (meta_rsp_valid),
-      .meta_rsp_o         (meta_rsp),
+      .meta_rsp_o         (meta_answer),
       .mem_req_o          (mem_req_o),
       .mem_rsp_i          (mem_rsp_i),
       .idle_o             (mem_idle),
       .writes_idle_o      (mem_writes_idle)
   );
+
+  // One answer bus a class, each port qualified by its own valid
+  for (genvar p = 0; p < DataPorts; p++) begin : g_data_answer
+    assign data_rd_rsp[p] = data_rd_answer;
+    assign data_wr_rsp[p] = data_wr_answer;
+  end
+
+  for (genvar p = 0; p < MetaPorts; p++) begin : g_meta_answer
+    assign meta_rsp[p] = meta_answer;
+  end
 
 `ifndef SYNTHESIS
   // Write bursts accepted at the host port and not yet answered

@@ -91,6 +91,19 @@ module tb_ime_mem_mst;
   mem_rsp_t                   mem_rsp;
   logic                       idle;
   logic                       writes_idle;
+  data_rd_rsp_t               data_rd_answer;
+  data_wr_rsp_t               data_wr_answer;
+  meta_rsp_t                  meta_answer;
+
+  // The unit answers each class on one bus, and a port's valid picks it up
+  for (genvar p = 0; p < NumData; p++) begin : g_data_answer
+    assign data_rd_rsp[p] = data_rd_answer;
+    assign data_wr_rsp[p] = data_wr_answer;
+  end
+
+  for (genvar p = 0; p < NumMeta; p++) begin : g_meta_answer
+    assign meta_rsp[p] = meta_answer;
+  end
 
   ime_mem_mst #(
       .Cfg              (Cfg),
@@ -108,17 +121,17 @@ module tb_ime_mem_mst;
       .data_rd_req_i      (data_rd_req),
       .data_rd_ready_o    (data_rd_ready),
       .data_rd_rsp_valid_o(data_rd_rsp_valid),
-      .data_rd_rsp_o      (data_rd_rsp),
+      .data_rd_rsp_o      (data_rd_answer),
       .data_wr_valid_i    (data_wr_valid),
       .data_wr_req_i      (data_wr_req),
       .data_wr_ready_o    (data_wr_ready),
       .data_wr_rsp_valid_o(data_wr_rsp_valid),
-      .data_wr_rsp_o      (data_wr_rsp),
+      .data_wr_rsp_o      (data_wr_answer),
       .meta_valid_i       (meta_valid),
       .meta_req_i         (meta_req),
       .meta_ready_o       (meta_ready),
       .meta_rsp_valid_o   (meta_rsp_valid),
-      .meta_rsp_o         (meta_rsp),
+      .meta_rsp_o         (meta_answer),
       .mem_req_o          (mem_req),
       .mem_rsp_i          (mem_rsp),
       .idle_o             (idle),
