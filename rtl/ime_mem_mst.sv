@@ -207,7 +207,6 @@ module ime_mem_mst
   logic                                        b_meta;
   logic [EntryIdxWidth-1:0]                    b_entry;
   logic                                        b_error;
-  logic                                        b_room;
   logic                                        b_pop;
   logic [ NumMetaPorts-1:0]                    ack_port;
   logic [  MemTagWidth-1:0]                    ack_tag;
@@ -261,7 +260,6 @@ module ime_mem_mst
       .b_valid_i        (b_fifo_out_valid && b_meta),
       .b_entry_i        (b_entry),
       .b_error_i        (b_error),
-      .b_room_o         (b_room),
       .b_pop_i          (b_pop && b_meta),
       .ack_port_o       (ack_port),
       .ack_tag_o        (ack_tag),
@@ -686,8 +684,8 @@ module ime_mem_mst
   assign b_slot  = WriteSlotWidth'(b_fifo_out.id[IdLowWidth-1:0]);
   assign b_error = (b_fifo_out.resp != AxiOkay);
 
-  // A metadata B waits while its port's answer queue is full
-  assign b_pop   = b_fifo_out_valid && (!b_meta || b_room);
+  // Every B leaves the queue in the cycle after it arrives
+  assign b_pop   = b_fifo_out_valid;
 
   always_comb begin
     for (int p = 0; p < NumDataPorts; p++) begin

@@ -6,8 +6,10 @@
 // for that one's B, and a write behind a read in flight waits for that read's line, so the
 // order of one address holds without holding the queue. A read at the queue head is held off
 // while its address is in the table. The oldest ready entries go to the bus after data
-// writes, or ahead of them once one has waited WriteBackAgeLimit. Answers leave one at a
-// time through a single register, in cycles that carry no metadata read line.
+// writes, or ahead of them once one has waited WriteBackAgeLimit. A row that has its B, or
+// whose write was replaced, stays taken until its answer has left. Answers leave one at a
+// time through a single register, in cycles that carry no metadata read line, so a B is
+// never held back for want of room.
 module ime_mem_mst_wtab
   import ime_pkg::*;
 #(
@@ -56,7 +58,6 @@ module ime_mem_mst_wtab
     input  logic                                        b_valid_i,
     input  logic     [EntryIdxWidth-1:0]                b_entry_i,
     input  logic                                        b_error_i,
-    output logic                                        b_room_o,
     input  logic                                        b_pop_i,
     // Write answer, one-hot by port, and the metadata read line that goes ahead of it
     output logic     [ NumMetaPorts-1:0]                ack_port_o,
@@ -102,6 +103,8 @@ module ime_mem_mst_wtab
   logic [Entries-1:0][MetaPortWidth-1:0] entry_port_q;
   logic [Entries-1:0][  MemTagWidth-1:0] entry_tag_q;
   logic [Entries-1:0][     AgeWidth-1:0] entry_age_q;
+  logic [Entries-1:0]                    entry_answer_q;
+  logic [Entries-1:0]                    entry_error_q;
 
   // ---------------------------------------------------------------------------------------
   // Free rows
@@ -131,8 +134,8 @@ module ime_mem_mst_wtab
   logic                     head_reads_two;
   logic [ ReadIdxWidth-1:0] head_read_idx;
   logic [        Reads-1:0] read_hit;
-  logic                     ack_room;
-  logic                     replace_ack_ok;
+  logic                     ack_load;
+  logic [EntryIdxWidth-1:0] ack_entry;
   logic                     w_take_meta;
   logic [EntryIdxWidth-1:0] w_issue_entry;
 
@@ -173,11 +176,9 @@ module ime_mem_mst_wtab
   assign head_read_open = (read_hit != '0);
   assign head_reads_two = ((read_hit & (read_hit - 1'b1)) != '0);
 
-  // A replaced write is answered at once, its data can no longer reach memory
+  // A replaced write is answered without a B, its data can no longer reach memory
   assign head_replace = (head_queued != '0);
-  assign replace_ack_ok = ack_room && !b_pop_i;
-  assign head_take_o = active_i && head_write && !head_reads_two &&
-                       (!head_replace || replace_ack_ok);
+  assign head_take_o  = active_i && head_write && !head_reads_two;
 
   // ---------------------------------------------------------------------------------------
   // Issue
@@ -260,9 +261,6 @@ module ime_mem_mst_wtab
   // Entry state
   // ---------------------------------------------------------------------------------------
 
-  // A metadata B waits while the answer register is taken
-  assign b_room_o = ack_room;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_used_q   <= '0;
@@ -277,6 +275,8 @@ module ime_mem_mst_wtab
       entry_port_q   <= '0;
       entry_tag_q    <= '0;
       entry_age_q    <= '0;
+      entry_answer_q <= '0;
+      entry_error_q  <= '0;
     end else begin
       for (int e = 0; e < Entries; e++) begin
         if (entry_valid_q[e] && !entry_issued_q[e] &&
@@ -298,9 +298,16 @@ module ime_mem_mst_wtab
       end
 
       if (b_pop_i) begin
-        entry_used_q[b_entry_i]   <= 1'b0;
         entry_valid_q[b_entry_i]  <= 1'b0;
         entry_issued_q[b_entry_i] <= 1'b0;
+        entry_answer_q[b_entry_i] <= 1'b1;
+        entry_error_q[b_entry_i]  <= b_error_i;
+      end
+
+      // The row is free once its answer is in the register
+      if (ack_load) begin
+        entry_used_q[ack_entry]   <= 1'b0;
+        entry_answer_q[ack_entry] <= 1'b0;
       end
 
       if (w_take_meta) begin
@@ -310,8 +317,9 @@ module ime_mem_mst_wtab
       // The replaced entry leaves, and the new one keeps its age so that a write-back
       // rewritten again and again still reaches memory within the age limit
       if (head_take_o && head_replace) begin
-        entry_used_q[head_replace_idx]  <= 1'b0;
         entry_valid_q[head_replace_idx] <= 1'b0;
+        entry_answer_q[head_replace_idx] <= 1'b1;
+        entry_error_q[head_replace_idx] <= 1'b0;
         entry_wait_q[head_replace_idx]  <= 1'b0;
         entry_read_wait_q[head_replace_idx] <= 1'b0;
       end
@@ -345,14 +353,11 @@ module ime_mem_mst_wtab
   logic                    ack_error_q;
   logic [  IndexWidth-1:0] ack_index_q;
   logic                    ack_pop;
-  logic                    ack_push;
-  logic [EntryIdxWidth-1:0] ack_entry;
 
   // A read line owns the answer bus in its cycle, so the answer waits one
   assign ack_pop   = ack_valid_q && !line_out_i;
-  assign ack_room  = !ack_valid_q || ack_pop;
-  assign ack_push  = b_pop_i || (head_take_o && head_replace);
-  assign ack_entry = b_pop_i ? b_entry_i : head_replace_idx;
+  assign ack_load  = (entry_answer_q != '0) && (!ack_valid_q || ack_pop);
+  assign ack_entry = entry_of(lowest(entry_answer_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -362,13 +367,13 @@ module ime_mem_mst_wtab
       ack_error_q <= 1'b0;
       ack_index_q <= '0;
     end else begin
-      if (ack_push) begin
+      if (ack_load) begin
         ack_valid_q <= 1'b1;
         for (int p = 0; p < NumMetaPorts; p++) begin
           ack_port_q[p] <= (entry_port_q[ack_entry] == MetaPortWidth'(p));
         end
         ack_tag_q   <= entry_tag_q[ack_entry];
-        ack_error_q <= b_pop_i && b_error_i;
+        ack_error_q <= entry_error_q[ack_entry];
         ack_index_q <= entry_index_q[ack_entry];
       end else if (ack_pop) begin
         ack_valid_q <= 1'b0;
@@ -388,18 +393,19 @@ module ime_mem_mst_wtab
   assert property (@(posedge clk_i) disable iff (!rst_ni) ack_valid_q |-> $onehot(ack_port_q))
   else $error("ime_mem_mst_wtab write answer for no port or for several");
 
-  one_answer_a_cycle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(b_pop_i && head_take_o && head_replace))
-  else $error("ime_mem_mst_wtab two write answers in one cycle");
+  answers_on_used_rows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (entry_answer_q & ~entry_used_q) == '0 && (entry_answer_q & entry_valid_q) == '0)
+  else $error("ime_mem_mst_wtab answer pending on a free or valid row");
 
   b_entry_in_use :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    b_valid_i |-> entry_valid_q[b_entry_i] && entry_issued_q[b_entry_i])
   else $error("B for an ID not in use");
 
-  b_pop_has_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_pop_i |-> b_valid_i && b_room_o)
-  else $error("ime_mem_mst_wtab B taken while its answer queue was full");
+  b_pop_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_pop_i |-> b_valid_i)
+  else $error("ime_mem_mst_wtab B taken while none was offered");
 
   // The issued address against every read in flight, which the table itself never compares
   function automatic logic read_open_at(logic [LevelWidth-1:0] level,

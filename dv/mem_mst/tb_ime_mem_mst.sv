@@ -25,6 +25,8 @@ module tb_ime_mem_mst;
 
   localparam int unsigned NumData = 2;
   localparam int unsigned NumMeta = 3;
+  localparam int unsigned TableRows = 8;
+  localparam int unsigned MetaReadIds = Cfg.ctr_mshrs + Cfg.tree_levels * Cfg.spec_entries;
   localparam int unsigned AgeLimit = 256;
   localparam int unsigned Watchdog = 400000;
   localparam logic [MemAddrWidth-1:0] MetaBase = (Cfg.data_width == 512) ? 48'h80_0000_0000
@@ -111,7 +113,7 @@ module tb_ime_mem_mst;
       .mem_rsp_t        (mem_rsp_t),
       .NumDataPorts     (NumData),
       .NumMetaPorts     (NumMeta),
-      .MetaWriteEntries (8),
+      .MetaWriteEntries (TableRows),
       .WriteBackAgeLimit(AgeLimit)
   ) u_dut (
       .clk_i              (clk),
@@ -198,6 +200,14 @@ module tb_ime_mem_mst;
       if (mem_req.aw_valid && mem_rsp.aw_ready) begin
         aw_log.push_back('{cycle, mem_req.aw.id, mem_req.aw.addr});
       end
+    end
+  end
+
+  // RREADY and BREADY never hold back a response outside reset
+  always @(posedge clk) begin
+    if (rst_n && u_dut.active_q) begin
+      if (mem_rsp.r_valid && !mem_req.r_ready) fail("R beat offered and RREADY low");
+      if (mem_rsp.b_valid && !mem_req.b_ready) fail("B offered and BREADY low");
     end
   end
 
@@ -815,6 +825,122 @@ module tb_ime_mem_mst;
     finish_test("reset_mid_traffic", e0, m0);
   endtask
 
+  // Every row of the write table taken while memory refuses AW and W, then released. Each
+  // line must leave from its own row, so memory ends up with every payload at its address.
+  int unsigned table_full_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_wtab.entry_used_q == '1) table_full_cycles++;
+  end
+
+  task automatic test_write_table_full();
+    int unsigned     e0;
+    int unsigned     m0;
+    int unsigned     taken[NumMeta];
+    int unsigned     total;
+    int unsigned     per_port;
+    longint unsigned first_aw;
+    e0 = errors;
+    m0 = u_mem.errors;
+    u_mem.ready_pct   = 0;
+    u_mem.rsp_pct     = 100;
+    u_mem.min_latency = 1;
+    u_mem.max_latency = 30;
+    table_full_cycles = 0;
+    taken = meta_taken;
+    first_aw = aw_log.size();
+    per_port = (TableRows + 4 + NumMeta - 1) / NumMeta;
+    for (int p = 0; p < NumMeta; p++) begin
+      automatic int port = p;
+      fork
+        for (int i = 0; i < per_port; i++) begin
+          meta_access(port, 1'b1, port % 2, longint'(4000 + 16 * port + i));
+        end
+      join_none
+    end
+    repeat (200) @(negedge clk);
+    total = 0;
+    for (int p = 0; p < NumMeta; p++) total += meta_taken[p] - taken[p];
+    $display("  writes taken with memory refusing: %0d of %0d, table full for %0d cycles", total,
+             per_port * NumMeta, table_full_cycles);
+    if (total != TableRows) fail($sformatf("%0d writes taken into %0d rows", total, TableRows));
+    if (table_full_cycles == 0) fail("write table never full");
+    if (aw_log.size() != first_aw) fail("write issued while memory refused AW");
+    u_mem.ready_pct = 100;
+    wait fork;
+    wait_idle(4000);
+    if (aw_log.size() - first_aw != per_port * NumMeta) begin
+      fail($sformatf("%0d metadata writes reached memory, %0d made", aw_log.size() - first_aw,
+                     per_port * NumMeta));
+    end
+    for (int p = 0; p < NumMeta; p++) begin
+      for (int i = 0; i < per_port; i++) begin
+        addr_t addr;
+        addr = spec_meta_addr(p % 2, longint'(4000 + 16 * p + i));
+        if (u_mem.peek(addr) != ref_meta[addr]) begin
+          fail($sformatf("metadata %h holds another row's line", addr));
+        end
+      end
+    end
+    finish_test("write_table_full", e0, m0);
+  endtask
+
+  // More metadata reads than read IDs while memory holds every R beat. The reads beyond the
+  // IDs wait in the master and at their ports, and each one is answered exactly once.
+  task automatic test_reads_held();
+    int unsigned     e0;
+    int unsigned     m0;
+    int unsigned     first_ar;
+    int unsigned     per_port;
+    int unsigned     answered;
+    e0 = errors;
+    m0 = u_mem.errors;
+    per_port = (MetaReadIds + 8 + NumMeta - 1) / NumMeta;
+    for (int p = 0; p < NumMeta; p++) begin
+      for (int i = 0; i < per_port; i++) begin
+        addr_t addr;
+        addr = spec_meta_addr(1, longint'(6000 + 64 * p + i));
+        ref_meta[addr] = random_line();
+        u_mem.poke(addr, ref_meta[addr], '0);
+      end
+    end
+    u_mem.ready_pct   = 100;
+    u_mem.rsp_pct     = 0;
+    u_mem.min_latency = 1;
+    u_mem.max_latency = 10;
+    first_ar = ar_log.size();
+    for (int p = 0; p < NumMeta; p++) begin
+      automatic int port = p;
+      fork
+        for (int i = 0; i < per_port; i++) begin
+          meta_access(port, 1'b0, 1, longint'(6000 + 64 * port + i));
+        end
+      join_none
+    end
+    repeat (300) @(negedge clk);
+    $display("  reads issued with R held: %0d of %0d, IDs %0d", ar_log.size() - first_ar,
+             per_port * NumMeta, MetaReadIds);
+    if (ar_log.size() - first_ar != MetaReadIds) begin
+      fail($sformatf("%0d metadata reads issued on %0d IDs", ar_log.size() - first_ar,
+                     MetaReadIds));
+    end
+    u_mem.rsp_pct = 100;
+    wait fork;
+    wait_idle(8000);
+    answered = 0;
+    for (int p = 0; p < NumMeta; p++) begin
+      foreach (meta_reads_out[p][a]) begin
+        if (meta_reads_out[p][a] != 0) fail($sformatf("read of %h answered %0d times too few", a,
+                                                        meta_reads_out[p][a]));
+      end
+    end
+    if (ar_log.size() - first_ar != per_port * NumMeta) begin
+      fail($sformatf("%0d reads issued for %0d made", ar_log.size() - first_ar,
+                     per_port * NumMeta));
+    end
+    finish_test("reads_held_never_dropped", e0, m0);
+  endtask
+
   initial begin
     clk   = 1'b0;
     rst_n = 1'b0;
@@ -842,6 +968,8 @@ module tb_ime_mem_mst;
     test_meta_read_then_write();
     test_qos();
     test_stream_rate();
+    test_write_table_full();
+    test_reads_held();
     test_errors();
     test_reset();
 
