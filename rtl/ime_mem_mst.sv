@@ -65,6 +65,8 @@ module ime_mem_mst
                                                                        : MetaPortWidth;
   // Level 0 has the most entries, so its index width holds every level's
   localparam int unsigned IndexWidth = Cfg.region_log2_max - 12;
+  localparam int unsigned AddressKeyWidth = 12;
+  localparam int unsigned AddressWidth = LevelWidth + IndexWidth;
 
   if (DataReadIds > (1 << IdLowWidth) || MetaReadIds > (1 << IdLowWidth) ||
       DataWriteIds > (1 << IdLowWidth) || MetaWriteEntries > (1 << IdLowWidth)) begin : g_id_check
@@ -81,6 +83,17 @@ module ime_mem_mst
     below = vector;
     for (int shift = 1; shift < ReadSlots; shift = shift * 2) below = below | (below << shift);
     return vector & ~(below << 1);
+  endfunction
+
+  // Short key of a metadata address, its level and index folded by XOR
+  function automatic logic [AddressKeyWidth-1:0] address_key(logic [LevelWidth-1:0] level,
+                                                      logic [IndexWidth-1:0] index);
+    logic [AddressWidth-1:0] address;
+    logic [    AddressKeyWidth-1:0] key;
+    address = {level, index};
+    key = '0;
+    for (int i = 0; i < AddressWidth; i++) key[i%AddressKeyWidth] = key[i%AddressKeyWidth] ^ address[i];
+    return key;
   endfunction
 
   // Index of a one-hot slot vector, an OR tree per index bit
@@ -215,8 +228,8 @@ module ime_mem_mst
   logic                                        meta_line_q;
   logic                                        table_idle;
   logic [  MetaReadIds-1:0]                    open_read_valid;
-  logic [  MetaReadIds-1:0][   LevelWidth-1:0] open_read_level;
-  logic [  MetaReadIds-1:0][   IndexWidth-1:0] open_read_index;
+  logic [  MetaReadIds-1:0][     AddressKeyWidth-1:0] open_read_key;
+  logic [     AddressKeyWidth-1:0]                    head_key;
   logic                                        resp_valid;
   logic [ReadSlotWidth-1:0]                    resp_slot;
   logic                                        resp_slot_meta;
@@ -228,6 +241,7 @@ module ime_mem_mst
       .Reads            (MetaReadIds),
       .WriteBackAgeLimit(WriteBackAgeLimit),
       .IndexWidth       (IndexWidth),
+      .AddressKeyWidth         (AddressKeyWidth),
       .head_t           (meta_head_t)
   ) u_wtab (
       .clk_i            (clk_i),
@@ -245,8 +259,8 @@ module ime_mem_mst
       .head_blocked_o   (head_blocked),
       .head_take_o      (head_take_write),
       .read_valid_i     (open_read_valid),
-      .read_level_i     (open_read_level),
-      .read_index_i     (open_read_index),
+      .read_key_i       (open_read_key),
+      .head_key_i       (head_key),
       .read_done_i      (resp_valid && resp_slot_meta),
       .read_done_idx_i  (resp_meta_idx),
       .stage_free_i     (w_stage_free),
@@ -611,27 +625,23 @@ module ime_mem_mst
   assign resp_slot_meta = (32'(resp_slot) >= DataReadIds);
   assign resp_meta_idx  = MetaReadIdxWidth'(32'(resp_slot) - DataReadIds);
 
-  // Addresses of metadata reads in flight, for the write table
-  logic [MetaReadIds-1:0][LevelWidth-1:0] rd_level_q;
-  logic [MetaReadIds-1:0][IndexWidth-1:0] rd_index_q;
+  // Address keys of metadata reads in flight, for the write table
+  logic [MetaReadIds-1:0][AddressKeyWidth-1:0] rd_key_q;
+
+  assign head_key = address_key(head.level, head.index);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_level_q <= '0;
-      rd_index_q <= '0;
+      rd_key_q <= '0;
     end else begin
       for (int m = 0; m < MetaReadIds; m++) begin
-        if (ar_take_meta && meta_slot_pick[DataReadIds+m]) begin
-          rd_level_q[m] <= head.level;
-          rd_index_q[m] <= head.index;
-        end
+        if (ar_take_meta && meta_slot_pick[DataReadIds+m]) rd_key_q[m] <= head_key;
       end
     end
   end
 
   assign open_read_valid = rd_busy_q[DataReadIds+:MetaReadIds];
-  assign open_read_level = rd_level_q;
-  assign open_read_index = rd_index_q;
+  assign open_read_key   = rd_key_q;
 
   // Read slot pool
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -791,6 +801,34 @@ module ime_mem_mst
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    resp_valid |-> (meta_line_q == resp_slot_meta) && (data_line_q == !resp_slot_meta))
   else $error("ime_mem_mst answer class differs from the line's read slot");
+
+  // Whole addresses of the reads in flight, for the check below
+  logic [MetaReadIds-1:0][LevelWidth-1:0] check_level_q;
+  logic [MetaReadIds-1:0][IndexWidth-1:0] check_index_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int m = 0; m < MetaReadIds; m++) begin
+      if (ar_take_meta && meta_slot_pick[DataReadIds+m]) begin
+        check_level_q[m] <= head.level;
+        check_index_q[m] <= head.index;
+      end
+    end
+  end
+
+  function automatic logic read_open_at(logic [LevelWidth-1:0] level,
+                                        logic [IndexWidth-1:0] index);
+    for (int m = 0; m < MetaReadIds; m++) begin
+      if (open_read_valid[m] && check_level_q[m] == level && check_index_q[m] == index) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  no_write_over_open_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   w_take_meta |-> !read_open_at(w_issue_level, w_issue_index))
+  else $error("ime_mem_mst write issued while a read of its address is in flight");
 
   meta_index_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

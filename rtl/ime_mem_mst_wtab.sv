@@ -18,6 +18,7 @@ module ime_mem_mst_wtab
     parameter int unsigned Reads = 8,
     parameter int unsigned WriteBackAgeLimit = 256,
     parameter int unsigned IndexWidth = BlockIdxWidth,
+    parameter int unsigned AddressKeyWidth = 12,
     parameter type head_t = logic,
     localparam int unsigned MetaPortWidth = (NumMetaPorts > 1) ? $clog2(NumMetaPorts) : 1,
     localparam int unsigned EntryIdxWidth = (Entries > 1) ? $clog2(Entries) : 1,
@@ -41,8 +42,8 @@ module ime_mem_mst_wtab
     output logic                                        head_take_o,
     // Metadata reads in flight, from their grant until their line has returned
     input  logic     [        Reads-1:0]                read_valid_i,
-    input  logic     [        Reads-1:0][ LevelWidth-1:0] read_level_i,
-    input  logic     [        Reads-1:0][   IndexWidth-1:0] read_index_i,
+    input  logic     [        Reads-1:0][   AddressKeyWidth-1:0] read_key_i,
+    input  logic     [     AddressKeyWidth-1:0]                head_key_i,
     input  logic                                        read_done_i,
     input  logic     [ ReadIdxWidth-1:0]                read_done_idx_i,
     // Issue to the write stage, the line follows from the RAM one cycle after the stage
@@ -157,13 +158,13 @@ module ime_mem_mst_wtab
 
   // A write is not issued while a read of its address is in flight. Memory may order a read
   // and a write on different IDs either way, so only this keeps the read from returning the
-  // new content. The entry waits for the one read in flight, and with two such reads, which
-  // takes two ports fetching one address, the head waits instead. A read issued from the
-  // head in the cycle before shows up here already.
+  // new content. Reads are compared by a short key of their address, so a write may also
+  // wait for a read of another address, which costs one read latency and nothing else. The
+  // entry waits for the one read that matches, and with two, the head waits instead. A read
+  // issued from the head in the cycle before shows up here already.
   always_comb begin
     for (int r = 0; r < Reads; r++) begin
-      read_hit[r] = read_valid_i[r] && (read_level_i[r] == head_i.level) &&
-                    (read_index_i[r] == head_i.index);
+      read_hit[r] = read_valid_i[r] && (read_key_i[r] == head_key_i);
     end
     head_read_idx = '0;
     for (int b = 0; b < ReadIdxWidth; b++) begin
@@ -406,20 +407,6 @@ module ime_mem_mst_wtab
   b_pop_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_pop_i |-> b_valid_i)
   else $error("ime_mem_mst_wtab B taken while none was offered");
-
-  // The issued address against every read in flight, which the table itself never compares
-  function automatic logic read_open_at(logic [LevelWidth-1:0] level,
-                                        logic [IndexWidth-1:0] index);
-    for (int r = 0; r < Reads; r++) begin
-      if (read_valid_i[r] && read_level_i[r] == level && read_index_i[r] == index) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  no_write_over_open_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   w_take_meta |-> !read_open_at(issue_level_o, issue_index_o))
-  else $error("ime_mem_mst_wtab write issued while a read of its address is in flight");
 
   row_taken_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_take_i |-> !entry_used_q[row_o])

@@ -941,6 +941,38 @@ module tb_ime_mem_mst;
     finish_test("reads_held_never_dropped", e0, m0);
   endtask
 
+  // The master compares a write with the reads in flight by a 12-bit key, bits i and i+12
+  // of {level, index} folded together. A write to another address with the same key waits
+  // for the read all the same, and then lands.
+  task automatic test_key_twin();
+    int unsigned     e0;
+    int unsigned     m0;
+    int unsigned     first_aw;
+    longint unsigned index;
+    longint unsigned twin;
+    e0 = errors;
+    m0 = u_mem.errors;
+    index = 64'h155;
+    twin  = index ^ 64'h1001;
+    u_mem.ready_pct   = 100;
+    u_mem.rsp_pct     = 0;
+    u_mem.min_latency = 1;
+    u_mem.max_latency = 4;
+    first_aw = aw_log.size();
+    meta_access(0, 1'b0, 0, index);
+    repeat (4) @(negedge clk);
+    meta_access(1, 1'b1, 0, twin);
+    repeat (100) @(negedge clk);
+    if (aw_log.size() != first_aw) fail("write issued past a read with the same key");
+    u_mem.rsp_pct = 100;
+    wait_idle(2000);
+    if (aw_log.size() != first_aw + 1) fail("write behind a read with the same key lost");
+    if (u_mem.peek(spec_meta_addr(0, twin)) != ref_meta[spec_meta_addr(0, twin)]) begin
+      fail("write behind a read with the same key did not land");
+    end
+    finish_test("write_waits_for_key_twin", e0, m0);
+  endtask
+
   initial begin
     clk   = 1'b0;
     rst_n = 1'b0;
@@ -970,6 +1002,7 @@ module tb_ime_mem_mst;
     test_stream_rate();
     test_write_table_full();
     test_reads_held();
+    test_key_twin();
     test_errors();
     test_reset();
 
