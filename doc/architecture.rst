@@ -719,18 +719,37 @@ write in the table waits at the head until that write's B, and holds the request
 it. So does a write with two reads of its address in flight, for one read latency. Both
 cases need requests to one address close together, which is rare.
 
+The reads in flight are compared with a write by a 12-bit key rather than by their whole
+address. The key folds the level and index together by XOR, bits i, i+12 and i+24 into
+bit i, so a write can also wait for a read of another address that shares its key. That
+costs the write one read latency and never lets a write pass a read of its own address.
+With the 88 metadata read IDs of the large build busy, about one write in 50 waits in this
+way. Level 0 has the most blocks, so the master keeps an index of
+``region_log2_max - 12`` bits (21 in the small build and 27 in the large build), and an
+assertion checks that no owner sends a larger one.
+
 The write table keeps the address, port, tag and state of each row in flops and the lines
-in the RAM. A write that replaces a queued one frees that row and keeps its age. A metadata
+in the RAM. A write that replaces a queued one takes over that row's age, and the replaced
+row waits for its answer like a row whose write has its B. A metadata
 line leaves for the bus from the RAM output, whose read address and enable are registered,
 one beat at a time as W takes it. The write stage holds a data line in its own register
 until the last beat has gone and the address is in the AW queue, so a W beat can lead its
 address by a cycle, which AXI4 allows.
 
-A read line's port and tag are looked up at its last beat, so the answer valid of every
-port comes straight from a register. A write answer carries the written block or node
-index in the low 34 bits of its data, and its other data bits are those of whatever read
-line is answered in that cycle and mean nothing. The answer's tag has only 8 bits, and a
-client logs a failed write with the whole index.
+Each class of answer has one bus that all its ports share (``data_rd_rsp_o``,
+``data_wr_rsp_o`` and ``meta_rsp_o``), and a port takes the answer in a cycle where its
+own valid is set. The port and tag of every read slot are written into a small RAM one
+cycle after the read is granted and read at the line's last beat, so they come out beside
+the line, and each port's valid is decoded from the port in the RAM output. This puts a
+few gates between the RAM and the valid outputs.
+
+A metadata write answer carries the written block or node index in the low 34 bits of its
+data, and its other data bits are those of the read line bus and mean nothing. The
+answer's tag has only 8 bits, and a client logs a failed write with the whole index. A row
+whose write has its B, or was replaced, stays taken until its answer has left. Answers
+leave one at a time through one register, in cycles without a metadata read line, because
+a read line cannot wait. A B is therefore taken in the cycle after it arrives whatever the
+answers are doing, and BREADY stays high outside reset.
 
 Budgets
 -------
