@@ -45,6 +45,7 @@ module ime_mem_mst_rdata
   logic [    DataWidth-1:0] r_data_q;
   logic                     r_error_q;
   logic                     r_last_q;
+  logic                     r_more_q;
   logic                     r_last_valid_q;
   logic [     TagWidth-1:0] r_user_q;
   logic [ReadSlotWidth-1:0] r_slot;
@@ -72,6 +73,7 @@ module ime_mem_mst_rdata
       r_data_q       <= '0;
       r_error_q      <= 1'b0;
       r_last_q       <= 1'b0;
+      r_more_q       <= 1'b0;
       r_user_q       <= '0;
     end else begin
       r_valid_q      <= r_valid_i && r_ready_i;
@@ -81,6 +83,7 @@ module ime_mem_mst_rdata
         r_data_q  <= r_data_i;
         r_error_q <= (r_resp_i != AxiOkay);
         r_last_q  <= r_last_i;
+        r_more_q  <= !r_last_i;
         r_user_q  <= r_user_i;
       end
     end
@@ -116,7 +119,7 @@ module ime_mem_mst_rdata
     ) u_lane0 (
         .clk_i  (clk_i),
         .req_i  (r_valid_q && (r_last_q || r_first)),
-        .we_i   (!r_last_q),
+        .we_i   (r_more_q),
         .addr_i (r_slot),
         .wdata_i({r_user_q, r_data_q}),
         .rdata_o({lane_user, lane_rdata[0]})
@@ -129,7 +132,7 @@ module ime_mem_mst_rdata
       ) u_lane (
           .clk_i  (clk_i),
           .req_i  (r_valid_q && (r_last_q || (beat_q[r_slot] == BeatWidth'(lane)))),
-          .we_i   (!r_last_q),
+          .we_i   (r_more_q),
           .addr_i (r_slot),
           .wdata_i(r_data_q),
           .rdata_o(lane_rdata[lane])
@@ -201,6 +204,10 @@ module ime_mem_mst_rdata
                    (r_id_i[MemIdWidth-1] ? 32'(r_id_i[IdLowWidth-1:0]) < MetaReadIds
                                          : 32'(r_id_i[IdLowWidth-1:0]) < DataReadIds))
   else $error("R beat ID out of range");
+
+  more_flag_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> r_more_q == !r_last_q)
+  else $error("ime_mem_mst_rdata write enable register out of step with its beat");
 
   last_flag_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_last_valid_q == (r_valid_q && r_last_q))
