@@ -6,7 +6,10 @@
 // for that one's B, and a write behind a read in flight waits for that read's line, so the
 // order of one address holds without holding the queue. A read at the queue head is held off
 // while its address is in the table. The oldest ready entries go to the bus after data
-// writes, or ahead of them once one has waited WriteBackAgeLimit.
+// writes, or ahead of them once one has waited WriteBackAgeLimit. A row that has its B, or
+// whose write was replaced, stays taken until its answer has left. Answers leave one at a
+// time through a single register, in cycles that carry no metadata read line, so a B is
+// never held back for want of room.
 module ime_mem_mst_wtab
   import ime_pkg::*;
 #(
@@ -14,6 +17,8 @@ module ime_mem_mst_wtab
     parameter int unsigned Entries = 16,
     parameter int unsigned Reads = 8,
     parameter int unsigned WriteBackAgeLimit = 256,
+    parameter int unsigned IndexWidth = BlockIdxWidth,
+    parameter int unsigned AddressKeyWidth = 12,
     parameter type head_t = logic,
     localparam int unsigned MetaPortWidth = (NumMetaPorts > 1) ? $clog2(NumMetaPorts) : 1,
     localparam int unsigned EntryIdxWidth = (Entries > 1) ? $clog2(Entries) : 1,
@@ -37,8 +42,8 @@ module ime_mem_mst_wtab
     output logic                                        head_take_o,
     // Metadata reads in flight, from their grant until their line has returned
     input  logic     [        Reads-1:0]                read_valid_i,
-    input  logic     [        Reads-1:0][ LevelWidth-1:0] read_level_i,
-    input  logic     [        Reads-1:0][BlockIdxWidth-1:0] read_index_i,
+    input  logic     [        Reads-1:0][   AddressKeyWidth-1:0] read_key_i,
+    input  logic     [     AddressKeyWidth-1:0]                head_key_i,
     input  logic                                        read_done_i,
     input  logic     [ ReadIdxWidth-1:0]                read_done_idx_i,
     // Issue to the write stage, the line follows from the RAM one cycle after the stage
@@ -47,32 +52,24 @@ module ime_mem_mst_wtab
     output logic                                        issue_o,
     output logic     [EntryIdxWidth-1:0]                issue_entry_o,
     output logic     [   LevelWidth-1:0]                issue_level_o,
-    output logic     [BlockIdxWidth-1:0]                issue_index_o,
+    output logic     [   IndexWidth-1:0]                issue_index_o,
     output logic     [    LineWidth-1:0]                issue_data_o,
     output logic                                        issue_data_valid_o,
     // B of a metadata write
     input  logic                                        b_valid_i,
     input  logic     [EntryIdxWidth-1:0]                b_entry_i,
     input  logic                                        b_error_i,
-    output logic                                        b_room_o,
     input  logic                                        b_pop_i,
-    // Answers to the ports
-    output logic     [ NumMetaPorts-1:0]                ack_valid_o,
-    output logic     [ NumMetaPorts-1:0][MemTagWidth-1:0] ack_tag_o,
-    output logic     [ NumMetaPorts-1:0]                ack_error_o,
-    output logic     [ NumMetaPorts-1:0][BlockIdxWidth-1:0] ack_index_o,
-    input  logic     [ NumMetaPorts-1:0]                ack_pop_i,
+    // Write answer, one-hot by port, and the metadata read line that goes ahead of it
+    output logic     [ NumMetaPorts-1:0]                ack_port_o,
+    output logic     [  MemTagWidth-1:0]                ack_tag_o,
+    output logic                                        ack_error_o,
+    output logic     [   IndexWidth-1:0]                ack_index_o,
+    input  logic                                        line_out_i,
     output logic                                        idle_o
 );
 
   localparam int unsigned AgeWidth = $clog2(WriteBackAgeLimit + 1);
-  localparam int unsigned AckDepth = 2;
-
-  typedef struct packed {
-    logic [MemTagWidth-1:0]   tag;
-    logic [BlockIdxWidth-1:0] index;
-    logic                     error;
-  } ack_t;
 
   // Index of a one-hot entry vector, an OR tree per index bit
   function automatic logic [EntryIdxWidth-1:0] entry_of(logic [Entries-1:0] onehot);
@@ -103,10 +100,12 @@ module ime_mem_mst_wtab
   logic [Entries-1:0]                    entry_read_wait_q;
   logic [Entries-1:0][ ReadIdxWidth-1:0] entry_read_q;
   logic [Entries-1:0][   LevelWidth-1:0] entry_level_q;
-  logic [Entries-1:0][BlockIdxWidth-1:0] entry_index_q;
+  logic [Entries-1:0][   IndexWidth-1:0] entry_index_q;
   logic [Entries-1:0][MetaPortWidth-1:0] entry_port_q;
   logic [Entries-1:0][  MemTagWidth-1:0] entry_tag_q;
   logic [Entries-1:0][     AgeWidth-1:0] entry_age_q;
+  logic [Entries-1:0]                    entry_answer_q;
+  logic [Entries-1:0]                    entry_error_q;
 
   // ---------------------------------------------------------------------------------------
   // Free rows
@@ -136,9 +135,8 @@ module ime_mem_mst_wtab
   logic                     head_reads_two;
   logic [ ReadIdxWidth-1:0] head_read_idx;
   logic [        Reads-1:0] read_hit;
-  logic [ NumMetaPorts-1:0] ack_in_ready;
-  logic [ NumMetaPorts-1:0] ack_push_b;
-  logic                     replace_ack_ok;
+  logic                     ack_load;
+  logic [EntryIdxWidth-1:0] ack_entry;
   logic                     w_take_meta;
   logic [EntryIdxWidth-1:0] w_issue_entry;
 
@@ -160,13 +158,13 @@ module ime_mem_mst_wtab
 
   // A write is not issued while a read of its address is in flight. Memory may order a read
   // and a write on different IDs either way, so only this keeps the read from returning the
-  // new content. The entry waits for the one read in flight, and with two such reads, which
-  // takes two ports fetching one address, the head waits instead. A read issued from the
-  // head in the cycle before shows up here already.
+  // new content. Reads are compared by a short key of their address, so a write may also
+  // wait for a read of another address, which costs one read latency and nothing else. The
+  // entry waits for the one read that matches, and with two, the head waits instead. A read
+  // issued from the head in the cycle before shows up here already.
   always_comb begin
     for (int r = 0; r < Reads; r++) begin
-      read_hit[r] = read_valid_i[r] && (read_level_i[r] == head_i.level) &&
-                    (read_index_i[r] == head_i.index);
+      read_hit[r] = read_valid_i[r] && (read_key_i[r] == head_key_i);
     end
     head_read_idx = '0;
     for (int b = 0; b < ReadIdxWidth; b++) begin
@@ -179,12 +177,9 @@ module ime_mem_mst_wtab
   assign head_read_open = (read_hit != '0);
   assign head_reads_two = ((read_hit & (read_hit - 1'b1)) != '0);
 
-  // A replaced write is answered at once, its data can no longer reach memory
+  // A replaced write is answered without a B, its data can no longer reach memory
   assign head_replace = (head_queued != '0);
-  assign replace_ack_ok = ack_in_ready[entry_port_q[head_replace_idx]] &&
-                          !ack_push_b[entry_port_q[head_replace_idx]];
-  assign head_take_o = active_i && head_write && !head_reads_two &&
-                       (!head_replace || replace_ack_ok);
+  assign head_take_o  = active_i && head_write && !head_reads_two;
 
   // ---------------------------------------------------------------------------------------
   // Issue
@@ -267,9 +262,6 @@ module ime_mem_mst_wtab
   // Entry state
   // ---------------------------------------------------------------------------------------
 
-  // A metadata B waits while its port's answer queue is full
-  assign b_room_o = ack_in_ready[entry_port_q[b_entry_i]];
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_used_q   <= '0;
@@ -284,6 +276,8 @@ module ime_mem_mst_wtab
       entry_port_q   <= '0;
       entry_tag_q    <= '0;
       entry_age_q    <= '0;
+      entry_answer_q <= '0;
+      entry_error_q  <= '0;
     end else begin
       for (int e = 0; e < Entries; e++) begin
         if (entry_valid_q[e] && !entry_issued_q[e] &&
@@ -305,9 +299,16 @@ module ime_mem_mst_wtab
       end
 
       if (b_pop_i) begin
-        entry_used_q[b_entry_i]   <= 1'b0;
         entry_valid_q[b_entry_i]  <= 1'b0;
         entry_issued_q[b_entry_i] <= 1'b0;
+        entry_answer_q[b_entry_i] <= 1'b1;
+        entry_error_q[b_entry_i]  <= b_error_i;
+      end
+
+      // The row is free once its answer is in the register
+      if (ack_load) begin
+        entry_used_q[ack_entry]   <= 1'b0;
+        entry_answer_q[ack_entry] <= 1'b0;
       end
 
       if (w_take_meta) begin
@@ -317,8 +318,9 @@ module ime_mem_mst_wtab
       // The replaced entry leaves, and the new one keeps its age so that a write-back
       // rewritten again and again still reaches memory within the age limit
       if (head_take_o && head_replace) begin
-        entry_used_q[head_replace_idx]  <= 1'b0;
         entry_valid_q[head_replace_idx] <= 1'b0;
+        entry_answer_q[head_replace_idx] <= 1'b1;
+        entry_error_q[head_replace_idx] <= 1'b0;
         entry_wait_q[head_replace_idx]  <= 1'b0;
         entry_read_wait_q[head_replace_idx] <= 1'b0;
       end
@@ -346,72 +348,65 @@ module ime_mem_mst_wtab
   // Write answers
   // ---------------------------------------------------------------------------------------
 
-  for (genvar p = 0; p < NumMetaPorts; p++) begin : g_ack
-    ack_t                          ack_in;
-    ack_t                          ack_out;
-    logic [$clog2(AckDepth+1)-1:0] unused_ack_count;
+  logic                    ack_valid_q;
+  logic [NumMetaPorts-1:0] ack_port_q;
+  logic [ MemTagWidth-1:0] ack_tag_q;
+  logic                    ack_error_q;
+  logic [  IndexWidth-1:0] ack_index_q;
+  logic                    ack_pop;
 
-    assign ack_push_b[p] = b_pop_i && (entry_port_q[b_entry_i] == MetaPortWidth'(p));
+  // A read line owns the answer bus in its cycle, so the answer waits one
+  assign ack_pop   = ack_valid_q && !line_out_i;
+  assign ack_load  = (entry_answer_q != '0) && (!ack_valid_q || ack_pop);
+  assign ack_entry = entry_of(lowest(entry_answer_q));
 
-    always_comb begin
-      if (ack_push_b[p]) begin
-        ack_in.tag   = entry_tag_q[b_entry_i];
-        ack_in.index = entry_index_q[b_entry_i];
-        ack_in.error = b_error_i;
-      end else begin
-        ack_in.tag   = entry_tag_q[head_replace_idx];
-        ack_in.index = entry_index_q[head_replace_idx];
-        ack_in.error = 1'b0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_valid_q <= 1'b0;
+      ack_port_q  <= '0;
+      ack_tag_q   <= '0;
+      ack_error_q <= 1'b0;
+      ack_index_q <= '0;
+    end else begin
+      if (ack_load) begin
+        ack_valid_q <= 1'b1;
+        for (int p = 0; p < NumMetaPorts; p++) begin
+          ack_port_q[p] <= (entry_port_q[ack_entry] == MetaPortWidth'(p));
+        end
+        ack_tag_q   <= entry_tag_q[ack_entry];
+        ack_error_q <= entry_error_q[ack_entry];
+        ack_index_q <= entry_index_q[ack_entry];
+      end else if (ack_pop) begin
+        ack_valid_q <= 1'b0;
       end
     end
-
-    ime_fifo #(
-        .T    (ack_t),
-        .Depth(AckDepth)
-    ) u_ack_fifo (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .flush_i(1'b0),
-        .in_valid_i (ack_push_b[p] || (head_take_o && head_replace &&
-                                       (entry_port_q[head_replace_idx] == MetaPortWidth'(p)))),
-        .in_ready_o(ack_in_ready[p]),
-        .in_data_i(ack_in),
-        .out_valid_o(ack_valid_o[p]),
-        .out_ready_i(ack_pop_i[p]),
-        .out_data_o(ack_out),
-        .count_o(unused_ack_count)
-    );
-
-    assign ack_tag_o[p]   = ack_out.tag;
-    assign ack_error_o[p] = ack_out.error;
-    assign ack_index_o[p] = ack_out.index;
   end
 
-  assign idle_o = (entry_used_q == '0) && !ram_re_q;
+  assign ack_port_o  = ack_port_q & {NumMetaPorts{ack_pop}};
+  assign ack_tag_o   = ack_tag_q;
+  assign ack_error_o = ack_error_q;
+  assign ack_index_o = ack_index_q;
+
+  assign idle_o = (entry_used_q == '0) && !ram_re_q && !ack_valid_q;
 
 `ifndef SYNTHESIS
+  ack_port_one_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_valid_q |-> $onehot(ack_port_q))
+  else $error("ime_mem_mst_wtab write answer for no port or for several");
+
+  answers_on_used_rows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (entry_answer_q & ~entry_used_q) == '0 && (entry_answer_q & entry_valid_q) == '0)
+  else $error("ime_mem_mst_wtab answer pending on a free or valid row");
+
   b_entry_in_use :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    b_valid_i |-> entry_valid_q[b_entry_i] && entry_issued_q[b_entry_i])
   else $error("B for an ID not in use");
 
-  b_pop_has_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_pop_i |-> b_valid_i && b_room_o)
-  else $error("ime_mem_mst_wtab B taken while its answer queue was full");
-
-  // The issued address against every read in flight, which the table itself never compares
-  function automatic logic read_open_at(logic [LevelWidth-1:0] level,
-                                        logic [BlockIdxWidth-1:0] index);
-    for (int r = 0; r < Reads; r++) begin
-      if (read_valid_i[r] && read_level_i[r] == level && read_index_i[r] == index) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  no_write_over_open_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   w_take_meta |-> !read_open_at(issue_level_o, issue_index_o))
-  else $error("ime_mem_mst_wtab write issued while a read of its address is in flight");
+  b_pop_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_pop_i |-> b_valid_i)
+  else $error("ime_mem_mst_wtab B taken while none was offered");
 
   row_taken_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_take_i |-> !entry_used_q[row_o])
