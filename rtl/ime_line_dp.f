@@ -1,4 +1,3 @@
 rtl/ime_line_dp_rd.sv
-rtl/ime_line_dp_wr.sv
 rtl/ime_line_dp_wr_rows.sv
 rtl/ime_line_dp.sv

@@ -199,95 +199,48 @@ module ime_line_dp #(
   wr_slot_t wr_done_slot;
   logic     wr_done_error;
 
-  // A single pipeline returns one pad block a cycle, so its write staging can be rows of
-  // one RAM. Several pipelines return several blocks a cycle into per-entry staging.
-  if (Pipes == 1) begin : g_wr_rows
-    ime_line_dp_wr_rows #(
-        .Cfg        (Cfg),
-        .aes_req_t  (aes_req_t),
-        .aes_rsp_t  (aes_rsp_t),
-        .wbuf_req_t (wbuf_req_t),
-        .wbuf_rsp_t (wbuf_rsp_t),
-        .ghash_req_t(ghash_req_t),
-        .ghash_rsp_t(ghash_rsp_t),
-        .wr_req_t   (wr_req_t),
-        .wr_rsp_t   (wr_rsp_t)
-    ) u_wr (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .accept_valid_i   (ctr_valid && !ctr.refused && ctr_write),
-        .accept_ready_o   (wr_accept_ready),
-        .accept_slot_i    (wr_slot_t'(ctr.slot)),
-        .accept_iv_i      (ctr_iv),
-        .pad_req_valid_o  (wr_pad_req_valid_o),
-        .pad_req_ready_i  (wr_pad_req_ready_i),
-        .pad_req_o        (wr_pad_req_o),
-        .pad_rsp_valid_i  (wr_pad_rsp_valid_i),
-        .pad_rsp_i        (wr_pad_rsp_i),
-        .wbuf_req_valid_o (wbuf_req_valid_o),
-        .wbuf_req_ready_i (wbuf_req_ready_i),
-        .wbuf_req_o       (wbuf_req_o),
-        .wbuf_rsp_valid_i (wbuf_rsp_valid_i),
-        .wbuf_rsp_i       (wbuf_rsp_i),
-        .ghash_req_valid_o(ghash_wr_req_valid_o),
-        .ghash_req_ready_i(ghash_wr_req_ready_i),
-        .ghash_req_o      (ghash_wr_req_o),
-        .ghash_rsp_valid_i(ghash_wr_rsp_valid_i),
-        .ghash_rsp_i      (ghash_wr_rsp_i),
-        .data_req_valid_o (data_wr_req_valid_o),
-        .data_req_ready_i (data_wr_req_ready_i),
-        .data_req_o       (data_wr_req_o),
-        .data_rsp_valid_i (data_wr_rsp_valid_i),
-        .data_rsp_i       (data_wr_rsp_i),
-        .done_valid_o     (wr_done_valid),
-        .done_ready_i     (wr_done_ready),
-        .done_slot_o      (wr_done_slot),
-        .done_error_o     (wr_done_error)
-    );
-  end else begin : g_wr_entries
-    ime_line_dp_wr #(
-        .Cfg        (Cfg),
-        .aes_req_t  (aes_req_t),
-        .aes_rsp_t  (aes_rsp_t),
-        .wbuf_req_t (wbuf_req_t),
-        .wbuf_rsp_t (wbuf_rsp_t),
-        .ghash_req_t(ghash_req_t),
-        .ghash_rsp_t(ghash_rsp_t),
-        .wr_req_t   (wr_req_t),
-        .wr_rsp_t   (wr_rsp_t)
-    ) u_wr (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .accept_valid_i   (ctr_valid && !ctr.refused && ctr_write),
-        .accept_ready_o   (wr_accept_ready),
-        .accept_slot_i    (wr_slot_t'(ctr.slot)),
-        .accept_iv_i      (ctr_iv),
-        .pad_req_valid_o  (wr_pad_req_valid_o),
-        .pad_req_ready_i  (wr_pad_req_ready_i),
-        .pad_req_o        (wr_pad_req_o),
-        .pad_rsp_valid_i  (wr_pad_rsp_valid_i),
-        .pad_rsp_i        (wr_pad_rsp_i),
-        .wbuf_req_valid_o (wbuf_req_valid_o),
-        .wbuf_req_ready_i (wbuf_req_ready_i),
-        .wbuf_req_o       (wbuf_req_o),
-        .wbuf_rsp_valid_i (wbuf_rsp_valid_i),
-        .wbuf_rsp_i       (wbuf_rsp_i),
-        .ghash_req_valid_o(ghash_wr_req_valid_o),
-        .ghash_req_ready_i(ghash_wr_req_ready_i),
-        .ghash_req_o      (ghash_wr_req_o),
-        .ghash_rsp_valid_i(ghash_wr_rsp_valid_i),
-        .ghash_rsp_i      (ghash_wr_rsp_i),
-        .data_req_valid_o (data_wr_req_valid_o),
-        .data_req_ready_i (data_wr_req_ready_i),
-        .data_req_o       (data_wr_req_o),
-        .data_rsp_valid_i (data_wr_rsp_valid_i),
-        .data_rsp_i       (data_wr_rsp_i),
-        .done_valid_o     (wr_done_valid),
-        .done_ready_i     (wr_done_ready),
-        .done_slot_o      (wr_done_slot),
-        .done_error_o     (wr_done_error)
-    );
-  end
+  ime_line_dp_wr_rows #(
+      .Cfg        (Cfg),
+      .aes_req_t  (aes_req_t),
+      .aes_rsp_t  (aes_rsp_t),
+      .wbuf_req_t (wbuf_req_t),
+      .wbuf_rsp_t (wbuf_rsp_t),
+      .ghash_req_t(ghash_req_t),
+      .ghash_rsp_t(ghash_rsp_t),
+      .wr_req_t   (wr_req_t),
+      .wr_rsp_t   (wr_rsp_t)
+  ) u_wr (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .accept_valid_i   (ctr_valid && !ctr.refused && ctr_write),
+      .accept_ready_o   (wr_accept_ready),
+      .accept_slot_i    (wr_slot_t'(ctr.slot)),
+      .accept_iv_i      (ctr_iv),
+      .pad_req_valid_o  (wr_pad_req_valid_o),
+      .pad_req_ready_i  (wr_pad_req_ready_i),
+      .pad_req_o        (wr_pad_req_o),
+      .pad_rsp_valid_i  (wr_pad_rsp_valid_i),
+      .pad_rsp_i        (wr_pad_rsp_i),
+      .wbuf_req_valid_o (wbuf_req_valid_o),
+      .wbuf_req_ready_i (wbuf_req_ready_i),
+      .wbuf_req_o       (wbuf_req_o),
+      .wbuf_rsp_valid_i (wbuf_rsp_valid_i),
+      .wbuf_rsp_i       (wbuf_rsp_i),
+      .ghash_req_valid_o(ghash_wr_req_valid_o),
+      .ghash_req_ready_i(ghash_wr_req_ready_i),
+      .ghash_req_o      (ghash_wr_req_o),
+      .ghash_rsp_valid_i(ghash_wr_rsp_valid_i),
+      .ghash_rsp_i      (ghash_wr_rsp_i),
+      .data_req_valid_o (data_wr_req_valid_o),
+      .data_req_ready_i (data_wr_req_ready_i),
+      .data_req_o       (data_wr_req_o),
+      .data_rsp_valid_i (data_wr_rsp_valid_i),
+      .data_rsp_i       (data_wr_rsp_i),
+      .done_valid_o     (wr_done_valid),
+      .done_ready_i     (wr_done_ready),
+      .done_slot_o      (wr_done_slot),
+      .done_error_o     (wr_done_error)
+  );
 
   // Refused lines skip both sides
   refused_t refused_in;

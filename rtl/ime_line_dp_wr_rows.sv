@@ -1,14 +1,14 @@
-// Write side of the line data path for a build with one AES pipeline
+// Write side of the line data path
 //
 // Every accepted write asks for its five AES blocks and its write data at once, and both
 // land in a line store row of its slot, the plaintext where a read keeps its ciphertext.
 // Lines then go out in arrival order through the store's one read port, twice each: the
 // first read feeds the GHASH write port, and the second, once the tag is back, the memory
-// write. Both take the ciphertext from the store outputs through one xor with the pads, so
-// the line is never held in flops.
+// write. Both take the ciphertext from the store outputs through one xor with the pads, and
+// one skid stage lets the port read every cycle, so at most one line is held in flops.
 
 module ime_line_dp_wr_rows #(
-    parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgSmall,
+    parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge,
     parameter type aes_req_t = ime_pkg::aes_req_t,
     parameter type aes_rsp_t = ime_pkg::aes_rsp_t,
     parameter type wbuf_req_t = ime_pkg::wbuf_req_t,
@@ -65,13 +65,18 @@ module ime_line_dp_wr_rows #(
   localparam int unsigned DataBlocks = 4;
   localparam int unsigned KeptWidth = Cfg.region_log2_max - $clog2(LineBytes);
 
-  // Lines between their GHASH request and their memory write. Two keep the array busy
-  // while the first waits for its tag.
-  localparam int unsigned WriteDepth = 2;
+  // Lines between their GHASH read and their memory write. Two keep one GHASH beat busy
+  // while the first waits for its tag, four cover the tag latency at a line every other cycle.
+  localparam int unsigned WriteDepth = (Pipes > 1) ? 4 : 2;
+
+  // Store reads in flight, one in the store outputs and one in the skid stage
+  localparam int unsigned PortDepth = 2;
+  localparam int unsigned TagDepth = WriteDepth + PortDepth;
 
   typedef logic [SlotIdxWidth-1:0] slot_t;
   typedef logic [BlockWidth-1:0] block_t;
   typedef logic [Slots-1:0] slots_t;
+  typedef logic [DataBlocks-1:0][BlockWidth-1:0] cipher_t;
 
   typedef struct packed {
     slot_t slot;
@@ -83,12 +88,6 @@ module ime_line_dp_wr_rows #(
     logic  error;
   } done_t;
 
-  typedef enum logic [1:0] {
-    PortIdle,
-    PortHash,
-    PortWrite
-  } port_e;
-
   // Pad requests, write-data requests and the build order all follow arrival order
   pad_job_t pad_job_in;
   pad_job_t pad_job;
@@ -98,7 +97,7 @@ module ime_line_dp_wr_rows #(
   logic     order_ready;
   logic     order_valid;
   slot_t    order_slot;
-  logic     hash_go;
+  logic     hash_issue;
   logic     accept;
 
   assign accept_ready_o  = pad_queue_ready && data_queue_ready && order_ready;
@@ -172,24 +171,36 @@ module ime_line_dp_wr_rows #(
       .in_ready_o (order_ready),
       .in_data_i  (accept_slot_i),
       .out_valid_o(order_valid),
-      .out_ready_i(hash_go),
+      .out_ready_i(hash_issue),
       .out_data_o (order_slot),
       .count_o    (unused_order_count)
   );
 
-  // Line index of every slot, for the memory write. Lines at or above the largest region
-  // never get here, so the top bits are not kept.
-  logic [KeptWidth-1:0] slot_line_q[Slots];
+  // Line index of every slot, for the memory write, written a cycle late from registers.
+  // Lines at or above the largest region never get here, so the top bits are not kept.
+  logic                 line_write_q;
+  slot_t                line_slot_q;
+  logic [KeptWidth-1:0] line_index_q;
+  logic [KeptWidth-1:0] line_stored;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_write_q <= 1'b0;
+    end else begin
+      line_write_q <= accept;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (accept) slot_line_q[accept_slot_i] <= accept_iv_i.line[KeptWidth-1:0];
+    line_slot_q  <= accept_slot_i;
+    line_index_q <= accept_iv_i.line[KeptWidth-1:0];
   end
 
   // Line store, the write data in place of a line from memory
-  logic   [0:0][            0:0] lane_set;
-  logic   [0:0][SlotIdxWidth-1:0] lane_slot;
-  logic   [0:0][             2:0] lane_index;
-  logic   [0:0][  BlockWidth-1:0] lane_block;
+  logic   [     Pipes-1:0][           0:0] lane_set;
+  logic   [     Pipes-1:0][SlotIdxWidth-1:0] lane_slot;
+  logic   [     Pipes-1:0][             2:0] lane_index;
+  logic   [     Pipes-1:0][  BlockWidth-1:0] lane_block;
   logic                           pads_done;
   slot_t                          pads_done_slot;
   logic                           read_q;
@@ -199,19 +210,23 @@ module ime_line_dp_wr_rows #(
   logic                           unused_error;
   block_t [ PadBlocks-1:0]        pad_stored;
 
-  assign lane_set[0]   = '0;
-  assign lane_slot[0]  = slot_t'(pad_rsp_i[0].tag);
-  assign lane_index[0] = pad_rsp_i[0].index;
-  assign lane_block[0] = pad_rsp_i[0].block;
+  always_comb begin
+    for (int unsigned p = 0; p < Pipes; p++) begin
+      lane_set[p]   = '0;
+      lane_slot[p]  = slot_t'(pad_rsp_i[p].tag);
+      lane_index[p] = pad_rsp_i[p].index;
+      lane_block[p] = pad_rsp_i[p].block;
+    end
+  end
 
   ime_line_store #(
       .Rows   (Slots),
       .PadSets(1),
-      .Lanes  (1)
+      .Lanes  (Pipes)
   ) u_store (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .pad_valid_i   (pad_rsp_valid_i[0]),
+      .pad_valid_i   (pad_rsp_valid_i),
       .pad_set_i     (lane_set),
       .pad_row_i     (lane_slot),
       .pad_index_i   (lane_index),
@@ -252,73 +267,148 @@ module ime_line_dp_wr_rows #(
     end
   end
 
+  ime_ram_1r1w #(
+      .Depth(Slots),
+      .Width(KeptWidth)
+  ) u_line_ram (
+      .clk_i  (clk_i),
+      .we_i   (line_write_q),
+      .waddr_i(line_slot_q),
+      .wdata_i(line_index_q),
+      .re_i   (read_q),
+      .raddr_i(read_slot_q),
+      .rdata_o(line_stored)
+  );
+
   // Ciphertext of the row on the store outputs
-  logic [DataBlocks-1:0][BlockWidth-1:0] cipher;
+  cipher_t cipher;
 
   always_comb begin
     for (int unsigned b = 0; b < DataBlocks; b++) cipher[b] = plain_stored[b] ^ pad_stored[b+1];
   end
 
-  // Store port. A row is read from registered enable and slot, and its outputs then hold
-  // the GHASH request or the memory write until it is taken, with no other read between.
-  // A write whose tag is in goes first, so lines leave as soon as they can.
-  port_e  port_q;
-  logic   port_free;
-  logic   hash_ready;
-  logic   write_ready;
-  logic   hash_issue;
-  logic   write_issue;
-  logic   write_go;
-  logic   write_valid;
-  logic   write_space;
-  slot_t  write_slot;
-  logic   tag_valid;
-  logic   tag_space;
+  // Store port. Enable and row are registered, and a row read lands on the store outputs in
+  // the next cycle and holds there until the next read. A read that would replace an output
+  // nobody took first moves it to the skid stage, so two reads may be in flight and the port
+  // reads every cycle while the requests are taken. Lines are read in order, the oldest at
+  // the head, and a memory write whose tag is in goes before the next GHASH read.
+  logic  read_write_q;
+  logic  out_valid_q;
+  logic  out_write_q;
+  slot_t out_slot_q;
+  logic  skid_valid_q;
+  logic  skid_write_q;
+  slot_t skid_slot_q;
+
+  cipher_t              skid_cipher_q;
+  block_t               skid_mask_q;
+  logic [KeptWidth-1:0] skid_line_q;
+
+  logic                 head_valid;
+  logic                 head_write;
+  slot_t                head_slot;
+  cipher_t              head_cipher;
+  block_t               head_mask;
+  logic [KeptWidth-1:0] head_line;
+
+  logic hash_go;
+  logic write_go;
+  logic head_taken;
+  logic port_room;
+  logic hash_ready;
+  logic write_ready;
+  logic write_issue;
+  logic skid_load;
+
+  logic  write_valid;
+  logic  write_space;
+  slot_t write_slot;
+  logic  tag_valid;
+  logic  tag_space;
 
   logic [TagWidth-1:0] tag_head;
+  logic [$clog2(TagDepth + 1)-1:0] tag_count;
+  logic [$clog2(PortDepth + 1)-1:0] writes_out_q;
 
-  // The port is free again in the cycle its request is taken, but not for the queue head
-  // that leaves in that cycle
-  assign port_free   = !read_q && ((port_q == PortIdle) || hash_go || write_go);
-  assign write_ready = write_valid && tag_valid && !write_go;
+  assign head_valid  = skid_valid_q || out_valid_q;
+  assign head_write  = skid_valid_q ? skid_write_q : out_write_q;
+  assign head_slot   = skid_valid_q ? skid_slot_q : out_slot_q;
+  assign head_cipher = skid_valid_q ? skid_cipher_q : cipher;
+  assign head_mask   = skid_valid_q ? skid_mask_q : pad_stored[0];
+  assign head_line   = skid_valid_q ? skid_line_q : line_stored;
+  assign head_taken  = hash_go || write_go;
+
+  // One more read fits when at most one line is left in flight after this cycle
+  assign port_room = (32'(read_q) + 32'(out_valid_q) + 32'(skid_valid_q) - 32'(head_taken)) <= 1;
+
+  // A line's tag is in once every older line still in the port has its tag too
+  assign write_ready = write_valid && (32'(tag_count) > 32'(writes_out_q));
   assign hash_ready  = order_valid && pads_in_q[order_slot] && data_in_q[order_slot] &&
-                       write_space && !hash_go;
-  assign write_issue = port_free && write_ready;
-  assign hash_issue  = port_free && !write_ready && hash_ready;
+                       write_space;
+  assign write_issue = port_room && write_ready;
+  assign hash_issue  = port_room && !write_ready && hash_ready;
+  assign skid_load   = read_q && out_valid_q && (skid_valid_q ? head_taken : !head_taken);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_q      <= 1'b0;
-      read_slot_q <= '0;
-      port_q      <= PortIdle;
+      read_q       <= 1'b0;
+      read_slot_q  <= '0;
+      read_write_q <= 1'b0;
+      out_valid_q  <= 1'b0;
+      out_write_q  <= 1'b0;
+      out_slot_q   <= '0;
+      skid_valid_q <= 1'b0;
+      skid_write_q <= 1'b0;
+      skid_slot_q  <= '0;
+      writes_out_q <= '0;
     end else begin
       read_q <= write_issue || hash_issue;
-      if (write_issue) begin
-        read_slot_q <= write_slot;
-        port_q      <= PortWrite;
-      end else if (hash_issue) begin
-        read_slot_q <= order_slot;
-        port_q      <= PortHash;
-      end else if (hash_go || write_go) begin
-        port_q <= PortIdle;
+      if (write_issue || hash_issue) begin
+        read_slot_q  <= write_issue ? write_slot : order_slot;
+        read_write_q <= write_issue;
       end
+
+      if (read_q) begin
+        out_valid_q <= 1'b1;
+        out_write_q <= read_write_q;
+        out_slot_q  <= read_slot_q;
+      end else if (!skid_valid_q && head_taken) begin
+        out_valid_q <= 1'b0;
+      end
+
+      if (skid_load) begin
+        skid_write_q <= out_write_q;
+        skid_slot_q  <= out_slot_q;
+      end
+      skid_valid_q <= skid_load || (skid_valid_q && !head_taken);
+
+      writes_out_q <= writes_out_q + ($clog2(PortDepth + 1))'(write_issue) -
+          ($clog2(PortDepth + 1))'(write_go);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (skid_load) begin
+      skid_cipher_q <= cipher;
+      skid_mask_q   <= pad_stored[0];
+      skid_line_q   <= line_stored;
     end
   end
 
   // Tag request
-  assign ghash_req_valid_o = (port_q == PortHash) && !read_q;
+  assign ghash_req_valid_o = head_valid && !head_write;
   assign hash_go           = ghash_req_valid_o && ghash_req_ready_i;
 
   always_comb begin
     ghash_req_o      = '0;
-    ghash_req_o.tag  = GhashTagWidth'(read_slot_q);
-    ghash_req_o.mask = pad_stored[0];
-    for (int unsigned b = 0; b < DataBlocks; b++) ghash_req_o.cipher[b] = cipher[b];
+    ghash_req_o.tag  = GhashTagWidth'(head_slot);
+    ghash_req_o.mask = head_mask;
+    for (int unsigned b = 0; b < DataBlocks; b++) ghash_req_o.cipher[b] = head_cipher[b];
   end
 
-  // Lines with a tag request wait in request order, GHASH answers in that order
+  // Lines wait here from their GHASH read to their memory write read. GHASH answers in
+  // request order, and a tag leaves with its memory write.
   logic [$clog2(WriteDepth + 1)-1:0] unused_write_count;
-  logic [$clog2(WriteDepth + 1)-1:0] unused_tag_count;
 
   ime_fifo #(
       .T    (slot_t),
@@ -327,18 +417,18 @@ module ime_line_dp_wr_rows #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (hash_go),
+      .in_valid_i (hash_issue),
       .in_ready_o (write_space),
-      .in_data_i  (read_slot_q),
+      .in_data_i  (order_slot),
       .out_valid_o(write_valid),
-      .out_ready_i(write_go),
+      .out_ready_i(write_issue),
       .out_data_o (write_slot),
       .count_o    (unused_write_count)
   );
 
   ime_fifo #(
       .T    (logic [TagWidth-1:0]),
-      .Depth(WriteDepth)
+      .Depth(TagDepth)
   ) u_tag_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -349,18 +439,18 @@ module ime_line_dp_wr_rows #(
       .out_valid_o(tag_valid),
       .out_ready_i(write_go),
       .out_data_o (tag_head),
-      .count_o    (unused_tag_count)
+      .count_o    (tag_count)
   );
 
-  // Memory write, the queue heads hold until it is taken
-  assign data_req_valid_o = (port_q == PortWrite) && !read_q;
+  // Memory write
+  assign data_req_valid_o = head_valid && head_write;
   assign write_go         = data_req_valid_o && data_req_ready_i;
 
   always_comb begin
     data_req_o      = '0;
-    data_req_o.tag  = MemTagWidth'(read_slot_q);
-    data_req_o.line = LineIdxWidth'(slot_line_q[read_slot_q]);
-    data_req_o.data = blocks_line(cipher);
+    data_req_o.tag  = MemTagWidth'(head_slot);
+    data_req_o.line = LineIdxWidth'(head_line);
+    data_req_o.data = blocks_line(head_cipher);
     data_req_o.user = tag_head;
   end
 
@@ -401,33 +491,38 @@ module ime_line_dp_wr_rows #(
   assign done_error_o = done_head.error;
 
 `ifndef SYNTHESIS
-  slots_t writing_q;
-  slot_t  answer_slot_q [WriteDepth];
-  logic   [1:0] hashing_q;
-  logic   answer_ptr_q;
-  logic   request_ptr_q;
+  localparam int unsigned AnswerDepth = 8;
+
+  typedef logic [$clog2(AnswerDepth)-1:0] answer_ptr_t;
+
+  slots_t      writing_q;
+  slot_t       answer_slot_q [AnswerDepth];
+  answer_ptr_t answer_ptr_q;
+  answer_ptr_t request_ptr_q;
+  logic [$clog2(AnswerDepth + 1)-1:0] hashing_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       writing_q     <= '0;
       hashing_q     <= '0;
-      answer_ptr_q  <= 1'b0;
-      request_ptr_q <= 1'b0;
+      answer_ptr_q  <= '0;
+      request_ptr_q <= '0;
     end else begin
       if (write_go) writing_q[slot_t'(data_req_o.tag)] <= 1'b1;
       if (data_rsp_valid_i) writing_q[slot_t'(data_rsp_i.tag)] <= 1'b0;
       if (hash_go) begin
-        answer_slot_q[request_ptr_q] <= read_slot_q;
-        request_ptr_q <= !request_ptr_q;
+        answer_slot_q[request_ptr_q] <= head_slot;
+        request_ptr_q <= request_ptr_q + 1'b1;
       end
-      if (ghash_rsp_valid_i) answer_ptr_q <= !answer_ptr_q;
-      hashing_q <= hashing_q + 2'(hash_go) - 2'(ghash_rsp_valid_i);
+      if (ghash_rsp_valid_i) answer_ptr_q <= answer_ptr_q + 1'b1;
+      hashing_q <= hashing_q + ($clog2(AnswerDepth + 1))'(hash_go) -
+          ($clog2(AnswerDepth + 1))'(ghash_rsp_valid_i);
     end
   end
 
-  one_pipeline :
-  assert property (@(posedge clk_i) Pipes == 1 && WriteDepth == 2)
-  else $error("ime_line_dp_wr_rows takes one pad block a cycle and pairs two answers");
+  depths_fit :
+  assert property (@(posedge clk_i) TagDepth <= AnswerDepth)
+  else $error("ime_line_dp_wr_rows order check shallower than the tag queue");
 
   pad_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -488,6 +583,16 @@ module ime_line_dp_wr_rows #(
                    read_q |-> pads_in_q[read_slot_q] && data_in_q[read_slot_q])
   else $error("ime_line_dp_wr_rows store row read before it is complete");
 
+  port_two_deep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   skid_valid_q && !head_taken |-> !(read_q && out_valid_q))
+  else $error("ime_line_dp_wr_rows store output lost behind a full skid stage");
+
+  writes_in_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   32'(writes_out_q) <= PortDepth && 32'(writes_out_q) <= 32'(tag_count))
+  else $error("ime_line_dp_wr_rows memory write read without its tag");
+
   ghash_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ghash_rsp_valid_i |-> hashing_q != '0 &&
@@ -498,14 +603,9 @@ module ime_line_dp_wr_rows #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) ghash_rsp_valid_i |-> tag_space)
   else $error("ime_line_dp_wr_rows tag queue overflow");
 
-  tag_matches_line :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_valid |-> write_valid)
-  else $error("ime_line_dp_wr_rows tag without its line");
-
-  write_is_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   data_req_valid_o |-> write_valid && read_slot_q == write_slot)
-  else $error("ime_line_dp_wr_rows memory write out of order");
+  write_has_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_req_valid_o |-> tag_valid)
+  else $error("ime_line_dp_wr_rows memory write without its tag");
 
   response_for_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

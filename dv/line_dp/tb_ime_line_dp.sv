@@ -665,6 +665,7 @@ module tb_ime_line_dp;
     CovWriteDataLast,
     CovWritePadsLast,
     CovStagingFull,
+    CovPortSkid,
     CovMemWriteStall,
     CovDoneStall,
     CovPoints
@@ -681,6 +682,7 @@ module tb_ime_line_dp;
       "write data after pads",
       "write pads after data",
       "staging full",
+      "write store output held in the skid stage",
       "memory write stall",
       "completion stall"
   };
@@ -696,30 +698,19 @@ module tb_ime_line_dp;
       end
       if (u_dut.u_rd.check_push) cov[CovAnswerWaits]++;
       if (u_dut.out_load && u_dut.pick_other && u_dut.rd_result_valid) cov[CovStarveOverride]++;
-`ifdef IME_TB_SMALL
       // The oldest line waits for its write data, for its pads, or for room after its tag
       begin
         logic head;
         logic pads_in;
         logic data_in;
-        head    = u_dut.g_wr_rows.u_wr.order_valid;
-        pads_in = u_dut.g_wr_rows.u_wr.pads_in_q[u_dut.g_wr_rows.u_wr.order_slot];
-        data_in = u_dut.g_wr_rows.u_wr.data_in_q[u_dut.g_wr_rows.u_wr.order_slot];
+        head    = u_dut.u_wr.order_valid;
+        pads_in = u_dut.u_wr.pads_in_q[u_dut.u_wr.order_slot];
+        data_in = u_dut.u_wr.data_in_q[u_dut.u_wr.order_slot];
         if (head && pads_in && !data_in) cov[CovWriteDataLast]++;
         if (head && data_in && !pads_in) cov[CovWritePadsLast]++;
-        if (head && pads_in && data_in && !u_dut.g_wr_rows.u_wr.write_space) cov[CovStagingFull]++;
+        if (head && pads_in && data_in && !u_dut.u_wr.write_space) cov[CovStagingFull]++;
       end
-`else
-      for (int e = 0; e < $size(u_dut.g_wr_entries.u_wr.entry_pads_q); e++) begin
-        if (u_dut.g_wr_entries.u_wr.wbuf_hit[e]) begin
-          if (u_dut.g_wr_entries.u_wr.entry_pads_q[e] == '1) cov[CovWriteDataLast]++;
-          else cov[CovWritePadsLast]++;
-        end
-      end
-      if (u_dut.g_wr_entries.u_wr.used_q == $size(u_dut.g_wr_entries.u_wr.entry_pads_q)) begin
-        cov[CovStagingFull]++;
-      end
-`endif
+      if (u_dut.u_wr.skid_load) cov[CovPortSkid]++;
       if (data_wr_req_valid && !data_wr_req_ready) cov[CovMemWriteStall]++;
       if (line_done_valid && !line_done_ready) cov[CovDoneStall]++;
     end
