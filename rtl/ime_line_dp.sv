@@ -378,12 +378,30 @@ module ime_line_dp #(
   assign line_done_valid_o = done_valid_q;
   assign line_done_o       = done_q;
 
-  // A fault is reported once, in the first cycle its line is offered, with the index from RAM
-  fault_kind_e                 fault_kind_q;
-  logic        [KeptWidth-1:0] fault_line;
+  // A fault is reported once, in the cycle after its line is first offered. The index RAM
+  // is read from registered enable and slot, so the kind waits a cycle for it.
   logic                        fault_load;
+  logic                        fault_read_q;
+  slot_t                       fault_slot_q;
+  fault_kind_e                 fault_kind_q;
+  fault_kind_e                 fault_out_q;
+  logic        [KeptWidth-1:0] fault_line;
 
   assign fault_load = out_load && (pick_read || pick_write) && done_fault;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_read_q <= 1'b0;
+      fault_slot_q <= '0;
+      fault_kind_q <= FaultNone;
+      fault_out_q  <= FaultNone;
+    end else begin
+      fault_read_q <= fault_load;
+      if (fault_load) fault_slot_q <= done_joint_slot;
+      fault_kind_q <= fault_load ? done_fault_kind : FaultNone;
+      fault_out_q  <= fault_kind_q;
+    end
+  end
 
   // Line index of every accepted line, written a cycle late from registers. A line is
   // offered long after its counter arrives, so the read never meets the write.
@@ -412,22 +430,14 @@ module ime_line_dp #(
       .we_i   (line_write_q),
       .waddr_i(line_slot_q),
       .wdata_i(line_index_q),
-      .re_i   (fault_load),
-      .raddr_i(done_joint_slot),
+      .re_i   (fault_read_q),
+      .raddr_i(fault_slot_q),
       .rdata_o(fault_line)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fault_kind_q <= FaultNone;
-    end else begin
-      fault_kind_q <= fault_load ? done_fault_kind : FaultNone;
-    end
-  end
-
   always_comb begin
     fault_o       = '0;
-    fault_o.kind  = fault_kind_q;
+    fault_o.kind  = fault_out_q;
     fault_o.level = '0;
     fault_o.index = LineIdxWidth'(fault_line);
   end
@@ -481,7 +491,7 @@ module ime_line_dp #(
 
   line_written_before_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   fault_load && line_write_q |-> line_slot_q != done_joint_slot)
+                   fault_read_q && line_write_q |-> line_slot_q != fault_slot_q)
   else $error("ime_line_dp fault line read in the cycle its index is written");
 
   slot_not_live :

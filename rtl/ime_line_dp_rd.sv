@@ -399,14 +399,18 @@ module ime_line_dp_rd #(
       .count_o    (unused_plain_count)
   );
 
-  // Plaintext in RAM beside the queue. The head is read again every cycle and the next
-  // entry on a pop, so the output follows the head one cycle after a write. A GHASH answer
-  // takes at least three cycles, so the head is never taken before its data is read.
+  // Plaintext in RAM beside the queue, written from registers in the cycle after the line
+  // leaves the check stage. The head is read again every cycle and the next entry on a pop,
+  // so the output follows the head two cycles after the line leaves. A GHASH answer takes
+  // at least four cycles, so the head is never taken before its data is read.
   plain_ptr_t                 plain_write_ptr_q;
   plain_ptr_t                 plain_read_ptr_q;
   plain_ptr_t                 plain_read_ptr_next;
   plain_ptr_t                 plain_read_addr;
   logic       [LineWidth-1:0] plain_data;
+  logic                       plain_write_q;
+  plain_ptr_t                 plain_waddr_q;
+  logic       [LineWidth-1:0] plain_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -423,14 +427,29 @@ module ime_line_dp_rd #(
   assign plain_read_ptr_next = (plain_read_ptr_q == LastPlainPtr) ? '0 : plain_read_ptr_q + 1'b1;
   assign plain_read_addr = result_take ? plain_read_ptr_next : plain_read_ptr_q;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plain_write_q <= 1'b0;
+    end else begin
+      plain_write_q <= check_leave_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (check_leave_q) begin
+      plain_waddr_q <= plain_write_ptr_q;
+      plain_line_q  <= blocks_line(plain_blocks);
+    end
+  end
+
   ime_ram_1r1w #(
       .Depth(PlainDepth),
       .Width(LineWidth)
   ) u_plain_ram (
       .clk_i  (clk_i),
-      .we_i   (check_leave_q),
-      .waddr_i(plain_write_ptr_q),
-      .wdata_i(blocks_line(plain_blocks)),
+      .we_i   (plain_write_q),
+      .waddr_i(plain_waddr_q),
+      .wdata_i(plain_line_q),
       .re_i   (1'b1),
       .raddr_i(plain_read_addr),
       .rdata_o(plain_data)
@@ -563,8 +582,8 @@ module ime_line_dp_rd #(
       plain_written_q <= 1'b0;
       plain_written_ptr_q <= '0;
     end else begin
-      plain_written_q <= check_advance;
-      plain_written_ptr_q <= plain_write_ptr_q;
+      plain_written_q <= plain_write_q;
+      plain_written_ptr_q <= plain_waddr_q;
     end
   end
 
@@ -572,6 +591,11 @@ module ime_line_dp_rd #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    result_valid_o |-> !(plain_written_q && plain_written_ptr_q == plain_read_ptr_q))
   else $error("ime_line_dp_rd plaintext taken in the cycle after its write");
+
+  plain_read_not_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   result_valid_o |-> !(plain_write_q && plain_waddr_q == plain_read_ptr_q))
+  else $error("ime_line_dp_rd plaintext taken in the cycle of its write");
 
   check_leaves_as_told :
   assert property (@(posedge clk_i) disable iff (!rst_ni) check_advance == check_leave_q)

@@ -220,9 +220,10 @@ module ime_line_dp_wr_rows #(
   end
 
   ime_line_store #(
-      .Rows   (Slots),
-      .PadSets(1),
-      .Lanes  (Pipes)
+      .Rows     (Slots),
+      .PadSets  (1),
+      .Lanes    (Pipes),
+      .LineStage(1'b1)
   ) u_store (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

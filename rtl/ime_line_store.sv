@@ -3,12 +3,14 @@
 // A row holds a line (four blocks, its user bits and its error flag) and one or more sets of
 // five pad blocks, each set the result of one Ctr5 job. Pad blocks from the AES lanes are
 // registered and written in the next cycle, one RAM per set and counter index, so the blocks
-// of one cycle never meet on a RAM and every pad RAM pin comes from a flop. One read returns
-// the whole row a cycle after read_i, and the outputs hold until the next read.
+// of one cycle never meet on a RAM and every pad RAM pin comes from a flop. With LineStage
+// set, lines are registered the same way. One read returns the whole row a cycle after
+// read_i, and the outputs hold until the next read.
 module ime_line_store #(
     parameter int unsigned Rows = 64,
     parameter int unsigned PadSets = 2,
     parameter int unsigned Lanes = 4,
+    parameter bit LineStage = 1'b0,
     localparam int unsigned RowWidth = $clog2(Rows),
     localparam int unsigned SetWidth = (PadSets > 1) ? $clog2(PadSets) : 1,
     localparam int unsigned BlockWidth = ime_pkg::BlockWidth,
@@ -126,6 +128,59 @@ module ime_line_store #(
     end
   end
 
+  // A line is written in the cycle it arrives, or a cycle later from registers, which the
+  // read side cannot afford because it reads an arriving line in the next cycle
+  logic                          line_we;
+  logic [RowWidth-1:0]           line_waddr;
+  logic [ime_pkg::LineWidth-1:0] line_wdata;
+  logic [ime_pkg::TagWidth-1:0]  line_wuser;
+  logic                          line_werror;
+
+  if (LineStage) begin : g_line_stage
+    logic                          we_q;
+    logic [RowWidth-1:0]           waddr_q;
+    logic [ime_pkg::LineWidth-1:0] wdata_q;
+    logic [ime_pkg::TagWidth-1:0]  wuser_q;
+    logic                          werror_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        we_q <= 1'b0;
+      end else begin
+        we_q <= line_valid_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (line_valid_i) begin
+        waddr_q  <= line_row_i;
+        wdata_q  <= line_data_i;
+        wuser_q  <= line_user_i;
+        werror_q <= line_error_i;
+      end
+    end
+
+    assign line_we     = we_q;
+    assign line_waddr  = waddr_q;
+    assign line_wdata  = wdata_q;
+    assign line_wuser  = wuser_q;
+    assign line_werror = werror_q;
+
+`ifndef SYNTHESIS
+    // A registered line lands a cycle late, and its row must not be read in that cycle
+    line_stage_settled :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     read_i && we_q |-> read_row_i != waddr_q)
+    else $error("ime_line_store row read in the cycle its registered line is written");
+`endif
+  end else begin : g_line_direct
+    assign line_we     = line_valid_i;
+    assign line_waddr  = line_row_i;
+    assign line_wdata  = line_data_i;
+    assign line_wuser  = line_user_i;
+    assign line_werror = line_error_i;
+  end
+
   // Cipher blocks, the first with the user bits and the error flag
   logic [HeadWidth-1:0] head;
 
@@ -134,9 +189,9 @@ module ime_line_store #(
       .Width(HeadWidth)
   ) u_head (
       .clk_i  (clk_i),
-      .we_i   (line_valid_i),
-      .waddr_i(line_row_i),
-      .wdata_i({line_error_i, line_user_i, ime_pkg::line_block(line_data_i, 0)}),
+      .we_i   (line_we),
+      .waddr_i(line_waddr),
+      .wdata_i({line_werror, line_wuser, ime_pkg::line_block(line_wdata, 0)}),
       .re_i   (read_i),
       .raddr_i(read_row_i),
       .rdata_o(head)
@@ -150,9 +205,9 @@ module ime_line_store #(
         .Width(BlockWidth)
     ) u_cipher (
         .clk_i  (clk_i),
-        .we_i   (line_valid_i),
-        .waddr_i(line_row_i),
-        .wdata_i(ime_pkg::line_block(line_data_i, b)),
+        .we_i   (line_we),
+        .waddr_i(line_waddr),
+        .wdata_i(ime_pkg::line_block(line_wdata, b)),
         .re_i   (read_i),
         .raddr_i(read_row_i),
         .rdata_o(cipher_o[b])
