@@ -143,8 +143,8 @@ arbiter, not before. Pads therefore finish long before a 100-cycle memory answer
 when the pipelines are the bottleneck, and a line never waits for its pads after its data
 lands.
 
-The read side keeps its lines in the line store (ime_line_store), which the small build's
-write side and ime_reenc use as well. A row holds one line as it came from memory, with
+The read side keeps its lines in the line store (ime_line_store), which the write side
+and ime_reenc use as well. A row holds one line as it came from memory, with
 its user bits and error flag, and the five blocks of its pad job. Pad blocks are
 registered and written a cycle after they leave ime_aes, so every pad RAM pin comes from a
 flop, and the last block of a job marks the row's pads as in. When the last beat arrives,
@@ -160,7 +160,9 @@ the small build and one on the large build. The next line is read in the cycle t
 the check stage leaves, so the multiplier sees no gap between lines. Lines are only read
 while the plaintext queue has room for them, so that queue never holds up the check stage.
 Lines that arrive while the check stage is busy, or before their pads, are marked in a
-waiting bitmap and taken round robin.
+waiting bitmap and taken round robin. The plaintext waits for its answer in a RAM. It is
+registered as the line leaves the check stage and written a cycle later, still two cycles
+before the earliest GHASH answer, so the register costs no cycle.
 
 The budget from the last memory beat to the first host beat is 16 cycles in both builds.
 The large build takes 13 and the small build 16, because its single multiplier needs four
@@ -188,19 +190,21 @@ On a miss the block is fetched and verified by a VERI chain, filled clean, and t
 incremented. The line is encrypted under the new counter, its tag goes into WUSER, and the
 write is issued. The counter block's new hash starts an UPD chain toward the root.
 
-The large build's line data path gives each write one of eight staging entries, asks for
-its five AES blocks and its write data together, and xors both into the entry as they
-land, because four pipelines can return several blocks in one cycle. The small build has
-one pipeline and so gets at most one block a cycle. Its write side keeps lines in the same
-line store as the read side, one row for each write slot. A write asks for its five blocks
-and its write data as soon as the counter arrives, and both are written into its row as
-they land, the plaintext where a read keeps its ciphertext. Lines then leave in arrival
-order through the store's one read port, which is read twice for each line. The first read
-feeds the GHASH write port and the second, once the tag is back, the memory write. Both
-take the ciphertext from the store outputs through one xor with the pads, which hold while
-the request waits, so the line is never copied into flops. The unit bench measures 0.125
-lines a cycle of back-to-back writes against a 4-cycle memory (``make test-line-dp``), well
-above the 0.017 lines a cycle of random writes that the whole small build reaches.
+Both builds keep write lines in the same line store as the read side, one row for each
+write slot. A write asks for its five blocks and its write data as soon as the counter
+arrives, and both are written into its row as they land, the plaintext where a read keeps
+its ciphertext. The pad blocks that the large build's four pipelines return in one cycle go
+to the pad RAMs of their counter indices, so they never meet on a RAM. The write data is
+registered and written a cycle after it arrives, which only delays the write. Lines then
+leave in arrival order through the store's one read port, which is read twice for each
+line. The first read feeds the GHASH write port and the second, once the tag is back, the
+memory write. Both take the ciphertext from the store outputs through one xor with the
+pads. The outputs hold while a request waits, and when the next read lands before the
+request is taken they move into a skid stage of one line, so the port can read every
+cycle and no more than that line is ever in flops. The unit bench measures back-to-back
+writes against a 4-cycle memory at 0.366 lines a cycle on the large build and 0.174 on the
+small one (``make test-line-dp``), well above the random-write rates the whole builds
+reach.
 
 A partial write first reads and checks the line, merges the new bytes into the
 plaintext, and then follows the same path. The line stays locked in the hazard table from
