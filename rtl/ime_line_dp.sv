@@ -2,10 +2,10 @@
 //
 // Lines arrive with their counter from the counter cache and go to the read side (reads
 // and the read half of a read-modify-write) or to the write side. A read of a line that
-// re-encryption has already moved takes (major+1, 0) in place of the counter it was given. Both sides number their
-// per-slot state jointly, read slots first and write slots after them. Finished and
-// refused lines meet in one registered output to the host slave, where reads win unless
-// a write or refusal has waited through a run of reads.
+// re-encryption has already moved takes (major+1, 0) in place of the counter it was given.
+// Both sides number their per-slot state jointly, read slots first and write slots after
+// them. Finished and refused lines meet in one registered output to the host slave, where
+// reads win unless a write or refusal has waited through a run of reads.
 
 module ime_line_dp #(
     parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge,
@@ -405,9 +405,9 @@ module ime_line_dp #(
 
   // Line index of every accepted line, written a cycle late from registers. A line is
   // offered long after its counter arrives, so the read never meets the write.
-  logic                 line_write_q;
-  slot_t                line_slot_q;
-  logic [KeptWidth-1:0] line_index_q;
+  logic                  line_write_q;
+  slot_t                 line_slot_q;
+  logic  [KeptWidth-1:0] line_index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

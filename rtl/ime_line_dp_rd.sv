@@ -155,7 +155,7 @@ module ime_line_dp_rd #(
   );
 
   // Line store, one pad set a row
-  logic   [     Pipes-1:0][           0:0] lane_set;
+  logic   [     Pipes-1:0][             0:0] lane_set;
   logic   [     Pipes-1:0][SlotIdxWidth-1:0] lane_slot;
   logic   [     Pipes-1:0][             2:0] lane_index;
   logic   [     Pipes-1:0][  BlockWidth-1:0] lane_block;
@@ -297,37 +297,37 @@ module ime_line_dp_rd #(
 
   typedef logic [AgeWidth-1:0] age_t;
 
-  logic                   read_q;
-  slot_t                  read_slot_q;
-  logic                   check_valid_q;
-  slot_t                  check_slot_q;
-  age_t                   check_age_q;
-  logic                   check_leave_q;
-  logic                   check_advance;
-  logic                   check_next_valid;
-  age_t                   check_next_age;
-  logic                   read_room;
-  logic [FlightWidth-1:0] flight_q;
-  logic                   arrival_ready;
-  logic                   read_next;
-  logic                   load_wait;
-  logic                   load_arrival;
-  logic                   result_take;
+  logic                    read_q;
+  slot_t                   read_slot_q;
+  logic                    check_valid_q;
+  slot_t                   check_slot_q;
+  age_t                    check_age_q;
+  logic                    check_leave_q;
+  logic                    check_advance;
+  logic                    check_next_valid;
+  age_t                    check_next_age;
+  logic                    read_room;
+  logic  [FlightWidth-1:0] flight_q;
+  logic                    arrival_ready;
+  logic                    read_next;
+  logic                    load_wait;
+  logic                    load_arrival;
+  logic                    result_take;
 
-  assign ram_read      = read_q;
-  assign ram_read_slot = read_slot_q;
+  assign ram_read         = read_q;
+  assign ram_read_slot    = read_slot_q;
 
   // Line in the check stage in the next cycle, and whether it leaves in that cycle
   assign check_next_valid = read_q || (check_valid_q && !check_leave_q);
   assign check_next_age   = read_q ? '0 : check_age_q + 1'b1;
-  assign read_room = !check_next_valid || (32'(check_next_age) == Beats - 1);
-  assign read_next = read_room && (32'(flight_q) < PlainDepth);
+  assign read_room        = !check_next_valid || (32'(check_next_age) == Beats - 1);
+  assign read_next        = read_room && (32'(flight_q) < PlainDepth);
 
-  assign arrival_ready = data_rsp_valid_i && pads_in_q[slot_t'(data_rsp_i.tag)];
-  assign load_wait = read_next && wait_ready;
-  assign load_arrival = read_next && !wait_ready && arrival_ready;
-  assign wait_push = data_rsp_valid_i && !load_arrival;
-  assign wait_pop = load_wait;
+  assign arrival_ready    = data_rsp_valid_i && pads_in_q[slot_t'(data_rsp_i.tag)];
+  assign load_wait        = read_next && wait_ready;
+  assign load_arrival     = read_next && !wait_ready && arrival_ready;
+  assign wait_push        = data_rsp_valid_i && !load_arrival;
+  assign wait_pop         = load_wait;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -551,8 +551,7 @@ module ime_line_dp_rd #(
   else $error("ime_line_dp_rd data for a slot without a read");
 
   pad_done_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pads_done |-> !pads_in_q[pads_done_slot])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pads_done |-> !pads_in_q[pads_done_slot])
   else $error("ime_line_dp_rd pad job finished twice");
 
   wait_once :
@@ -606,8 +605,7 @@ module ime_line_dp_rd #(
   else $error("ime_line_dp_rd plaintext queue overflow");
 
   check_stage_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   check_valid_q |-> pads_in_q[check_slot_q])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_valid_q |-> pads_in_q[check_slot_q])
   else $error("ime_line_dp_rd line checked before its pads");
 `endif
 

@@ -178,10 +178,10 @@ module ime_line_dp_wr_rows #(
 
   // Line index of every slot, for the memory write, written a cycle late from registers.
   // Lines at or above the largest region never get here, so the top bits are not kept.
-  logic                 line_write_q;
-  slot_t                line_slot_q;
-  logic [KeptWidth-1:0] line_index_q;
-  logic [KeptWidth-1:0] line_stored;
+  logic                  line_write_q;
+  slot_t                 line_slot_q;
+  logic  [KeptWidth-1:0] line_index_q;
+  logic  [KeptWidth-1:0] line_stored;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -197,18 +197,18 @@ module ime_line_dp_wr_rows #(
   end
 
   // Line store, the write data in place of a line from memory
-  logic   [     Pipes-1:0][           0:0] lane_set;
+  logic   [     Pipes-1:0][             0:0] lane_set;
   logic   [     Pipes-1:0][SlotIdxWidth-1:0] lane_slot;
   logic   [     Pipes-1:0][             2:0] lane_index;
   logic   [     Pipes-1:0][  BlockWidth-1:0] lane_block;
-  logic                           pads_done;
-  slot_t                          pads_done_slot;
-  logic                           read_q;
-  slot_t                          read_slot_q;
-  block_t [DataBlocks-1:0]        plain_stored;
-  logic   [  TagWidth-1:0]        unused_user;
-  logic                           unused_error;
-  block_t [ PadBlocks-1:0]        pad_stored;
+  logic                                      pads_done;
+  slot_t                                     pads_done_slot;
+  logic                                      read_q;
+  slot_t                                     read_slot_q;
+  block_t [DataBlocks-1:0]                   plain_stored;
+  logic   [  TagWidth-1:0]                   unused_user;
+  logic                                      unused_error;
+  block_t [ PadBlocks-1:0]                   pad_stored;
 
   always_comb begin
     for (int unsigned p = 0; p < Pipes; p++) begin
@@ -293,43 +293,43 @@ module ime_line_dp_wr_rows #(
   // nobody took first moves it to the skid stage, so two reads may be in flight and the port
   // reads every cycle while the requests are taken. Lines are read in order, the oldest at
   // the head, and a memory write whose tag is in goes before the next GHASH read.
-  logic  read_write_q;
-  logic  out_valid_q;
-  logic  out_write_q;
-  slot_t out_slot_q;
-  logic  skid_valid_q;
-  logic  skid_write_q;
-  slot_t skid_slot_q;
+  logic                                read_write_q;
+  logic                                out_valid_q;
+  logic                                out_write_q;
+  slot_t                               out_slot_q;
+  logic                                skid_valid_q;
+  logic                                skid_write_q;
+  slot_t                               skid_slot_q;
 
-  cipher_t              skid_cipher_q;
-  block_t               skid_mask_q;
-  logic [KeptWidth-1:0] skid_line_q;
+  cipher_t                             skid_cipher_q;
+  block_t                              skid_mask_q;
+  logic    [            KeptWidth-1:0] skid_line_q;
 
-  logic                 head_valid;
-  logic                 head_write;
-  slot_t                head_slot;
-  cipher_t              head_cipher;
-  block_t               head_mask;
-  logic [KeptWidth-1:0] head_line;
+  logic                                head_valid;
+  logic                                head_write;
+  slot_t                               head_slot;
+  cipher_t                             head_cipher;
+  block_t                              head_mask;
+  logic    [            KeptWidth-1:0] head_line;
 
-  logic hash_go;
-  logic write_go;
-  logic head_taken;
-  logic port_room;
-  logic hash_ready;
-  logic write_ready;
-  logic write_issue;
-  logic skid_load;
+  logic                                hash_go;
+  logic                                write_go;
+  logic                                head_taken;
+  logic                                port_room;
+  logic                                hash_ready;
+  logic                                write_ready;
+  logic                                write_issue;
+  logic                                skid_load;
 
-  logic  write_valid;
-  logic  write_space;
-  slot_t write_slot;
-  logic  tag_valid;
-  logic  tag_space;
+  logic                                write_valid;
+  logic                                write_space;
+  slot_t                               write_slot;
+  logic                                tag_valid;
+  logic                                tag_space;
 
-  logic [TagWidth-1:0] tag_head;
-  logic [$clog2(TagDepth + 1)-1:0] tag_count;
-  logic [$clog2(PortDepth + 1)-1:0] writes_out_q;
+  logic    [             TagWidth-1:0] tag_head;
+  logic    [ $clog2(TagDepth + 1)-1:0] tag_count;
+  logic    [$clog2(PortDepth + 1)-1:0] writes_out_q;
 
   assign head_valid  = skid_valid_q || out_valid_q;
   assign head_write  = skid_valid_q ? skid_write_q : out_write_q;
@@ -340,12 +340,11 @@ module ime_line_dp_wr_rows #(
   assign head_taken  = hash_go || write_go;
 
   // One more read fits when at most one line is left in flight after this cycle
-  assign port_room = (32'(read_q) + 32'(out_valid_q) + 32'(skid_valid_q) - 32'(head_taken)) <= 1;
+  assign port_room   = (32'(read_q) + 32'(out_valid_q) + 32'(skid_valid_q) - 32'(head_taken)) <= 1;
 
   // A line's tag is in once every older line still in the port has its tag too
   assign write_ready = write_valid && (32'(tag_count) > 32'(writes_out_q));
-  assign hash_ready  = order_valid && pads_in_q[order_slot] && data_in_q[order_slot] &&
-                       write_space;
+  assign hash_ready  = order_valid && pads_in_q[order_slot] && data_in_q[order_slot] && write_space;
   assign write_issue = port_room && write_ready;
   assign hash_issue  = port_room && !write_ready && hash_ready;
   assign skid_load   = read_q && out_valid_q && (skid_valid_q ? head_taken : !head_taken);
@@ -383,8 +382,11 @@ module ime_line_dp_wr_rows #(
       end
       skid_valid_q <= skid_load || (skid_valid_q && !head_taken);
 
-      writes_out_q <= writes_out_q + ($clog2(PortDepth + 1))'(write_issue) -
-          ($clog2(PortDepth + 1))'(write_go);
+      writes_out_q <= writes_out_q + ($clog2(
+          PortDepth + 1
+      ))'(write_issue) - ($clog2(
+          PortDepth + 1
+      ))'(write_go);
     end
   end
 
@@ -496,11 +498,11 @@ module ime_line_dp_wr_rows #(
 
   typedef logic [$clog2(AnswerDepth)-1:0] answer_ptr_t;
 
-  slots_t      writing_q;
-  slot_t       answer_slot_q [AnswerDepth];
-  answer_ptr_t answer_ptr_q;
-  answer_ptr_t request_ptr_q;
-  logic [$clog2(AnswerDepth + 1)-1:0] hashing_q;
+  slots_t                                    writing_q;
+  slot_t                                     answer_slot_q [AnswerDepth];
+  answer_ptr_t                               answer_ptr_q;
+  answer_ptr_t                               request_ptr_q;
+  logic        [$clog2(AnswerDepth + 1)-1:0] hashing_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -516,8 +518,11 @@ module ime_line_dp_wr_rows #(
         request_ptr_q <= request_ptr_q + 1'b1;
       end
       if (ghash_rsp_valid_i) answer_ptr_q <= answer_ptr_q + 1'b1;
-      hashing_q <= hashing_q + ($clog2(AnswerDepth + 1))'(hash_go) -
-          ($clog2(AnswerDepth + 1))'(ghash_rsp_valid_i);
+      hashing_q <= hashing_q + ($clog2(
+          AnswerDepth + 1
+      ))'(hash_go) - ($clog2(
+          AnswerDepth + 1
+      ))'(ghash_rsp_valid_i);
     end
   end
 
@@ -570,8 +575,7 @@ module ime_line_dp_wr_rows #(
   else $error("ime_line_dp_wr_rows pad block index out of range");
 
   pad_done_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pads_done |-> !pads_in_q[pads_done_slot])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pads_done |-> !pads_in_q[pads_done_slot])
   else $error("ime_line_dp_wr_rows pad job finished twice");
 
   data_once :

@@ -17,30 +17,30 @@ module ime_line_store #(
     localparam int unsigned PadBlocks = 5,
     localparam int unsigned DataBlocks = 4
 ) (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
+    input  logic                                                          clk_i,
+    input  logic                                                          rst_ni,
     // Pad blocks from the AES lanes, index is the counter value minus one
-    input  logic [  Lanes-1:0]                               pad_valid_i,
-    input  logic [  Lanes-1:0][                SetWidth-1:0] pad_set_i,
-    input  logic [  Lanes-1:0][                RowWidth-1:0] pad_row_i,
-    input  logic [  Lanes-1:0][                         2:0] pad_index_i,
-    input  logic [  Lanes-1:0][              BlockWidth-1:0] pad_block_i,
+    input  logic [             Lanes-1:0]                                 pad_valid_i,
+    input  logic [             Lanes-1:0][  SetWidth-1:0]                 pad_set_i,
+    input  logic [             Lanes-1:0][  RowWidth-1:0]                 pad_row_i,
+    input  logic [             Lanes-1:0][           2:0]                 pad_index_i,
+    input  logic [             Lanes-1:0][BlockWidth-1:0]                 pad_block_i,
     // Last block of a pad job, at most one a set in a cycle
-    output logic [PadSets-1:0]                               pad_done_o,
-    output logic [PadSets-1:0][                RowWidth-1:0] pad_done_row_o,
+    output logic [           PadSets-1:0]                                 pad_done_o,
+    output logic [           PadSets-1:0][  RowWidth-1:0]                 pad_done_row_o,
     // Line from memory
-    input  logic                                             line_valid_i,
-    input  logic [ RowWidth-1:0]                             line_row_i,
-    input  logic [ime_pkg::LineWidth-1:0]                    line_data_i,
-    input  logic [ime_pkg::TagWidth-1:0]                     line_user_i,
-    input  logic                                             line_error_i,
+    input  logic                                                          line_valid_i,
+    input  logic [          RowWidth-1:0]                                 line_row_i,
+    input  logic [ime_pkg::LineWidth-1:0]                                 line_data_i,
+    input  logic [ ime_pkg::TagWidth-1:0]                                 line_user_i,
+    input  logic                                                          line_error_i,
     // Read of one row
-    input  logic                                             read_i,
-    input  logic [ RowWidth-1:0]                             read_row_i,
-    output logic [DataBlocks-1:0][              BlockWidth-1:0] cipher_o,
-    output logic [ime_pkg::TagWidth-1:0]                     user_o,
-    output logic                                             error_o,
-    output logic [PadSets-1:0][PadBlocks-1:0][BlockWidth-1:0] pad_o
+    input  logic                                                          read_i,
+    input  logic [          RowWidth-1:0]                                 read_row_i,
+    output logic [        DataBlocks-1:0][BlockWidth-1:0]                 cipher_o,
+    output logic [ ime_pkg::TagWidth-1:0]                                 user_o,
+    output logic                                                          error_o,
+    output logic [           PadSets-1:0][ PadBlocks-1:0][BlockWidth-1:0] pad_o
 );
 
   localparam int unsigned PadRams = PadSets * PadBlocks;
@@ -131,16 +131,16 @@ module ime_line_store #(
   // A line is written in the cycle it arrives, or a cycle later from registers, which the
   // read side cannot afford because it reads an arriving line in the next cycle
   logic                          line_we;
-  logic [RowWidth-1:0]           line_waddr;
+  logic [          RowWidth-1:0] line_waddr;
   logic [ime_pkg::LineWidth-1:0] line_wdata;
-  logic [ime_pkg::TagWidth-1:0]  line_wuser;
+  logic [ ime_pkg::TagWidth-1:0] line_wuser;
   logic                          line_werror;
 
   if (LineStage) begin : g_line_stage
     logic                          we_q;
-    logic [RowWidth-1:0]           waddr_q;
+    logic [          RowWidth-1:0] waddr_q;
     logic [ime_pkg::LineWidth-1:0] wdata_q;
-    logic [ime_pkg::TagWidth-1:0]  wuser_q;
+    logic [ ime_pkg::TagWidth-1:0] wuser_q;
     logic                          werror_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
