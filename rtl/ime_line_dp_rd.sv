@@ -435,11 +435,10 @@ module ime_line_dp_rd #(
     end
   end
 
+  // Loaded every cycle, the registered enable picks the line
   always_ff @(posedge clk_i) begin
-    if (check_leave_q) begin
-      plain_waddr_q <= plain_write_ptr_q;
-      plain_line_q  <= blocks_line(plain_blocks);
-    end
+    plain_waddr_q <= plain_write_ptr_q;
+    plain_line_q  <= blocks_line(plain_blocks);
   end
 
   ime_ram_1r1w #(

@@ -151,13 +151,12 @@ module ime_line_store #(
       end
     end
 
+    // Loaded every cycle, the registered enable picks the line
     always_ff @(posedge clk_i) begin
-      if (line_valid_i) begin
-        waddr_q  <= line_row_i;
-        wdata_q  <= line_data_i;
-        wuser_q  <= line_user_i;
-        werror_q <= line_error_i;
-      end
+      waddr_q  <= line_row_i;
+      wdata_q  <= line_data_i;
+      wuser_q  <= line_user_i;
+      werror_q <= line_error_i;
     end
 
     assign line_we     = we_q;
