@@ -2,10 +2,10 @@
 //
 // Lines arrive with their counter from the counter cache and go to the read side (reads
 // and the read half of a read-modify-write) or to the write side. A read of a line that
-// re-encryption has already moved takes (major+1, 0) in place of the counter it was given. Both sides number their
-// per-slot state jointly, read slots first and write slots after them. Finished and
-// refused lines meet in one registered output to the host slave, where reads win unless
-// a write or refusal has waited through a run of reads.
+// re-encryption has already moved takes (major+1, 0) in place of the counter it was given.
+// Both sides number their per-slot state jointly, read slots first and write slots after
+// them. Finished and refused lines meet in one registered output to the host slave, where
+// reads win unless a write or refusal has waited through a run of reads.
 
 module ime_line_dp #(
     parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge,
@@ -199,95 +199,48 @@ module ime_line_dp #(
   wr_slot_t wr_done_slot;
   logic     wr_done_error;
 
-  // A single pipeline returns one pad block a cycle, so its write staging can be rows of
-  // one RAM. Several pipelines return several blocks a cycle into per-entry staging.
-  if (Pipes == 1) begin : g_wr_rows
-    ime_line_dp_wr_rows #(
-        .Cfg        (Cfg),
-        .aes_req_t  (aes_req_t),
-        .aes_rsp_t  (aes_rsp_t),
-        .wbuf_req_t (wbuf_req_t),
-        .wbuf_rsp_t (wbuf_rsp_t),
-        .ghash_req_t(ghash_req_t),
-        .ghash_rsp_t(ghash_rsp_t),
-        .wr_req_t   (wr_req_t),
-        .wr_rsp_t   (wr_rsp_t)
-    ) u_wr (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .accept_valid_i   (ctr_valid && !ctr.refused && ctr_write),
-        .accept_ready_o   (wr_accept_ready),
-        .accept_slot_i    (wr_slot_t'(ctr.slot)),
-        .accept_iv_i      (ctr_iv),
-        .pad_req_valid_o  (wr_pad_req_valid_o),
-        .pad_req_ready_i  (wr_pad_req_ready_i),
-        .pad_req_o        (wr_pad_req_o),
-        .pad_rsp_valid_i  (wr_pad_rsp_valid_i),
-        .pad_rsp_i        (wr_pad_rsp_i),
-        .wbuf_req_valid_o (wbuf_req_valid_o),
-        .wbuf_req_ready_i (wbuf_req_ready_i),
-        .wbuf_req_o       (wbuf_req_o),
-        .wbuf_rsp_valid_i (wbuf_rsp_valid_i),
-        .wbuf_rsp_i       (wbuf_rsp_i),
-        .ghash_req_valid_o(ghash_wr_req_valid_o),
-        .ghash_req_ready_i(ghash_wr_req_ready_i),
-        .ghash_req_o      (ghash_wr_req_o),
-        .ghash_rsp_valid_i(ghash_wr_rsp_valid_i),
-        .ghash_rsp_i      (ghash_wr_rsp_i),
-        .data_req_valid_o (data_wr_req_valid_o),
-        .data_req_ready_i (data_wr_req_ready_i),
-        .data_req_o       (data_wr_req_o),
-        .data_rsp_valid_i (data_wr_rsp_valid_i),
-        .data_rsp_i       (data_wr_rsp_i),
-        .done_valid_o     (wr_done_valid),
-        .done_ready_i     (wr_done_ready),
-        .done_slot_o      (wr_done_slot),
-        .done_error_o     (wr_done_error)
-    );
-  end else begin : g_wr_entries
-    ime_line_dp_wr #(
-        .Cfg        (Cfg),
-        .aes_req_t  (aes_req_t),
-        .aes_rsp_t  (aes_rsp_t),
-        .wbuf_req_t (wbuf_req_t),
-        .wbuf_rsp_t (wbuf_rsp_t),
-        .ghash_req_t(ghash_req_t),
-        .ghash_rsp_t(ghash_rsp_t),
-        .wr_req_t   (wr_req_t),
-        .wr_rsp_t   (wr_rsp_t)
-    ) u_wr (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .accept_valid_i   (ctr_valid && !ctr.refused && ctr_write),
-        .accept_ready_o   (wr_accept_ready),
-        .accept_slot_i    (wr_slot_t'(ctr.slot)),
-        .accept_iv_i      (ctr_iv),
-        .pad_req_valid_o  (wr_pad_req_valid_o),
-        .pad_req_ready_i  (wr_pad_req_ready_i),
-        .pad_req_o        (wr_pad_req_o),
-        .pad_rsp_valid_i  (wr_pad_rsp_valid_i),
-        .pad_rsp_i        (wr_pad_rsp_i),
-        .wbuf_req_valid_o (wbuf_req_valid_o),
-        .wbuf_req_ready_i (wbuf_req_ready_i),
-        .wbuf_req_o       (wbuf_req_o),
-        .wbuf_rsp_valid_i (wbuf_rsp_valid_i),
-        .wbuf_rsp_i       (wbuf_rsp_i),
-        .ghash_req_valid_o(ghash_wr_req_valid_o),
-        .ghash_req_ready_i(ghash_wr_req_ready_i),
-        .ghash_req_o      (ghash_wr_req_o),
-        .ghash_rsp_valid_i(ghash_wr_rsp_valid_i),
-        .ghash_rsp_i      (ghash_wr_rsp_i),
-        .data_req_valid_o (data_wr_req_valid_o),
-        .data_req_ready_i (data_wr_req_ready_i),
-        .data_req_o       (data_wr_req_o),
-        .data_rsp_valid_i (data_wr_rsp_valid_i),
-        .data_rsp_i       (data_wr_rsp_i),
-        .done_valid_o     (wr_done_valid),
-        .done_ready_i     (wr_done_ready),
-        .done_slot_o      (wr_done_slot),
-        .done_error_o     (wr_done_error)
-    );
-  end
+  ime_line_dp_wr_rows #(
+      .Cfg        (Cfg),
+      .aes_req_t  (aes_req_t),
+      .aes_rsp_t  (aes_rsp_t),
+      .wbuf_req_t (wbuf_req_t),
+      .wbuf_rsp_t (wbuf_rsp_t),
+      .ghash_req_t(ghash_req_t),
+      .ghash_rsp_t(ghash_rsp_t),
+      .wr_req_t   (wr_req_t),
+      .wr_rsp_t   (wr_rsp_t)
+  ) u_wr (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .accept_valid_i   (ctr_valid && !ctr.refused && ctr_write),
+      .accept_ready_o   (wr_accept_ready),
+      .accept_slot_i    (wr_slot_t'(ctr.slot)),
+      .accept_iv_i      (ctr_iv),
+      .pad_req_valid_o  (wr_pad_req_valid_o),
+      .pad_req_ready_i  (wr_pad_req_ready_i),
+      .pad_req_o        (wr_pad_req_o),
+      .pad_rsp_valid_i  (wr_pad_rsp_valid_i),
+      .pad_rsp_i        (wr_pad_rsp_i),
+      .wbuf_req_valid_o (wbuf_req_valid_o),
+      .wbuf_req_ready_i (wbuf_req_ready_i),
+      .wbuf_req_o       (wbuf_req_o),
+      .wbuf_rsp_valid_i (wbuf_rsp_valid_i),
+      .wbuf_rsp_i       (wbuf_rsp_i),
+      .ghash_req_valid_o(ghash_wr_req_valid_o),
+      .ghash_req_ready_i(ghash_wr_req_ready_i),
+      .ghash_req_o      (ghash_wr_req_o),
+      .ghash_rsp_valid_i(ghash_wr_rsp_valid_i),
+      .ghash_rsp_i      (ghash_wr_rsp_i),
+      .data_req_valid_o (data_wr_req_valid_o),
+      .data_req_ready_i (data_wr_req_ready_i),
+      .data_req_o       (data_wr_req_o),
+      .data_rsp_valid_i (data_wr_rsp_valid_i),
+      .data_rsp_i       (data_wr_rsp_i),
+      .done_valid_o     (wr_done_valid),
+      .done_ready_i     (wr_done_ready),
+      .done_slot_o      (wr_done_slot),
+      .done_error_o     (wr_done_error)
+  );
 
   // Refused lines skip both sides
   refused_t refused_in;
@@ -425,18 +378,36 @@ module ime_line_dp #(
   assign line_done_valid_o = done_valid_q;
   assign line_done_o       = done_q;
 
-  // A fault is reported once, in the first cycle its line is offered, with the index from RAM
-  fault_kind_e                 fault_kind_q;
-  logic        [KeptWidth-1:0] fault_line;
+  // A fault is reported once, in the cycle after its line is first offered. The index RAM
+  // is read from registered enable and slot, so the kind waits a cycle for it.
   logic                        fault_load;
+  logic                        fault_read_q;
+  slot_t                       fault_slot_q;
+  fault_kind_e                 fault_kind_q;
+  fault_kind_e                 fault_out_q;
+  logic        [KeptWidth-1:0] fault_line;
 
   assign fault_load = out_load && (pick_read || pick_write) && done_fault;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_read_q <= 1'b0;
+      fault_slot_q <= '0;
+      fault_kind_q <= FaultNone;
+      fault_out_q  <= FaultNone;
+    end else begin
+      fault_read_q <= fault_load;
+      if (fault_load) fault_slot_q <= done_joint_slot;
+      fault_kind_q <= fault_load ? done_fault_kind : FaultNone;
+      fault_out_q  <= fault_kind_q;
+    end
+  end
+
   // Line index of every accepted line, written a cycle late from registers. A line is
   // offered long after its counter arrives, so the read never meets the write.
-  logic                 line_write_q;
-  slot_t                line_slot_q;
-  logic [KeptWidth-1:0] line_index_q;
+  logic                  line_write_q;
+  slot_t                 line_slot_q;
+  logic  [KeptWidth-1:0] line_index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -459,22 +430,14 @@ module ime_line_dp #(
       .we_i   (line_write_q),
       .waddr_i(line_slot_q),
       .wdata_i(line_index_q),
-      .re_i   (fault_load),
-      .raddr_i(done_joint_slot),
+      .re_i   (fault_read_q),
+      .raddr_i(fault_slot_q),
       .rdata_o(fault_line)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fault_kind_q <= FaultNone;
-    end else begin
-      fault_kind_q <= fault_load ? done_fault_kind : FaultNone;
-    end
-  end
-
   always_comb begin
     fault_o       = '0;
-    fault_o.kind  = fault_kind_q;
+    fault_o.kind  = fault_out_q;
     fault_o.level = '0;
     fault_o.index = LineIdxWidth'(fault_line);
   end
@@ -528,7 +491,7 @@ module ime_line_dp #(
 
   line_written_before_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   fault_load && line_write_q |-> line_slot_q != done_joint_slot)
+                   fault_read_q && line_write_q |-> line_slot_q != fault_slot_q)
   else $error("ime_line_dp fault line read in the cycle its index is written");
 
   slot_not_live :

@@ -155,7 +155,7 @@ module ime_line_dp_rd #(
   );
 
   // Line store, one pad set a row
-  logic   [     Pipes-1:0][           0:0] lane_set;
+  logic   [     Pipes-1:0][             0:0] lane_set;
   logic   [     Pipes-1:0][SlotIdxWidth-1:0] lane_slot;
   logic   [     Pipes-1:0][             2:0] lane_index;
   logic   [     Pipes-1:0][  BlockWidth-1:0] lane_block;
@@ -297,37 +297,37 @@ module ime_line_dp_rd #(
 
   typedef logic [AgeWidth-1:0] age_t;
 
-  logic                   read_q;
-  slot_t                  read_slot_q;
-  logic                   check_valid_q;
-  slot_t                  check_slot_q;
-  age_t                   check_age_q;
-  logic                   check_leave_q;
-  logic                   check_advance;
-  logic                   check_next_valid;
-  age_t                   check_next_age;
-  logic                   read_room;
-  logic [FlightWidth-1:0] flight_q;
-  logic                   arrival_ready;
-  logic                   read_next;
-  logic                   load_wait;
-  logic                   load_arrival;
-  logic                   result_take;
+  logic                    read_q;
+  slot_t                   read_slot_q;
+  logic                    check_valid_q;
+  slot_t                   check_slot_q;
+  age_t                    check_age_q;
+  logic                    check_leave_q;
+  logic                    check_advance;
+  logic                    check_next_valid;
+  age_t                    check_next_age;
+  logic                    read_room;
+  logic  [FlightWidth-1:0] flight_q;
+  logic                    arrival_ready;
+  logic                    read_next;
+  logic                    load_wait;
+  logic                    load_arrival;
+  logic                    result_take;
 
-  assign ram_read      = read_q;
-  assign ram_read_slot = read_slot_q;
+  assign ram_read         = read_q;
+  assign ram_read_slot    = read_slot_q;
 
   // Line in the check stage in the next cycle, and whether it leaves in that cycle
   assign check_next_valid = read_q || (check_valid_q && !check_leave_q);
   assign check_next_age   = read_q ? '0 : check_age_q + 1'b1;
-  assign read_room = !check_next_valid || (32'(check_next_age) == Beats - 1);
-  assign read_next = read_room && (32'(flight_q) < PlainDepth);
+  assign read_room        = !check_next_valid || (32'(check_next_age) == Beats - 1);
+  assign read_next        = read_room && (32'(flight_q) < PlainDepth);
 
-  assign arrival_ready = data_rsp_valid_i && pads_in_q[slot_t'(data_rsp_i.tag)];
-  assign load_wait = read_next && wait_ready;
-  assign load_arrival = read_next && !wait_ready && arrival_ready;
-  assign wait_push = data_rsp_valid_i && !load_arrival;
-  assign wait_pop = load_wait;
+  assign arrival_ready    = data_rsp_valid_i && pads_in_q[slot_t'(data_rsp_i.tag)];
+  assign load_wait        = read_next && wait_ready;
+  assign load_arrival     = read_next && !wait_ready && arrival_ready;
+  assign wait_push        = data_rsp_valid_i && !load_arrival;
+  assign wait_pop         = load_wait;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -399,14 +399,18 @@ module ime_line_dp_rd #(
       .count_o    (unused_plain_count)
   );
 
-  // Plaintext in RAM beside the queue. The head is read again every cycle and the next
-  // entry on a pop, so the output follows the head one cycle after a write. A GHASH answer
-  // takes at least three cycles, so the head is never taken before its data is read.
+  // Plaintext in RAM beside the queue, written from registers in the cycle after the line
+  // leaves the check stage. The head is read again every cycle and the next entry on a pop,
+  // so the output follows the head two cycles after the line leaves. A GHASH answer takes
+  // at least four cycles, so the head is never taken before its data is read.
   plain_ptr_t                 plain_write_ptr_q;
   plain_ptr_t                 plain_read_ptr_q;
   plain_ptr_t                 plain_read_ptr_next;
   plain_ptr_t                 plain_read_addr;
   logic       [LineWidth-1:0] plain_data;
+  logic                       plain_write_q;
+  plain_ptr_t                 plain_waddr_q;
+  logic       [LineWidth-1:0] plain_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -423,14 +427,28 @@ module ime_line_dp_rd #(
   assign plain_read_ptr_next = (plain_read_ptr_q == LastPlainPtr) ? '0 : plain_read_ptr_q + 1'b1;
   assign plain_read_addr = result_take ? plain_read_ptr_next : plain_read_ptr_q;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plain_write_q <= 1'b0;
+    end else begin
+      plain_write_q <= check_leave_q;
+    end
+  end
+
+  // Loaded every cycle, the registered enable picks the line
+  always_ff @(posedge clk_i) begin
+    plain_waddr_q <= plain_write_ptr_q;
+    plain_line_q  <= blocks_line(plain_blocks);
+  end
+
   ime_ram_1r1w #(
       .Depth(PlainDepth),
       .Width(LineWidth)
   ) u_plain_ram (
       .clk_i  (clk_i),
-      .we_i   (check_leave_q),
-      .waddr_i(plain_write_ptr_q),
-      .wdata_i(blocks_line(plain_blocks)),
+      .we_i   (plain_write_q),
+      .waddr_i(plain_waddr_q),
+      .wdata_i(plain_line_q),
       .re_i   (1'b1),
       .raddr_i(plain_read_addr),
       .rdata_o(plain_data)
@@ -532,8 +550,7 @@ module ime_line_dp_rd #(
   else $error("ime_line_dp_rd data for a slot without a read");
 
   pad_done_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pads_done |-> !pads_in_q[pads_done_slot])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pads_done |-> !pads_in_q[pads_done_slot])
   else $error("ime_line_dp_rd pad job finished twice");
 
   wait_once :
@@ -563,8 +580,8 @@ module ime_line_dp_rd #(
       plain_written_q <= 1'b0;
       plain_written_ptr_q <= '0;
     end else begin
-      plain_written_q <= check_advance;
-      plain_written_ptr_q <= plain_write_ptr_q;
+      plain_written_q <= plain_write_q;
+      plain_written_ptr_q <= plain_waddr_q;
     end
   end
 
@@ -572,6 +589,11 @@ module ime_line_dp_rd #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    result_valid_o |-> !(plain_written_q && plain_written_ptr_q == plain_read_ptr_q))
   else $error("ime_line_dp_rd plaintext taken in the cycle after its write");
+
+  plain_read_not_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   result_valid_o |-> !(plain_write_q && plain_waddr_q == plain_read_ptr_q))
+  else $error("ime_line_dp_rd plaintext taken in the cycle of its write");
 
   check_leaves_as_told :
   assert property (@(posedge clk_i) disable iff (!rst_ni) check_advance == check_leave_q)
@@ -582,8 +604,7 @@ module ime_line_dp_rd #(
   else $error("ime_line_dp_rd plaintext queue overflow");
 
   check_stage_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   check_valid_q |-> pads_in_q[check_slot_q])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_valid_q |-> pads_in_q[check_slot_q])
   else $error("ime_line_dp_rd line checked before its pads");
 `endif
 
