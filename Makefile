@@ -53,7 +53,7 @@ include $(wildcard model/model.mk)
 
 # Top-level cases that fail today, each listed in doc/known_issues.rst. They still run in
 # top-small and top-large and are reported, but do not fail the run.
-TOP_KNOWN_COMMON := top_mem_error_counter top_mem_error_persist
+TOP_KNOWN_COMMON :=
 TOP_KNOWN_small  := $(TOP_KNOWN_COMMON)
 TOP_KNOWN_large  := $(TOP_KNOWN_COMMON) top_perf_random_write top_shutdown_pf_worst
 TOP_CASES        := $(shell sed -n '/string all\[\$$\] = /,/};/p' dv/tb/ime_tb_tests.svh | \
