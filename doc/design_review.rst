@@ -273,14 +273,12 @@ last run of its target at seed 1, and every failing case is in the known issues 
      - An UPD finds the newest version of its node in a row still being filled by a fetch.
        A copy of that row carries stale entries, or a fill beat overwrites the merged entry
      - high
-     - Built differently from the plan. A fetched node waits one cycle in a fill register
-       and is written into its row whole, no copy, check or release starts in the cycle a
-       node arrives, and an update to a row that is still being filled waits until the fill
-       has landed. There is no entry mask, because metadata still moves one node per
-       request
-     - - ``test-tree`` cases ``pipe_fill_merge`` and ``two_updates_merge`` pass, and an
-         assertion in the level checks that no store-writing intake runs while the fill
-         register is full
+     - A filling row carries a mask of the entries that updates have written since its
+       fetch. An update merges into the filling row, the fill writes only the entries
+       outside the mask, and the check hash and the child's expected entry are taken over
+       the node as it arrived. No copy, check or release starts in the cycle a node arrives
+     - - ``test-tree`` cases ``rows_update_while_filling``, ``pipe_fill_merge`` and
+         ``two_updates_merge`` pass on every configuration
        - The four-beat fetch of the small build is not built, so no case has an update
          landing between its beats
    * - R3

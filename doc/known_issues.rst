@@ -13,11 +13,12 @@ Features not built
   small build has been taken through the flow, where it meets every check (see the
   synthesis document, Layout). The port clock's stand-in latency of 50 ps is less than the
   unit's own clock tree (64 to 132 ps), and the flow added 1,968 hold buffers.
-- ``make gate-test`` (one top-level case on the small build's netlist in Verilator) does
-  not build. Yosys kept the ASAP7 flip-flops as cell instances when it read the cells'
-  Liberty functions, so Verilator finds no module for ``DFFHQx4_ASAP7_75t_R`` and the other
-  flops. The bench needs behavioural models of the flop cells. ``make gate-reset`` passed on
-  the netlist of the last whole small build.
+- ``make gate-test`` (one top-level case on the small build's netlist in Verilator) has not
+  passed. With the models of the ASAP7 flip-flops it gets as far as the bench's C++, which
+  Verilator took about 30 minutes and 12.8 GB to write from the last small netlist, but the
+  compile of those 320 MB of C++ has not finished on this machine. ``make gate-root`` runs
+  the same flow on the ``ime_root`` netlist with its unit bench and passes, and ``make
+  gate-reset`` passed on the netlist of the last whole small build.
 - Level-1 pins are still kept in a table of slots, not as a count beside the cache tag. A
   probe of a cached node can therefore be refused when the slots are full and is then
   answered off chip. The tree bench case ``pins_many_probes`` counts such probes (34 on the
@@ -25,25 +26,16 @@ Features not built
   pin count beside each cache line was built, and it took random writes on the large build
   to 0.0665 lines a cycle with no probe answered off chip. It was not taken, because
   ``top_drain_worst_large`` and ``top_drain_full_credits`` then drained in 4,626 and 4,644
-  cycles against the bound of 4,096, where these sources give 3,204 and 3,290.
+  cycles against the bound of 4,096, on the sources before the tree level's registered
+  store ports. Joined with those ports, the tree bench case ``pins_count_under_eviction``
+  no longer reaches its scenario on the large configuration, and no top-level case has run.
 - Metadata still moves one node or counter block per request between ``ime_mem_mst`` and its
   owners. The four-beat transfer of the small build, with each beat written into its RAM
   row as it arrives, is not built, and neither is the owner-side interface that would let
   ``ime_mem_mst`` read write data from the owner's RAM as the bus takes it.
-- The tree level keeps the new entries of its chain queue in flops, and its node store
-  ports are driven from the operation decision rather than from registers. A filling row has
-  no entry mask. An update to a row that is still being filled waits until the fill has
-  landed instead. A version with registered store ports, the chain's hash results in a RAM
-  and an entry mask met 480 MHz at level 1 in both builds on its own (+387.0 ps small,
-  +246.6 ps large, ``make synth-block BLOCK=ime_tree_lvl``). It added a cycle to every
-  store read and two to an update chain at every level that hashes it, and it was measured
-  at the top level only together with the pin count above, where it added about 150
-  cycles to the longest drains. It was not taken. With both versions joined to these
-  sources, ``top_stress_tamper_node`` on the small build never raised ``drain_done_o``, and
-  the cause has not been found.
 - The Murphi model of one level's pipeline (``ime_level_pipe``) still describes the
   speculative buffer with node data in its entries. It does not follow the buffer rows of
-  the node store, so it checks neither the row copies nor the fill wait.
+  the node store, so it checks neither the row copies nor the entry mask of a filling row.
 - No proof shows that every accepted write raises its minor exactly once. ``fv_minor_once``
   is built but does not close. PDR gave no result in about 45 minutes, and bounded checking
   stalls at cycle 12 while the first write is answered at cycle 21, so ``make formal`` does
@@ -63,12 +55,31 @@ Failing cases and missed targets
   ``u_mem_mst`` 55,534, ``u_ctr_cache`` 42,184, tree level 1 39,360, level 7 37,875 (its
   nodes in flops), ``u_ghash`` 34,227 and ``u_axi_slv`` 33,329, and the seven tree levels
   take 207,708 together against 50,000. Through ``make synth-block`` on the small build the
-  units stand at: ``ime_tree_lvl`` level 1 35,554 against 10,000 and a middle level 24,799;
-  ``ime_ctr_cache`` 41,725 against 10,000; ``ime_axi_slv`` 33,865 against 9,000;
-  ``ime_aes`` 82,996 against 56,000; ``ime_ghash`` 33,613 against 30,000; ``ime_mem_mst``
-  52,480 against 5,000; ``ime_recover`` 16,800 against 7,000; ``ime_pverify`` 11,725
-  against 4,000; ``ime_root`` 8,813 against 3,000; ``ime_line_dp`` 12,853 against 7,000;
-  ``ime_reenc`` 7,338 against 4,000.
+  units stand at: ``ime_tree_lvl`` level 1 35,554 against 10,000 and a middle level 24,799
+  (before its registered store ports); ``ime_ctr_cache`` 39,304 against 10,000 (hierarchy
+  kept); ``ime_axi_slv`` 33,865 against 9,000; ``ime_aes`` 72,336 against 56,000;
+  ``ime_ghash`` 33,613 against 30,000; ``ime_mem_mst`` 32,324 against 5,000;
+  ``ime_recover`` 16,800 against 7,000; ``ime_pverify`` 10,550 against 4,000; ``ime_root``
+  6,247 against 3,000; ``ime_line_dp`` 19,107 against 7,000; ``ime_reenc`` 7,338 against
+  4,000. The whole small build has not been synthesized on these sources.
+- ``ime_line_dp`` grew on the small build from 12,853 to 19,107 cells when its write side
+  became one design for both builds. The registers that now drive the plaintext RAM, the
+  fault line RAM and the line store's write pins, and a one-line skid stage that lets the
+  store be read every cycle, add about 1,900 flip-flops. The large build's unit fell from
+  81,108 to 44,954 cells.
+- ``ime_mem_mst`` still carries whole lines on its ports. The 9:1 metadata request mux and
+  line register, the 3:1 data write mux and line register and the shared answer buses
+  remain, because the owner-side interface is not built. Its data-port readies depend on
+  the intake queue's head, the write table and W ready through 24 to 25 levels of logic, and
+  its per-port answer valids are decoded from a slot RAM's output.
+- ``ime_pverify`` keeps an input register for each level pair's RAM write pins, eight 64-bit
+  compares and a pool and queue per level, about 7,000 cells on the small build. Reaching
+  4,000 needs the tree levels to compare and send a match bit, which changes their ports.
+- ``ime_root`` keeps its root buffer in flops, because a release may pop several entries
+  into the root register in one cycle and the root is needed the cycle after it.
+- ``ime_aes`` keeps the round-key hold muxes (3,840 AO22 cells on the small build) and a
+  9:1 request mux 512 bits wide, which its 640-bit hash port sets. With the flow's speed
+  script in place of its area script, the unit grows from 72,336 to 98,923 cells.
 - ``test-line-dp`` case ``test_close_pair`` fails on the small build. Two lines that finish
   one cycle apart share the single multiplier, and the second takes 13 cycles against the
   unit bench's budget of 10. At the top level this happens only when the beats of two lines
@@ -76,13 +87,19 @@ Failing cases and missed targets
 - The whole small build misses 480 MHz at the slow corner before placement by 59.3 ps on
   26 endpoints (``make synth-small``). The path runs from ``pf_warn_ni`` through
   ``ime_mode``'s sweep halt, ``ime_recover``'s AES request and the AES class arbiter into
-  the counter cache's hash stage. The AES request ports answer one requester's valid with
-  another's ready in the same cycle.
+  the counter cache's hash stage. Since that run the AES class grant is registered, so
+  every AES port's ready comes from flops, and the sweep halt comes from a flop, but no
+  whole build has been run on these sources.
 - The whole large build misses 480 MHz at the slow corner before placement by 3,680.7 ps on
   4,358 endpoints (``make synth-large``). Its worst paths end at node-store and tag-store
   macro pins of tree levels 1 to 3, driven by logic, because the tree level's store ports
-  are still driven from the operation decision. The counter cache's wait-list search
+  were driven from the operation decision. The counter cache's wait-list search
   (-188.2 ps) and ``ime_recover``'s paths from ``pf_warn_ni`` (-202.5 ps) fail as well.
+  Since that run the tree level registers its store ports (level 1 met 480 MHz on its own,
+  +246.6 ps, ``make synth-block BLOCK=ime_tree_lvl CFG=large``), the counter cache takes
+  its free wait-list entries from a counter and a ring (+13.0 ps on its own), and the sweep
+  halt and the AES grant are registered. The whole large build has not been run on these
+  sources.
 - The 14 S-box sets of ``ime_aes`` take about half of its cells, 204 to 272 cells an S-box
   against the 128 gates of the network. The flow's ABC area script maps with no delay
   target, so ABC copies shared gates of the network to cut depth. The same script with a
@@ -93,10 +110,10 @@ Failing cases and missed targets
 - ``ime_ghash``'s two-level Karatsuba multiplier alone maps to about 24,300 cells, so the
   unit cannot reach 30,000 with its present request and power logic.
 - ``ime_ctr_cache`` keeps the 512-bit overflow block in flops, because ``ime_reenc`` reads
-  the old minors from the block handed over. Its large build misses 480 MHz by 173.1 ps in
-  the wait list's free-slot search of ``ime_ctr_cache_wait`` (192 entries, 100 levels,
-  ``make synth-block BLOCK=ime_ctr_cache CFG=large``), and its tag-store address registers
-  drive all eight ways' macros, 64 in the large build.
+  the old minors from the block handed over without a clock. Its 512-bit hash request,
+  metadata request, update data path and answer queue keep it far above its budget, and
+  getting near it needs beat-wide ports to ``ime_mem_mst`` and ``ime_aes`` on the small
+  build. The chain's block RAM has its enables driven by logic.
 - Hold slack of the reworked units is down to -30 ps before clock tree synthesis (tree level
   1), which matches a flop that drives a macro pin directly against the macro's 50 ps hold
   requirement. Inside the RAM wrappers, a RAM that spans more than one row of macros still
@@ -104,29 +121,31 @@ Failing cases and missed targets
 - Macro pins that are not yet driven straight from a flop: the host slave's reorder RAM
   (read address and enable from the beat decision, write enable from ``line_done``) and its
   write-buffer RAM (write port from the W gather and merge muxes, read port from a mux),
-  the line data path's plaintext RAM (write data from an xor of store outputs, read address
-  from a mux), its fault line RAM's read port and the line store's write pins, and the
-  large build's write side of ``ime_line_dp``, which was not reworked.
+  the line data path's plaintext RAM read address (a mux, because a register would cost a
+  cycle between back-to-back read results), the read side's line store write pins (from
+  the memory response, because a register would delay reading a line that just arrived),
+  ``ime_reenc``'s line store write pins and the read-data lane RAMs of
+  ``ime_mem_mst_rdata`` (from a per-slot beat count).
 - Random writes on the large build reach 0.0528 lines a cycle against the target of 0.07
   (``top_perf_random_write`` in ``make top-large``), with a mean counter-miss hold of 209.2
   cycles and a peak of 283. The level-1 pin slots refused 5,251 probes of nodes that were on
   chip, 3,414 of which were then answered off chip, and the miss path's largest parts are
   memory (106 cycles) and the counter block's CMAC (80 cycles). Starting the CMAC header
   pass when the miss is issued is not built.
-- ``top_shutdown_pf_worst`` fails on the large build, because it does not reach its load.
-  With ``pf_warn_ni`` falling as SHUTDOWN is written, only 10 of the 16 level-1-miss writes
-  and 14 of the 48 later writes reached memory in each of its five trials. Its longest
-  drain was 4,081 cycles, within the bound of 4,096. On the sources before the counter
-  cache's rework one trial drained in 4,119 cycles. Its level-1 reads are held long before
+- ``top_shutdown_pf_worst`` fails on the large build. It does not reach its load: with
+  ``pf_warn_ni`` falling as SHUTDOWN is written, only 10 of the 16 level-1-miss writes and
+  14 of the 48 later writes reached memory in each of its five trials. Its drain now also
+  exceeds the bound of 4,096 cycles, and the bench's ``drain_within_bound`` assertion stops
+  it. The tree level's registered store ports add a cycle to every store read and two to
+  an update chain, the counter cache's replays a cycle, and an AES request to an idle
+  arbiter a cycle. On the sources before them its longest drain was 4,081 cycles, and with
+  the counter cache's change alone 4,180. Its level-1 reads are held long before
   the drain, so the memory master's age rule for writes may make this state differ from
   one where the reads were recently issued.
 - ``test-tree-large`` case ``rows_consecutive_updates`` fails its cover check on the large
   configuration at every seed. No update merged into a row right behind its copy within the
   case, so the case does not show what review row R1 asks for on that configuration. Its
   root and memory checks pass, and it passes on the formal and small configurations.
-- ``test-tree-large`` case ``release_writeback_same_node`` fails its cover check on the large
-  configuration at seed 1 and passes at seeds 2 and 3. No node was read again right behind
-  its write-back within the case at that seed. Its root and memory checks pass.
 - The small build's read latency is 16 cycles from the last memory beat to the first host
   beat, exactly the limit (``top_read_latency`` and ``top_read_latency_saturated`` in
   ``make top-small``).
@@ -160,6 +179,21 @@ engine's present behaviour or the margin named.
 - No latency from a failed check to ``irq_o`` or to the refusal of new requests (the bench
   allows 16 cycles), and no cycle relation between an IRQ_STATUS bit and ``irq_o``.
 - The cache set index of the tree levels (see below).
+- Whether a memory error on a metadata write (a persist or a write-back) stops all later
+  commits as a failed check does, and whether its fault address is the block index while a
+  format's error gives address 0. The engine commits nothing after it, and the bench
+  assumes the block index.
+- The drain table gives BOOTING as "stop, commit nothing", while the text after it says that
+  a boot in progress runs to its end and is then drained. The bench accepts either, and the
+  engine committed nothing.
+- Whether a line's increment stands after its data write gets SLVERR, so that the next read
+  fails its tag check as a second fault. The bench assumes it does.
+- Which fault is logged when several levels fail at once, as with a wrong tree key. The
+  bench accepts ``FaultCounter`` or ``FaultNode``.
+- An illegal burst that starts inside the region and runs past its end. The bench decides
+  by the start address and avoids the case.
+- Whether a request refused under a lock counts in FAULT_INFO, and whether KEYS_READY falls
+  while a replacing key is expanded. The bench checks neither.
 
 Other limits
 ------------
@@ -171,6 +205,8 @@ Other limits
 - ``top_drain_full_credits`` holds all 16 miss credits with their level-1 reads unanswered
   and drains in 3,290 cycles on the large build. Only 2 of the 48 later writes reached
   memory while the reads were held, so the case does not show every update credit in use.
+- No top-level case covers a memory error during a format, the fault count saturating at
+  0xFFFF, or a wrong key at a recovery.
 - ``make test`` runs the top-level cases at seed 1, and ten random cases also at seeds 2
   and 6 (``TOP_SEED_CASES``). No other case runs at another seed in ``make test``.
 - ``top_same_line_long`` (200,000 cycles of random same-line and same-block traffic) passes

@@ -723,6 +723,215 @@ is not checked. What each unit changed:
   buffer stays in flops, because one release pops several entries into the root register in
   one cycle.
 
+Third rework of the units
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each row below was measured with ``make synth-block BLOCK=<unit> CFG=<build>`` on a machine
+loaded by other builds, "third" on the sources after the changes listed under the table and
+"second" on the sources before them. The ``ime_aes`` small row marked "second" is the same
+sources as the row of that name above, run again beside the new one, and shows how far two
+runs of unchanged sources differ.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 12 12 10 8 12 10 14
+
+   * - Unit
+     - Build
+     - Sources
+     - Standard cells
+     - Flip-flops
+     - Macros
+     - Setup slack (ps)
+     - Hold slack (ps)
+     - Budget, small
+   * - ``ime_tree_lvl`` level 1
+     - small
+     - third
+     - 35,424
+     - 4,326
+     - 30
+     - +387.0
+     - -30.0
+     - 10,000
+   * - ``ime_tree_lvl`` level 4
+     - small
+     - third
+     - 24,228
+     - 3,665
+     - 9
+     - +567.7
+     - -2.3
+     - 50,000 for seven levels
+   * - ``ime_ctr_cache``, hierarchy kept
+     - small
+     - third
+     - 39,304
+     - 6,225
+     - 35
+     - +185.4
+     - not read
+     - 10,000
+   * - ``ime_ctr_cache``
+     - large
+     - third
+     - 96,662
+     - 13,182
+     - 160
+     - +13.0
+     - -30.0
+     - 10,000
+   * - ``ime_mem_mst``
+     - small
+     - third
+     - 32,324
+     - 3,890
+     - 20
+     - +503.8
+     - -2.0
+     - 5,000
+   * - ``ime_mem_mst``
+     - large
+     - third
+     - 43,642
+     - 6,204
+     - 15
+     - +438.4
+     - -1.9
+     - 5,000
+   * - ``ime_aes``
+     - small
+     - second
+     - 74,827
+     - 8,050
+     - 12
+     - +252.5
+     - not read
+     - 56,000
+   * - ``ime_aes``
+     - small
+     - third
+     - 72,336
+     - 8,073
+     - 12
+     - +714.7
+     - not read
+     - 56,000
+   * - ``ime_aes``
+     - large
+     - third
+     - 220,832
+     - 15,675
+     - 48
+     - +707.3
+     - not read
+     - 56,000
+   * - ``ime_mode``
+     - small
+     - third
+     - 331
+     - 26
+     - 0
+     - +878.2
+     - not read
+     - 5,000 with ``ime_csr`` and the top
+   * - ``ime_mode``
+     - large
+     - third
+     - 366
+     - 29
+     - 0
+     - +864.1
+     - not read
+     - 5,000 with ``ime_csr`` and the top
+   * - ``ime_pverify``
+     - small
+     - third
+     - 10,550
+     - 2,312
+     - 24
+     - +1,104.0
+     - -2.3
+     - 4,000
+   * - ``ime_pverify``
+     - large
+     - third
+     - 35,600
+     - 5,258
+     - 30
+     - +701.5
+     - not read
+     - 4,000
+   * - ``ime_root``
+     - small
+     - third
+     - 6,247
+     - 761
+     - 0
+     - +866.0
+     - not read
+     - 3,000
+   * - ``ime_root``
+     - large
+     - third
+     - 8,567
+     - 1,059
+     - 0
+     - +761.7
+     - not read
+     - 3,000
+   * - ``ime_line_dp``
+     - small
+     - third
+     - 19,107
+     - 3,985
+     - 60
+     - +531.4
+     - -30.0
+     - 7,000
+   * - ``ime_line_dp``
+     - large
+     - third
+     - 44,954
+     - 6,774
+     - 73
+     - +339.7
+     - -30.0
+     - 7,000
+
+The tree level's first level met 480 MHz on the large build as well with its registered
+store ports (+246.6 ps), in a run on the same tree sources before they were joined with the
+other changes. The changes:
+
+- ``ime_tree_lvl`` decides its node-store and tag-store operations a cycle ahead and drives
+  the macro pins from port registers, keeps the chain queue's hash results in a RAM beside
+  its state, and marks the entries of a filling row that updates have written, so an update
+  may land in a row that a fetch is still filling. A store read takes a cycle more and an
+  update chain two more at every level that hashes it.
+- ``ime_ctr_cache`` takes free wait-list entries from a counter and then from a ring of
+  returned entries, so no 192-entry search is left, registers the wait list's request RAM
+  pins, gives each group of four tag ways its own address, enable and data registers, and
+  keeps its MSHRs, waiting lists and replays in ``ime_ctr_cache_miss``.
+- ``ime_mem_mst`` answers each class of port on one shared bus with per-port valids, keeps
+  each read slot's port and tag in a RAM, and compares reads in flight with writes by a
+  12-bit address key, so that a write may wait for a read of another address with the same
+  key but never passes a read of its own.
+- ``ime_aes`` registers its class grant, so that every request port's ready comes from flops
+  and a requester's valid no longer reaches another's ready. A port that streams keeps one
+  request a cycle, because the arbiter grants it again in the cycle its request is taken.
+  ``ime_mode`` halts the sweep from a flop a cycle after the warning. With the flow's speed
+  script (``SYN_ABC_AREA=0``) the new ``ime_aes`` maps to 98,923 cells (+823.9 ps) against
+  72,336 with the area script, ``ime_ghash`` to 33,081 (+737.0 ps) against 33,613 and the
+  second-rework ``ime_line_dp`` to 11,975 (+648.4 ps) against 13,484 (+378.5 ps), all small.
+- ``ime_pverify`` picks its first bad record by a tree of two-way picks, keeps only each
+  level's index bits in its check rows and matches a waiting pool entry by slot alone.
+  ``ime_root`` keeps its newest record in one register in place of two record-slot copies,
+  its expect and end FIFOs as single registers and the newest root beside its buffer.
+- ``ime_line_dp`` has one write side for both builds, on rows of ``ime_line_store``, with
+  pads taken from every AES pipeline, line indices in a RAM and a one-line skid stage, so
+  the store is read every cycle. The fault line RAM's read port, the read plaintext RAM's
+  write port and the write side's line store write pins are driven from registers.
+
 Whole builds
 ------------
 

@@ -52,3 +52,10 @@ test-line-dp: $(LINE_DP_VEC)/pow_h.hex
 lint-line-dp:
 	$(call unit_lint,$(LINE_DP_LINT_FILES),ime_line_dp_syn,-Wno-SYNCASYNCNET,$(SMALL_PARAM))
 	$(call unit_elab,$(LINE_DP_LINT_FILES),ime_line_dp_syn,$(SMALL_PARAM))
+
+# Mutant row 38 sets the write side's AES request to ones before every field is assigned,
+# so the request is the same logic. eqy proves it for both builds.
+.PHONY: eqy-line-dp-pad
+eqy-line-dp-pad:
+	$(PYTHON) scripts/mutant_eqy.py --row 38 --config dv/mutants/pad_req_38.eqy \
+	  --param CFG=CfgSmall,CfgLarge --jobs $(JOBS) --build $(BUILD)/eqy

@@ -111,17 +111,17 @@ slow corner at 480 MHz (2,083 ps) before placement:
 
 | Unit | Standard cells | Budget | Setup slack (ps) |
 |---|---|---|---|
-| `ime_tree_lvl`, level 1 | 35,554 | 10,000 | +103.5 |
-| `ime_tree_lvl`, level 4 | 24,799 | 50,000 for seven levels | +415.6 |
-| `ime_aes` | 82,996 | 56,000 | +327.8 |
-| `ime_mem_mst` | 52,480 | 5,000 | +430.2 |
-| `ime_ctr_cache` (hierarchy kept) | 41,725 | 10,000 | +183.1 |
+| `ime_tree_lvl`, level 1 | 35,424 | 10,000 | +387.0 |
+| `ime_tree_lvl`, level 4 | 24,228 | 50,000 for seven levels | +567.7 |
+| `ime_aes` | 72,336 | 56,000 | +714.7 |
+| `ime_mem_mst` | 32,324 | 5,000 | +503.8 |
+| `ime_ctr_cache` (hierarchy kept) | 39,304 | 10,000 | +185.4 |
 | `ime_axi_slv` (hierarchy kept) | 33,865 | 9,000 | +541.1 |
 | `ime_ghash` | 33,613 | 30,000 | +689.4 |
 | `ime_recover` | 16,800 | 7,000 | +194.5 |
-| `ime_pverify` | 11,725 | 4,000 | +1,302.3 |
-| `ime_root` | 8,813 | 3,000 | +733.9 |
-| `ime_line_dp` | 12,853 | 7,000 | +375.6 |
+| `ime_pverify` | 10,550 | 4,000 | +1,104.0 |
+| `ime_root` | 6,247 | 3,000 | +866.0 |
+| `ime_line_dp` | 19,107 | 7,000 | +531.4 |
 | `ime_reenc` | 7,338 | 4,000 | +346.9 |
 
 The last whole builds, through `make synth-small` and `make synth-large` (the two halves of
