@@ -12,7 +12,9 @@ Features not built
   routed, because the small build alone has 537,684 cells, and only ``ime_root`` of the
   small build has been taken through the flow, where it meets every check (see the
   synthesis document, Layout). The port clock's stand-in latency of 50 ps is less than the
-  unit's own clock tree (64 to 132 ps), and the flow added 1,968 hold buffers.
+  unit's own clock tree (64 to 132 ps), and the flow added 1,968 hold buffers. The layout of
+  ``ime_pverify`` (small) stopped in clock tree synthesis, where the hold repair reached the
+  flow's buffer limit with -312.4 ps left on flops loaded straight from input ports.
 - ``make gate-test`` (one top-level case on the small build's netlist in Verilator) has not
   passed. With the models of the ASAP7 flip-flops it gets as far as the bench's C++, which
   Verilator took about 30 minutes and 12.8 GB to write from the last small netlist, but the

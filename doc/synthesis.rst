@@ -1464,6 +1464,14 @@ port clock stands for is less than our own tree's latency. A second attempt at t
 default utilization of 45 percent passed clock tree synthesis with 1,027 hold buffers but
 did not leave global routing in 30 minutes, and was stopped.
 
+``make pnr-block BLOCK=ime_pverify CFG=small`` stopped in clock tree synthesis after about
+22 minutes. The hold repair found 3,224 endpoints, the worst at -368.4 ps, and stopped at
+the flow's buffer limit after 3,525 buffers with the worst still at -312.4 ps. The worst
+endpoints are flops loaded straight from input ports (a level pair's expect entry and check
+row registers), so the 50 ps of port clock latency, well below the unit's own tree, is the
+likely cause. No database after clock tree synthesis was written, so the tree's latency
+was not measured, and the run gives no figure for setup, routing or DRC.
+
 Gate-level checks
 -----------------
 
@@ -1476,21 +1484,33 @@ bench first checks that some control output is unknown before reset, which shows
 netlist really starts from x and that the check can see it. It then asserts reset for 16
 cycles and checks the handshake bits of the host, memory, APB and record ports,
 ``key_ready_o``, ``drain_done_o`` and ``irq_o`` in reset and for 64 cycles after it. On the
-netlist of the last whole small build it passed, after 1,229 s of compilation and 776 s of
-simulation at 7.0 GB of memory, on a machine loaded by other work.
+netlist of the last whole small build (537,684 cells) it passed, after 326 s of
+compilation and 112 s of simulation at 6.6 GB of memory. On the run before, it passed after
+1,229 s and 776 s at 7.0 GB, on a machine loaded by other work.
 
-``make gate-test`` turns each cell of the netlist into the logic of its Liberty function
-with Yosys, flattens it and runs one top-level case (``GATE_TEST``, ``top_smoke`` by
-default) on it in Verilator, because Verilator takes no UDP tables. The bench leaves out its
-performance monitor, which probes signals inside the RTL, and the properties bound into
-the units. Its one run so far stopped in the Verilator build, because Yosys had kept the
-flip-flops as cell instances (see the known issues). It ran about 20 minutes, with up to
-11 GB of memory, on the small build's netlist before it stopped.
+``make gate-test`` runs one top-level case (``GATE_TEST``, ``top_smoke`` by default) on the
+netlist in Verilator. Verilator takes no UDP tables, so Yosys turns each combinational cell
+into the logic of its Liberty function and flattens the design. The flip-flops stay
+instances of our own models of the ASAP7 sequential cells (``syn/models/asap7_seq_cells.sv``),
+and the macros take the SRAM models. A cell with neither stops the conversion. The bench
+leaves out its performance monitor, which probes signals inside the RTL, and the
+properties bound into the units. The small netlist uses ``DFFHQx4`` (34,402) and
+``DFFASRHQNx1`` (29,003) and no latch or clock gate. On it the conversion took 270 s at
+5.0 GB, and Verilator took about 30 minutes at 12.8 GB to write 320 MB of C++, which the
+target compiles file by file without optimization. That compile has not finished on this
+machine, so ``make gate-test`` has not passed (see the known issues).
+
+``make gate-root`` runs the ``ime_root`` unit bench the same way on that unit's netlist from
+``make synth-block BLOCK=ime_root CFG=small`` and passed its six cases in about two
+minutes. A copy of the flop models that ignored the reset of ``DFFASRHQNx1`` failed one of
+them, which shows that the bench sees a wrong model. A copy that ignored its set still
+passed, because only three flops of the unit use it.
 
 What was not run
 ----------------
 
-Only ``ime_root`` of the small build has been laid out, and ``make gate-test`` does not
-build yet. ``ime_csr`` and ``ime_mode`` have no synthesis top of their own. The whole
-builds were synthesized on the sources before the second rework of the counter cache, the
-host slave and the line data path, whose units were measured on their own.
+Only ``ime_root`` of the small build has been laid out, and the layout of ``ime_pverify``
+stopped in clock tree synthesis. ``make gate-test`` has not passed. ``ime_csr`` has no
+synthesis top of its own. The whole builds were synthesized on the sources after the second
+rework of the counter cache, the host slave and the line data path, and before the third
+rework of the units, which were measured on their own.

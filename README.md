@@ -147,12 +147,14 @@ make test-top-small TB_TOP_TEST=top_smoke   # one top-level case
 make top-large TOP_PROCESSES=3              # every top-level case of one build, in parallel
 make coverage                 # line and branch coverage of the last make test
 make formal                   # SymbiYosys proofs at the formal size
-make eqy-ctr-cache eqy-root-ring            # equivalence proofs of surviving mutants
+make eqy-ctr-cache eqy-root-ring eqy-line-dp-pad   # equivalence proofs of surviving mutants
 make model                    # Murphi protocol models (needs Debian's rumur package)
 make synth-block BLOCK=ime_aes CFG=small    # ASAP7 synthesis of one unit
 make synth                    # ASAP7 synthesis of both whole builds
 make pnr-block BLOCK=ime_root CFG=small     # ASAP7 layout of one unit
-make gate-reset               # the small build's netlist from unknown state, in Icarus
+make gate-reset               # the small build's netlist from unknown state, in Icarus (about 8 minutes, 6.6 GB)
+make gate-root                # the ime_root unit bench on its netlist (about 2 minutes)
+make gate-test                # one top-level case on the small netlist (has not finished here)
 ```
 
 `make test` runs every unit testbench and the top-level bench on both builds, with line and
