@@ -1232,7 +1232,7 @@ A row that survives its test needs a new test or a proof. ``dv/mutants/proofs.ts
 the make target that proves a row equivalent with eqy, and ``make mutants`` starts those
 targets with the rows and reads a target's result for every survivor it names: rows 16 and
 17 by ``make eqy-ctr-cache``, row 21 by ``make eqy-root-ring`` and row 38 by ``make
-eqy-line-dp-pad``. At most two rows may be
+eqy-line-dp-pad``, which uses Yosys's ``equiv_`` passes instead of eqy. At most two rows may be
 waived with a written reason instead, and rows 10 and 23 are. A proved row counts as passed
 and a waived one as skipped in the closing line.
 
@@ -1247,8 +1247,8 @@ slots differ between the two rings.
 When the large build's write side of the line data path moved onto line-store rows, rows 3
 and 5 lost their lines with the old write side and moved to ``dv/mutants/removed.tsv``, and
 rows 37 and 38 were drawn for the unit. Row 38 sets the write side's AES request to ones
-before every field of it is assigned, so it cannot change the port, and eqy proves it
-equivalent on both builds. Row 29 followed the AES pad ports' ready to its new line when the
+before every field of it is assigned, so it cannot change the port, and Yosys's
+equivalence checker proves it equivalent on both builds. Row 29 followed the AES pad ports' ready to its new line when the
 class grant became registered, with the same fault of an OR for the AND.
 
 Row 31 turned the sweep's metadata handshake in ``ime_recover`` into valid or ready. It

@@ -1,10 +1,10 @@
 #!/usr/bin/env python3
-"""Prove a surviving mutant equivalent to the design with eqy.
+"""Prove a surviving mutant equivalent to the design with eqy, or with Yosys's equiv passes.
 
-The row's line is changed in a copy of its file, the unit's eqy template gets the gold and
-gate paths, and eqy runs once for each build, the builds side by side. The proof passes only when eqy proves every
-partition equivalent for every build; a failed, unknown, timed-out or crashed partition
-fails it.
+The row's line is changed in a copy of its file, the unit's template gets the gold and
+gate paths, and the proof runs once for each build, the builds side by side. The proof
+passes only when every partition or equivalence cell is proved for every build. A failed,
+unknown, timed-out or crashed proof fails it.
 """
 
 import argparse
@@ -78,6 +78,55 @@ def prove(row, template, build, name, value, timeout, jobs):
     return f"{name}={value}: equivalent, {proved} partitions proved", True
 
 
+def sections(text):
+    """The [gold] and [gate] scripts of a template, each a list of Yosys commands."""
+    found = {}
+    current = None
+    for line in text.splitlines():
+        header = re.match(r"\[([^]]+)\]\s*$", line)
+        if header:
+            current = header.group(1)
+            found[current] = []
+        elif current and line.strip() and not line.startswith("#"):
+            found[current].append(line.strip())
+    return found["gold"], found["gate"]
+
+
+def prove_equiv(row, template, build, name, value, timeout):
+    """Yosys's equivalence checker on the flattened gold and gate, for a row whose designs are
+    the same logic once elaborated, where eqy's one process a partition would take long."""
+    gate = os.path.join(build, "gate", os.path.basename(row["file"]))
+    with open(os.path.join(ROOT, template)) as handle:
+        text = handle.read()
+    text = (text.replace("@ROOT@", ROOT).replace("@GOLD@", os.path.join(ROOT, row["file"]))
+            .replace("@GATE@", gate).replace("@" + name + "@", value))
+    gold_script, gate_script = sections(text)
+    top = re.search(r"--top (\S+)", gold_script[0]).group(1)
+    script = (gold_script + ["flatten", "async2sync", f"rename {top} gold", "design -stash gold"] +
+              gate_script + ["flatten", "async2sync", f"rename {top} gate", "design -stash gate",
+                             "design -copy-from gold -as gold gold",
+                             "design -copy-from gate -as gate gate",
+                             "equiv_make gold gate equiv", "hierarchy -top equiv", "equiv_struct",
+                             "equiv_simple -seq 2", "equiv_induct", "equiv_status -assert"])
+    config = os.path.join(build, f"{name.lower()}{value}.ys")
+    with open(config, "w") as handle:
+        handle.write("\n".join(script) + "\n")
+    log_path = os.path.join(build, f"{name.lower()}{value}.log")
+    env = dict(os.environ, TMPDIR="/tmp")
+    try:
+        result = subprocess.run(["yosys", "-q", "-l", log_path, "-s", config], cwd=build,
+                                env=env, capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return f"{name}={value}: timeout after {timeout} s", False
+    with open(log_path) as handle:
+        log = handle.read()
+    proved = re.search(r"Found (\d+) \$equiv cells.*?Of those cells (\d+) are proven and 0 are "
+                       r"unproven", log, re.S)
+    if result.returncode != 0 or not proved:
+        return f"{name}={value}: not proved (yosys exit {result.returncode}), see {log_path}", False
+    return f"{name}={value}: equivalent, {proved.group(2)} equivalence cells proved", True
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--row", required=True)
@@ -86,6 +135,7 @@ def main():
     parser.add_argument("--build", default="build/eqy")
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--engine", choices=["eqy", "equiv"], default="eqy")
     args = parser.parse_args()
 
     row = read_row(args.row)
@@ -98,7 +148,9 @@ def main():
     values = values.split(",")
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(values)) as pool:
         results = list(pool.map(
-            lambda value: prove(row, args.config, build, name, value, args.timeout, args.jobs),
+            lambda value: prove_equiv(row, args.config, build, name, value, args.timeout)
+            if args.engine == "equiv" else
+            prove(row, args.config, build, name, value, args.timeout, args.jobs),
             values))
     ok = True
     for message, proved in results:

@@ -54,8 +54,9 @@ lint-line-dp:
 	$(call unit_elab,$(LINE_DP_LINT_FILES),ime_line_dp_syn,$(SMALL_PARAM))
 
 # Mutant row 38 sets the write side's AES request to ones before every field is assigned,
-# so the request is the same logic. eqy proves it for both builds.
+# so the request is the same logic. Yosys's equivalence checker proves it for both builds,
+# in about six minutes, where eqy's one process a partition takes far longer.
 .PHONY: eqy-line-dp-pad
 eqy-line-dp-pad:
-	$(PYTHON) scripts/mutant_eqy.py --row 38 --config dv/mutants/pad_req_38.eqy \
-	  --param CFG=CfgSmall,CfgLarge --jobs $(JOBS) --build $(BUILD)/eqy
+	$(PYTHON) scripts/mutant_eqy.py --row 38 --config dv/mutants/pad_req_38.equiv \
+	  --param CFG=CfgLarge,CfgSmall --engine equiv --build $(BUILD)/eqy
