@@ -298,7 +298,7 @@ last run of its target at seed 1, and every failing case is in the known issues 
      - Budgets of 56,000 and 30,000 with the other units cut
      - - ``make synth-block`` gives ``ime_aes`` 82,996 and ``ime_ghash`` 33,613 cells on
          the small build, both above their budgets, and ``make synth-small`` gives the
-         whole small build 584,002 cells on the sources before the second rework. The
+         whole small build 537,684 cells on the sources after the second rework. The
          known issues list carries the misses and the mapping script's share of the AES
          figure
    * - R5
@@ -306,8 +306,8 @@ last run of its target at seed 1, and every failing case is in the known issues 
        allow at most 261 cycles a miss, and registered store reads eat the margin
      - high
      - MSHR hold budget of at most 230 cycles mean
-     - - ``top_perf_random_write`` gives a mean counter-miss hold of 209.2 cycles (peak 283)
-         on the large build at 0.0528 writes a cycle, within the budget but at a rate
+     - - ``top_perf_random_write`` gives a mean counter-miss hold of 214.3 cycles (peak 324)
+         on the large build at 0.0518 writes a cycle, within the budget but at a rate
          below the 0.07 target, which is a known issue
 
 Proofs

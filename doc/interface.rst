@@ -1084,10 +1084,10 @@ responses and the commit. The cases ``top_drain_worst`` and ``top_drain_worst_re
 ``pf_warn_ni`` fall at four points of the traffic, once a quarter, a half, three quarters
 and all of the update credits' worth of lines are in memory, and ``top_drain_l1_miss_worst``
 once every miss credit is held by a chain that missed level 1. The first two measure
-1,795 and 2,115 cycles on the large build and 1,243 and 1,913 on the small one, and the third
-3,853 and 1,080 (``make top-large`` and ``make top-small``). ``top_drain_full_credits``
+2,082 and 2,202 cycles on the large build and 1,295 and 1,940 on the small one, and the third
+3,981 and 1,132 (``make top-large`` and ``make top-small``). ``top_drain_full_credits``
 holds every miss credit with its level-1 read unanswered beside the update credits of the
-writes before them and drains in 3,290 cycles on the large build. The later writes do not
+writes before them and drains in 3,412 cycles on the large build. The later writes do not
 reach memory while those reads are held, so every update credit in use beside every miss
 credit held has not been shown, and the worst case itself has not been measured.
 

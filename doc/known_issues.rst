@@ -128,17 +128,17 @@ Failing cases and missed targets
   the memory response, because a register would delay reading a line that just arrived),
   ``ime_reenc``'s line store write pins and the read-data lane RAMs of
   ``ime_mem_mst_rdata`` (from a per-slot beat count).
-- Random writes on the large build reach 0.0528 lines a cycle against the target of 0.07
-  (``top_perf_random_write`` in ``make top-large``), with a mean counter-miss hold of 209.2
-  cycles and a peak of 283. The level-1 pin slots refused 5,251 probes of nodes that were on
-  chip, 3,414 of which were then answered off chip, and the miss path's largest parts are
+- Random writes on the large build reach 0.0518 lines a cycle against the target of 0.07
+  (``top_perf_random_write`` in ``make top-large``), with a mean counter-miss hold of 214.3
+  cycles and a peak of 324. The level-1 pin slots refused 5,220 probes of nodes that were on
+  chip, 3,361 of which were then answered off chip, and the miss path's largest parts are
   memory (106 cycles) and the counter block's CMAC (80 cycles). Starting the CMAC header
   pass when the miss is issued is not built.
 - ``top_shutdown_pf_worst`` fails on the large build. It does not reach its load: with
   ``pf_warn_ni`` falling as SHUTDOWN is written, only 10 of the 16 level-1-miss writes and
   14 of the 48 later writes reached memory in each of its five trials. Its drain now also
-  exceeds the bound of 4,096 cycles, and the bench's ``drain_within_bound`` assertion stops
-  it. The tree level's registered store ports add a cycle to every store read and two to
+  exceeds the bound of 4,096 cycles (4,097 in ``make top-large``), and the bench's
+  ``drain_within_bound`` assertion stops it. The tree level's registered store ports add a cycle to every store read and two to
   an update chain, the counter cache's replays a cycle, and an AES request to an idle
   arbiter a cycle. On the sources before them its longest drain was 4,081 cycles, and with
   the counter cache's change alone 4,180. Its level-1 reads are held long before
@@ -155,8 +155,8 @@ Failing cases and missed targets
   ``make top-large`` gives 0.189 lines a cycle for recovery at N = 4 and 0.245 for format,
   against 0.432 and 0.456 before. All trials of a line go out back to back through one AES
   request port, and GHASH and the write reads share the line-bank port. No limit applies.
-- Random writes on the small build are at 0.0073 lines a cycle over the 16 MiB window and
-  0.0035 over the whole region (``top_perf_random_write_16mib`` and
+- Random writes on the small build are at 0.0069 lines a cycle over the 16 MiB window and
+  0.0033 over the whole region (``top_perf_random_write_16mib`` and
   ``top_perf_random_write_uniform`` in ``make top-small``), below the 0.0088 and 0.0050 of
   the sources before the first rework. No limit applies, and the cause has not been looked
   into.
@@ -205,7 +205,7 @@ Other limits
   the held line itself had not taken its increment and got SLVERR, so a line that takes its
   increment before its own W beats arrive is never seen.
 - ``top_drain_full_credits`` holds all 16 miss credits with their level-1 reads unanswered
-  and drains in 3,290 cycles on the large build. Only 2 of the 48 later writes reached
+  and drains in 3,412 cycles on the large build. Only 2 of the 48 later writes reached
   memory while the reads were held, so the case does not show every update credit in use.
 - No top-level case covers a memory error during a format, the fault count saturating at
   0xFFFF, or a wrong key at a recovery.

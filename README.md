@@ -80,16 +80,16 @@ Measured by the top-level testbench with a 100-cycle memory model, `make top-lar
 | Sequential 64-byte reads, warm counter cache (lines a cycle) | at least 0.75, large | 0.800 | 0.200 | top_perf_seq_read |
 | Last memory beat to first host beat, counter hit (cycles) | at most 16 | 13 | 16 | top_read_latency |
 | The same with the AES pipelines saturated (cycles) | at most 16 | 13 | 16 | top_read_latency_saturated |
-| Random full-line writes, 512 GiB region, window whose nodes fit every level's cache (lines a cycle) | at least 0.07, large | 0.0528, missed | 0.0157 | top_perf_random_write |
-| Mean counter-miss hold at that load (cycles) | at most 230 mean | 209.2 | 207.0 | top_perf_random_write |
-| Random writes over a 16 MiB window (lines a cycle) | none | 0.0661 | 0.0074 | top_perf_random_write_16mib |
-| Uniform random writes over the whole region (lines a cycle) | none | 0.0099 | 0.0034 | top_perf_random_write_uniform |
+| Random full-line writes, 512 GiB region, window whose nodes fit every level's cache (lines a cycle) | at least 0.07, large | 0.0518, missed | 0.0164 | top_perf_random_write |
+| Mean counter-miss hold at that load (cycles) | at most 230 mean | 214.3 | 209.3 | top_perf_random_write |
+| Random writes over a 16 MiB window (lines a cycle) | none | 0.0620 | 0.0069 | top_perf_random_write_16mib |
+| Uniform random writes over the whole region (lines a cycle) | none | 0.0096 | 0.0033 | top_perf_random_write_uniform |
 | Read and write lines in flight, host always ready and with RREADY and BREADY held low | 128 and 64 large, 32 and 8 small | 128, 64 | 32, 8 | top_limit_reads, top_limit_writes, top_limit_host_backpressure |
 | Addresses accepted beyond the line limits, each direction | exactly 4 | 4 | 4 | top_limit_read_release, top_limit_write_release |
-| Longest drain in the worst-case drain cases (cycles) | at most 4,096 | 3,853 | 1,913 | top_drain_worst, top_drain_worst_reenc, top_drain_worst_large, top_drain_l1_miss_worst, top_drain_full_credits |
-| Drain of a power failure during an orderly shutdown (cycles) | at most 4,096 | 2,961 | 1,749 | top_shutdown_pf |
+| Longest drain in the worst-case drain cases (cycles) | at most 4,096 | 3,981 | 1,940 | top_drain_worst, top_drain_worst_reenc, top_drain_worst_large, top_drain_l1_miss_worst, top_drain_full_credits |
+| Drain of a power failure during an orderly shutdown (cycles) | at most 4,096 | 2,917 | 1,770 | top_shutdown_pf |
 | Reads of other pages during a re-encryption, share of the undisturbed rate | at least three quarters | 0.910 | 0.882 | top_reenc_throughput |
-| Format of a 256 KiB region (lines a cycle) | none | 0.245 | 0.075 | top_sweep_speed |
+| Format of a 256 KiB region (lines a cycle) | none | 0.244 | 0.075 | top_sweep_speed |
 | Recovery of a 256 KiB region, N = 4, key load included (lines a cycle) | none | 0.189 | 0.187 | top_sweep_speed |
 
 Re-encryption of one page takes 532 cycles on the large build and 853 on the small one with
@@ -103,8 +103,8 @@ Coverage of `rtl/` from every unit and top-level run of `make test`, measured by
 
 | Build | Lines | Branches |
 |---|---|---|
-| Large | 98.1% (4,570 of 4,658) | 96.2% (28,567 of 29,682) |
-| Small | 98.1% (4,546 of 4,636) | 96.0% (25,344 of 26,389) |
+| Large | 98.3% (4,788 of 4,871) | 96.2% (32,170 of 33,441) |
+| Small | 98.3% (4,801 of 4,886) | 96.1% (28,594 of 29,762) |
 
 Units of the small build, through `make synth-block BLOCK=<unit> CFG=small`, timed at the
 slow corner at 480 MHz (2,083 ps) before placement:
