@@ -204,6 +204,9 @@ Other limits
   three lines of a burst, whose increments are persisted before ``pf_warn_ni``. In every run
   the held line itself had not taken its increment and got SLVERR, so a line that takes its
   increment before its own W beats arrive is never seen.
+- ``top_drain_l1_miss_worst`` drains in 3,981 cycles on the large build, 115 cycles inside the
+  bound of 4,096. The tree level's registered store ports, the counter cache's replay
+  cycle and the registered AES grant each added to it (3,853 before them).
 - ``top_drain_full_credits`` holds all 16 miss credits with their level-1 reads unanswered
   and drains in 3,412 cycles on the large build. Only 2 of the 48 later writes reached
   memory while the reads were held, so the case does not show every update credit in use.
