@@ -64,6 +64,13 @@ Failing cases and missed targets
   ``ime_recover`` 16,800 against 7,000; ``ime_pverify`` 10,550 against 4,000; ``ime_root``
   6,247 against 3,000; ``ime_line_dp`` 19,107 against 7,000; ``ime_reenc`` 7,338 against
   4,000. The whole small build has not been synthesized on these sources.
+- ``ime_csr``, ``ime_mode`` and the top's glue take 5,200 cells together in the last whole
+  small build (2,646, 341 and 2,213), against 5,000.
+- Four modules still have more than 600 lines of logic, not counting comments and blank
+  lines: ``ime_mem_mst`` 697, ``ime_reenc`` 655, ``ime_tree_lvl`` 613 and
+  ``ime_tree_lvl_store`` 610. ``ime_top`` has 877, nearly all of them instance connections.
+- The large builds of ``ime_recover`` and ``ime_reenc`` have not been synthesized on their
+  own, so their clock is checked only in the whole large build.
 - ``ime_line_dp`` grew on the small build from 12,853 to 19,107 cells when its write side
   became one design for both builds. The registers that now drive the plaintext RAM, the
   fault line RAM and the line store's write pins, and a one-line skid stage that lets the
