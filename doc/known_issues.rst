@@ -94,13 +94,15 @@ Failing cases and missed targets
   unit bench's budget of 10. At the top level this happens only when the beats of two lines
   interleave, and no top-level case measures that latency.
 - The whole small build misses 480 MHz at the slow corner before placement by 59.3 ps on
-  26 endpoints (``make synth-small``). The path runs from ``pf_warn_ni`` through
+  26 endpoints (``make synth-small``). The best figure of the two runs on the reworked units
+  is -51.1 ps on three endpoints, in the run before. The path runs from ``pf_warn_ni`` through
   ``ime_mode``'s sweep halt, ``ime_recover``'s AES request and the AES class arbiter into
   the counter cache's hash stage. Since that run the AES class grant is registered, so
   every AES port's ready comes from flops, and the sweep halt comes from a flop, but no
   whole build has been run on these sources.
 - The whole large build misses 480 MHz at the slow corner before placement by 3,680.7 ps on
-  4,358 endpoints (``make synth-large``). Its worst paths end at node-store and tag-store
+  4,358 endpoints (``make synth-large``), and by 3,681.7 ps in the run before. The best
+  figure of all its runs is -3,490.3 ps, in the first, before the storage rework. Its worst paths end at node-store and tag-store
   macro pins of tree levels 1 to 3, driven by logic, because the tree level's store ports
   were driven from the operation decision. The counter cache's wait-list search
   (-188.2 ps) and ``ime_recover``'s paths from ``pf_warn_ni`` (-202.5 ps) fail as well.

@@ -1494,7 +1494,7 @@ checks, two faults were planted in copies of the RTL: an ``ime_pverify`` that pa
 without its end record fails ``release_checked`` at cycle 2, and a buffer that pops its
 head without a release fails ``pop_after_release`` at cycle 2.
 
-``make formal`` passed all 16 runs in 223 s of wall time with ``FORMAL_JOBS=2`` in the last
+``make formal`` passed all 16 runs in 303 s of wall time with ``FORMAL_JOBS=2`` in the last
 ``.ci/run``, beside ``make test``. Each time below includes reading and preparing the
 design, which takes most of it in the shorter runs. On a machine loaded far beyond its
 cores the conversion of a tree level for abc has taken more than 900 s, and preparing
@@ -1509,52 +1509,52 @@ cores the conversion of a tree level for abc has taken more than 900 s, and prep
      - Time (s)
    * - ``fv_meta_path.checked``
      - PASS
-     - 102
+     - 164
    * - ``fv_meta_path.checked_cover``
      - PASS
-     - 69
+     - 116
    * - ``fv_tree_level.level1``
      - PASS
-     - 19
+     - 32
    * - ``fv_tree_level.level2``
      - PASS
-     - 16
+     - 25
    * - ``fv_tree_level.level2_cover``
      - PASS
-     - 61
+     - 75
    * - ``fv_release_checked.order``
      - PASS
-     - 89
+     - 75
    * - ``fv_release_checked.checked``
      - PASS
-     - 16
+     - 23
    * - ``fv_release_checked.checked_cover``
      - PASS
-     - 8
+     - 12
    * - ``fv_pop_in_order.prove``
      - PASS
-     - 13
+     - 16
    * - ``fv_pop_in_order.cover``
      - PASS
-     - 2
+     - 4
    * - ``fv_write_reaches_root.prove``
      - PASS
-     - 23
+     - 30
    * - ``fv_write_reaches_root.cover``
      - PASS
-     - 4
+     - 5
    * - ``fv_faults_latched.prove``
      - PASS
-     - 8
+     - 10
    * - ``fv_faults_latched.cover``
      - PASS
-     - 2
+     - 3
    * - ``fv_drain_bound.prove``
      - PASS
-     - 6
+     - 8
    * - ``fv_drain_bound.cover``
      - PASS
-     - 3
+     - 4
 
 Gate-level checks
 -----------------
