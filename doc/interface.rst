@@ -1129,7 +1129,7 @@ the B of every accepted write burst. It commits CLOSED,
 unless a counter-block, node or root check has failed, in which case it commits nothing.
 After such a failure nothing is released any more, so a chain waiting for a buffer entry
 never ends, and the drain waits only for the memory B of every write that has its
-increment and for the host's B responses.
+increment and of every metadata write already issued, and for the host's B responses.
 Either way it raises ``drain_done_o`` and stays HALTED until reset. The bound is not yet
 shown in every case (see the known issues list).
 In STOPPED a falling ``pf_warn_ni`` goes to HALTED with ``drain_done_o`` set and commits

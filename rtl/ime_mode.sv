@@ -213,9 +213,10 @@ module ime_mode
           unique case (step_q)
             StepWait: begin
               // A failed check stops every release, so a chain behind a full speculative
-              // buffer never ends. The drain then waits only for the writes holding a counter.
+              // buffer never ends. The drain then waits only for the writes holding a counter
+              // and for the memory writes already issued.
               if (meta_fail_i) begin
-                if ((live_writes_q == '0) && host_done) begin
+                if ((live_writes_q == '0) && mem_writes_idle_i && host_done) begin
                   mode_q       <= ModeHalted;
                   drain_done_q <= 1'b1;
                 end

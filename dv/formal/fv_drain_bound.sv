@@ -101,6 +101,13 @@ module fv_drain_bound
       .drain_done_o      (drain_done)
   );
 
+  // The top's quiet includes the memory master's idle, which includes its writes' idle
+  always_comb begin
+    if (rst_ni) begin
+      assume (!quiet_i || mem_writes_idle_i);
+    end
+  end
+
   // ime_root answers a drain commit within the record port's 16 cycles and its own few
   ime_mode_props #(
       .Cfg       (Cfg),
