@@ -220,9 +220,13 @@ targets with 4 compile jobs each, 5 processes a top-level build and 4 mutant row
 builds go through ccache where it is installed, with the cache in the build folder, so a
 mutant's copy recompiles only the C++ files that its change touches.
 
-The last full run of ``.ci/run`` on an 8-core machine took 2,272 s, and every step passed.
-It ran on the sources before the last change, which moved the counter cache's lint top onto
-its synthesis top and was checked with ``make lint-ctr-cache elab-ctr-cache`` alone.
+The last full run of ``.ci/run`` on an 8-core machine took 2,551 s. Every step passed but
+``make mutants``, whose only failure was row 38's proof, then run with eqy and stopped by
+hand after 18 minutes. The row's proof now uses Yosys's equivalence passes and takes about
+six minutes, and ``make mutants`` alone on the final sources then passed (28 passed, 2
+skipped, 0 failed). The last change, the failed-check drain's wait for issued metadata
+writes, was checked with ``fv_drain_bound`` and the tamper and memory-error cases of both
+builds, not with a full run.
 
 .. list-table::
    :header-rows: 1
@@ -231,17 +235,17 @@ its synthesis top and was checked with ``make lint-ctr-cache elab-ctr-cache`` al
    * - Step
      - Wall time (s)
    * - ``make lint``, beside ``make test``
-     - 224
+     - 299
    * - ``make elab``, beside ``make test``
-     - 122
+     - 137
    * - ``make formal``, beside ``make test``
-     - 223
+     - 303
    * - ``make test``
-     - 1,351
+     - 1,423
    * - ``make coverage``, after ``make test``
-     - 33
+     - 35
    * - ``make mutants``, after ``make coverage``
-     - 887
+     - 1,093, with row 38's proof stopped
 
 Inside ``make test`` the two top-level builds took longest (``top-large`` 1,350 s, of
 which its cases took 737 s in five processes, and ``top-small`` 595 s). The half-hour aim
