@@ -45,12 +45,17 @@ def write_gate(row, build):
     return gate
 
 
-def prove(row, template, build, name, value, timeout, jobs):
+def fill(row, template, build, name, value):
+    """The template with the gold and gate paths and the build's parameter filled in."""
     gate = os.path.join(build, "gate", os.path.basename(row["file"]))
     with open(os.path.join(ROOT, template)) as handle:
         text = handle.read()
-    text = (text.replace("@ROOT@", ROOT).replace("@GOLD@", os.path.join(ROOT, row["file"]))
+    return (text.replace("@ROOT@", ROOT).replace("@GOLD@", os.path.join(ROOT, row["file"]))
             .replace("@GATE@", gate).replace("@" + name + "@", value))
+
+
+def prove(row, template, build, name, value, timeout, jobs):
+    text = fill(row, template, build, name, value)
     config = os.path.join(build, f"{name.lower()}{value}.eqy")
     with open(config, "w") as handle:
         handle.write(text)
@@ -95,12 +100,7 @@ def sections(text):
 def prove_equiv(row, template, build, name, value, timeout):
     """Yosys's equivalence checker on the flattened gold and gate, for a row whose designs are
     the same logic once elaborated, where eqy's one process a partition would take long."""
-    gate = os.path.join(build, "gate", os.path.basename(row["file"]))
-    with open(os.path.join(ROOT, template)) as handle:
-        text = handle.read()
-    text = (text.replace("@ROOT@", ROOT).replace("@GOLD@", os.path.join(ROOT, row["file"]))
-            .replace("@GATE@", gate).replace("@" + name + "@", value))
-    gold_script, gate_script = sections(text)
+    gold_script, gate_script = sections(fill(row, template, build, name, value))
     top = re.search(r"--top (\S+)", gold_script[0]).group(1)
     script = (gold_script + ["flatten", "async2sync", f"rename {top} gold", "design -stash gold"] +
               gate_script + ["flatten", "async2sync", f"rename {top} gate", "design -stash gate",
