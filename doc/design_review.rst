@@ -298,7 +298,7 @@ last run of its target at seed 1, and every failing case is in the known issues 
      - Budgets of 56,000 and 30,000 with the other units cut
      - - ``make synth-block`` gives ``ime_aes`` 82,996 and ``ime_ghash`` 33,613 cells on
          the small build, both above their budgets, and ``make synth-small`` gives the
-         whole small build 537,684 cells on the sources after the second rework. The
+         whole small build 485,206 cells on the sources after the third rework. The
          known issues list carries the misses and the mapping script's share of the AES
          figure
    * - R5

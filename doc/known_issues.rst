@@ -9,7 +9,7 @@ Features not built
 ------------------
 
 - Layout is built for single units only (``make pnr``). No whole build has been placed or
-  routed, because the small build alone has 537,684 cells, and only ``ime_root`` of the
+  routed, because the small build alone has 485,206 cells, and only ``ime_root`` of the
   small build has been taken through the flow, where it meets every check (see the
   synthesis document, Layout). The port clock's stand-in latency of 50 ps is less than the
   unit's own clock tree (64 to 132 ps), and the flow added 1,968 hold buffers. The layout of
@@ -53,19 +53,18 @@ Failing cases and missed targets
 --------------------------------
 
 - The small build's cell target of under 200,000 is missed. The last whole small build has
-  537,684 standard cells (``make synth-small``). Its largest units are ``u_aes`` 97,283,
-  ``u_mem_mst`` 55,534, ``u_ctr_cache`` 42,184, tree level 1 39,360, level 7 37,875 (its
-  nodes in flops), ``u_ghash`` 34,227 and ``u_axi_slv`` 33,329, and the seven tree levels
-  take 207,708 together against 50,000. Through ``make synth-block`` on the small build the
-  units stand at: ``ime_tree_lvl`` level 1 35,554 against 10,000 and a middle level 24,799
+  485,206 standard cells (``make synth-small``). Its largest units are ``u_aes`` 95,002,
+  ``u_ctr_cache`` 39,052, tree level 1 38,609, ``u_ghash`` 34,114, ``u_axi_slv`` 33,358 and
+  ``u_mem_mst`` 31,632, and the seven tree levels take 181,956 together against 50,000.
+  Through ``make synth-block`` on the small build the units stand at: ``ime_tree_lvl`` level 1 35,554 against 10,000 and a middle level 24,799
   (before its registered store ports); ``ime_ctr_cache`` 39,304 against 10,000 (hierarchy
   kept); ``ime_axi_slv`` 33,865 against 9,000; ``ime_aes`` 72,336 against 56,000;
   ``ime_ghash`` 33,613 against 30,000; ``ime_mem_mst`` 32,324 against 5,000;
   ``ime_recover`` 16,800 against 7,000; ``ime_pverify`` 10,550 against 4,000; ``ime_root``
   6,247 against 3,000; ``ime_line_dp`` 19,107 against 7,000; ``ime_reenc`` 7,338 against
-  4,000. The whole small build has not been synthesized on these sources.
-- ``ime_csr``, ``ime_mode`` and the top's glue take 5,200 cells together in the last whole
-  small build (2,646, 341 and 2,213), against 5,000.
+  4,000.
+- ``ime_csr``, ``ime_mode`` and the top's glue take 5,229 cells together in the last whole
+  small build (2,646, 360 and 2,223), against 5,000.
 - Four modules still have more than 600 lines of logic, not counting comments and blank
   lines: ``ime_mem_mst`` 697, ``ime_reenc`` 655, ``ime_tree_lvl`` 613 and
   ``ime_tree_lvl_store`` 610. ``ime_top`` has 877, nearly all of them instance connections.
@@ -93,24 +92,12 @@ Failing cases and missed targets
   one cycle apart share the single multiplier, and the second takes 13 cycles against the
   unit bench's budget of 10. At the top level this happens only when the beats of two lines
   interleave, and no top-level case measures that latency.
-- The whole small build misses 480 MHz at the slow corner before placement by 59.3 ps on
-  26 endpoints (``make synth-small``). The best figure of the two runs on the reworked units
-  is -51.1 ps on three endpoints, in the run before. The path runs from ``pf_warn_ni`` through
-  ``ime_mode``'s sweep halt, ``ime_recover``'s AES request and the AES class arbiter into
-  the counter cache's hash stage. Since that run the AES class grant is registered, so
-  every AES port's ready comes from flops, and the sweep halt comes from a flop, but no
-  whole build has been run on these sources.
-- The whole large build misses 480 MHz at the slow corner before placement by 3,680.7 ps on
-  4,358 endpoints (``make synth-large``), and by 3,681.7 ps in the run before. The best
-  figure of all its runs is -3,490.3 ps, in the first, before the storage rework. Its worst paths end at node-store and tag-store
-  macro pins of tree levels 1 to 3, driven by logic, because the tree level's store ports
-  were driven from the operation decision. The counter cache's wait-list search
-  (-188.2 ps) and ``ime_recover``'s paths from ``pf_warn_ni`` (-202.5 ps) fail as well.
-  Since that run the tree level registers its store ports (level 1 met 480 MHz on its own,
-  +246.6 ps, ``make synth-block BLOCK=ime_tree_lvl CFG=large``), the counter cache takes
-  its free wait-list entries from a counter and a ring (+13.0 ps on its own), and the sweep
-  halt and the AES grant are registered. The whole large build has not been run on these
-  sources.
+- The whole large build misses 480 MHz at the slow corner before placement by 826.5 ps on
+  1,043 endpoints (``make synth-large``). Every failing path starts at the read data of
+  the memory master's read-slot RAM, from which each port's answer valid is decoded, and
+  ends in the answer paths of the tree levels, the counter cache, the line data path and
+  ``ime_recover``. The run before missed by 3,680.7 ps, at the tree level's store pins,
+  which now come from registers.
 - The 14 S-box sets of ``ime_aes`` take about half of its cells, 204 to 272 cells an S-box
   against the 128 gates of the network. The flow's ABC area script maps with no delay
   target, so ABC copies shared gates of the network to cut depth. The same script with a

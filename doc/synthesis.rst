@@ -942,7 +942,7 @@ before placement.
 The small build
 ~~~~~~~~~~~~~~~
 
-The small build was synthesized whole ten times. The first run shows where the cells
+The small build was synthesized whole eleven times. The first run shows where the cells
 were, and each later run includes the changes that followed from the one before.
 
 .. list-table::
@@ -1005,10 +1005,18 @@ were, and each later run includes the changes that followed from the one before.
      - -59.3
      - 46
      - -2.3
+   * - After the third rework of the units
+     - 485,206
+     - 60,719
+     - 336
+     - +156.4
+     - 45
+     - -2.3
 
-The target of under 200,000 cells is missed by a factor of 2.7. The last run misses
-480 MHz at the slow corner before placement by 59.3 ps on 26 endpoints, and the run before
-it by 51.1 ps on three. The eighth run met it by 15.5 ps with no failing endpoint. The
+The target of under 200,000 cells is missed by a factor of 2.4. The last run meets 480 MHz
+at the slow corner before placement with 156.4 ps to spare and no failing endpoint. The two
+runs before it missed by 59.3 ps on 26 endpoints and by 51.1 ps on three, and the eighth
+run met it by 15.5 ps. The
 fourth run was the third run's sources through the parallel flow (1,170,843 cells,
 -752.6 ps). The fifth and sixth, before and after a change to the drain's write-response
 wait, gave the same figures within a few cells, the sixth with its worst path 0.7 ps
@@ -1063,17 +1071,16 @@ The worst path of the eighth run crossed two units. It started at the read-data 
 register of ``ime_mem_mst`` and ended at a fault flag of the recovery line sweep in
 ``ime_recover``, 47 levels.
 
-The worst path of the last two runs, 46 and 47 levels, starts at ``pf_warn_ni`` and crosses
-four units. It runs through ``ime_mode``'s sweep halt into ``ime_recover``'s request to
+The worst path of the ninth and tenth runs, 46 and 47 levels, started at ``pf_warn_ni`` and
+crossed four units. It ran through ``ime_mode``'s sweep halt into ``ime_recover``'s request to
 ``ime_aes``, through the AES class arbiter into the ready of the counter cache's hash
-requests, and ends at the block register of the counter cache's hash stage. The AES request
-ports still answer a requester's valid with another's ready in the same cycle, and the
-sweep halt is decoded from the port without a register. In the last run all 26 failing
-endpoints are on this path, and the worst register-to-register path has +63.4 ps. Hold
-fails by up to 2.3 ps on 2,797 macro data pins driven straight from flops, which layout
-fixes with delay cells.
+requests, and ended at the block register of the counter cache's hash stage. In the tenth
+run all 26 failing endpoints were on this path. The eleventh run has the AES class grant
+registered, so that every AES port's ready comes from flops, and the sweep halt taken from
+a flop, and this path is gone. Hold fails by up to 2.3 ps on macro data pins driven
+straight from flops, which layout fixes with delay cells.
 
-The last run's units, largest first (``units.txt``), with the ninth run's cells beside
+The last run's units, largest first (``units.txt``), with the tenth run's cells beside
 them:
 
 .. list-table::
@@ -1084,105 +1091,105 @@ them:
      - Cells
      - Flip-flops
      - Macros
-     - Cells, ninth run
+     - Cells, tenth run
    * - ``u_aes``
-     - 97,283
-     - 8,051
+     - 95,002
+     - 8,074
      - 12
-     - 94,806
-   * - ``u_mem_mst``
-     - 55,534
-     - 6,623
-     - 19
-     - 55,720
+     - 97,283
    * - ``u_ctr_cache``
-     - 42,184
-     - 6,096
+     - 39,052
+     - 6,225
      - 35
-     - 72,947
+     - 42,184
    * - ``g_level[1].u_level``
+     - 38,609
+     - 4,373
+     - 30
      - 39,360
-     - 4,143
-     - 29
-     - 39,226
-   * - ``g_level[7].u_level``
-     - 37,875
-     - 5,892
-     - 0
-     - 37,657
    * - ``u_ghash``
-     - 34,227
+     - 34,114
      - 3,179
      - 0
      - 34,227
    * - ``u_axi_slv``
-     - 33,329
+     - 33,358
      - 4,573
      - 25
-     - 40,043
-   * - ``g_level[2].u_level``
-     - 31,482
-     - 3,636
+     - 33,329
+   * - ``u_mem_mst``
+     - 31,632
+     - 3,906
      - 20
-     - 31,531
+     - 55,534
+   * - ``g_level[2].u_level``
+     - 30,186
+     - 3,861
+     - 21
+     - 31,482
    * - ``g_level[4].u_level``
+     - 25,639
+     - 3,705
+     - 9
      - 27,245
-     - 3,490
-     - 8
-     - 27,241
    * - ``g_level[3].u_level``
+     - 25,517
+     - 3,603
+     - 13
      - 26,750
-     - 3,383
-     - 12
-     - 26,790
    * - ``g_level[5].u_level``
+     - 21,797
+     - 3,391
+     - 9
      - 23,748
-     - 3,181
-     - 8
-     - 23,994
-   * - ``g_level[6].u_level``
-     - 21,248
-     - 2,959
-     - 8
-     - 21,545
    * - ``u_recover``
      - 20,533
      - 1,678
      - 27
-     - 20,522
+     - 20,533
+   * - ``g_level[6].u_level``
+     - 20,296
+     - 3,164
+     - 9
+     - 21,248
+   * - ``g_level[7].u_level``
+     - 19,912
+     - 3,036
+     - 9
+     - 37,875
    * - ``u_line_dp``
-     - 13,104
-     - 2,109
+     - 19,562
+     - 4,019
      - 62
-     - 24,415
+     - 13,104
    * - ``u_pverify``
-     - 12,199
-     - 2,427
+     - 11,443
+     - 2,312
      - 24
-     - 11,882
-   * - ``u_root``
-     - 9,031
-     - 1,128
-     - 0
-     - 9,031
+     - 12,199
    * - ``u_reenc``
-     - 7,347
+     - 7,352
      - 669
      - 31
-     - 7,220
+     - 7,347
+   * - ``u_root``
+     - 5,968
+     - 761
+     - 0
+     - 9,031
    * - ``u_csr``
      - 2,646
      - 160
      - 0
      - 2,646
    * - ``top``
-     - 2,213
-     - 1
+     - 2,223
+     - 2
      - 0
      - 2,213
    * - ``u_mode``
-     - 341
-     - 25
+     - 360
+     - 26
      - 0
      - 341
    * - ``u_rst_sync``
@@ -1191,14 +1198,18 @@ them:
      - 0
      - 5
 
-The seven tree levels take 207,708 cells between them against a budget of 50,000. Level 7,
-the top level of the small build, has no macro and keeps its nodes in flops, so it is the
-second-largest level. Against the ninth run, the second rework took ``u_ctr_cache`` from
-72,947 to 42,184 cells, ``u_axi_slv`` from 40,043 to 33,329 and ``u_line_dp`` from 24,415
-to 13,104. ``u_aes`` moved from 94,806 to 97,283 cells with unchanged sources, which is
-within the run-to-run spread of its S-boxes, and is most of the miss against its 56,000
-(see the known issues). The run took 29 minutes with four jobs at a time, beside other
-work on this machine.
+The seven tree levels take 181,956 cells between them against a budget of 50,000, down
+from 207,708 in the tenth run. The third rework registered the tree level's store ports,
+moved the chain's hash results into a RAM, cut ``u_mem_mst`` from 55,534 to 31,632 cells
+with read slots in a RAM, and brought level 7, the top level of the small build, from
+37,875 to 19,912 cells. ``u_line_dp`` grew from 13,104 to 19,562 cells when its write side
+became the row design of the large build, with registers at its macro pins. ``u_aes`` is
+most of the miss against its 56,000 (see the known issues). The run took 34 minutes with
+four jobs at a time, beside the large build's run and eight other jobs on this machine.
+
+In the tenth run the second rework had taken ``u_ctr_cache`` from 72,947 to 42,184 cells,
+``u_axi_slv`` from 40,043 to 33,329 and ``u_line_dp`` from 24,415 to 13,104, against the
+ninth run.
 
 In the eighth run the seven tree levels took 634,682 cells between them. Each level kept
 its speculative buffer, chain queue, hash jobs and tags in flops, with lookups by node over
@@ -1213,68 +1224,83 @@ synthesis step of the sixth run, beside other work on this machine.
 The large build
 ~~~~~~~~~~~~~~~
 
-The large build was synthesized and timed whole three times with ``make synth-large``. The
+The large build was synthesized and timed whole four times with ``make synth-large``. The
 first run was on the sources before the first storage rework, the second on the sources
-after it, and the third on the sources after the second rework of the counter cache, the
-host slave and the line data path. The third run took 50 minutes with four jobs at a time,
-beside the small build's run and other work on this machine, and the second 2 hours 23
-minutes.
+after it, the third on the sources after the second rework of the counter cache, the host
+slave and the line data path, and the fourth after the third rework of the units. The
+fourth run took 64 minutes with four jobs at a time, beside the small build's run and
+eight other jobs on this machine, the third 50 minutes and the second 2 hours 23 minutes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 24 15 15 15 15 16
 
    * - Figure
      - First run
      - Second run
      - Third run
+     - Fourth run
      - Target
    * - Standard cells, SRAM macros excluded
      - 2,989,420
      - 1,573,613
      - 1,445,191
+     - 1,292,900
      - none
    * - Flip-flops
      - 241,355
      - 148,521
      - 133,881
+     - 122,318
      - none
    * - SRAM macros
      - 621
      - 730
      - 750
+     - 781
      - none
    * - Worst setup slack, WC
      - -3,490.3 ps, 32 levels, 13,433 failing endpoints
      - -3,681.7 ps, 10 levels, 6,031 failing endpoints
      - -3,680.7 ps, 10 levels, 4,358 failing endpoints
+     - -826.5 ps, 12 levels, 1,043 failing endpoints
      - at least 0
    * - Worst hold slack, BC, before clock tree synthesis
      - -1.9 ps
      - -2.3 ps
      - -2.3 ps, 3,931 endpoints
+     - -8.9 ps, 8,349 endpoints
      - none before layout
 
-In the third run the failing endpoints are, by unit, 1,933 in tree level 1 (worst
+Every failing endpoint of the fourth run starts at one pin, the read data of the memory
+master's read-slot RAM (``u_mem_mst/u_slot_info``). The memory master decodes each port's
+answer valid from that RAM's output, and two gates of it drive 39 and 81 loads (155 fF,
+about 1.9 ns before any buffering), on to the answer paths of every tree level, the counter
+cache, the line data path and ``ime_recover``. By unit the failing endpoints are 231 in
+``u_recover`` (worst -604.6 ps), 205 in ``u_line_dp`` (-320.1 ps), 74 in ``u_ctr_cache``
+(-706.8 ps) and 48 to 95 in each tree level (level 9 -826.5 ps). The tree level's store
+pins, the counter cache's wait list and the recovery paths from ``pf_warn_ni`` that failed
+in the third run no longer fail. Hold fails by up to 2.3 ps at macro data pins driven
+straight from flops, and by 8.9 ps at the host slave's write-buffer RAM, whose data pins
+are driven from the host port's W data through logic.
+
+In the third run the failing endpoints were, by unit, 1,933 in tree level 1 (worst
 -3,680.7 ps), 1,008 in level 2 (-1,455.2 ps), 796 in ``u_ctr_cache`` (-188.2 ps), 560 in
 level 3 (-362.3 ps), 51 in ``u_recover`` (-202.5 ps) and 10 in level 6 (-6.8 ps). Nearly all
-of the tree levels' endpoints are node-store and tag-store macro pins. In tree level 1 the
-worst path runs from the speculative buffer's head pointer through ten levels to the write
-address of 128 tag-store and node-store macros, because the tree level's store ports are
-still driven from the operation decision. The counter cache's 796 endpoints are the wait
-list's free-slot search (192 entries), the path that the unit misses on its own. The
-paths of ``u_recover`` start at ``pf_warn_ni``, as the small build's worst path does. The
-second run had 2,440 failing endpoints in the counter cache (-3,334.1 ps) at the data
-store's read address, which its rework now registers per bank, and 18 in ``u_aes``
-(-9.4 ps). A tree level with registered node-store ports met 480 MHz in the large build
-on its own (+246.6 ps), but it is not in these sources, for the reason the known issues
-give.
+of the tree levels' endpoints were node-store and tag-store macro pins. In tree level 1 the
+worst path ran from the speculative buffer's head pointer through ten levels to the write
+address of 128 tag-store and node-store macros, because the tree level's store ports were
+then driven from the operation decision. The counter cache's 796 endpoints were the wait
+list's free-slot search (192 entries). The paths of ``u_recover`` started at
+``pf_warn_ni``, as the small build's worst path did then. The second run had 2,440 failing
+endpoints in the counter cache (-3,334.1 ps) at the data store's read address, which its
+rework now registers per bank, and 18 in ``u_aes`` (-9.4 ps).
 
 In the first run the worst path ran in tree level 1 from the intake queue's read pointer
 through the buffer lookup and the store operation's choice to the read address of the node
 store. Its last gate, a single ``AO21x1``, drove the address pin of 128 macros (640 fF).
 
-The third run's units, largest first (``units.txt``), with the second run's cells beside
+The fourth run's units, largest first (``units.txt``), with the third run's cells beside
 them:
 
 .. list-table::
@@ -1285,100 +1311,100 @@ them:
      - Cells
      - Flip-flops
      - Macros
-     - Cells, second run
+     - Cells, third run
    * - ``u_aes``
-     - 314,338
-     - 15,648
+     - 311,142
+     - 15,676
      - 48
-     - 328,428
+     - 314,338
    * - ``g_level[1].u_level``
+     - 123,393
+     - 9,564
+     - 157
      - 130,047
-     - 9,823
-     - 156
-     - 130,319
    * - ``u_ctr_cache``
-     - 107,249
-     - 12,420
+     - 110,048
+     - 13,221
      - 160
-     - 185,980
+     - 107,249
    * - ``u_axi_slv``
-     - 105,591
+     - 106,932
      - 14,188
      - 17
-     - 139,207
+     - 105,591
    * - ``u_ghash``
      - 104,232
      - 7,073
      - 0
      - 104,232
-   * - ``u_mem_mst``
-     - 92,963
-     - 12,920
-     - 12
-     - 93,191
-   * - ``u_line_dp``
-     - 91,053
-     - 9,509
-     - 56
-     - 93,998
    * - ``g_level[2].u_level``
+     - 74,646
+     - 7,005
+     - 81
      - 81,285
-     - 7,269
-     - 80
-     - 81,248
    * - ``g_level[3].u_level``
+     - 57,109
+     - 5,771
+     - 49
      - 63,685
-     - 6,040
-     - 48
-     - 63,708
+   * - ``u_line_dp``
+     - 51,291
+     - 6,890
+     - 75
+     - 91,053
+   * - ``u_mem_mst``
+     - 49,508
+     - 6,212
+     - 15
+     - 92,963
    * - ``g_level[4].u_level``
+     - 45,578
+     - 5,049
+     - 33
      - 52,232
-     - 5,323
-     - 32
-     - 52,297
    * - ``g_level[5].u_level``
+     - 39,400
+     - 4,583
+     - 21
      - 46,240
-     - 4,862
-     - 20
-     - 46,205
-   * - ``g_level[6].u_level``
-     - 44,391
-     - 5,105
-     - 8
-     - 44,604
    * - ``u_pverify``
-     - 42,170
-     - 5,480
+     - 37,511
+     - 5,258
      - 30
-     - 41,970
+     - 42,170
+   * - ``g_level[6].u_level``
+     - 37,124
+     - 4,821
+     - 9
+     - 44,391
    * - ``g_level[7].u_level``
+     - 32,947
+     - 4,326
+     - 9
      - 39,832
-     - 4,613
-     - 8
-     - 39,822
-   * - ``g_level[8].u_level``
-     - 33,060
-     - 4,051
-     - 8
-     - 33,017
    * - ``u_recover``
-     - 30,329
+     - 30,291
      - 2,186
      - 28
-     - 30,270
+     - 30,329
+   * - ``g_level[8].u_level``
+     - 25,771
+     - 3,771
+     - 9
+     - 33,060
    * - ``g_level[9].u_level``
+     - 23,631
+     - 3,581
+     - 9
      - 30,217
-     - 3,863
-     - 8
-     - 30,176
    * - ``u_reenc``
-     - 19,038
+     - 18,798
      - 1,891
      - 31
-     - 17,702
+     - 19,038
    * - ``u_root``
-     - 11,698
-     - 1,426
+     - 7,960
+     - 1,059
      - 0
      - 11,698
    * - ``u_csr``
@@ -1387,13 +1413,13 @@ them:
      - 0
      - 2,844
    * - ``top``
-     - 2,324
-     - 1
+     - 2,336
+     - 2
      - 0
      - 2,324
    * - ``u_mode``
-     - 368
-     - 28
+     - 403
+     - 29
      - 0
      - 368
    * - ``u_rst_sync``
@@ -1401,6 +1427,7 @@ them:
      - 2
      - 0
      - 5
+
 
 Run to run
 ~~~~~~~~~~
@@ -1416,7 +1443,7 @@ Layout
 synthesis to the routed and filled layout, from the same ``config.mk`` and
 ``constraint.sdc`` as synthesis, and ``make pnr`` runs the units of ``PNR_UNITS`` one after
 the other. A whole build is far past the 40,000 cells that route here in reasonable time
-and memory (the small build has 537,684), so layout runs unit by unit. A unit's ports are
+and memory (the small build has 485,206), so layout runs unit by unit. A unit's ports are
 buses of hundreds of bits, so the core utilization is 25 percent (``PNR_UTILIZATION``),
 which leaves room on the die edge for the pins.
 
@@ -1484,7 +1511,7 @@ bench first checks that some control output is unknown before reset, which shows
 netlist really starts from x and that the check can see it. It then asserts reset for 16
 cycles and checks the handshake bits of the host, memory, APB and record ports,
 ``key_ready_o``, ``drain_done_o`` and ``irq_o`` in reset and for 64 cycles after it. On the
-netlist of the last whole small build (537,684 cells) it passed, after 326 s of
+netlist of the tenth whole small build (537,684 cells) it passed, after 326 s of
 compilation and 112 s of simulation at 6.6 GB of memory. On the run before, it passed after
 1,229 s and 776 s at 7.0 GB, on a machine loaded by other work.
 

@@ -62,8 +62,8 @@ drains on `pf_warn_n`, waiting for the B of every accepted write burst.
 The metadata, crypto and sweep units have been rebuilt so that wide values live in RAMs
 and are referred to by row, and the counter cache and the host slave have been reworked a
 second time, as has the line data path. Each unit misses its cell budget. The last whole
-small build has 537,684 cells against the target of under 200,000 and misses 480 MHz by
-59.3 ps, and the last whole large build misses 480 MHz by 3,680.7 ps.
+small build has 485,206 cells against the target of under 200,000 and meets 480 MHz at the
+slow corner before placement, and the last whole large build misses 480 MHz by 826.5 ps.
 SymbiYosys proofs run in `make formal`, one of them bounded over the metadata path from
 level 0 to the root, and `make coverage` measures line and branch coverage on both builds.
 `make pnr` lays out single units, and `make gate-reset` checks the small build's netlist
@@ -125,14 +125,13 @@ slow corner at 480 MHz (2,083 ps) before placement:
 | `ime_reenc` | 7,338 | 4,000 | +346.9 |
 
 The last whole builds, through `make synth-small` and `make synth-large` (the two halves of
-`make synth`), on the sources after the second rework of the counter cache, the host slave
-and the line data path:
+`make synth`), on the sources after the third rework of the units:
 
 | Figure | Target | Small | Large |
 |---|---|---|---|
-| Standard cells, SRAM macros excluded | under 200,000, small | 537,684, missed | 1,445,191 |
-| Worst setup slack, slow corner | at least 0 | -59.3 ps, missed | -3,680.7 ps, missed |
-| Worst hold slack, fast corner, before clock tree synthesis | none before layout | -2.3 ps | -2.3 ps |
+| Standard cells, SRAM macros excluded | under 200,000, small | 485,206, missed | 1,292,900 |
+| Worst setup slack, slow corner, before placement | at least 0 | +156.4 ps | -826.5 ps, missed |
+| Worst hold slack, fast corner, before clock tree synthesis | none before layout | -2.3 ps | -8.9 ps |
 
 Layout of single units through `make pnr` and the gate-level checks are described in
 `doc/synthesis.rst`, with their results.
