@@ -29,6 +29,8 @@ module ime_mode
     input  logic                             boot_run_i,
     input  logic                             boot_recover_i,
     input  logic       [GenerationWidth-1:0] generation_i,
+    output logic                             read_slots_o,
+    input  logic                             slots_read_i,
     // Format and recovery sweep
     output logic                             sweep_start_o,
     output logic                             sweep_format_o,
@@ -79,7 +81,8 @@ module ime_mode
     StepCommit = 3'd2,
     StepSweep  = 3'd3,
     StepClose  = 3'd4,
-    StepHalt   = 3'd5
+    StepHalt   = 3'd5,
+    StepRead   = 3'd6
   } step_e;
 
   mode_e                 mode_q;
@@ -169,8 +172,10 @@ module ime_mode
             need_format_q <= 1'b0;
             config_err_q  <= 1'b0;
           end else if (format_i && format_allowed) begin
+            // The generation is known only once the slots are read, so a format right after
+            // reset reads them first and checks the generation again
             mode_q          <= ModeFormatting;
-            step_q          <= StepWait;
+            step_q          <= slots_read_i ? StepWait : StepRead;
             format_locked_q <= lock_i;
             pf_seen_q       <= 1'b0;
           end else if (start_i || format_i || shutdown_i) begin
@@ -259,6 +264,17 @@ module ime_mode
           if (start_i || format_i || shutdown_i) refused_q <= 1'b1;
           if (pf_warn) pf_seen_q <= 1'b1;
           unique case (step_q)
+            StepRead: begin
+              if (pf_warn) begin
+                step_q <= StepHalt;
+              end else if (slots_read_i && format_allowed) begin
+                step_q <= StepWait;
+              end else if (slots_read_i) begin
+                mode_q    <= ModeStopped;
+                step_q    <= StepWait;
+                refused_q <= 1'b1;
+              end
+            end
             StepWait: begin
               if (pf_warn) begin
                 step_q <= StepHalt;
@@ -322,6 +338,7 @@ module ime_mode
   end
 
   assign boot_start_o = (mode_q == ModeStopped) && start_i && keys_ready_i;
+  assign read_slots_o = (mode_q == ModeFormatting) && (step_q == StepRead);
   assign flush_o = (mode_q == ModeShutdown) && (step_q == StepFlush) && !flush_sent_q;
   assign commit_valid_o = ((mode_q == ModeDraining || mode_q == ModeShutdown ||
                             mode_q == ModeFormatting) && (step_q == StepCommit)) ||
@@ -369,6 +386,12 @@ module ime_mode
                    commit_valid_o |-> (mode_q inside {ModeDraining, ModeShutdown, ModeFormatting,
                                                       ModeRecovering}))
   else $error("ime_mode commit request outside drain, shutdown, format or recovery");
+
+  format_generation_left :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   $rose(commit_valid_o && commit_state_o == RecFormatting) |-> slots_read_i &&
+                   format_allowed)
+  else $error("ime_mode format commit at the last generation or before the slots were read");
 
   sweep_start_in_sweep :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -74,6 +74,8 @@ module ime_top
 
   // Boot and commit
   logic                                             boot_start;
+  logic                                             read_slots;
+  logic                                             slots_read;
   logic                                             boot_done;
   logic                                             boot_need_format;
   logic                                             boot_config_err;
@@ -347,6 +349,8 @@ module ime_top
       .boot_run_i        (boot_run),
       .boot_recover_i    (boot_recover),
       .generation_i      (generation),
+      .read_slots_o      (read_slots),
+      .slots_read_i      (slots_read),
       .sweep_start_o     (sweep_start),
       .sweep_format_o    (sweep_format),
       .sweep_halt_o      (sweep_halt),
@@ -639,6 +643,7 @@ module ime_top
       .rst_ni            (rst_n),
       .ctl_i             (ctl),
       .start_i           (boot_start),
+      .read_slots_i      (read_slots),
       .boot_done_o       (boot_done),
       .boot_need_format_o(boot_need_format),
       .boot_config_err_o (boot_config_err),
@@ -646,7 +651,7 @@ module ime_top
       .boot_recover_o    (boot_recover),
       .boot_open_fault_o (),
       .record_o          (record),
-      .slots_read_o      (),
+      .slots_read_o      (slots_read),
       .chain_valid_i     (chain_valid[Levels]),
       .chain_i           (chain[Levels]),
       .chain_ready_o     (chain_ready[Levels]),

@@ -72,6 +72,8 @@ module fv_drain_bound
       .boot_run_i        (boot_run_i),
       .boot_recover_i    (boot_recover_i),
       .generation_i      (generation_i),
+      .read_slots_o      (),
+      .slots_read_i      (1'b1),
       .sweep_start_o     (sweep_start),
       .sweep_format_o    (sweep_format),
       .sweep_halt_o      (sweep_halt),

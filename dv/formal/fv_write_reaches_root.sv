@@ -136,6 +136,7 @@ module fv_write_reaches_root
       .rst_ni            (rst_ni),
       .ctl_i             ('0),
       .start_i           (1'b0),
+      .read_slots_i      (1'b0),
       .boot_done_o       (boot_done),
       .boot_need_format_o(boot_need_format),
       .boot_config_err_o (boot_config_err),

@@ -77,6 +77,7 @@ module tb_ime_root;
       .rst_ni            (rst_n),
       .ctl_i             (ctl),
       .start_i           (start),
+      .read_slots_i      (1'b0),
       .boot_done_o       (boot_done),
       .boot_need_format_o(boot_need_format),
       .boot_config_err_o (boot_config_err),
