@@ -13,9 +13,9 @@ The rules below are the ones the models needed in order to pass. Some were
 open in the architecture and are decided here, and some are stalls and
 bypasses that the architecture does not mention. ``ime_tree_lvl`` and
 ``ime_pverify`` must follow all of them. Seven rules of the chain model and
-the five stalls and bypasses of the pipeline model have a constant in their
-model, and clearing the constant gives the counterexample listed further
-down.
+the ten stalls, bypasses and row rules of the pipeline model have a constant
+in their model, and clearing the constant gives the counterexample listed
+further down.
 
 Chain model
 -----------
@@ -189,18 +189,53 @@ Pipeline
 
 The model is one tree level with two nodes (node 0 over children 0 and 1,
 node 1 over child 2), a cache of one line, a speculative buffer of two
-entries kept as a ring, an input queue of two messages and one hash port.
-Chains arrive from the level below as a VERI of any child, as a trusted UPD,
+entries kept as a ring, a node store of four rows, one copy register, one
+write-back register, an input queue of two messages and one hash port. Chains
+arrive from the level below as a VERI of any child, as a trusted UPD,
 speculative UPD or speculative UPD with child fetched of child 0 or 1, and as
 a speculative UPD of child 2. Up to three chains are modelled. Each step of
 the model is one clock cycle.
 
-The pipeline has two stages. The lookup stage reads the node store (the cache
-line data, a RAM with a cycle of read latency). The apply stage makes the
-intake decision of the chain model with the tag, buffer and job tables as
-they are in its own cycle (flops) and with the line data that the lookup read.
-Everything else that happens in a cycle decides on the state at the start of
-the cycle and writes at its end.
+The buffer is a table of node index, sequence number, state and row, as in
+the design, and every node version lives in a row of the node store. The
+cache line is a row too, so a release hands its row to the line by pointer.
+A node in the model has two entries, so it moves as two beats and a hash job
+reads it over two cycles, where the small build takes four.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Row operation
+     - Timing in the model
+   * - Entry write
+     - An update writes its entry into the row of the node's newest version
+       in its apply cycle
+   * - Copy
+     - A new version is decided in the apply cycle, the source row is read in
+       the next cycle and the new row is written in the one after, with the
+       new entry in place. One copy is in flight at a time
+   * - Fill
+     - A fetch takes a free row and reserves the node's check job at intake.
+       Each beat arrives in a cycle of its own, is written into the row unless
+       an update has already written that entry (the row's mask), and goes
+       into the check job as it arrives
+   * - Job read
+     - An update job reads one entry of its row a cycle from its grant. The
+       job counts as submitted at the grant, which closes the version and
+       fixes the chain it hashes for
+   * - Write-back
+     - A dirty victim or a released node whose way is pinned goes to memory
+       from its row, one W beat a cycle as the bus takes them. The row keeps
+       a write-pending state until the last beat and is given to no fetch or
+       copy before that
+
+The pipeline has two stages. The lookup stage reads the child's entry from
+the row of the node's newest version (the store has a cycle of read latency).
+The apply stage makes the intake decision of the chain model with the tag,
+buffer and job tables as they are in its own cycle (flops) and with the entry
+that the lookup read. Everything else that happens in a cycle decides on the
+state at the start of the cycle and writes at its end.
 
 .. list-table::
    :header-rows: 1
@@ -210,50 +245,79 @@ the cycle and writes at its end.
      - Reads
      - Writes
    * - Lookup
-     - Node store at the message's node
+     - Child's entry in the newest version's row
      - Store data into the apply stage
    * - Apply
-     - Buffer tags and data, cache tag, job table, store data
-     - Cache line, buffer entry, chain queue, fetch request, records
-   * - Fetch response
-     - Memory data, merged values of the entry
-     - Entry data, check job queued, pending expects
+     - Buffer table, cache tag, job table, copy register, store data
+     - Row entry, buffer entry, copy, chain queue, fetch request, records
+   * - Fetch beat
+     - Memory data, row mask
+     - Row entry, check job, pending expects
+   * - Copy
+     - Source row
+     - Copy register, then the new row
+   * - Hash grant and job reads
+     - Newest version's row
+     - Job, version closed, older waiting chains resolved
    * - Hash result
      - Job table
      - Chain ready or check record, job slot freed
-   * - Hash grant
-     - Newest version of the granted node
-     - Job, version closed to merging, older waiting chains resolved
-   * - Release
-     - Head entries
-     - Buffer, cache line, memory
+   * - Pop
+     - Head entry, cache tag, pins
+     - Buffer, cache line and its row, write-back register
+   * - Write-back beat
+     - Row
+     - Memory, row freed after the last beat
    * - Emission
      - Oldest chain in the level
      - Message to the parent
 
-In one cycle the environment may deliver a new message, one fetch response or
-one hash result, a hash grant for either node and the next release. A release
-is offered only once the chain has left the level with its check and expect
-records. The oldest chain is emitted as soon as it is ready. The model starts
+In one cycle the environment may deliver a new message, one fetch beat or one
+hash result, a hash grant for either node, the next release and a W beat of
+the write-back. A release is offered only once the chain has left the level
+with its check and expect records, and the head entry pops in the first cycle
+after its chain's release in which the write-back register is free (a pop
+that writes nothing back never waits). The oldest chain is emitted as soon as
+it is ready. Memory answers no read of a node while that node's write-back is
+in flight, which is the memory master's same-address rule. The model starts
 with the line holding node 0, node 1 or nothing.
 
-The model checks that every expected entry equals the child's version before
-the chain, that every fetched node equals the version the parent holds, that
-every emitted hash equals the node after all updates up to its chain, that
-releases pop only entries whose chains all passed and whose check and hash
-are done, that emission is in sequence order, and that after the drain the
-buffer is empty and the line or memory holds the current node. Every step
-changes the state, so a state with nothing left to do before the drain is
-complete is reported as a deadlock.
+The model checks the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Check
+   * - Ownership
+     - Releases pop only entries whose chains all passed and whose check and
+       hash are done. No row is freed while a copy or a job reads it, no copy
+       reads a row that is still filling, and a fetch or copy always finds a
+       free row
+   * - Data
+     - Every expected entry equals the child's version before the chain, every
+       fetched node (its beats and its check) equals the version the parent
+       holds, and every emitted hash equals the node after all updates up to
+       its chain. After the drain the buffer is empty, no write-back is in
+       flight, and the line's row or memory holds the current node
+   * - Order
+     - Emission is in sequence order, and buffer pops go from the head only
+   * - Deadlock
+     - Every cycle that the model takes changes its state, so a state with
+       nothing left to do before the drain is complete is reported as a
+       deadlock
 
 Stalls and bypasses
 ~~~~~~~~~~~~~~~~~~~
 
-The plan names three stalls and bypasses: one hash job per node (a later
+The plan names these stalls and bypasses: one hash job per node (a later
 update merges or takes a new entry), a fetch in flight (the entry is
-allocated at intake and filled when memory returns), and intake order. With
-only these the pipeline loses updates and deadlocks. The model adds five
-rules, each a constant in ``model/ime_level_pipe.m``.
+allocated at intake and filled as its beats arrive), intake order, and the
+row rules of one node. With only the first three the pipeline loses updates
+and deadlocks. The model has ten rules, each a constant in
+``model/ime_level_pipe.m``. The last five are the row rules of the
+architecture, and the first five are the ones the model needed beyond them.
 
 .. list-table::
    :header-rows: 1
@@ -262,29 +326,97 @@ rules, each a constant in ``model/ime_level_pipe.m``.
    * - Constant
      - Rule
    * - ``STORE_REREAD``
-     - The apply stage uses store data only if the line was not written in
-       the cycle of the read or later. Otherwise it reads the line again,
-       which costs a cycle. This covers a write by the message ahead, a
-       release that installs or evicts the line, and a stage held on a full
-       buffer
+     - The apply stage uses store data only if the entry it read was not
+       written, and its node's version did not move to another row, in the
+       cycle of the read or later. Otherwise it reads again, which costs a
+       cycle
    * - ``PIN_APPLY``
-     - The line of the node in the apply stage is pinned, so a release in that
+     - The line of the node in the apply stage is pinned, so a pop in that
        cycle writes its node to memory instead of evicting it
    * - ``SUBMIT_YIELDS``
      - The hash port is not granted to the node that the apply stage works on
        in the same cycle
    * - ``FILL_SEES_MERGE``
-     - A fetch response lays the merged values over the data, including one
-       the apply stage merges in the same cycle, and serves an expect that the
-       apply stage leaves pending in that cycle
+     - A fetch beat takes the row mask as the apply stage leaves it in the
+       same cycle, and serves an expect that the apply stage leaves pending in
+       that cycle
    * - ``POP_SEES_MERGE``
-     - A release compares the sequence number of an entry as the apply stage
-       leaves it in the same cycle, so an entry that takes a newer chain in
-       that cycle does not pop
+     - A pop compares the sequence number of the head entry as the apply
+       stage leaves it in the same cycle, so an entry that takes a newer chain
+       in that cycle does not pop
+   * - ``COPY_FOLDS``
+     - An update for a node whose copy is in flight is folded into the copy
+       register, and the copy writes it with the rest of the row. Any other
+       message for that node waits until the copy lands
+   * - ``FILL_MASK``
+     - A fill beat writes only the entries outside the row's mask of entries
+       written by updates
+   * - ``CHECK_ON_BEATS``
+     - The check job takes the beats as they arrive, not the row after the
+       fill
+   * - ``WRITE_PENDING``
+     - A row keeps its write-pending state until the last W beat of its
+       write-back is taken, and is not given to a fetch or a copy before that
+   * - ``JOB_FIRST_READ``
+     - An update job counts as submitted at its first row read. A trusted
+       update of the line that the job is reading waits until the reads are
+       done and then becomes the waiting chain of a second job, and a
+       speculative update after the first read makes a new version by a copy
 
-A level that lets only one operation change its tables in a cycle meets the
-last four by construction, as long as the operations it defers are never
-lost, but it still needs the first for any RAM it reads.
+A level that lets only one operation change its tables and rows in a cycle
+meets ``PIN_APPLY``, ``SUBMIT_YIELDS``, ``FILL_SEES_MERGE``,
+``POP_SEES_MERGE`` and ``COPY_FOLDS`` by construction, as long as the
+operations it defers are never lost, but it still needs ``STORE_REREAD`` for
+any RAM it reads. Two findings of the model settle points the architecture
+leaves open. A copy never has a filling row as its source, because an update
+merges into a filling row under its mask and the node's check job holds the
+one job slot until the check returns, so the version cannot be closed before
+its fill. And one spare row beside the line and the buffer entries is enough
+for one write-back register, because the model never finds a fetch or copy
+without a free row.
+
+Comparison with the design
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We read ``rtl/ime_tree_lvl*.sv`` against the row rules. The level runs one
+central operation at a time (pop, check, submit, flush step or intake), and
+an operation that reads the node store finishes two cycles later, before the
+next one starts. Every rule of the model therefore holds in the design, most
+of them by serialization. The design differs from the architecture in the
+following ways, none of which loses data in the model's terms.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 37 37
+
+   * - Stimulus
+     - Architecture
+     - Design
+   * - Speculative update of a node whose copy is in flight (row R1)
+     - The update waits for that node or is folded into the copy, and other
+       nodes go on
+     - Every intake waits until the copy has written its row, whatever its
+       node
+   * - Update of a node still being fetched, then the node arrives (row R2)
+     - The check hash is taken over the beats as they arrive
+     - The fill writes the entries under the mask into a shadow row, and a
+       separate check operation reads the node as it arrived from the two
+       rows after the fill. Each buffer entry has a shadow row
+   * - VERI or update with child fetched on a node still being fetched
+     - The expected entry comes from the row under the mask or from the
+       arriving beat
+     - The message waits until the fetched node has been read for its check
+   * - Release of a dirty node to memory with the W channel held (row R3)
+     - The row keeps a write-pending mark and spare rows cover it
+     - The node is copied into a node-wide write-back register at the
+       release, and the row is free at once
+   * - Update in the cycles of a hash job's row reads (row R7)
+     - A small-build job reads its row over four cycles, counts as submitted
+       at the first read, and a later update opens a new version or marks the
+       node changed
+     - The job reads the whole node in one store read into a node-wide job
+       register in every build, so no update meets a partial read. The
+       architecture calls a node-wide register in the small build a defect
 
 Counterexamples and tests
 -------------------------
@@ -389,61 +521,116 @@ node goes to another way or to memory, the root is current.
 Level pipeline model
 ~~~~~~~~~~~~~~~~~~~~
 
-These cases depend on two events meeting in one cycle. Each test sweeps the
-delay of the second event over a few cycles so that one run of the sweep hits
-the cycle, and a cover point in the testbench confirms it.
+These cases depend on two events meeting in one cycle or a few cycles apart.
+Each test sweeps the delay of the second event over a few cycles so that one
+run of the sweep hits the cycle, and a cover point in the testbench confirms
+it. The level is named in the model's terms (node 0 over children 0 and 1,
+node 1 over child 2).
 
 **Store re-read** (``STORE_REREAD``, fails with ``expected entry is not the
 child's version before this chain``). The line holds node 0. Chain 0 is a
 trusted update of child 0 and chain 1 a VERI of child 0 right behind it. Chain
-1's lookup reads the line in the cycle in which chain 0's apply stage writes
-it, so chain 1 takes its expected entry from the old line. The same failure
-comes from an apply stage held on a full buffer while a release installs its
-node in the line. Test ``pipe_store_reread``: a trusted write to a cached node
-followed on the next cycle by a message with child fetched under the same
-node, and a full buffer with a release of that node while a message waits.
-Expected: the expected entry is the new one, no fault.
+1's lookup reads the row in the cycle in which chain 0's apply stage writes
+it, so chain 1 takes its expected entry from the old row. Test
+``pipe_store_reread``: a trusted write to a cached node followed on the next
+cycle by a message with child fetched under the same node. Expected: the
+expected entry is the new one, no fault.
 
-**Pin of the apply stage** (``PIN_APPLY``, fails with a deadlock). The line
-holds node 0. Chain 1's VERI fetched node 1, and its release comes in the
-cycle in which chain 2's trusted update of node 0 is applied to the line. The
-release evicts node 0 to install node 1, and chain 2 waits for a hash of a
-node that is no longer on chip. Test ``pipe_pin_apply``: a trusted write to
+**Pin of the apply stage** (``PIN_APPLY``, fails with ``row freed while a
+store operation reads it``). The line holds node 0. Chain 0's VERI of child 2
+fetches node 1, and chain 1, a speculative update of child 0, is applied in
+the cycle after chain 0's release. The apply stage starts a copy of the line's
+row into a new version, and in the same cycle the pop of node 1 evicts node 0
+and frees its row, which the copy reads in the next cycle. Test
+``pipe_pin_apply`` drives the earlier form of this case, a trusted write to
 the cached node of a one-way set in the cycle of a release of another node of
-that set. Expected: the released node goes to memory, both chains finish, no
-hang.
+that set. The form with a speculative write, whose copy reads the evicted
+row, has no test yet. Expected: the released node goes to memory, the copy
+reads the old line, both chains finish.
 
-**Grant yields to the apply stage** (``SUBMIT_YIELDS``, fails with a
-deadlock). The line holds node 0. Chain 0, a speculative update of child 0,
-puts a new version of node 0 in the buffer. Chain 1, an update of the same
-child, merges into that entry in the cycle in which the hash port is granted
-for chain 0, so the job hashes the version without the merge, and the entry
-is closed while chain 1 still waits for a job. Test
-``pipe_grant_yields``: two speculative writes to one node with the hash port
-free. Expected: the hash emitted for the second chain covers both updates, no
-hang. This is design review row 3 at the level's own hash port
-(``top_merge_one_block_aes_loaded``).
+**Grant yields to the apply stage** (``SUBMIT_YIELDS``, fails with ``emitted
+hash misses an update``). The line holds node 0. Chains 0 and 1 are trusted
+updates of children 0 and 1. The hash port is granted to node 0 for chain 0
+in the cycle in which chain 1 writes the line, so the job reads entry 0
+before and entry 1 after chain 1's write, and chain 0 is emitted with a hash
+of a version that never existed. Test ``pipe_grant_yields`` drives two speculative writes to one uncached
+node with the hash port free, the earlier form of this case. The form with two
+trusted writes to a cached node has no test yet. Expected: the hash emitted
+for each chain covers exactly the updates up to it. This is design review row
+3 at the level's own hash port (``top_merge_one_block_aes_loaded``).
 
 **Fill sees the merge** (``FILL_SEES_MERGE``, fails with ``expected entry is
-not the child's version before this chain`` or ``emitted hash misses an
-update``). Chain 0's VERI of child 2 fetches node 1. Chain 1's speculative
-update of child 2 merges into the pending entry in the cycle in which memory
-returns the node, and the fill lays only the merged values it saw at the start
-of the cycle over the data, so the update is lost. Chain 2's VERI of child 2
-then gets the old entry as its expected value. An expect that the apply stage
-leaves pending in that cycle is lost in the same way. Test
-``pipe_fill_merge``: two speculative writes to an uncached node with the fetch
-response timed against the second. Expected: the emitted hash covers both
-updates.
+not the child's version before this chain``). Chain 0's VERI of child 2
+fetches node 1. Chain 1's speculative update of child 2 is laid into the
+filling row in the cycle in which the beat of that entry arrives, and the
+beat takes the mask as it was at the start of the cycle, so it overwrites the
+update. Chain 2's VERI of child 2 then gets the fetched entry as its expected
+value. Test ``pipe_fill_merge``: two speculative writes to an uncached node
+with the beat of the written entry timed against the second. Expected: the
+emitted hash covers both updates.
 
 **Pop sees the merge** (``POP_SEES_MERGE``, fails with ``entry released
 before every chain in it passed``). Chain 0's VERI fetched node 1. A
-speculative update of node 1 merges into that entry in the cycle in which
-chain 0's release pops it, so the merged update reaches the cache before its
-chain passed. Test ``pipe_pop_merge``: a read miss on an uncached node, then a
-speculative write to it, with the release of the read timed against the
-write. Expected: the entry stays in the buffer until the write's chain
-passes, and the cache never holds the new version before that.
+speculative update of node 1 merges into that entry in the cycle in which the
+entry pops after chain 0's release, so the merged update reaches the cache
+before its chain passed. Test ``pipe_pop_merge``: a read miss on an uncached
+node, then a speculative write to it, with the release of the read timed
+against the write. Expected: the entry stays in the buffer until the write's
+chain passes, and the cache never holds the new version before that.
+
+**Copy in flight** (``COPY_FOLDS``, fails with ``expected entry is not the
+child's version before this chain``, design review row R1). The line holds
+node 0. Chain 0, a speculative update of child 0, makes a new version by a
+copy of the line's row. Chain 1, an update of child 0 on the next cycle,
+finds the new version and writes its entry into the new row before the copy
+lands, and the copy overwrites it. Chain 2's VERI of child 0 then gets chain
+0's value as its expected entry. Test ``rows_consecutive_updates``: updates
+of one cached node on consecutive cycles, the first speculative, then a read
+miss under the same node. Expected: the second update is in the new version,
+the root is current.
+
+**Fill mask** (``FILL_MASK``, fails with ``expected entry is not the child's
+version before this chain``, row R2). Chain 0's VERI of child 2 fetches node
+1, and chain 1's speculative update of child 2 is laid into the row before
+the first beat arrives. The beat writes the whole entry back to the fetched
+value. Test ``rows_update_while_filling``: an update landing between a node's
+fetch and each of its beats. Expected: the update survives the fill, the
+check passes.
+
+**Check over the beats** (``CHECK_ON_BEATS``, fails with ``fetched node is
+not the version its parent holds``, row R2). The same stimulus, with the
+check job taken from the row after the last beat. The row holds chain 1's
+update, so the check differs from the parent's entry and the region would
+lock with no tampering. Test ``rows_update_while_filling``, as above, with a
+check that no fault is raised.
+
+**Write pending** (``WRITE_PENDING``, fails with ``memory holds a stale
+node``, row R3). The line holds node 0. Chain 0's VERI of child 2 fetches node
+1, chain 1 updates node 0 in the line, and chain 2, another trusted update of
+child 0, arrives after chain 1's hash has returned. Chain 0's release evicts
+the dirty node 0 to install node 1, and its row is freed before its W beats
+are taken. Chain 2 misses node 0, its fetch takes that row and lays its
+update into it, and the write-back then sends chain 2's update to memory.
+The fetch returns a node that differs from the parent's entry. Test
+``release_writeback_same_node``: a dirty node evicted by releases into its set
+and read again right behind its own write-back, swept over the delay between
+the two, with the memory slow to take requests, and
+``rows_writeback_backpressure`` for the same with later fetches and releases
+going on. Expected: the refetch returns the node that was written back, no
+fault, the root is current. The design copies the node into its write-back
+register at the release instead of keeping a write-pending mark (design
+review row R3), so these tests check that register rather than the mark.
+
+**Job counted at its first read** (``JOB_FIRST_READ``, fails with ``emitted
+hash misses an update``, row R7). The line holds node 0. Chains 0 and 1 are
+trusted updates of child 0. The job for chain 0 reads entry 0, chain 1 then
+writes entry 0 of the line, and the job, counted as submitted only at its
+last read, takes chain 1 as its owner. Chain 1 is emitted with a hash that
+lacks its own update, and no second job follows. The design reads a node in one store read, so no
+update can land between a job's reads, and the small build's four-cycle job
+read is not built. A test that lands an update in each cycle of a job's row
+reads, then evicts, refetches, drains and recovers, is not written. Expected:
+a second job follows, no fault, the root is current.
 
 Running the models
 ------------------
@@ -454,8 +641,11 @@ stuck``, compiles it with ``cc -O2 -mcx16 -lpthread`` and runs it into
 an error, a deadlock, a failed liveness property or a cover point never hit,
 or when a verifier cannot be built or run. ``make model-variants`` runs the
 variants above on one thread each and fails when one of them does not end as
-stated. It took 16 minutes, most of it in the C compiler. Neither target is
-part of CI.
+stated. It took 16 minutes, most of it in the C compiler, in its last full
+run, which was before the pipeline model took the buffer rows. Since then only
+the ten ``ime_level_pipe`` variants have been run (``make model-variants`` with
+``MODEL_VARIANTS`` set to them), in 320 s, of which 198 s were generation and
+compilation. Every one failed as stated. Neither target is part of CI.
 
 .. list-table:: Results of ``make model``
    :header-rows: 1
@@ -469,17 +659,19 @@ part of CI.
    * - ``ime_chain``
      - 1,827,880
      - 6,437,896
-     - 68 to 80 s
-     - 78 to 89 s
+     - 31 to 80 s
+     - 62 to 89 s
    * - ``ime_level_pipe``
-     - 281,032
-     - 757,704
-     - 24 s
-     - 7 to 8 s
+     - 536,486
+     - 1,253,564
+     - 21 s
+     - 11 s
 
-The times come from two runs of ``make model`` on the eight-thread build
+The times come from three runs of ``make model`` on the eight-thread build
 machine while it carried other jobs (load average between 4 and 9), so they
-vary from run to run, and under heavier load the check of ``ime_chain`` has
+vary from run to run. The ``ime_level_pipe`` figures are from the one run
+since it took the buffer rows. Generated with two threads, its check took 45 s
+on the same machine, and under heavier load the check of ``ime_chain`` has
 taken up to 130 s. The state and rule counts do not vary. The check of ``ime_chain``
 includes its liveness pass.
 
@@ -502,19 +694,20 @@ The chain model:
 
 The level pipeline model:
 
-- One level with two nodes, a one-line cache and three chains. The counter
-  level, the parent and the verifier are abstract. A release is offered at any
-  time after the chain has left the level with its records, and the parent
-  takes every message at once.
-- No stale fetch (the chain model covers it) and no eviction other than by a
-  release.
-- At most one fetch response or hash result a cycle, and cache tags and buffer
-  contents in flops. Where buffer data or tags sit in a RAM, as in the small
-  build, ``STORE_REREAD`` applies to those reads too.
-- The buffered versions as entry data. The design keeps them in buffer rows of
-  the node store, makes a new version by a copy over two cycles, writes a
-  fetched node through a fill register and sends a child's expected entry when
-  the store read returns. The model does not follow those steps yet, and the
-  tree bench cases ``rows_consecutive_updates``,
-  ``rows_writeback_backpressure`` and ``release_writeback_same_node`` cover
-  them in simulation only.
+- One level with two nodes, a one-line cache, a buffer of two entries, four
+  rows and three chains, which is the smallest size at which two updates, a
+  fetch and a release collide on one node while the other node is fetched.
+  The counter level, the parent and the verifier are abstract. A release is
+  offered at any time after the chain has left the level with its records,
+  and the parent takes every message at once.
+- A node of two entries, so a fill has two beats and a job reads its row over
+  two cycles instead of the small build's four. A copy takes three cycles,
+  one copy and one write-back are in flight at a time, and the large build's
+  whole-node beat is not modelled apart.
+- An entry write lands in its apply cycle. The design registers every store
+  port a cycle ahead, and ``STORE_REREAD`` stands for the reads that this
+  makes stale. Cache tags and the buffer table are in flops.
+- No stale fetch (the chain model covers it), no eviction other than by a pop,
+  no flush, no probe pins of level 1, no memory errors and no reset.
+- At most one fetch beat or hash result a cycle, and the check job's AES
+  passes as one step after the last beat.
