@@ -267,8 +267,9 @@ last run of its target at seed 1, and every failing case is in the known issues 
          configurations. On the large configuration its root and memory checks pass, but
          no update merged into a row right behind its copy, so it fails its cover check
          and is a known issue
-       - The ``ime_level_pipe`` model does not follow the buffer rows yet, so it does not
-         cover the copy in flight
+       - ``make model`` passes with ``ime_level_pipe``, which models the copy in flight and
+         folds a later update into it (``COPY_FOLDS``). Without that rule the copy
+         overwrites the update, which ``make model-variants`` shows
    * - R2
      - An UPD finds the newest version of its node in a row still being filled by a fetch.
        A copy of that row carries stale entries, or a fill beat overwrites the merged entry
@@ -281,6 +282,10 @@ last run of its target at seed 1, and every failing case is in the known issues 
          ``two_updates_merge`` pass on every configuration
        - The four-beat fetch of the small build is not built, so no case has an update
          landing between its beats
+       - ``make model`` passes with ``ime_level_pipe``, whose fetches fill their rows beat by
+         beat under the mask with the check taken over the beats. Without the mask or with
+         the check taken over the row it fails (``FILL_MASK``, ``CHECK_ON_BEATS`` in ``make
+         model-variants``), and no copy ever reads a filling row
    * - R3
      - A popped node whose set is full goes to memory behind data writes. Its row is given
        to the next fetch, whose beats fill it before the write-back's W beats are read, so
@@ -309,6 +314,20 @@ last run of its target at seed 1, and every failing case is in the known issues 
      - - ``top_perf_random_write`` gives a mean counter-miss hold of 214.3 cycles (peak 324)
          on the large build at 0.0518 writes a cycle, within the budget but at a rate
          below the 0.07 target, which is a known issue
+   * - R7
+     - A small-build hash job reads its node row over four cycles. A trusted update lands
+       in the row between the job's first and last read, no second job follows, and the
+       parent keeps a hash that lacks it, so a later refetch fails its check
+     - high
+     - A job reads the whole node in one store read, and no other operation of the level
+       runs until it has finished, so no update meets a partial read. The four-cycle read
+       of the small build is not built
+     - - ``make model`` passes with ``ime_level_pipe``, whose jobs read their row one entry
+         a cycle and count as submitted at the first read. Counted at the last read instead,
+         the job hashes for a chain whose update it missed (``JOB_FIRST_READ`` in ``make
+         model-variants``)
+       - No tree bench or top-level case lands an update in each cycle of a job's reads,
+         which is a known issue
 
 Proofs
 ------

@@ -35,9 +35,12 @@ Features not built
   owners. The four-beat transfer of the small build, with each beat written into its RAM
   row as it arrives, is not built, and neither is the owner-side interface that would let
   ``ime_mem_mst`` read write data from the owner's RAM as the bus takes it.
-- The Murphi model of one level's pipeline (``ime_level_pipe``) still describes the
-  speculative buffer with node data in its entries. It does not follow the buffer rows of
-  the node store, so it checks neither the row copies nor the entry mask of a filling row.
+- Three counterexamples of the level pipeline model have no test of their own. No tree
+  bench or top-level case lands an update in each cycle of a hash job's row reads (design
+  review row R7), because the design reads a node in one store read and the small build's
+  four-cycle job read is not built. ``pipe_pin_apply`` and ``pipe_grant_yields`` drive the
+  earlier forms of their cases, not a speculative write whose copy reads a row that a pop
+  evicts, nor two trusted writes to a cached node with the hash port granted between them.
 - No proof shows that every accepted write raises its minor exactly once. ``fv_minor_once``
   is built but does not close. PDR gave no result in about 45 minutes, and bounded checking
   stalls at cycle 12 while the first write is answered at cycle 21, so ``make formal`` does
