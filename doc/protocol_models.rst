@@ -381,8 +381,9 @@ Comparison with the design
 We read ``rtl/ime_tree_lvl*.sv`` against the row rules. The level runs one
 central operation at a time (pop, check, submit, flush step or intake), and
 an operation that reads the node store finishes two cycles later, before the
-next one starts. Every rule of the model therefore holds in the design, most
-of them by serialization. The design differs from the architecture in the
+next one starts. From that reading, every rule of the model holds in the
+design, most of them by serialization, but no run of the model or of a proof
+checks the RTL against them. The design differs from the architecture in the
 following ways, none of which loses data in the model's terms.
 
 .. list-table::
