@@ -299,8 +299,11 @@ The model checks the following.
      - Every expected entry equals the child's version before the chain, every
        fetched node (its beats and its check) equals the version the parent
        holds, and every emitted hash equals the node after all updates up to
-       its chain. After the drain the buffer is empty, no write-back is in
-       flight, and the line's row or memory holds the current node
+       its chain. Whenever every chain that has arrived has left the level,
+       the parent's entry of each node (the last hash emitted for it) equals
+       the node after every update so far. After the drain the buffer is
+       empty, no write-back is in flight, and the line's row or memory holds
+       the current node
    * - Order
      - Emission is in sequence order, and buffer pops go from the head only
    * - Deadlock
@@ -550,15 +553,16 @@ row, has no test yet. Expected: the released node goes to memory, the copy
 reads the old line, both chains finish.
 
 **Grant yields to the apply stage** (``SUBMIT_YIELDS``, fails with ``emitted
-hash misses an update``). The line holds node 0. Chains 0 and 1 are trusted
-updates of children 0 and 1. The hash port is granted to node 0 for chain 0
-in the cycle in which chain 1 writes the line, so the job reads entry 0
-before and entry 1 after chain 1's write, and chain 0 is emitted with a hash
-of a version that never existed. Test ``pipe_grant_yields`` drives two speculative writes to one uncached
-node with the hash port free, the earlier form of this case. The form with two
-trusted writes to a cached node has no test yet. Expected: the hash emitted
-for each chain covers exactly the updates up to it. This is design review row
-3 at the level's own hash port (``top_merge_one_block_aes_loaded``).
+hash is not the node as its chain left it``). The line holds node 0. Chains 0
+and 1 are trusted updates of children 0 and 1. The hash port is granted to
+node 0 for chain 0 in the cycle in which chain 1 writes the line, so the job
+reads entry 1 after chain 1's write, and chain 0 is emitted with a hash that
+already covers the update of the chain behind it. Test ``pipe_grant_yields``
+drives two speculative writes to one uncached node with the hash port free,
+the earlier form of this case. The form with two trusted writes to a cached
+node has no test yet. Expected: the hash emitted for each chain covers exactly
+the updates up to it. This is design review row 3 at the level's own hash port
+(``top_merge_one_block_aes_loaded``).
 
 **Fill sees the merge** (``FILL_SEES_MERGE``, fails with ``expected entry is
 not the child's version before this chain``). Chain 0's VERI of child 2
@@ -623,15 +627,15 @@ register at the release instead of keeping a write-pending mark (design
 review row R3), so these tests check that register rather than the mark.
 
 **Job counted at its first read** (``JOB_FIRST_READ``, fails with ``emitted
-hash misses an update``, row R7). The line holds node 0. Chains 0 and 1 are
-trusted updates of child 0. The job for chain 0 reads entry 0, chain 1 then
-writes entry 0 of the line, and the job, counted as submitted only at its
-last read, takes chain 1 as its owner. Chain 1 is emitted with a hash that
-lacks its own update, and no second job follows. The design reads a node in one store read, so no
-update can land between a job's reads, and the small build's four-cycle job
-read is not built. A test that lands an update in each cycle of a job's row
-reads, then evicts, refetches, drains and recovers, is not written. Expected:
-a second job follows, no fault, the root is current.
+hash is not the node as its chain left it``, row R7). The line holds node 0.
+Chains 0 and 1 are trusted updates of child 0. The job for chain 0 reads entry
+0, chain 1 then writes entry 0 of the line, and the job, counted as submitted
+only at its last read, takes chain 1 as its owner. Chain 1 is emitted with a
+hash that lacks its own update, and no second job follows. The design reads a
+node in one store read, so no update can land between a job's reads, and the
+small build's four-cycle job read is not built. A test that lands an update in
+each cycle of a job's row reads, then evicts, refetches, drains and recovers,
+is not written. Expected: a second job follows, no fault, the root is current.
 
 Running the models
 ------------------
@@ -645,7 +649,7 @@ variants above on one thread each and fails when one of them does not end as
 stated. It took 16 minutes, most of it in the C compiler, in its last full
 run, which was before the pipeline model took the buffer rows. Since then only
 the ten ``ime_level_pipe`` variants have been run (``make model-variants`` with
-``MODEL_VARIANTS`` set to them), in 320 s, of which 198 s were generation and
+``MODEL_VARIANTS`` set to them), in 380 s, of which 250 s were generation and
 compilation. Every one failed as stated. Neither target is part of CI.
 
 .. list-table:: Results of ``make model``
@@ -661,18 +665,18 @@ compilation. Every one failed as stated. Neither target is part of CI.
      - 1,827,880
      - 6,437,896
      - 31 to 80 s
-     - 62 to 89 s
+     - 62 to 92 s
    * - ``ime_level_pipe``
      - 536,486
      - 1,253,564
-     - 21 s
-     - 11 s
+     - 21 to 27 s
+     - 11 to 56 s
 
-The times come from three runs of ``make model`` on the eight-thread build
+The times come from four runs of ``make model`` on the eight-thread build
 machine while it carried other jobs (load average between 4 and 9), so they
-vary from run to run. The ``ime_level_pipe`` figures are from the one run
+vary from run to run. The ``ime_level_pipe`` figures are from the two runs
 since it took the buffer rows. Generated with two threads, its check took 45 s
-on the same machine, and under heavier load the check of ``ime_chain`` has
+to 47 s on the same machine, and under heavier load the check of ``ime_chain`` has
 taken up to 130 s. The state and rule counts do not vary. The check of ``ime_chain``
 includes its liveness pass.
 

@@ -162,6 +162,7 @@ type
     job      : array [Node] of Job;
     wb       : WriteBack;
     mem      : array [Node] of Content;
+    parent   : array [Node] of Content;
     chain    : array [Seq] of Chain;
     chains   : Count;
     released : Count;
@@ -717,6 +718,16 @@ begin
   return true;
 end;
 
+function ParentCurrent(): boolean;
+var g: Content;
+begin
+  for n: Node do
+    g := NodeBefore(n, S.chains);
+    if S.parent[n] != g then return false; endif;
+  endfor;
+  return true;
+end;
+
 -- Store read of the lookup stage for a message with child fetched
 procedure ReadSnap(var o: Level);
 var n: Node; sl: Slot; r: RowFind;
@@ -768,6 +779,7 @@ startstate "level"
     S.job[n].busy := false;
     S.mem[n][0] := 1;
     S.mem[n][1] := 1;
+    S.parent[n] := S.mem[n];
   endfor;
   if l < 2 then
     S.line.valid := true;
@@ -888,7 +900,8 @@ begin
   if h >= 0 & o.chain[h].state = Q_READY then
     if o.chain[h].out_op = UPD then
       assert o.chain[h].hash = NodeBefore(NodeOf(o.chain[h].child), h + 1)
-             "emitted hash misses an update";
+             "emitted hash is not the node as its chain left it";
+      S.parent[NodeOf(o.chain[h].child)] := o.chain[h].hash;
     endif;
     assert h >= o.emitted "emission out of order";
     S.emitted := h + 1;
@@ -967,6 +980,12 @@ begin
 endrule;
 
 cover "three chains drained" S.chains = NUM_CHAINS & S.released = S.chains & Idle(S);
+
+-- The parent's entry covers the newest content once every chain has left
+invariant "parent entry covers the newest node once the chains end"
+  (S.fifo_n = 0 & !S.lookup.valid & !S.apply.valid
+   & (forall s: Seq do s >= S.chains | S.chain[s].state = Q_GONE endforall))
+  -> ParentCurrent();
 
 invariant "drained level holds the current tree"
   (S.released = S.chains & Idle(S)) -> TreeCurrent();

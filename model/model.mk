@@ -25,14 +25,14 @@ MODEL_VARIANTS := \
   ime_chain:pinwait:PIN_SCOPE=1:pass \
   ime_level_pipe:reread:STORE_REREAD=false:version+before+this+chain \
   ime_level_pipe:pin:PIN_APPLY=false:row+freed+while/deadlock \
-  ime_level_pipe:yield:SUBMIT_YIELDS=false:misses+an+update/deadlock \
-  ime_level_pipe:fill:FILL_SEES_MERGE=false:misses+an+update/version+before+this+chain \
+  ime_level_pipe:yield:SUBMIT_YIELDS=false:node+as+its+chain/deadlock \
+  ime_level_pipe:fill:FILL_SEES_MERGE=false:node+as+its+chain/version+before+this+chain \
   ime_level_pipe:pop:POP_SEES_MERGE=false:every+chain+in+it+passed \
-  ime_level_pipe:copy:COPY_FOLDS=false:misses+an+update/version+before+this+chain \
-  ime_level_pipe:mask:FILL_MASK=false:misses+an+update/version+before+this+chain \
+  ime_level_pipe:copy:COPY_FOLDS=false:node+as+its+chain/version+before+this+chain \
+  ime_level_pipe:mask:FILL_MASK=false:node+as+its+chain/version+before+this+chain \
   ime_level_pipe:beats:CHECK_ON_BEATS=false:version+its+parent+holds \
   ime_level_pipe:wpend:WRITE_PENDING=false:stale+node/current+tree \
-  ime_level_pipe:firstread:JOB_FIRST_READ=false:misses+an+update
+  ime_level_pipe:firstread:JOB_FIRST_READ=false:node+as+its+chain
 
 .PHONY: model model-variants
 
