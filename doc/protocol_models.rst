@@ -673,7 +673,7 @@ compilation. Every one failed as stated. Neither target is part of CI.
      - 11 to 56 s
 
 The times come from four runs of ``make model`` on the eight-thread build
-machine while it carried other jobs (load average between 4 and 9), so they
+machine while it carried other jobs (load average between 4 and 20), so they
 vary from run to run. The ``ime_level_pipe`` figures are from the two runs
 since it took the buffer rows. Generated with two threads, its check took 45 s
 to 47 s on the same machine, and under heavier load the check of ``ime_chain`` has
