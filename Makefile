@@ -59,7 +59,7 @@ TOP_KNOWN_large  := $(TOP_KNOWN_COMMON) top_perf_random_write top_shutdown_pf_wo
 TOP_CASES        := $(shell sed -n '/string all\[\$$\] = /,/};/p' dv/tb/ime_tb_tests.svh | \
                       grep -o 'top_[a-z0-9_]*')
 # The worst-case drain is specified for the large build
-TOP_LARGE_ONLY   := top_drain_worst_large top_drain_full_credits top_shutdown_pf_worst
+TOP_LARGE_ONLY   := top_drain_worst_large
 # Random cases that run again at these seeds beside the main seed, as case@seed
 TOP_SEEDS        := 2 6
 TOP_SEED_CASES   := top_registers top_smoke top_burst_types top_partial_narrow top_many_ids \

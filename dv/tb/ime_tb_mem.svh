@@ -75,6 +75,10 @@ class ime_tb_mem;
   longint unsigned track_from;
   longint unsigned worst_response;
   longint unsigned untracked_done;
+  // Cycle of the latest answer of each kind, for the drain's phases
+  longint unsigned meta_read_done[int unsigned];
+  longint unsigned meta_write_done;
+  longint unsigned data_write_done;
 
   function new(virtual ime_tb_if vif_in, ime_tb_rand rng_in);
     vif = vif_in;
@@ -289,6 +293,8 @@ class ime_tb_mem;
 
     if (rsp.b_valid && req.b_ready) begin
       note_response(b_current);
+      if (is_meta(b_current.addr)) meta_write_done = cycle;
+      else data_write_done = cycle;
       commit_write(b_current);
       b_current = null;
     end
@@ -302,7 +308,10 @@ class ime_tb_mem;
           else reads_open[addr]--;
         end
         if (is_meta(r_current.addr)) begin
+          int unsigned level;
+          logic [63:0] index;
           meta_reads++;
+          if (meta_decode(r_current.addr, level, index)) meta_read_done[level] = cycle;
         end else begin
           data_reads++;
           if (data_reads_out[addr] == 1) data_reads_out.delete(addr);

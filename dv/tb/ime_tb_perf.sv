@@ -65,6 +65,21 @@ module ime_tb_perf;
   level_stat_t level_buf[Levels+1];
   longint unsigned level_buf_full[Levels+1];
 
+  // Power-fail drain, from pf_warn_n sampled low to drain_done, and the load as it starts
+  bit drain_on;
+  logic pf_prev;
+  longint unsigned drain_from;
+  longint unsigned drain_chain_last;
+  longint unsigned drain_chain_longest;
+  int unsigned drain_chain_ends;
+  int unsigned drain_chains_at_start;
+  longint unsigned drain_nv_first;
+  longint unsigned drain_nv_taken;
+  bit drain_hash_queued[$];
+  int unsigned upd_now;
+  int unsigned miss_now;
+  int unsigned mshr_now;
+
   // Sampled values
   logic [Pipes-1:0] aes_in_valid;
   logic [2:0] aes_in_class[Pipes];
@@ -211,6 +226,32 @@ module ime_tb_perf;
     end
   endfunction
 
+  // A hash port waiting for the AES is logged for every cycle of the drain
+  function automatic void sample_drain();
+    if (!tb_top.tb_if.rst_n) begin
+      drain_on = 1'b0;
+    end else if (pf_prev && !tb_top.tb_if.pf_warn_n && !tb_top.tb_if.drain_done) begin
+      drain_on = 1'b1;
+      drain_from = cycle;
+      drain_chain_last = 0;
+      drain_chain_longest = 0;
+      drain_chain_ends = 0;
+      drain_chains_at_start = 0;
+      foreach (chain_live[seq]) if (chain_live[seq]) drain_chains_at_start++;
+      drain_nv_first = 0;
+      drain_nv_taken = 0;
+      drain_hash_queued.delete();
+    end
+    pf_prev = tb_top.tb_if.pf_warn_n;
+    if (!drain_on) return;
+    drain_hash_queued.push_back((aes_hash_valid & ~aes_hash_ready) != 0);
+    if (tb_top.tb_if.nv_req.valid && tb_top.tb_if.nv_req.write) begin
+      if (drain_nv_first == 0) drain_nv_first = cycle;
+      if (tb_top.tb_if.nv_rsp.ready) drain_nv_taken = cycle;
+    end
+    if (tb_top.tb_if.drain_done) drain_on = 1'b0;
+  endfunction
+
   // Fill latency and chain start times are kept outside the window as well
   function automatic void sample();
     logic [Mshrs-1:0] valid;
@@ -228,6 +269,10 @@ module ime_tb_perf;
     end
     mshr_valid_prev  = valid;
     mshr_filled_prev = filled;
+    upd_now  = 32'(tb_top.u_dut.u_top.u_ctr_cache.upd_used);
+    miss_now = 32'(tb_top.u_dut.u_top.u_ctr_cache.miss_used);
+    mshr_now = $countones(valid);
+    sample_drain();
 
     if (tb_top.u_dut.u_top.chain_valid[0] && tb_top.u_dut.u_top.chain_ready[0]) begin
       int unsigned seq = 32'(tb_top.u_dut.u_top.chain[0].seq);
@@ -241,6 +286,13 @@ module ime_tb_perf;
         if (perf_on && chain_live[seq]) begin
           end_count[chain_upd[seq]][k]++;
           end_sum[chain_upd[seq]][k] += cycle - chain_start[seq];
+        end
+        if (drain_on && chain_live[seq]) begin
+          drain_chain_ends++;
+          drain_chain_last = cycle;
+          if (cycle - chain_start[seq] > drain_chain_longest) begin
+            drain_chain_longest = cycle - chain_start[seq];
+          end
         end
         chain_live[seq] = 1'b0;
       end
@@ -317,6 +369,7 @@ module ime_tb_perf;
   // every register and combinational value settled for that cycle.
   initial begin
     clear();
+    pf_prev = 1'b1;
     forever begin
       @(negedge tb_top.clk);
       sample();

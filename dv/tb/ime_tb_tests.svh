@@ -143,8 +143,7 @@ class ime_tb_tests;
     };
     // The worst-case drain is specified for the large build
     foreach (all[i])
-    if (BuildName == "large" || !(all[i] inside {"top_drain_worst_large", "top_drain_full_credits",
-                                                 "top_shutdown_pf_worst"}))
+    if (BuildName == "large" || all[i] != "top_drain_worst_large")
       list.push_back(all[i]);
   endfunction
 
@@ -493,6 +492,7 @@ class ime_tb_tests;
       tb_error($sformatf("drain took %0d cycles, more than %0d", cycles,
                          Cfg.drain_bound + allowance));
     end
+    check_drain_margin(cycles, allowance);
     if (env.mem.worst_response > 128) begin
       tb_error($sformatf(
                "memory took %0d cycles to answer during the drain, more than the 128 the bound assumes",

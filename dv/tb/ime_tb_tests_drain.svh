@@ -2,8 +2,13 @@
 
   longint unsigned drain_longest;
   bit drain_seen;
+  string drain_phases;
 
-  // Memory and record port during a drain, inside what the drain bound assumes
+  // The large build keeps every drain under this, 5 percent inside the 4,096 of the
+  // requirements
+  localparam longint unsigned DrainMargin = 3900;
+
+  // Memory and record port during a drain, inside what the bound assumes
   int unsigned pf_latency = 64;
   int unsigned pf_jitter = 0;
   int unsigned pf_stall = 0;
@@ -14,6 +19,7 @@
   function void drain_knobs_default();
     drain_longest = 0;
     drain_seen = 1'b0;
+    drain_phases = "";
     pf_latency = 64;
     pf_jitter = 0;
     pf_stall = 0;
@@ -22,14 +28,65 @@
   endfunction
 
   function void note_drain(longint unsigned cycles);
+    if (!drain_seen || cycles > drain_longest) drain_phases = phase_breakdown(cycle - cycles, cycle);
     drain_seen = 1'b1;
     if (cycles > drain_longest) drain_longest = cycles;
+  endfunction
+
+  // The drain cases of the large build stay under the margin, plus any host hold
+  function void check_drain_margin(longint unsigned cycles, longint unsigned allowance);
+    if (BuildName != "large") return;
+    if (!(current_test.substr(0, 8) inside {"top_drain", "top_shutd"} ||
+          current_test.substr(0, 5) == "top_pf"))
+      return;
+    if (cycles >= DrainMargin + allowance) begin
+      tb_error($sformatf("drain took %0d cycles, not under the margin of %0d", cycles,
+                         DrainMargin + allowance));
+    end
+  endfunction
+
+  function longint unsigned clip(longint unsigned at, longint unsigned from, longint unsigned to);
+    if (at < from) return from;
+    if (at > to) return to;
+    return at;
+  endfunction
+
+  // Phases of a drain laid end to end: the last level-1 read answered, the last chain ended,
+  // the last memory B, then drain_done. Hash queueing counts the cycles of the chain phase
+  // in which a hash port waited for the AES.
+  function string phase_breakdown(longint unsigned from, longint unsigned to);
+`ifndef IME_TB_GATE
+    longint unsigned l1_end = from;
+    longint unsigned chain_end;
+    longint unsigned b_end;
+    longint unsigned queued = 0;
+    longint unsigned log_from = tb_top.u_perf.drain_from;
+    longint unsigned nv_first = tb_top.u_perf.drain_nv_first;
+    longint unsigned nv_taken = tb_top.u_perf.drain_nv_taken;
+    if (env.mem.meta_read_done.exists(1)) l1_end = clip(env.mem.meta_read_done[1], from, to);
+    chain_end = clip(tb_top.u_perf.drain_chain_last, l1_end, to);
+    b_end = clip(env.mem.meta_write_done > env.mem.data_write_done ? env.mem.meta_write_done :
+                 env.mem.data_write_done, chain_end, to);
+    for (longint unsigned c = l1_end; c < chain_end; c++) begin
+      if (c >= log_from && c - log_from < tb_top.u_perf.drain_hash_queued.size() &&
+          tb_top.u_perf.drain_hash_queued[c-log_from])
+        queued++;
+    end
+    return $sformatf("level-1 reads %0d + chains %0d (hash queueing %0d) + memory B %0d + commit %0d = %0d; %0d chains live at pf_warn_n, %0d ended, longest %0d; record asked at %0d, taken at %0d",
+                     l1_end - from, chain_end - l1_end, queued, b_end - chain_end, to - b_end,
+                     to - from, tb_top.u_perf.drain_chains_at_start, tb_top.u_perf.drain_chain_ends,
+                     tb_top.u_perf.drain_chain_longest,
+                     nv_first >= from ? nv_first - from : 0, nv_taken >= from ? nv_taken - from : 0);
+`else
+    return "not measured, the gate bench has no monitor";
+`endif
   endfunction
 
   function void report_measured(string name);
     if (drain_seen) begin
       $display("MEASURED drain_cycles %s %0d on test-top-%s (bound %0d)", name, drain_longest,
                BuildName, Cfg.drain_bound);
+      $display("MEASURED drain_phases %s on test-top-%s: %s", name, BuildName, drain_phases);
     end
   endfunction
 

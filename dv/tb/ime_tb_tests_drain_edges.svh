@@ -45,8 +45,17 @@
     crowded = (targets.size() + 2 * Cfg.node_ways[0] - 1) / (2 * Cfg.node_ways[0]);
     foreach (targets[i]) used[targets[i]] = 1'b1;
     foreach (crowd[i]) used[crowd[i]] = 1'b1;
-    clear_blocks(credits + credits / 2, crowded, used, hot);
-    random_blocks(Cfg.ctr_mshrs, used, cold);
+    clear_blocks(credits - Cfg.miss_credits + Cfg.wr_outstanding - Cfg.ctr_mshrs, crowded, used,
+                 hot);
+    // The counter misses share a level-1 node with a hot page, so that their probes find it
+    // on chip and they hold an MSHR without a miss credit
+    foreach (hot[i]) begin
+      block_idx_t sibling = hot[i] ^ block_idx_t'(1);
+      if (cold.size() == Cfg.ctr_mshrs) break;
+      if (used.exists(sibling)) continue;
+      used[sibling] = 1'b1;
+      cold.push_back(sibling);
+    end
     pages = hot;
     foreach (targets[i]) pages.push_back(targets[i]);
     foreach (crowd[i]) pages.push_back(crowd[i]);
@@ -71,70 +80,108 @@
     worst_drain_knobs();
   endtask
 
-  // Builds the load the drain bound reasons about. Writes on cached counter blocks and
-  // level-1 nodes come first, as many as the update credits that the miss credits leave,
-  // and their chains hash upward. The writes missing level 1 follow and take every miss
-  // credit, and chains leave level 1 in sequence order, so no chain after them passes level
-  // 1 before their level-1 reads are answered. Memory holds those reads back until
-  // pf_warn_n falls and then answers them within the drain's latency, as if they had been
-  // issued then. Without the hold the first of them were answered before the last writes
-  // missing level 1 reached memory. pf_warn_n falls as soon as the first writes and every
-  // write missing level 1 have their lines in memory, while the first writes' chains, which
-  // each hash up to the root, are still young. The later hot writes are counted but not
-  // waited for, because most of them do not reach memory while the reads are held.
+  // Write lines the host port holds, from the last W beat of a line to its burst's B
+  function int unsigned write_slots_used();
+    int unsigned count = 0;
+    foreach (env.host.writes[i]) begin
+      int unsigned lines = env.host.writes[i].w_sent / BeatsPerLine;
+      count += lines < env.host.writes[i].runs() ? lines : env.host.writes[i].runs();
+    end
+    return count;
+  endfunction
+
+  // The load as it stands, from the monitors and the host port. The drain-cost counter is
+  // not built, so it is not part of the load yet.
+  function bit full_load(output string text);
+    int unsigned upd = 0;
+    int unsigned miss = 0;
+    int unsigned mshr = 0;
+    int unsigned slots = write_slots_used();
+`ifndef IME_TB_GATE
+    upd  = tb_top.u_perf.upd_now;
+    miss = tb_top.u_perf.miss_now;
+    mshr = tb_top.u_perf.mshr_now;
+`endif
+    text = $sformatf("%0d of %0d update credits, %0d of %0d miss credits, %0d of %0d MSHRs, %0d of %0d write slots",
+                     upd, Cfg.upd_credits, miss, Cfg.miss_credits, mshr, Cfg.ctr_mshrs, slots,
+                     Cfg.wr_outstanding);
+    return upd == Cfg.upd_credits && miss == Cfg.miss_credits && mshr == Cfg.ctr_mshrs &&
+        slots == Cfg.wr_outstanding;
+  endfunction
+
+  // Builds the load the drain bound reasons about. Hot writes on cached counter blocks and
+  // level-1 nodes come first, as many as the update credits that the miss credits leave, and
+  // their chains hash upward. One write for each miss credit follows, on a cached counter
+  // block whose level-1 node is crowded out, and memory holds those level-1 reads until
+  // pf_warn_n falls. Chains leave level 1 in sequence order, so no chain behind them passes
+  // level 1. The counter misses follow, one for each MSHR, on pages beside hot ones so that
+  // their level-1 probes find the node on chip, and memory holds their counter-block reads
+  // as well. The last hot writes should then find no update credit and fill the write
+  // slots. When pf_warn_n falls memory answers every held read within the drain's latency,
+  // as if it had been issued then. Putting the misses first, or the counter misses before
+  // the first hot writes, held fewer update credits.
   task full_credit_load(block_idx_t targets[$], block_idx_t hot[$], block_idx_t cold[$],
                         ref ime_tb_txn writes[$], ref ime_tb_txn open[$],
                         ref bit l1_target[int unsigned], output bit met);
     longint unsigned start;
     int unsigned written;
     int unsigned l1_open;
-    bit reenc_running;
+    int unsigned l1_fetching;
     int unsigned first_hot = Cfg.upd_credits - Cfg.miss_credits;
-    logic [63:0] root_before;
-    logic [63:0] root_after;
+    string load;
+    int unsigned order[4] = '{1, 0, 2, 3};
+    string best = "";
+    int unsigned best_upd = 0;
+    longint unsigned best_at = 0;
     ime_tb_txn group[4][$];
     writes.delete();
     open.delete();
     l1_target.delete();
     met = 1'b0;
     env.mem.track_reads = 1'b1;
-    env.read_root(root_before);
-    foreach (targets[k]) env.mem.extra_latency[node_addr(1, 64'(targets[k]) >> 3)] = 20_000;
+    foreach (targets[k]) env.mem.extra_latency[node_addr(1, 64'(targets[k]) >> 3)] = 50_000;
+    foreach (cold[k]) env.mem.extra_latency[node_addr(0, 64'(cold[k]))] = 50_000;
     pf_release_held = 1'b1;
-    for (int unsigned i = 0; i < hot.size() && i < first_hot; i++) begin
-      group[0].push_back(env.line_txn(1'b1, {hot[i], 6'(2 + i % 60)}));
-    end
     foreach (targets[k]) begin
       ime_tb_txn txn = env.line_txn(1'b1, {targets[k], 6'(2 + k % 60)});
       l1_target[txn.serial] = 1'b1;
-      group[1].push_back(txn);
+      group[0].push_back(txn);
     end
+    for (int unsigned i = 0; i < hot.size() && i < first_hot; i++) begin
+      group[1].push_back(env.line_txn(1'b1, {hot[i], 6'(2 + i % 60)}));
+    end
+    foreach (cold[i]) group[2].push_back(env.line_txn(1'b1, {cold[i], 6'(3 + i % 60)}));
     for (int unsigned i = first_hot; i < hot.size(); i++) begin
-      group[2].push_back(env.line_txn(1'b1, {hot[i], 6'(2 + i % 60)}));
+      group[3].push_back(env.line_txn(1'b1, {hot[i], 6'(2 + i % 60)}));
     end
-    foreach (cold[i]) group[3].push_back(env.line_txn(1'b1, {cold[i], 6'(3 + i % 60)}));
-    foreach (group[g]) begin
-      foreach (group[g][i]) begin
-        writes.push_back(group[g][i]);
-        env.host.write(group[g][i]);
+    foreach (order[o]) begin
+      foreach (group[order[o]][i]) begin
+        writes.push_back(group[order[o]][i]);
+        env.host.write(group[order[o]][i]);
       end
     end
 
     start = cycle;
     forever begin
-      wait_drain_load(writes, l1_target, Cfg.miss_credits, Cfg.miss_credits, 1'b0, '0, 0, 0, met,
-                      open, written, l1_open, reenc_running);
-      met = met && l1_open >= Cfg.miss_credits && lines_in_memory(group[0]) == group[0].size();
+      met = full_load(load);
+`ifndef IME_TB_GATE
+      if (tb_top.u_perf.upd_now > best_upd) begin
+        best_upd = tb_top.u_perf.upd_now;
+        best = load;
+        best_at = cycle - start;
+      end
+`endif
       if (met || cycle - start >= 8000) break;
       @(posedge env.vif.clk);
     end
-    env.read_root(root_after);
-    $display("MEASURED drain_premise %s on test-top-%s: %0d lines in memory against %0d update credits (%0d of %0d first writes, %0d of %0d missing level 1, %0d of %0d later writes, %0d of %0d counter misses), %0d of %0d miss credits held with the level-1 read unanswered, root %s, pf_warn_n %0d cycles after the first write",
-             current_test, BuildName, written, Cfg.upd_credits,
-             lines_in_memory(group[0]), group[0].size(), lines_in_memory(group[1]), group[1].size(),
-             lines_in_memory(group[2]), group[2].size(), lines_in_memory(group[3]), group[3].size(),
-             l1_open, Cfg.miss_credits, choose(root_after == root_before, "unchanged", "changed"),
-             cycle - start);
+    if (!met) tb_info($sformatf("most update credits at %0d cycles: %s", best_at, best));
+    drain_load(writes, l1_target, written, l1_open, l1_fetching, open);
+    $display("MEASURED drain_load %s on test-top-%s: %s, drain-cost counter not built, %s, pf_warn_n %0d cycles after the first write (lines in memory: %0d of %0d missing level 1, %0d of %0d first hot, %0d of %0d counter misses, %0d of %0d last hot)",
+             current_test, BuildName, load, choose(met, "load reached", "LOAD NOT REACHED"),
+             cycle - start, lines_in_memory(group[0]), group[0].size(),
+             lines_in_memory(group[1]), group[1].size(), lines_in_memory(group[2]),
+             group[2].size(), lines_in_memory(group[3]), group[3].size());
+    if (!met) tb_error($sformatf("the full-credit load was not reached: %s", load));
   endtask
 
   // Every update credit in use and every miss credit held by a chain short of level 1, with
@@ -152,11 +199,9 @@
     int unsigned okay;
     int unsigned refused;
     longint unsigned cycles;
-    if (BuildName != "large") return;
     full_credit_pages(targets, hot, cold, none, ok);
     if (!ok) return;
     full_credit_load(targets, hot, cold, writes, open, l1_target, met);
-    if (!met) tb_error("the full-credit load was not reached");
     drain(cycles, ok);
     if (!ok) return;
     env.wait_accepted(20000, ok);
@@ -176,7 +221,6 @@
     longint unsigned longest = 0;
     longint unsigned worst_point = 0;
     int unsigned missed = 0;
-    if (BuildName != "large") return;
     for (int unsigned trial = 0; trial < 5; trial++) begin
       bit ok;
       bit met;
