@@ -181,7 +181,6 @@
              cycle - start, lines_in_memory(group[0]), group[0].size(),
              lines_in_memory(group[1]), group[1].size(), lines_in_memory(group[2]),
              group[2].size(), lines_in_memory(group[3]), group[3].size());
-    if (!met) tb_error($sformatf("the full-credit load was not reached: %s", load));
   endtask
 
   // Every update credit in use and every miss credit held by a chain short of level 1, with
@@ -202,6 +201,7 @@
     full_credit_pages(targets, hot, cold, none, ok);
     if (!ok) return;
     full_credit_load(targets, hot, cold, writes, open, l1_target, met);
+    if (!met) tb_error("the full-credit load was not reached");
     drain(cycles, ok);
     if (!ok) return;
     env.wait_accepted(20000, ok);
@@ -289,10 +289,11 @@
           return;
         end
       end
+      meta_before = env.mem.meta_writes;
       drain(cycles, ok);
       if (!ok) return;
-      tb_info($sformatf("pf_warn_n at %0d of %0d metadata writes of the shutdown: drain of %0d cycles",
-                        goal, total, cycles));
+      tb_info($sformatf("pf_warn_n at %0d of %0d metadata writes of the shutdown: drain of %0d cycles, %0d metadata writes issued in it",
+                        goal, total, cycles, env.mem.meta_writes - meta_before));
       if (cycles > longest) begin
         longest = cycles;
         worst_point = goal;
