@@ -130,16 +130,30 @@ Failing cases and missed targets
   chip, 3,361 of which were then answered off chip, and the miss path's largest parts are
   memory (106 cycles) and the counter block's CMAC (80 cycles). Starting the CMAC header
   pass when the miss is issued is not built.
-- ``top_shutdown_pf_worst`` fails on the large build. It does not reach its load: with
-  ``pf_warn_ni`` falling as SHUTDOWN is written, only 10 of the 16 level-1-miss writes and
-  14 of the 48 later writes reached memory in each of its five trials. Its drain now also
-  exceeds the bound of 4,096 cycles (4,097 in ``make top-large``), and the bench's
-  ``drain_within_bound`` assertion stops it. The tree level's registered store ports add a cycle to every store read and two to
-  an update chain, the counter cache's replays a cycle, and an AES request to an idle
-  arbiter a cycle. On the sources before them its longest drain was 4,081 cycles, and with
-  the counter cache's change alone 4,180. Its level-1 reads are held long before
-  the drain, so the memory master's age rule for writes may make this state differ from
-  one where the reads were recently issued.
+- ``top_drain_full_credits`` and ``top_shutdown_pf_worst`` fail on both builds because
+  they do not reach their load. When ``pf_warn_ni`` falls after 8,000 cycles of holding,
+  ``top_drain_full_credits`` holds 16 of 64 update credits, 16 of 16 miss credits, 8 of
+  16 MSHRs and 16 of 64 write lines on the large build, and 4 of 16, 4 of 4, 4 of 4 and 8
+  of 8 on the small build. At best 32 update credits were in use at once, 149 cycles after
+  the first write. ``top_shutdown_pf_worst`` holds 12 of 64, 12 of 16, 16 of 16 and 24 of
+  64 on the large build, and 1 of 16, 1 of 4, 4 of 4 and 8 of 8 on the small build. The
+  later hot writes never reach memory while the level-1 reads of the misses are held, and
+  in a trial with the misses sent first only about 8 chains queued behind them before
+  increments stopped, so the bench has not found a way to hold every update credit. Their drains are
+  3,030 and 3,621 cycles on the large build and 1,114 and 1,200 on the small build
+  (``make test-top-large`` and ``make test-top-small`` with ``TB_TOP_TEST`` set to the
+  case). The drain-cost counter is not built, so the load does not include it.
+- ``top_drain_l1_miss_worst`` drains in 3,981 cycles on the large build, inside the bound of
+  4,096 but not under the margin of 3,900, so it fails there. Its level-1 reads take 1,939
+  cycles of the drain and its chains 1,877 more. The tree level's registered store ports,
+  the counter cache's replay cycle and the registered AES grant each added to it (3,853
+  before them).
+- When ``pf_warn_ni`` falls during a shutdown, the engine goes on issuing metadata
+  write-backs, although the specification says that write-backs stop. In
+  ``top_shutdown_pf_worst`` on the large build, 429 metadata writes were issued in the drain
+  that began a quarter of the way through the shutdown's 720, and that drain took 3,621
+  cycles, all of them waiting for write B responses. The bench prints the count but does
+  not check it yet. Earlier sources drained this case in 4,097 cycles.
 - ``test-tree-large`` case ``rows_consecutive_updates`` fails its cover check on the large
   configuration at every seed. No update merged into a row right behind its copy within the
   case, so the case does not show what review row R1 asks for on that configuration. Its
@@ -200,12 +214,6 @@ Other limits
   three lines of a burst, whose increments are persisted before ``pf_warn_ni``. In every run
   the held line itself had not taken its increment and got SLVERR, so a line that takes its
   increment before its own W beats arrive is never seen.
-- ``top_drain_l1_miss_worst`` drains in 3,981 cycles on the large build, 115 cycles inside the
-  bound of 4,096. The tree level's registered store ports, the counter cache's replay
-  cycle and the registered AES grant each added to it (3,853 before them).
-- ``top_drain_full_credits`` holds all 16 miss credits with their level-1 reads unanswered
-  and drains in 3,412 cycles on the large build. Only 2 of the 48 later writes reached
-  memory while the reads were held, so the case does not show every update credit in use.
 - No top-level case covers a memory error during a format, the fault count saturating at
   0xFFFF, or a wrong key at a recovery.
 - ``make test`` runs the top-level cases at seed 1, and ten random cases also at seeds 2

@@ -329,7 +329,7 @@ root and the memory. Cases marked (large) run on the large build only.
        repeated across formats
    * - Orderly shutdown
      - ``top_shutdown_clean``, ``top_shutdown_every_level``, ``top_shutdown_pf``,
-       ``top_reset_during_shutdown``, ``top_shutdown_pf_worst`` (large)
+       ``top_reset_during_shutdown``, ``top_shutdown_pf_worst``
      - CLEAN record with the model's root, every block and node in memory exact
    * - Power-fail drain and its bound
      - ``top_drain_*``, ``top_sweep_*``, ``top_pf_*``, ``top_reenc_pf_points``,
@@ -359,8 +359,7 @@ root and the memory. Cases marked (large) run on the large build only.
        ``top_reenc_throughput``
      - Model data checks stay on while the figures are taken
    * - Both builds
-     - Every case on both, except ``top_drain_worst_large``, ``top_drain_full_credits``
-       and ``top_shutdown_pf_worst``
+     - Every case on both, except ``top_drain_worst_large``
      - The same model, sized by the build
 
 Some outcomes that the specification gives have no top-level case yet: a memory error on a
@@ -597,31 +596,31 @@ case ends with the invariants below.
        SLVERR and never reach memory, every other single-line write in memory got OKAY,
        and the drain checks hold. W beats follow AW order and the port may take no AW
        behind a waiting write, so the three waits cannot share one drain
-   * - ``top_drain_full_credits`` (large)
-     - The load the drain bound reasons about, on the pages of ``top_drain_worst_large``
-       without the overflow. Writes on cached counter blocks and level-1 nodes come first,
-       as many as the update credits less the miss credits, then one write for each miss
-       credit on a cached counter block whose level-1 node was crowded out, then more hot
-       writes and the counter misses. Chains leave a level in sequence order, so no chain
-       after the misses passes level 1 before their level-1 reads are answered. Memory
-       holds those level-1 reads until ``pf_warn_ni`` falls and then answers them within 96
-       cycles, as if they had been issued then, because without the hold the first of them
-       were answered before the last of those writes reached memory. ``pf_warn_ni`` falls
-       as soon as the first writes and every write missing level 1 have their lines in
-       memory, with every miss credit held by a write whose level-1 read is unanswered. The
-       lines in memory are printed by group against the update credits. The later hot writes
-       do not wait for credits alone, because 2 of the 48 reach memory in that time, so the
-       ports do not show every update credit in use. Drain within 4,096 cycles and the checks
-       of ``top_drain_worst_large``
-   * - ``top_shutdown_pf_worst`` (large)
-     - The load of ``top_drain_full_credits``, its level-1 reads answered from the moment
+   * - ``top_drain_full_credits``
+     - The load the drain bound reasons about, on pages of the largest region. Writes on
+       cached counter blocks and level-1 nodes come first, as many as the update credits
+       less the miss credits. One write for each miss credit follows on a cached counter
+       block whose level-1 node was crowded out, then one write for each MSHR on a page
+       whose counter block is not cached but whose level-1 node is (the neighbour of a hot
+       page), then hot writes to fill the write lines. Memory holds the level-1 reads of
+       the misses and the counter-block reads of the MSHR writes until ``pf_warn_ni``
+       falls, then answers them within 96 cycles, as if they had been issued then.
+       ``pf_warn_ni`` falls when every update credit, miss credit, MSHR and write line is
+       in use, or after 8,000 cycles. The load is printed as ``MEASURED drain_load`` (the
+       credits and MSHRs from ``ime_tb_perf``, the write lines counted at the host port)
+       and the case fails if any part of it was not reached. Drain within the bound and
+       the checks of ``top_drain_worst_large``
+   * - ``top_shutdown_pf_worst``
+     - The load of ``top_drain_full_credits``, its held reads answered from the moment
        SHUTDOWN is written, with N = 8 and a write to each of up to eight
        pages under every level, so that counter blocks and nodes on every level are dirty.
-       The first trial runs SHUTDOWN to its CLEAN record with the model's root and counts the
-       shutdown's metadata writes. Four more trials from the same seed let ``pf_warn_ni``
-       fall as SHUTDOWN is written, with the load still live, and once a quarter, a half and
-       three quarters of those writes have been issued. Each drain within the bound, no
-       CLEAN record, and the checks of a drain. The longest drain is printed
+       The load is printed and checked as SHUTDOWN is written. The first trial runs
+       SHUTDOWN to its CLEAN record with the model's root and counts the shutdown's
+       metadata writes. Four more trials from the same seed let ``pf_warn_ni`` fall as
+       SHUTDOWN is written, and once a quarter, a half and three quarters of those writes
+       have been issued, and print the metadata writes issued during each drain. Each
+       drain within the bound, no CLEAN record, and the checks of a drain. The longest
+       drain is printed, and the case fails if the load was missed in any trial
    * - ``top_drain_bready_held``
      - 24 writes on cached counters with BREADY held low from before ``pf_warn_ni`` falls
        until 1,000 cycles past the drain bound. ``drain_done_o`` is never high while an
@@ -1163,7 +1162,88 @@ Each figure is printed on a line starting with ``MEASURED`` and the make target'
        From ``pf_warn_ni`` on, memory answers in order after 64 cycles without stalls
        (``top_drain_worst*`` as given there), the slowest answer is checked against the
        128 cycles the bound assumes, and the record port stalls at most 8 cycles
-     - 4,096 (both)
+     - 4,096 (both), and under 3,900 in the ``top_drain_*``, ``top_shutdown_*`` and
+       ``top_pf_*`` cases of the large build
+   * - Drain phases
+     - Every case that drains, for its longest drain, as ``MEASURED drain_phases``. See
+       below
+     - reported only
+
+The 3,900 cycles are the margin that the architecture keeps under the 4,096 of the
+requirements. A case whose host holds W beats or BREADY adds the hold to both limits.
+
+The drain phases are laid end to end, so they add up to the drain. The first phase runs
+until memory answers the last read of a level-1 node, the second until the last chain
+ends (at the root or where it merges), the third until memory gives the last write B, and
+the commit runs from there to ``drain_done_o``. Hash queueing counts the cycles of the
+chain phase in which a tree level's hash request waited for the AES. The line also gives
+the chains that had left the counter cache when ``pf_warn_ni`` fell, the chains that
+ended in the drain, the longest life of those chains counted from the counter cache, and
+when the record port was asked and took the record. Memory answers come from the memory
+model and the chains from ``ime_tb_perf``. The worst drains measured on the present
+sources, with ``make test-top-large`` or ``make test-top-small`` and ``TB_TOP_TEST`` set
+to the case (``COVERAGE=0``), split as follows (cycles):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 10 12 10 10 8 12
+
+   * - Case
+     - Build
+     - Level-1 reads
+     - Chains (hash queueing)
+     - Memory B
+     - Commit
+     - Drain
+     - Premise or load
+   * - ``top_drain_l1_miss_worst``
+     - large
+     - 1,939
+     - 1,877 (87)
+     - 151
+     - 14
+     - 3,981
+     - premise met
+   * - ``top_drain_worst_large``
+     - large
+     - 1,683
+     - 1,641 (131)
+     - 0
+     - 7
+     - 3,331
+     - premise met
+   * - ``top_drain_full_credits``
+     - large
+     - 1,553
+     - 1,308 (72)
+     - 161
+     - 8
+     - 3,030
+     - load not reached
+   * - ``top_shutdown_pf_worst``
+     - large
+     - 0
+     - 0
+     - 3,614
+     - 7
+     - 3,621
+     - load not reached
+   * - ``top_drain_worst_reenc``
+     - small
+     - 0
+     - 1,932 (188)
+     - 0
+     - 8
+     - 1,940
+     - no premise checked
+
+Where level-1 misses are held, their phase is close to the number of misses times the
+memory latency (16 times about 97 cycles in ``top_drain_full_credits``, whose reads are
+answered within 96 cycles of ``pf_warn_ni``), which suggests that the level-1 fetches of
+a drain are answered one after another. Hash queueing stays under a tenth of the chain
+phase in every case. The longest drain of ``top_shutdown_pf_worst`` falls a quarter of the
+way through the write-backs and spends all of its time waiting for metadata write B
+responses. 429 metadata writes were issued in that drain (see the known issues).
 
 The random-write cases also print the bench's performance counters over the same window,
 one ``MEASURED`` line each, named after the case and the window (for example
