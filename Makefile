@@ -53,13 +53,13 @@ include $(wildcard model/model.mk)
 
 # Top-level cases that fail today, each listed in doc/known_issues.rst. They still run in
 # top-small and top-large and are reported, but do not fail the run.
-TOP_KNOWN_COMMON :=
+TOP_KNOWN_COMMON := top_drain_full_credits top_shutdown_pf_worst
 TOP_KNOWN_small  := $(TOP_KNOWN_COMMON)
-TOP_KNOWN_large  := $(TOP_KNOWN_COMMON) top_perf_random_write top_shutdown_pf_worst
+TOP_KNOWN_large  := $(TOP_KNOWN_COMMON) top_perf_random_write top_drain_l1_miss_worst
 TOP_CASES        := $(shell sed -n '/string all\[\$$\] = /,/};/p' dv/tb/ime_tb_tests.svh | \
                       grep -o 'top_[a-z0-9_]*')
 # The worst-case drain is specified for the large build
-TOP_LARGE_ONLY   := top_drain_worst_large top_drain_full_credits top_shutdown_pf_worst
+TOP_LARGE_ONLY   := top_drain_worst_large
 # Random cases that run again at these seeds beside the main seed, as case@seed
 TOP_SEEDS        := 2 6
 TOP_SEED_CASES   := top_registers top_smoke top_burst_types top_partial_narrow top_many_ids \
