@@ -123,6 +123,11 @@ define unit_lint
 	done
 endef
 
+# Latches and set-reset cells of the elaborated design. The latch of the clock gate wrapper's
+# simulation form is the one exception, picked by its source file, because the read flattens
+# the wrapper into its parent.
+ELAB_LATCHES := t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr %u %u %u a:src=*/ime_clk_gate.sv:* %d
+
 define unit_elab
 	$(if $(strip $(3)),,$(error unit_elab: no build given for $(2)))
 	@mkdir -p $(BUILD)/elab
@@ -130,7 +135,7 @@ define unit_elab
 	  echo "elab: yosys $(2) $$build"; \
 	  $(YOSYS) -q -l $(BUILD)/elab/$(2)$$build.log -p "read_slang $$build $(1) --top $(2); \
 	    hierarchy -check -top $(2); proc; flatten; opt_clean; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
+	    select -assert-none $(ELAB_LATCHES); check -assert"; \
 	done
 endef
 
@@ -148,7 +153,7 @@ $(ELAB_TOPS): elab-%: $(TOP_LIST)
 	@echo "elab: yosys ime_top_$*"
 	@$(YOSYS) -q -l $(BUILD)/elab_$*.log -p "read_slang -f $(TOP_LIST) --top ime_top_$*; \
 	  hierarchy -check -top ime_top_$*; proc; flatten; opt_clean; \
-	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  select -assert-none $(ELAB_LATCHES); \
 	  check -assert"
 
 # The top-level cases of a build run as parallel processes of its one bench binary, the

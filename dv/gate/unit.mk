@@ -14,7 +14,7 @@ GATE_LIBERTY := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 GATE_MACROS  := $(filter-out syn/models/ime_sim_%,$(shell sed -e 's://.*::' syn/models/models.f))
 # Combinational cells only. The flops and latches come from our own models.
 GATE_LIBS    := $(sort $(wildcard $(addprefix $(GATE_LIBERTY)/asap7sc7p5t_,$(addsuffix _RVT_SS_*.lib.gz,AO INVBUF OA SIMPLE))))
-GATE_CELLS   := syn/models/asap7_seq_cells.sv
+GATE_CELLS   := syn/models/asap7_seq_cells.sv dv/gate/asap7_icg_cells.sv
 GATE_ROOT_NETLIST ?= $(BUILD)/syn/ime_root_small/orfs/results/asap7/ime_root_small/base/1_2_yosys.v
 GATE_DEFINES := $(if $(filter large,$(GATE_CFG)),+define+IME_GATE_LARGE,)
 
