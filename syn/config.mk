@@ -19,8 +19,12 @@ export ADDER_MAP_FILE    :=
 # SYN_HIERARCHY=1 keeps large modules apart in synth_stat.txt
 export SYNTH_HIERARCHICAL = $(or $(SYN_HIERARCHY),0)
 
-# SYN_ABC_AREA=1 maps with the flow's area script instead of its speed script
+# SYN_ABC_AREA=1 maps with our area script (syn/abc_area.script) instead of the flow's speed
+# script. syn/synth.tcl puts it in place of the flow's area script, which ignores the clock
+# period as a delay target.
 export ABC_AREA = $(or $(SYN_ABC_AREA),0)
+export SYNTH_SCRIPT = $(SYN_DIR)/synth.tcl
+export IME_ABC_AREA_SCRIPT = $(SYN_DIR)/abc_area.script
 
 # Every macro the RAM wrappers can choose
 SYN_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 \
