@@ -56,7 +56,7 @@ module ime_aes_keyexp #(
   logic [NumKeys-1:0][BlockWidth-1:0] zero_enc_q;
   logic [NumKeys-1:0] zero_enc_valid_q;
   logic [NumKeys-1:0] shift_q;
-  logic [NumKeys-1:0] keep_q;
+  logic [NumKeys-1:0] round_key_clk;
 
   logic hold_load;
   logic capture_zero;
@@ -162,7 +162,6 @@ module ime_aes_keyexp #(
       held_sel_q <= ime_pkg::KeyData;
       zero_enc_valid_q <= '0;
       shift_q <= '0;
-      keep_q <= '1;
     end else begin
       state_q  <= state_d;
       active_q <= active_d;
@@ -173,25 +172,37 @@ module ime_aes_keyexp #(
       for (int k = 0; k < NumKeys; k++) begin
         zero_enc_valid_q[k] <= capture_zero && (active_q == ime_pkg::key_sel_e'(k));
         shift_q[k] <= (state_d == KeyExpand) && (active_d == ime_pkg::key_sel_e'(k));
-        keep_q[k] <= !((state_d == KeyExpand) && (active_d == ime_pkg::key_sel_e'(k)));
       end
     end
   end
 
-  // Key material and round keys are data, loaded_o qualifies them. The round keys of the
-  // role being expanded shift down one register a cycle and enter at round 14, so after 15
-  // steps round key r sits in register r. Each register then loads from its neighbour and
-  // not from one net that fans out to every register of both roles. The shift and keep
-  // selects come from flops of both polarities, so each round-key bit takes one AND-OR cell.
+  // Key material and round keys are data, loaded_o qualifies them
   always_ff @(posedge clk_i) begin
     roll_q <= roll_d;
     if (hold_load) held_key_q <= key_i;
     for (int k = 0; k < NumKeys; k++) begin
-      round_keys_q[k] <= ({(Rounds + 1) * BlockWidth{shift_q[k]}}
-                          & {older, round_keys_q[k][Rounds:1]})
-                         | ({(Rounds + 1) * BlockWidth{keep_q[k]}} & round_keys_q[k]);
       if (capture_zero && active_q == ime_pkg::key_sel_e'(k)) zero_enc_q[k] <= zero_block_i;
     end
+  end
+
+  // The round keys of the role being expanded shift down one register a cycle and enter at
+  // round 14, so after 15 steps round key r sits in register r. Each register loads from its
+  // neighbour, on a clock gated by the role's shift flop, and holds with no multiplexer.
+  for (genvar k = 0; k < NumKeys; k++) begin : g_round_keys
+    ime_clk_gate u_gate (
+        .clk_i        (clk_i),
+        .enable_i     (shift_q[k]),
+        .test_enable_i(1'b0),
+        .clk_o        (round_key_clk[k])
+    );
+
+    logic [Rounds:0][BlockWidth-1:0] keys_q;
+
+    always_ff @(posedge round_key_clk[k]) begin
+      keys_q <= {older, keys_q[Rounds:1]};
+    end
+
+    assign round_keys_q[k] = keys_q;
   end
 
   assign zero_req_o = (state_q == KeyZero);
@@ -204,8 +215,7 @@ module ime_aes_keyexp #(
 `ifndef SYNTHESIS
   shift_selects_agree :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (shift_q == ~keep_q)
-      && (shift_q == ({NumKeys{state_q == KeyExpand}} & (NumKeys'(1) << active_q))))
+      shift_q == ({NumKeys{state_q == KeyExpand}} & (NumKeys'(1) << active_q)))
   else $error("ime_aes_keyexp round-key shift select out of step with the schedule");
 
   expand_only_when_quiet :

@@ -89,6 +89,10 @@ module ime_ghash #(
   logic [ StepWidth-1:0] step_q;
   logic                  step_issue;
   logic [BlockWidth-1:0] step_operand;
+  logic [ StepWidth-1:0] step_next;
+  logic [PowerSteps-1:0] step_load_q;
+  logic [    Powers-1:0] power_clk;
+  logic                  length_hash_clk;
 
   assign step_issue     = step_busy_q && step_issue_q;
   assign step_operand   = (step_q == LastStep) ? LengthBlock : power_q[step_q];
@@ -269,17 +273,55 @@ module ime_ghash #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (h_valid_i) begin
-      power_q[0] <= h_i;
-    end else if (out_power) begin
-      if (step_q == LastStep) begin
-        length_hash_q <= mul_product[0];
-      end else begin
-        power_q[step_q+1] <= mul_product[0];
+  // Power registers on gated clocks. H loads on h_valid_i, which comes from a flop in the AES
+  // unit. Step s writes its product into H^(s+2), or into L*H at the last step, on an enable
+  // flop set the cycle before the product arrives.
+  assign step_next = h_valid_i ? '0 : out_power ? step_q + 1'b1 : step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_load_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < PowerSteps; s++) begin
+        step_load_q[s] <= side_power_q[MulStages-2] && !h_valid_i && (step_next == StepWidth'(s));
       end
     end
   end
+
+  for (genvar p = 0; p < Powers; p++) begin : g_power
+    logic [BlockWidth-1:0] value_q;
+
+    if (p == 0) begin : g_h
+      ime_clk_gate u_gate (
+          .clk_i        (clk_i),
+          .enable_i     (h_valid_i),
+          .test_enable_i(1'b0),
+          .clk_o        (power_clk[p])
+      );
+
+      always_ff @(posedge power_clk[p]) value_q <= h_i;
+    end else begin : g_product
+      ime_clk_gate u_gate (
+          .clk_i        (clk_i),
+          .enable_i     (step_load_q[p-1]),
+          .test_enable_i(1'b0),
+          .clk_o        (power_clk[p])
+      );
+
+      always_ff @(posedge power_clk[p]) value_q <= mul_product[0];
+    end
+
+    assign power_q[p] = value_q;
+  end
+
+  ime_clk_gate u_length_gate (
+      .clk_i        (clk_i),
+      .enable_i     (step_load_q[LastStep]),
+      .test_enable_i(1'b0),
+      .clk_o        (length_hash_clk)
+  );
+
+  always_ff @(posedge length_hash_clk) length_hash_q <= mul_product[0];
 
   // Sum, mask, truncate and compare
   logic [BlockWidth-1:0] partial_sum;
@@ -389,6 +431,12 @@ module ime_ghash #(
   powers_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_power |-> mul_out_valid[0])
   else $error("ime_ghash power step out of step with multiplier 0");
+
+  // The enable flops stand for the product's arrival, except that a new H may drop it
+  power_loads_in_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (step_load_q != '0) |-> (h_valid_i || (out_power && step_load_q == (PowerSteps'(1) << step_q))))
+  else $error("ime_ghash power enable flops out of step with the power sequence");
 
   grant_one_hot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant))
