@@ -8,8 +8,9 @@ export VERILOG_FILES      = $(SYN_FILES)
 export VERILOG_TOP_PARAMS = $(SYN_PARAMS)
 export SDC_FILE           = $(SYN_DIR)/constraint.sdc
 
-# The RAM wrappers map arrays over 4,096 bits to macros only under this define
-export VERILOG_DEFINES = -D IME_ASAP7_SRAM
+# The RAM wrappers map arrays over 4,096 bits to macros, and the clock gate wrapper takes the
+# library's integrated clock gate, only under these defines
+export VERILOG_DEFINES = -D IME_ASAP7_SRAM -D IME_ASAP7_CLKGATE
 
 # Frontend and mapping
 export SYNTH_HDL_FRONTEND = slang
