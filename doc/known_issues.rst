@@ -58,8 +58,8 @@ Failing cases and missed targets
   ``u_mem_mst`` 31,632, and the seven tree levels take 181,956 together against 50,000.
   Through ``make synth-block`` on the small build the units stand at: ``ime_tree_lvl`` level 1 35,554 against 10,000 and a middle level 24,799
   (before its registered store ports); ``ime_ctr_cache`` 39,304 against 10,000 (hierarchy
-  kept); ``ime_axi_slv`` 33,865 against 9,000; ``ime_aes`` 72,336 against 56,000;
-  ``ime_ghash`` 33,613 against 30,000; ``ime_mem_mst`` 32,324 against 5,000;
+  kept); ``ime_axi_slv`` 33,865 against 9,000; ``ime_aes`` 62,692 against 56,000;
+  ``ime_mem_mst`` 32,324 against 5,000;
   ``ime_recover`` 16,800 against 7,000; ``ime_pverify`` 10,550 against 4,000; ``ime_root``
   6,247 against 3,000; ``ime_line_dp`` 19,107 against 7,000; ``ime_reenc`` 7,338 against
   4,000.
@@ -85,9 +85,16 @@ Failing cases and missed targets
   4,000 needs the tree levels to compare and send a match bit, which changes their ports.
 - ``ime_root`` keeps its root buffer in flops, because a release may pop several entries
   into the root register in one cycle and the root is needed the cycle after it.
-- ``ime_aes`` keeps the round-key hold muxes (3,840 AO22 cells on the small build) and a
-  9:1 request mux 512 bits wide, which its 640-bit hash port sets. With the flow's speed
-  script in place of its area script, the unit grows from 72,336 to 98,923 cells.
+- ``ime_aes`` keeps a 9:1 request mux 512 bits wide, which its 640-bit hash port sets. With
+  the flow's speed script in place of the area script, the unit grew from 72,336 to 98,923
+  cells (before the clock gates and our area script).
+- The key schedule's state and held key (256 bits each) and the two E_K(0) registers of
+  ``ime_aes_keyexp`` keep their hold multiplexers. The schedule state and held key load in
+  the cycle the key arrives, and ``ime_csr`` decodes the key's valid in that same cycle, so
+  a clock gate with its enable from a flop would need a cycle and a 256-bit staging
+  register.
+- No netlist with clock gates has been through ``make gate-reset``, ``make gate-test`` or
+  layout. Clock-tree synthesis must balance the eight gated branches of the two units.
 - ``test-line-dp`` case ``test_close_pair`` fails on the small build. Two lines that finish
   one cycle apart share the single multiplier, and the second takes 13 cycles against the
   unit bench's budget of 10. At the top level this happens only when the beats of two lines
@@ -98,15 +105,11 @@ Failing cases and missed targets
   ends in the answer paths of the tree levels, the counter cache, the line data path and
   ``ime_recover``. The run before missed by 3,680.7 ps, at the tree level's store pins,
   which now come from registers.
-- The 14 S-box sets of ``ime_aes`` take about half of its cells, 204 to 272 cells an S-box
-  against the 128 gates of the network. The flow's ABC area script maps with no delay
-  target, so ABC copies shared gates of the network to cut depth. The same script with a
-  delay target of one clock period gives 130 to 143 cells an S-box and 68,462 cells for the
-  unit, still above its budget because of the round-key registers and their muxes. Keeping
-  the S-box as its own module or keeping its nets did not help. The flow's script has not
-  been changed.
-- ``ime_ghash``'s two-level Karatsuba multiplier alone maps to about 24,300 cells, so the
-  unit cannot reach 30,000 with its present request and power logic.
+- Every run now maps with our ABC area script, which takes the clock period as its delay
+  target. With the hierarchy kept an S-box of ``ime_aes`` maps to 131 cells against 254
+  before (``make synth-block BLOCK=ime_aes CFG=small SYN_HIERARCHY=1``). No whole build has
+  been synthesized with it yet, so the whole builds' figures above are from the flow's
+  script.
 - ``ime_ctr_cache`` keeps the 512-bit overflow block in flops, because ``ime_reenc`` reads
   the old minors from the block handed over without a clock. Its 512-bit hash request,
   metadata request, update data path and answer queue keep it far above its budget, and

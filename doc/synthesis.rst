@@ -125,9 +125,9 @@ Flow settings
 ``SYNTH_ARGS = -noabc`` removes the generic ABC pass inside Yosys. The flow still maps to
 the cell library with its own ABC step against the slow-corner libraries (``CORNER = WC``).
 The adder map file is empty, so adders are mapped by ABC like other logic rather than onto
-the library's full-adder cells. ABC maps with the flow's area script by default
-(``SYN_ABC_AREA=1``), because a whole small build mapped with its speed script had not
-finished after more than two hours. ``SYN_ABC_AREA=0`` selects the speed script. The
+the library's full-adder cells. ABC maps with our area script (``syn/abc_area.script``) by
+default (``SYN_ABC_AREA=1``), because a whole small build mapped with the flow's speed script
+had not finished after more than two hours. ``SYN_ABC_AREA=0`` selects the speed script. The
 flow is given ``TERM`` and a short ``TMPDIR``, since ABC can hang without them. Timing uses the corners ``WC`` (SS, 0.63 V, 100 C) and ``BC`` (FF,
 0.77 V, 25 C). The fakeram and fakeregfile libraries have one corner only, so the same
 library is read at both corners.
@@ -242,6 +242,179 @@ before it replaces these. ``make ram-macros`` builds nine arrays through the mac
 (row, column and partial tilings of both wrappers) plus one array of exactly 4,096 bits,
 runs random traffic with many same-address reads and writes, and compares every read with
 an array model. It also checks the macro and tiling that each array picks.
+
+Clock gates
+-----------
+
+Wide registers that load seldom and hold otherwise are clocked through ``ime_clk_gate``, so
+they need no hold multiplexer in front of every bit. In simulation, lint and ``make elab``
+the wrapper is a latch that is transparent while the clock is low, followed by an AND with
+the clock. Under ``IME_ASAP7_CLKGATE``, which only ``syn/config.mk`` sets, it is the
+library's integrated clock gate ``ICGx1_ASAP7_75t_R`` (a latch_posedge_precontrol cell). We
+instantiate the cell by name because the platform keeps ``ICG*`` out of mapping. Its test
+enable (``SE``) is tied low at every instance. Every gate's enable comes straight from a
+flop, so the enable has the whole cycle to settle before the latch closes at the rising
+edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 20 12 34
+
+   * - Register
+     - Module
+     - Bits
+     - Enable flop
+   * - Round keys 0 to 14 of the data key
+     - ``ime_aes_keyexp``
+     - 1,920
+     - ``shift_q[0]``
+   * - Round keys 0 to 14 of the tree key
+     - ``ime_aes_keyexp``
+     - 1,920
+     - ``shift_q[1]``
+   * - H
+     - ``ime_ghash``
+     - 128
+     - ``h_valid_i``, which is ``zero_enc_valid_q`` of ``ime_aes_keyexp``
+   * - H^2 to H^5
+     - ``ime_ghash``
+     - 4 x 128
+     - ``step_load_q[0]`` to ``step_load_q[3]``
+   * - L*H
+     - ``ime_ghash``
+     - 128
+     - ``step_load_q[4]``
+
+The power registers of ``ime_ghash`` used to load on the product's valid. Their enable flops
+are set a cycle earlier, from the stage before the multiplier's output. The one difference
+is a new H that arrives together with a power product. The product is then written into its
+register, where the old design dropped it, and the restarted sequence overwrites it before
+``powers_ready_o`` rises.
+
+The key schedule's state (``roll_q``), the held key and the two E_K(0) registers still have
+hold multiplexers. The first two load in the cycle the key arrives, and its valid is decoded
+in ``ime_csr`` in that same cycle, so an enable from a flop would cost a cycle and a
+256-bit staging register. E_K(0) loads on a decode of the zero pass's result.
+
+``make elab`` allows no latch except the wrapper's. The check picks that latch by its source
+file, because Yosys reads the wrapper flattened into its parent. ``make test-clk-gate`` runs
+a gated register against a plain register with a load enable, under random enables and a
+random test enable, in Verilator and in Icarus. It runs both the latch form and the cell
+form, the latter on our model of the cell in ``dv/gate/asap7_icg_cells.sv``, which the
+Verilator gate-level checks read beside the flop models. The Icarus reset check reads the
+platform's own cell Verilog, which has the ICG. Neither gate-level check has been run on a
+netlist with clock gates yet. Layout has not been run with them either, and clock-tree
+synthesis must balance the gated branches against the rest of the tree.
+
+Each row below was measured with ``make synth-block BLOCK=<unit> CFG=small SYN_CORES=2``,
+one run at a time, beside other builds on the machine. The ``ime_ghash`` row before the gates
+was mapped with the flow's area script, so its change holds both this section's and the next
+section's. Its flip-flops fell by 379 more than the gates explain, and we have not traced
+which ones went.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 12 10 8 13 13
+
+   * - Unit
+     - Sources
+     - Cells
+     - Flip-flops
+     - ICG cells
+     - Setup slack, WC (ps)
+     - Hold slack, BC (ps)
+   * - ``ime_aes``
+     - no gates, flow's ABC script
+     - 72,336
+     - 8,073
+     - 0
+     - +714.7
+     - -2.3
+   * - ``ime_aes``
+     - no gates, our ABC script
+     - 67,316
+     - 8,073
+     - 0
+     - +720.0
+     - -2.3
+   * - ``ime_aes``
+     - gates, our ABC script
+     - 62,692
+     - 8,071
+     - 2
+     - +657.9
+     - -2.3
+   * - ``ime_ghash``
+     - no gates, flow's ABC script
+     - 33,613
+     - 3,178
+     - 0
+     - +689.4
+     - +27.0
+   * - ``ime_ghash``
+     - gates, our ABC script
+     - 29,361
+     - 2,799
+     - 6
+     - +671.9
+     - +12.1
+
+The gates took the AO22 cells of ``ime_aes`` from 7,109 to 3,331, which is the round keys'
+hold multiplexers. Both units keep 480 MHz.
+
+Mapping the S-box
+-----------------
+
+The flow passes the period of ``constraint.sdc`` to Yosys's ``abc`` as ``-D 2083`` in every
+run. A unit run shows it in its log, and each job of a whole build runs the flow's own
+synthesis step with the same configuration and SDC file. Yosys however puts the delay target
+only where a script names ``{D}``, and only in a script given inline (a ``+`` followed by
+the commands). A script file is sourced by ABC as it stands. The flow's area script is a
+file and names no ``{D}``, so its ``map -B 0.9`` maps for the least depth and copies shared
+gates of the S-box network to cut it.
+
+``syn/config.mk`` therefore sets ``SYNTH_SCRIPT`` to ``syn/synth.tcl``, which runs the
+flow's own ``synth.tcl`` and, when the area script is chosen, hands ``abc`` our
+``syn/abc_area.script`` inline in its place. Our script has the flow's steps with
+``map {D} -B 0.9``, so ABC maps to the clock period and recovers area within it. The flow's
+files are not changed. The whole builds use the same setting, but no whole build has been
+run with it yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 12 14 20
+
+   * - ``make synth-block BLOCK=ime_aes CFG=small SYN_CORES=2``
+     - ABC script
+     - Cells
+     - Cells a S-box
+     - Slack WC (ps)
+   * - as it stands
+     - flow's
+     - 72,336
+     - not separable
+     - +714.7
+   * - as it stands
+     - ours
+     - 67,316
+     - not separable
+     - +720.0
+   * - with ``SYN_HIERARCHY=1``
+     - flow's
+     - 98,378
+     - 254
+     - +655.3
+   * - with ``SYN_HIERARCHY=1``
+     - ours
+     - 67,514
+     - 131
+     - +581.5
+
+The S-box figures are one round's 16 S-boxes (4,065 cells against 2,090) divided by 16,
+the same in all 14 rounds. The rounds' S-boxes take 56,910 cells with the flow's script and
+29,260 with ours. The flat unit gains less than the unit with its hierarchy kept. We have
+not looked into why. The same four runs without the clock gates of the section above were
+measured on the same sources, one after the other.
 
 Results
 -------
@@ -705,9 +878,10 @@ is not checked. What each unit changed:
 - ``ime_aes`` expands both keys with one iterative schedule of four S-boxes into the
   round-key registers (key store and schedule 19,834 to 13,478 cells), picks each stage's
   round key by a one-hot select carried down the pipeline, and picks the granted job by an
-  AND-OR over the one-hot grant. Its S-boxes map to 216 to 286 cells each, against the 128
-  gates of the network, because the flow's ABC area script maps without a delay target.
-  The S-box alone with ``map -D 2083`` maps to 130 cells. The figure was measured with the
+  AND-OR over the one-hot grant. Its S-boxes mapped to 216 to 286 cells each, against the 128
+  gates of the network, because the flow's ABC area script maps without a delay target (see
+  the section on mapping the S-box for the fix). The S-box alone with ``map -D 2083`` maps
+  to 130 cells. The figure was measured with the
   small build's issue window at one job, and the window is back at two. Across four runs of unchanged
   S-box sources one round's 16 S-boxes gave 3,458 to 4,000 cells.
 - ``ime_ghash`` carries the nine Karatsuba partial products through its stages and reduces
