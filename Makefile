@@ -24,7 +24,7 @@ UNIT_LISTS := rtl/common.f rtl/ime_aes.f rtl/ime_ghash.f rtl/ime_line_dp.f rtl/i
               rtl/ime_meta.f rtl/ime_host.f rtl/ime_recover.f rtl/ime_reenc.f
 UNIT_LINTS := lint-tree lint-aes elab-aes lint-ghash lint-line-dp lint-mem-mst elab-mem-mst \
               lint-ctr-cache elab-ctr-cache lint-root elab-root lint-axi-slv elab-axi-slv \
-              lint-csr elab-csr lint-recover elab-recover lint-reenc
+              lint-csr elab-csr lint-recover elab-recover lint-reenc lint-clk-gate
 # Surviving rows pass only through the proofs named in dv/mutants/proofs.tsv
 MUTANT_UNITS := ime_aes ime_ghash ime_line_dp ime_ctr_cache ime_tree_lvl ime_pverify ime_root \
                 ime_mem_mst ime_axi_slv ime_csr ime_recover ime_reenc

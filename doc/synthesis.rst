@@ -360,7 +360,11 @@ which ones went.
      - +12.1
 
 The gates took the AO22 cells of ``ime_aes`` from 7,109 to 3,331, which is the round keys'
-hold multiplexers. Both units keep 480 MHz.
+hold multiplexers. Both units keep 480 MHz. The flow times each gate's enable as a setup
+check at the cell's ``ENA`` pin. On the netlists of the two gated runs, ``report_checks`` to
+those pins (loaded as in ``syn/report.tcl``) gives +1,929.9 ps for an enable from a flop in
+the unit and +1,507.4 ps for ``h_valid_i``, which enters ``ime_ghash`` as a port and so
+carries the port's input budget.
 
 Mapping the S-box
 -----------------
