@@ -81,7 +81,7 @@ module ime_ghash #(
   assign req[PortRecover] = rec_req_i;
 
   // Powers of H and L*H
-  logic [BlockWidth-1:0] power_q        [Powers];
+  logic [BlockWidth-1:0] power_q         [Powers];
   logic [BlockWidth-1:0] length_hash_q;
   logic                  powers_ready_q;
   logic                  step_busy_q;

@@ -82,7 +82,8 @@ module tb_ime_clk_gate;
     end
     if (rst_n && test_loaded_q && test_gated_q !== test_plain_q) begin
       errors = errors + 1;
-      if (errors < 10) $display("ERROR %0t: test gated %h plain %h", $time, test_gated_q, test_plain_q);
+      if (errors < 10)
+        $display("ERROR %0t: test gated %h plain %h", $time, test_gated_q, test_plain_q);
     end
     if (rst_n && enable_q) loads = loads + 1;
     if (rst_n && (enable_q || test_enable_q)) test_loads = test_loads + 1;
@@ -101,8 +102,8 @@ module tb_ime_clk_gate;
       errors = errors + 1;
       $display("ERROR: too few loads, %0d and %0d", loads, test_loads);
     end
-    $display("tb_ime_clk_gate: %0d cycles, %0d loads, %0d with the test enable, %0d errors", Cycles,
-             loads, test_loads, errors);
+    $display("tb_ime_clk_gate: %0d cycles, %0d loads, %0d with the test enable, %0d errors",
+             Cycles, loads, test_loads, errors);
     if (errors == 0) $display("PASS");
     else $display("FAIL");
     $finish;
