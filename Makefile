@@ -24,7 +24,7 @@ UNIT_LISTS := rtl/common.f rtl/ime_aes.f rtl/ime_ghash.f rtl/ime_line_dp.f rtl/i
               rtl/ime_meta.f rtl/ime_host.f rtl/ime_recover.f rtl/ime_reenc.f
 UNIT_LINTS := lint-tree lint-aes elab-aes lint-ghash lint-line-dp lint-mem-mst elab-mem-mst \
               lint-ctr-cache elab-ctr-cache lint-root elab-root lint-axi-slv elab-axi-slv \
-              lint-csr elab-csr lint-recover elab-recover lint-reenc
+              lint-csr elab-csr lint-recover elab-recover lint-reenc lint-clk-gate
 # Surviving rows pass only through the proofs named in dv/mutants/proofs.tsv
 MUTANT_UNITS := ime_aes ime_ghash ime_line_dp ime_ctr_cache ime_tree_lvl ime_pverify ime_root \
                 ime_mem_mst ime_axi_slv ime_csr ime_recover ime_reenc
@@ -123,6 +123,11 @@ define unit_lint
 	done
 endef
 
+# Latches and set-reset cells of the elaborated design. The latch of the clock gate wrapper's
+# simulation form is the one exception, picked by its source file, because the read flattens
+# the wrapper into its parent.
+ELAB_LATCHES := t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr %u %u %u a:src=*/ime_clk_gate.sv:* %d
+
 define unit_elab
 	$(if $(strip $(3)),,$(error unit_elab: no build given for $(2)))
 	@mkdir -p $(BUILD)/elab
@@ -130,7 +135,7 @@ define unit_elab
 	  echo "elab: yosys $(2) $$build"; \
 	  $(YOSYS) -q -l $(BUILD)/elab/$(2)$$build.log -p "read_slang $$build $(1) --top $(2); \
 	    hierarchy -check -top $(2); proc; flatten; opt_clean; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"; \
+	    select -assert-none $(ELAB_LATCHES); check -assert"; \
 	done
 endef
 
@@ -148,7 +153,7 @@ $(ELAB_TOPS): elab-%: $(TOP_LIST)
 	@echo "elab: yosys ime_top_$*"
 	@$(YOSYS) -q -l $(BUILD)/elab_$*.log -p "read_slang -f $(TOP_LIST) --top ime_top_$*; \
 	  hierarchy -check -top ime_top_$*; proc; flatten; opt_clean; \
-	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  select -assert-none $(ELAB_LATCHES); \
 	  check -assert"
 
 # The top-level cases of a build run as parallel processes of its one bench binary, the

@@ -8,8 +8,9 @@ export VERILOG_FILES      = $(SYN_FILES)
 export VERILOG_TOP_PARAMS = $(SYN_PARAMS)
 export SDC_FILE           = $(SYN_DIR)/constraint.sdc
 
-# The RAM wrappers map arrays over 4,096 bits to macros only under this define
-export VERILOG_DEFINES = -D IME_ASAP7_SRAM
+# The RAM wrappers map arrays over 4,096 bits to macros, and the clock gate wrapper takes the
+# library's integrated clock gate, only under these defines
+export VERILOG_DEFINES = -D IME_ASAP7_SRAM -D IME_ASAP7_CLKGATE
 
 # Frontend and mapping
 export SYNTH_HDL_FRONTEND = slang
@@ -19,8 +20,12 @@ export ADDER_MAP_FILE    :=
 # SYN_HIERARCHY=1 keeps large modules apart in synth_stat.txt
 export SYNTH_HIERARCHICAL = $(or $(SYN_HIERARCHY),0)
 
-# SYN_ABC_AREA=1 maps with the flow's area script instead of its speed script
+# SYN_ABC_AREA=1 maps with our area script (syn/abc_area.script) instead of the flow's speed
+# script. syn/synth.tcl puts it in place of the flow's area script, which ignores the clock
+# period as a delay target.
 export ABC_AREA = $(or $(SYN_ABC_AREA),0)
+export SYNTH_SCRIPT = $(SYN_DIR)/synth.tcl
+export IME_ABC_AREA_SCRIPT = $(SYN_DIR)/abc_area.script
 
 # Every macro the RAM wrappers can choose
 SYN_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 \
