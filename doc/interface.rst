@@ -661,7 +661,8 @@ allowed is ignored and sets CMD_REFUSED.
      - STOPPED, not LOCKED, KEYS_READY
      - Configuration check, then boot. A failed check sets CONFIG_ERR and stays STOPPED
    * - FORMAT
-     - STOPPED with KEYS_READY, or LOCKED in STOPPED or RUNNING
+     - STOPPED with KEYS_READY, or LOCKED in STOPPED or RUNNING, and the newest
+       generation below 0xFFFF
      - Format the configured region (see Format)
    * - SHUTDOWN
      - RUNNING, not LOCKED
@@ -861,10 +862,26 @@ Format
 ~~~~~~
 
 FORMAT initializes the configured region. The new generation is the generation of the
-newest valid record plus one, or 1 when there is none. If the slots have not been read
-since reset, the engine first reads them, with STATE already FORMATTING. A FORMAT while the
-generation is 0xFFFF is refused with CMD_REFUSED, because the next generation would repeat
-IVs. The region then needs a new data key and cleared record slots.
+newest valid record plus one, or 1 when there is none. The generation is taken from the
+slots, so a FORMAT that no START has preceded since reset first reads both slots as a boot
+does (see Record layout), with STATE already FORMATTING. The engine may read the pair more
+than once, slot 0 first each time. RECORD_SEQ and GENERATION then
+show the newest valid record, as after a boot. A FORMAT after a boot uses what that boot
+read and does not read the slots again.
+
+When the newest valid record has generation 0xFFFF, the next generation would wrap to 0
+and repeat IVs, so FORMAT is refused. The engine sets CMD_REFUSED in STATUS and
+IRQ_STATUS and returns to STOPPED. Apart from the two slot reads of a FORMAT right after
+reset, it issues nothing on the memory port or the record port. No record is committed
+and no line, counter block or node is written, so the region and its newest record stay
+as they were and a later START boots them as usual. LOCKED and NEED_FORMAT keep their
+values. The region can be formatted again only under a new data key with both record
+slots cleared.
+
+For example, after a reset with a CLEAN record of generation 0xFFFF in slot 1, FORMAT
+reads slot 0 and slot 1, shows FORMATTING while it does, and is then refused with STATE
+STOPPED and GENERATION 0xFFFF. With the newest record at generation 0xFFFE the same
+FORMAT goes ahead under generation 0xFFFF, and the next FORMAT is refused.
 
 The format sequence is:
 

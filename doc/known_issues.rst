@@ -226,9 +226,6 @@ Other limits
   256 KiB apart wait for each other. This costs throughput only.
 - A host read of a page under re-encryption waits until its line has moved, and a waiting
   stream head holds the requests behind it.
-- A FORMAT issued after reset before the record slots have been read is not refused at
-  generation 0xFFFF, because the check uses the generation read at boot. Such a format
-  would wrap the generation to 0.
 - Recovery assumes that ``ime_aes`` returns its single-block results in request order, and
   recovery and re-encryption assume that the last block of a Ctr5 job arrives last. Both
   are asserted in simulation only.

@@ -324,9 +324,11 @@ root and the memory. Cases marked (large) run on the large build only.
    * - Format
      - ``top_format_twice_iv_unique``, ``top_reset_midtraffic_then_format``,
        ``top_reset_during_format``, ``top_pf_during_format``, ``top_format_locked_running``,
-       ``top_sweep_speed``
+       ``top_sweep_speed``, ``top_format_refused_after_reset``,
+       ``top_format_refused_after_boot``, ``top_format_after_reset_generation``,
+       ``top_format_after_reset_last_generation``
      - Every line, counter block and node of the region exact, next generation, no IV
-       repeated across formats
+       repeated across formats, FORMAT at generation 0xFFFF refused with nothing written
    * - Orderly shutdown
      - ``top_shutdown_clean``, ``top_shutdown_every_level``, ``top_shutdown_pf``,
        ``top_reset_during_shutdown``, ``top_shutdown_pf_worst`` (large)
@@ -543,6 +545,19 @@ case ends with the invariants below.
    * - ``top_format_twice_iv_unique``
      - Boot on blank slots sets NEED_FORMAT, FORMAT, writes, reset, FORMAT again under the
        same keys with the next generation, writes. No IV repeats
+   * - ``top_format_refused_after_reset``
+     - CLEAN record at generation 0xFFFF (the other slot at 0xFFFE), reset, FORMAT before
+       any START. Both slots read, CMD_REFUSED, STOPPED, GENERATION 0xFFFF, no commit and
+       no memory access. START then boots the untouched region
+   * - ``top_format_refused_after_boot``
+     - Boot on a FORMATTING record at generation 0xFFFF sets NEED_FORMAT, and FORMAT is
+       refused without reading the slots again, committing or touching memory
+   * - ``top_format_after_reset_generation``
+     - Record at a random generation, reset, FORMAT before START gives the next generation,
+       writes, idle commit, reset, FORMAT again. No IV repeats across the three images
+   * - ``top_format_after_reset_last_generation``
+     - As above from generation 0xFFFE. The first FORMAT reaches 0xFFFF, the second is
+       refused with nothing written, and START recovers the region and reads it back
    * - ``top_shutdown_clean``
      - SHUTDOWN after writes. HALTED, ``drain_done_o``, CLEAN record with the model's
        root, every counter block and node in memory exact, clean boot, read back

@@ -54,6 +54,10 @@ class ime_tb_tests;
         "top_reset_quiet_then_boot",
         "top_reset_midtraffic_then_format",
         "top_format_twice_iv_unique",
+        "top_format_refused_after_reset",
+        "top_format_refused_after_boot",
+        "top_format_after_reset_generation",
+        "top_format_after_reset_last_generation",
         "top_shutdown_clean",
         "top_replay_after_reboot",
         "top_drain_worst_large",
@@ -271,6 +275,10 @@ class ime_tb_tests;
       "top_reset_quiet_then_boot": top_reset_quiet_then_boot();
       "top_reset_midtraffic_then_format": top_reset_midtraffic_then_format();
       "top_format_twice_iv_unique": top_format_twice_iv_unique();
+      "top_format_refused_after_reset": top_format_refused_after_reset();
+      "top_format_refused_after_boot": top_format_refused_after_boot();
+      "top_format_after_reset_generation": top_format_after_reset_generation();
+      "top_format_after_reset_last_generation": top_format_after_reset_last_generation();
       "top_shutdown_clean": top_shutdown_clean();
       "top_replay_after_reboot": top_replay_after_reboot();
       "top_drain_worst_large": top_drain_worst_large();

@@ -82,6 +82,9 @@
       "top_reenc_tamper_line", "top_reenc_major_limit", "top_reenc_read_error": return 60_000;
       "top_reenc_pf_points": return 5 * 90_000;
       "top_reenc_throughput": return 200_000;
+      "top_format_refused_after_reset", "top_format_refused_after_boot": return 60_000;
+      "top_format_after_reset_generation", "top_format_after_reset_last_generation":
+      return 200_000;
       default: return 0;
     endcase
   endfunction
@@ -929,5 +932,213 @@
                baseline
                ));
     end
+    env.check_invariants();
+  endtask
+
+  // Format and its generation
+
+  // Keys and registers after a reset, with no START
+  task keys_and_registers(output bit ok);
+    env.load_keys(ok);
+    if (!ok) return;
+    env.wait_status_bit(StatusKeysReady, 1'b1, 4000, ok);
+    if (!ok) begin
+      tb_error("STATUS.KEYS_READY did not rise after both keys were loaded");
+      return;
+    end
+    env.configure();
+  endtask
+
+  // A refused FORMAT reads the slots at most once, writes nothing and ends in STOPPED
+  task expect_format_refused(string label, bit slots_read, logic [15:0] generation,
+                             bit need_format);
+    longint unsigned nv_reads = env.nv.reads;
+    longint unsigned nv_writes = env.nv.writes;
+    longint unsigned mem_before = env.mem.data_reads + env.mem.data_writes + env.mem.meta_reads +
+        env.mem.meta_writes;
+    bit seen_formatting = 1'b0;
+    logic [31:0] status;
+    logic [31:0] irq;
+    logic [31:0] value;
+    longint unsigned start;
+    string reads_seen = "";
+    bit watching = 1'b1;
+    logic [1:0] first_slots = 2'b11;
+
+    env.mem.require_quiet = 1'b1;
+    env.read_reg(RegStatus, status);
+    if (status[StatusCmdRefused]) tb_error($sformatf("%s: CMD_REFUSED already set", label));
+    env.write_reg(RegIrqStatus, IrqCmdRefused);
+    fork
+      begin
+        longint unsigned count = env.nv.reads;
+        while (watching) begin
+          @(posedge env.vif.clk);
+          if (env.nv.reads != count && env.nv.reads - nv_reads <= 2)
+            first_slots = {first_slots[0], env.nv.read_slot};
+          if (env.nv.reads != count) reads_seen = {reads_seen, $sformatf(" slot %0d at %0d",
+                                                                     env.nv.read_slot, cycle)};
+          count = env.nv.reads;
+        end
+      end
+    join_none
+    env.write_reg(RegCtrl, CtrlFormat);
+    start = cycle;
+    do begin
+      env.read_reg(RegStatus, status);
+      if (status[3:0] == StateFormatting) seen_formatting = 1'b1;
+    end while (cycle - start < 3000 && !(status[3:0] == StateStopped && status[StatusCmdRefused]));
+    env.wait_cycles(2000);
+    watching = 1'b0;
+
+    env.read_reg(RegStatus, status);
+    env.read_reg(RegIrqStatus, irq);
+    if (status[3:0] != StateStopped || status[StatusLocked] || status[StatusNeedFormat] !=
+        need_format) begin
+      tb_error($sformatf("%s: STATUS %h, expected STOPPED, not LOCKED, NEED_FORMAT %0d", label,
+                         status, need_format));
+    end
+    if (!status[StatusCmdRefused] || !(irq & IrqCmdRefused)) begin
+      tb_error($sformatf("%s: not refused, STATUS %h IRQ_STATUS %h", label, status, irq));
+    end
+    if (!env.vif.irq) tb_error($sformatf("%s: irq_o low with CMD_REFUSED enabled", label));
+    if (env.nv.writes != nv_writes) begin
+      tb_error($sformatf("%s: %0d commits after the refused FORMAT", label,
+                         env.nv.writes - nv_writes));
+    end
+    if (slots_read && (env.nv.reads - nv_reads < 2 || env.nv.reads - nv_reads > 6 ||
+                       first_slots != 2'b01)) begin
+      tb_error($sformatf("%s: %0d record reads, expected slot 0 and then slot 1:%s", label,
+                         env.nv.reads - nv_reads, reads_seen));
+    end
+    if (!slots_read && env.nv.reads != nv_reads) begin
+      tb_error($sformatf("%s: %0d record reads after a boot had read the slots", label,
+                         env.nv.reads - nv_reads));
+    end
+    if (env.mem.data_reads + env.mem.data_writes + env.mem.meta_reads + env.mem.meta_writes !=
+        mem_before) begin
+      tb_error($sformatf("%s: memory accessed after the refused FORMAT", label));
+    end
+    env.read_reg(RegGeneration, value);
+    if (value[15:0] != generation) begin
+      tb_error($sformatf("%s: GENERATION %h, expected %h", label, value[15:0], generation));
+    end
+    if (slots_read) $display("%s: STATE FORMATTING seen while the slots were read: %0d", label,
+                             seen_formatting);
+    env.write_reg(RegIrqStatus, IrqCmdRefused);
+  endtask
+
+  // Pages at generation 0xFFFF under a CLEAN record, with an older record at 0xFFFE
+  function void last_generation_image(ime_pkg::rec_state_e state);
+    block_idx_t blocks[$];
+    ime_pkg::root_record_t older;
+    logic [31:0] seq = 32'(env.rng.range(2, 1000));
+    bit slot = env.rng.chance(50);
+    for (int unsigned b = 0; b < 4; b++) blocks.push_back(block_idx_t'(b));
+    void'(env.build_image(blocks, 16'hffff));
+    env.finish_image();
+    env.nv_store.slot[slot] = env.image.record(seq, state);
+    older = env.image.record(seq - 1, ime_pkg::RecClosed);
+    older.generation = 16'hfffe;
+    older.root = env.rng.next64();
+    env.nv_store.slot[!slot] = older;
+  endfunction
+
+  // FORMAT right after reset, before any START, at generation 0xFFFF
+  task top_format_refused_after_reset();
+    bit ok;
+    env.region_log2 = 16;
+    last_generation_image(ime_pkg::RecClean);
+    env.reset_engine();
+    keys_and_registers(ok);
+    if (!ok) return;
+    expect_format_refused("FORMAT after reset at generation 0xFFFF", 1'b1, 16'hffff, 1'b0);
+
+    // The region is untouched and boots
+    start_expect_running("boot after the refused FORMAT", ok);
+    if (!ok) return;
+    random_traffic(0, 256, 40, 60, 10, 16, ok);
+    if (!ok) return;
+    env.check_invariants();
+  endtask
+
+  // FORMAT after a boot has read a FORMATTING record at generation 0xFFFF
+  task top_format_refused_after_boot();
+    bit ok;
+    engine_state_e state;
+    logic [31:0] status;
+    env.region_log2 = 16;
+    last_generation_image(ime_pkg::RecFormatting);
+    env.reset_engine();
+    env.start_engine(state, status, ok);
+    if (!ok) return;
+    if (state != StateStopped || !status[StatusNeedFormat] || status[StatusLocked]) begin
+      tb_error($sformatf("boot on a FORMATTING record ended in %s with STATUS %h",
+                         state_name(state), status));
+      return;
+    end
+    expect_format_refused("FORMAT after a boot at generation 0xFFFF", 1'b0, 16'hffff, 1'b1);
+  endtask
+
+  // FORMAT right after reset over a region whose newest record has the given generation,
+  // then traffic, a quiet commit, and a second FORMAT after reset
+  task format_after_reset_twice(logic [15:0] generation, output bit ok);
+    block_idx_t blocks[$];
+    ime_pkg::root_record_t newest;
+    for (int unsigned b = 0; b < 16; b++) blocks.push_back(block_idx_t'(b));
+    void'(env.build_image(blocks, generation));
+    env.finish_image();
+    env.write_clean_record();
+    env.reset_engine();
+    keys_and_registers(ok);
+    if (!ok) return;
+    format_region(1'b0, ok);
+    if (!ok) return;
+    void'(env.nv_store.newest(newest));
+    if (newest.generation != generation + 16'd1) begin
+      tb_error($sformatf("format after reset at generation %h gave %h", generation,
+                         newest.generation));
+      ok = 1'b0;
+      return;
+    end
+    random_traffic(0, 1024, 60, 80, 10, 16, ok);
+    if (!ok) return;
+    env.wait_idle_commit(ok);
+    if (!ok) return;
+    env.reset_engine();
+    keys_and_registers(ok);
+  endtask
+
+  // Ordinary generation: both formats go ahead, and no IV repeats across them
+  task top_format_after_reset_generation();
+    bit ok;
+    logic [15:0] generation = 16'(env.rng.range(2, 16'hfff0));
+    ime_pkg::root_record_t newest;
+    env.region_log2 = 16;
+    format_after_reset_twice(generation, ok);
+    if (!ok) return;
+    format_region(1'b0, ok);
+    if (!ok) return;
+    void'(env.nv_store.newest(newest));
+    if (newest.generation != generation + 16'd2) begin
+      tb_error($sformatf("second format gave generation %h, expected %h", newest.generation,
+                         generation + 16'd2));
+    end
+    random_traffic(0, 1024, 60, 80, 10, 16, ok);
+    env.check_invariants();
+  endtask
+
+  // Generation 0xFFFE: the first format reaches 0xFFFF, the second is refused, and the
+  // region recovers from its CLOSED record
+  task top_format_after_reset_last_generation();
+    bit ok;
+    env.region_log2 = 16;
+    format_after_reset_twice(16'hfffe, ok);
+    if (!ok) return;
+    expect_format_refused("second FORMAT after reset at generation 0xFFFF", 1'b1, 16'hffff,
+                          1'b0);
+    start_expect_running("recovery after the refused FORMAT", ok);
+    if (!ok) return;
+    random_traffic(0, 1024, 40, 60, 10, 16, ok);
     env.check_invariants();
   endtask
