@@ -337,7 +337,18 @@ request: a burst with the reserved burst type (0b11), a burst whose beat size is
 than the bus, and a WRAP burst whose length is not 2, 4, 8 or 16 beats or whose address
 is not aligned to its beat size. Such a read returns all of its beats with poison, and
 such a write has its W beats taken and dropped before its B. Neither raises a fault. An
-address at or above 2^region_log2 gets DECERR instead, as for any burst.
+address at or above 2^region_log2 gets DECERR instead, as for any burst. An illegal
+burst is judged by its start address alone: it gets DECERR if AxADDR is at or above
+2^region_log2 and SLVERR otherwise, also when its beats would run past the end of the
+region.
+
+An INCR burst that crosses a 4 KiB boundary is not allowed by AXI4 either, and the engine
+does not refuse it. Its beat addresses wrap within the 4 KiB page of its start address,
+because only the low 12 bits are incremented. For example, a burst of eight 64-byte beats
+at 0x1F80 touches 0x1F80, 0x1FC0 and then 0x1000 to 0x1140. The beats are then split into
+line requests by the rule above and each line is answered on its own. Such a burst is the
+only way to exceed the write limit with one burst in the large build (see Limits and flow
+control).
 
 W beats are taken only for bursts whose AW has been accepted, in AW order. AxLOCK,
 AxCACHE, AxPROT, AxQOS and the one-bit WUSER are ignored. An exclusive access is served as
@@ -390,9 +401,13 @@ off, and a write burst answered with an error until its last W beat has been tak
 one-line bursts and the line limit reached, the port therefore accepts exactly 4 more AR
 (or AW) handshakes and then holds ARREADY (or AWREADY) low.
 
-Otherwise the port holds ARREADY, AWREADY or WREADY low only while it has no room. WREADY
-stays low at the last W beat of a line while the write limit is reached, and at the first
-W beat of a burst while as many bursts as the write limit wait for their B. Read data
+Otherwise the port holds ARREADY and AWREADY low only while it has no room. The W beats
+of an accepted burst are taken in AW order as they are offered, except in two cases.
+While the write limit is reached, WREADY may be low at any beat and is always low at the
+last W beat of a line. At the first W beat of a burst, WREADY is low while as many bursts
+as the write limit wait for their B. A write burst with more lines than the write limit
+can be an aligned INCR burst on the small build (up to 64 lines against 8), but only a
+burst that crosses a 4 KiB boundary on the large build. Read data
 waits in the engine until the host takes it. A long stall of RREADY or BREADY holds lines
 and slows the port but never loses or reorders data.
 
@@ -462,9 +477,18 @@ The port itself guarantees these orderings, which a memory monitor can check:
 
 A response other than OKAY (RRESP or BRESP) on a data line is a memory error. The host's
 line gets SLVERR with poison, the fault log records ``FaultMemError`` and the interrupt is
-raised, but the region is not locked. If memory did not take a write, a later read of
-that line fails its tag check. A response other than OKAY on a metadata line counts as a
-failed check of that counter block or node and locks the region.
+raised, but the region is not locked. A data write answered with an error keeps its
+counter increment, because memory may have taken the line in part. A later read of that
+line then fails its tag check unless memory did take the write, gets SLVERR, and raises
+``FaultDataTag``, which locks the region. FAULT_INFO keeps the ``FaultMemError`` logged
+first and counts both.
+
+A response other than OKAY on a metadata line, read or write, counts as a failed check of
+that counter block or node and locks the region. For a counter persist or a write-back the
+fault is ``FaultCounter`` with the block index or ``FaultNode`` with the level and node
+index, and, as after any failed counter-block or node check, no record is committed from
+then on until reset. A format reports its metadata write errors with address 0 instead (see
+Format).
 
 Metadata address map
 --------------------
@@ -528,8 +552,10 @@ Registers
 
 The registers are 32 bits wide on APB4. The engine answers every access in its access
 phase (PREADY high, no wait states) outside reset. ``paddr[1:0]``, ``pstrb`` and
-``pprot`` are ignored, and every write writes the whole register. An address not listed
-reads 0 and answers PSLVERR. A write to a read-only register is ignored without an error.
+``pprot`` are ignored, and every write writes the whole register. A read of CTRL returns
+0 without an error. Every read or write of an address not listed, anywhere in the 4 KiB
+space, answers PSLVERR, and such a read returns 0. A write to a read-only register is
+ignored without an error.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -576,7 +602,7 @@ reads 0 and answers PSLVERR. A write to a read-only register is ignored without 
    * - 0x020
      - IDLE_CYCLES
      - RW
-     - Idle time before an idle commit, reset 1024
+     - [31:0] idle time in cycles before an idle commit, reset 1024
    * - 0x024
      - IRQ_STATUS
      - RW1C
@@ -623,7 +649,12 @@ Field details
 
 - A write to REGION, META_BASE_LO or META_BASE_HI while the state is not STOPPED is
   ignored and sets CMD_REFUSED. A REGION value outside 16 to the build maximum, and a
-  STOP_LOSS value outside 1 to 8, is ignored and leaves the register unchanged.
+  STOP_LOSS value outside 1 to 8, is ignored and leaves the register unchanged. Only the
+  field is compared, and bits above it are dropped, so 0x0000_0110 written to REGION sets
+  16 and 0x0000_0012 written to STOP_LOSS sets 2. An ignored value does not set
+  CMD_REFUSED.
+- IDLE_CYCLES takes all 32 bits. With 0 the idle commit follows as soon as no write or
+  chain is live and the commit rule of Running applies.
 - STATE takes the values of the engine states below. LOCKED, DATA_KEY_LOADED,
   TREE_KEY_LOADED and KEYS_READY are live status. KEYS_READY rises once both keys are
   expanded, H, its powers and K1 are derived.
@@ -635,11 +666,17 @@ Field details
   ``FaultMemError``), KEY_REFUSED by a refused key, DRAIN_DONE when ``drain_done_o``
   rises, CMD_REFUSED by a refused command or register write. Writing 1 clears a bit. An
   event in the same cycle as the clear wins. ``irq_o`` is high while
-  ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+  ``IRQ_STATUS & IRQ_ENABLE`` is not zero, and follows a change of either at most one
+  cycle after the APB access or the event that made it.
 - The fault log keeps the kind, level and address of the first fault after reset and
-  counts every fault report, saturating at 0xFFFF. It is cleared only by reset. When
-  several faults are reported in the same cycle, the log keeps one of them (the one from
-  the lowest-numbered internal source) and counts them all.
+  counts every fault report, saturating at 0xFFFF. It is cleared only by reset. A chain
+  reports one fault however many of its checks fail, and it reports its lowest failing
+  level. With a wrong tree key, for example, the first fetched counter block and every
+  node above it fail together, and the log shows ``FaultCounter`` at level 0 with the block
+  index and a count of 1. When faults of different chains or lines are reported in the
+  same cycle, all are counted and the order in which the log picks one is free.
+- A request refused because of the state or a lock is not a fault. It does not count in
+  FAULT_INFO and does not set IRQ_STATUS.FAULT.
 - ROOT_LO and ROOT_HI show the trusted root register in entry layout (see Root), so MAC
   byte 0 is in ROOT_LO[7:0]. RECORD_SEQ and GENERATION follow the newest record read at
   boot or committed since.
@@ -679,6 +716,9 @@ root of trust. Keys cannot be read back. A key is taken only while the engine is
 A key transferred in any other state is dropped and sets STATUS.KEY_REFUSED and
 IRQ_STATUS.KEY_REFUSED. ``key_ready_o`` is low in reset and may be low for some cycles
 while a key is being expanded. A key loaded again while STOPPED replaces the earlier one.
+STATUS.KEYS_READY reads 1 at most 256 cycles after the handshake of the key that
+completes the pair. A replacing key clears KEYS_READY from its handshake until it has
+been expanded, within the same bound, so START waits for it.
 DATA_KEY_LOADED and TREE_KEY_LOADED show which keys have been taken since reset.
 
 The engine cannot tell a wrong key from tampering. Started with a key other than the one
@@ -857,6 +897,10 @@ The start sequence after reset is:
 
 A boot on a CLEAN record commits nothing. The record stays CLEAN until the first
 increment, which commits OPEN as described under Record states.
+
+A fall of ``pf_warn_ni`` during BOOTING stops the boot. Nothing is committed, no recovery
+or format starts, and the engine enters HALTED with ``drain_done_o`` high, as in STOPPED.
+The next START after reset boots the same record again.
 
 Format
 ~~~~~~
@@ -1498,6 +1542,49 @@ check. They are internal but fix every outcome above.
   at level 0 gets the early counter fill.
 - A failed check releases nothing, records the fault and locks the region.
 
+Each tree level has its own set-associative node cache. Node i of level k goes to set
+i mod S(k), where S(k) is the level's lines divided by its ways (``node_lines`` and
+``node_ways`` of the configuration), so nodes whose indices differ by a multiple of S(k)
+compete for the same ways. A level with one set is fully associative.
+
+.. list-table:: Node cache sets and ways per level
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Level
+     - Large (sets x ways)
+     - Small (sets x ways)
+   * - 1
+     - 256 x 8
+     - 64 x 4
+   * - 2
+     - 128 x 8
+     - 32 x 4
+   * - 3
+     - 64 x 8
+     - 16 x 4
+   * - 4
+     - 32 x 8
+     - 8 x 4
+   * - 5
+     - 16 x 8
+     - 4 x 4
+   * - 6
+     - 8 x 8
+     - 1 x 8
+   * - 7
+     - 8 x 8
+     - 1 x 1 (top)
+   * - 8
+     - 1 x 8
+     -
+   * - 9
+     - 1 x 1 (top)
+     -
+
+For example, in the small build level-1 nodes 5, 69 and 133 share set 5, so five
+level-1 nodes 64 apart are enough to evict one of them.
+
 Faults and errors
 -----------------
 
@@ -1580,7 +1667,10 @@ Faults and errors
      - Yes
 
 Every fault report sets IRQ_STATUS.FAULT and counts in FAULT_INFO. A locking fault sets
-LOCKED until reset. A key written outside STOPPED sets KEY_REFUSED, and a command or
+LOCKED until reset. The fault is logged, LOCKED and IRQ_STATUS.FAULT are set and
+``irq_o`` is high (if enabled) no later than the first response beat that carries the
+failed request's SLVERR. Every request whose AR or AW handshake comes after that beat is
+refused. A key written outside STOPPED sets KEY_REFUSED, and a command or
 configuration write that is not allowed sets CMD_REFUSED, each with its interrupt bit.
 Neither is a fault.
 

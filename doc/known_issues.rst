@@ -160,38 +160,8 @@ Failing cases and missed targets
 Specification gaps
 ------------------
 
-Each point below is left open by the interface specification. The top-level bench takes the
-engine's present behaviour or the margin named.
-
-- What a read of CTRL returns (the engine gives 0 without PSLVERR), and whether every access
-  to an unlisted register address answers PSLVERR (the engine does so).
-- The width of IDLE_CYCLES and the meaning of 0, and whether bits above the field of a
-  REGION or STOP_LOSS write make the value out of range.
-- An INCR burst that crosses a 4 KiB boundary is not among the illegal bursts answered
-  SLVERR.
-- When the W beats of a burst accepted ahead of its lines are taken, since the room that
-  WREADY waits for is not defined. The specification also does not say that a write burst
-  longer than the write limit can occur on the small build only.
-- No bound on key expansion or on the rise of KEYS_READY after a key load (the bench waits
-  4,000 cycles).
-- No latency from a failed check to ``irq_o`` or to the refusal of new requests (the bench
-  allows 16 cycles), and no cycle relation between an IRQ_STATUS bit and ``irq_o``.
-- The cache set index of the tree levels (see below).
-- Whether a memory error on a metadata write (a persist or a write-back) stops all later
-  commits as a failed check does, and whether its fault address is the block index while a
-  format's error gives address 0. The engine commits nothing after it, and the bench
-  assumes the block index.
-- The drain table gives BOOTING as "stop, commit nothing", while the text after it says that
-  a boot in progress runs to its end and is then drained. The bench accepts either, and the
-  engine committed nothing.
-- Whether a line's increment stands after its data write gets SLVERR, so that the next read
-  fails its tag check as a second fault. The bench assumes it does.
-- Which fault is logged when several levels fail at once, as with a wrong tree key. The
-  bench accepts ``FaultCounter`` or ``FaultNode``.
-- An illegal burst that starts inside the region and runs past its end. The bench decides
-  by the start address and avoids the case.
-- Whether a request refused under a lock counts in FAULT_INFO, and whether KEYS_READY falls
-  while a replacing key is expanded. The bench checks neither.
+No point of the interface specification is known to be left open. Decided points that
+the engine does not meet are listed under Failing cases and missed targets.
 
 Other limits
 ------------
@@ -218,10 +188,6 @@ Other limits
   takes before it refuses. The limits themselves are checked by the ``top_limit_`` cases.
 - ``test-tree`` skips ``end_record_write_hit`` in its formal and large configurations,
   where no level-2 set can overflow.
-- The cache set index of the tree levels is not in the specification. The level-1 miss
-  cases assume the node index modulo the sets and check at the memory port that their
-  writes really fetched their level-1 nodes, so a different mapping fails them loudly
-  rather than passing them unloaded.
 - The host slave's hazard table compares lines by a 12-bit tag, so lines a multiple of
   256 KiB apart wait for each other. This costs throughput only.
 - A host read of a page under re-encryption waits until its line has moved, and a waiting

@@ -344,8 +344,10 @@ root and the memory. Cases marked (large) run on the large build only.
      - Register map, reset values and fields typed from the specification, each
        IRQ_STATUS bit and ``irq_o``
    * - Key load and KEYS_READY
-     - Every case, ``top_key_refused``, ``top_reset_ports_first_cycle``, ``top_wrong_key``
-     - Keys taken only in STOPPED, a wrong key locks on the first check
+     - Every case, ``top_key_refused``, ``top_reset_ports_first_cycle``, ``top_wrong_key``,
+       ``top_keys_ready``
+     - Keys taken only in STOPPED, KEYS_READY within 256 cycles and low while a replacing
+       key is expanded, a wrong key locks on the first check
    * - Error responses
      - ``top_decerr``, ``top_before_start``, ``top_mem_error``, ``top_illegal_bursts``
      - DECERR beyond the region, SLVERR before RUNNING and for illegal bursts, poison, no
@@ -712,8 +714,10 @@ case ends with the invariants below.
    * - ``top_illegal_bursts``
      - Reserved burst type, beats wider than the bus, WRAP of another length and unaligned
        WRAP, as reads and writes inside and beyond the region. SLVERR or DECERR on every
-       beat with poison, W beats taken before the B, no memory access and no fault. Then
-       120 bursts mix them into legal traffic whose AxLOCK, AxCACHE, AxPROT, AxQOS and
+       beat with poison, W beats taken before the B, no memory access and no fault. An
+       illegal burst that starts in the last line of the region and runs past it gets
+       SLVERR. INCR bursts across a 4 KiB boundary wrap within their page. Then 120
+       bursts mix them into legal traffic whose AxLOCK, AxCACHE, AxPROT, AxQOS and
        WUSER are random, and an exclusive access is answered OKAY
    * - ``top_mem_error_counter``, ``top_mem_error_node``
      - Memory answers SLVERR to the read of an uncached counter block, or of an uncached
@@ -734,8 +738,12 @@ case ends with the invariants below.
        generation 0xFFFF locks, and FORMAT is then refused
    * - ``top_wrong_key``
      - A clean boot with another data key locks on the first read with ``FaultDataTag``,
-       and with another tree key on the first counter fetch with ``FaultCounter`` or
-       ``FaultNode``
+       and with another tree key on the first counter fetch with one ``FaultCounter`` at
+       the block index. Requests refused under the lock leave FAULT_INFO as it was
+   * - ``top_keys_ready``
+     - KEYS_READY after both keys and after each replacing key, measured and checked
+       against 256 cycles, then a boot on the replaced keys, and ``irq_o`` one cycle after
+       changes of IRQ_ENABLE and IRQ_STATUS
    * - ``top_format_locked_running``
      - A data-tag lock in RUNNING, then FORMAT. STOPPED and LOCKED, every line and node of
        the region exact, and the next boot runs the new region
@@ -743,7 +751,7 @@ case ends with the invariants below.
      - ``pf_warn_ni`` in STOPPED without and with keys. HALTED, ``drain_done_o``,
        DRAIN_DONE in STATUS and IRQ_STATUS with ``irq_o``, no record or memory access, and
        START refused. Then ``pf_warn_ni`` right after START on a CLEAN record. HALTED with
-       either no commit or a CLOSED one with the model's root, and the next boot runs
+       no commit, and the next boot runs
    * - ``top_stress_crash_mix``
      - A 64 KiB region, a random N and two pages a few writes from overflow. Four rounds
        (``+crash_rounds``) of random traffic ended by ``pf_warn_ni`` at a random cycle, a

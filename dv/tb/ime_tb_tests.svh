@@ -141,6 +141,7 @@ class ime_tb_tests;
         "top_mem_error_persist",
         "top_boot_records",
         "top_wrong_key",
+        "top_keys_ready",
         "top_format_locked_running",
         "top_pf_stopped",
         "top_stress_crash_mix"
@@ -350,6 +351,7 @@ class ime_tb_tests;
       "top_mem_error_persist": top_mem_error_persist();
       "top_boot_records": top_boot_records();
       "top_wrong_key": top_wrong_key();
+      "top_keys_ready": top_keys_ready();
       "top_format_locked_running": top_format_locked_running();
       "top_pf_stopped": top_pf_stopped();
       "top_stress_crash_mix": top_stress_crash_mix();

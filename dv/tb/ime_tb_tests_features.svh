@@ -7,6 +7,7 @@
       "top_mem_error_write", "top_mem_error_persist", "top_wrong_key":
       return 60_000;
       "top_boot_records", "top_pf_stopped": return 80_000;
+      "top_keys_ready": return 20_000;
       "top_format_locked_running": return 150_000;
       "top_stress_crash_mix": return 100_000 + 120_000 * crash_rounds();
       default: return 0;
@@ -89,6 +90,25 @@
         else env.host.read(illegal_burst(1'b0, kind, first, 256));
       end
     end
+
+    // Starting in the last line of the region and running past its end: SLVERR
+    for (int unsigned i = 0; i < 4; i++) begin
+      ime_tb_txn txn;
+      bit write = i[0];
+      addr_t last = addr_t'((64'd1 << env.region_log2) - 64);
+      if (i < 2) begin
+        txn = new(write, 8'(i), last, 7, SizeLog2 + 1, ime_pkg::AxiBurstIncr);
+      end else begin
+        txn = new(write, 8'(i), last, 15, SizeLog2, ime_pkg::axi_burst_e'(2'b11));
+      end
+      txn.illegal = 1'b1;
+      if (write) begin
+        txn.fill_write(env.rng, 1'b0);
+        env.host.write(txn);
+      end else begin
+        env.host.read(txn);
+      end
+    end
     env.wait_idle(20000, ok);
     if (!ok) return;
     if (env.mem.data_reads + env.mem.data_writes + env.mem.meta_reads + env.mem.meta_writes !=
@@ -96,6 +116,26 @@
       tb_error("memory accessed for an illegal burst");
     end
     expect_no_fault("after illegal bursts");
+
+    // INCR bursts across a 4 KiB boundary wrap within their page
+    for (int unsigned i = 0; i < 6; i++) begin
+      ime_tb_txn txn;
+      bit write = i[0];
+      int unsigned size = int'(env.rng.range(2, SizeLog2));
+      longint unsigned boundary = 64'd4096 * (1 + env.rng.below(3));
+      longint unsigned start = boundary - (64'd1 << size) * (1 + env.rng.below(12));
+      txn = new(write, 8'(i), addr_t'(start), int'(env.rng.range(16, 40)), size,
+                ime_pkg::AxiBurstIncr);
+      if (write) begin
+        txn.fill_write(env.rng, env.rng.chance(50));
+        env.host.write(txn);
+      end else begin
+        env.host.read(txn);
+      end
+    end
+    env.wait_idle(20000, ok);
+    if (!ok) return;
+    expect_no_fault("after bursts that wrap at 4 KiB");
 
     for (int unsigned i = 0; i < 120; i++) begin
       ime_tb_txn txn;
@@ -338,16 +378,19 @@
     line = line_idx_t'(64 * 9 + 5);
     env.model.line_expect[line] = ime_pkg::AxiSlverr;
     read_line(line, txn);
-    // Every fetched level hashes under the wrong key, and the specification does not say
-    // which of the failing pairs the log keeps
+    if (!env.vif.irq) tb_error("wrong tree key: irq_o low when the failing read was answered");
+    // Every fetched level fails, and the chain reports its lowest level once
+    env.expect_fault(ime_pkg::FaultCounter, 0, 40'(9));
     env.read_reg(RegFaultInfo, info);
-    env.read_reg(RegStatus, status);
-    if (!status[StatusLocked] ||
-        !(info[3:0] inside {ime_pkg::FaultCounter, ime_pkg::FaultNode})) begin
-      tb_error($sformatf("wrong tree key: STATUS %h FAULT_INFO %h", status, info));
-    end
-    tb_info($sformatf("wrong tree key: FAULT_INFO %h", info));
+    if (info[31:16] != 16'd1) tb_error($sformatf("wrong tree key: FAULT_INFO %h counts more than one fault", info));
+
+    // Requests refused under the lock are not faults
     env.expect_locked_traffic(512, 256, 10);
+    env.read_reg(RegFaultInfo, status);
+    if (status != info) begin
+      tb_error($sformatf("FAULT_INFO %h after requests refused under the lock, %h before", status,
+                         info));
+    end
   endtask
 
   // Lock and power fail outside RUNNING
@@ -370,8 +413,7 @@
   endtask
 
   // pf_warn_n in STOPPED, with and without keys, goes to HALTED with drain_done_o and
-  // commits nothing. A pf_warn_n right after START lets a clean boot end and may commit
-  // CLOSED with the model's root, or nothing.
+  // commits nothing. A pf_warn_n right after START stops the boot the same way.
   task top_pf_stopped();
     bit ok;
     bit keys;
@@ -447,11 +489,10 @@
       tb_error($sformatf("after pf_warn_n in the boot, STATUS %h", status));
     end
     void'(env.nv_store.newest(newest));
-    if (env.nv_store.history.size() != commits &&
-        (newest.state != ime_pkg::RecClosed || newest.root != env.model.fold())) begin
-      tb_error($sformatf("after pf_warn_n in the boot, record %s", ime_tb_nv::describe(newest)));
+    if (env.nv_store.history.size() != commits) begin
+      tb_error($sformatf("after pf_warn_n in the boot, %0d commits, newest %s",
+                         env.nv_store.history.size() - commits, ime_tb_nv::describe(newest)));
     end
-    tb_info($sformatf("pf_warn_n in the boot: %0d commits", env.nv_store.history.size() - commits));
 
     // The region still boots and runs
     power_cycle();
@@ -558,4 +599,89 @@
       if (!ok) return;
     end
     recovered_traffic();
+  endtask
+
+  // Keys
+
+  localparam int unsigned KeysReadyBound = 256;
+
+  // Cycles from the handshake of the last key until STATUS.KEYS_READY reads 1
+  task keys_ready_after(string label, bit replacing);
+    logic [31:0] status;
+    longint unsigned start = cycle;
+    env.read_reg(RegStatus, status);
+    if (replacing && status[StatusKeysReady]) begin
+      tb_error($sformatf("%s: KEYS_READY still high right after the key was taken", label));
+    end
+    while (!status[StatusKeysReady] && cycle - start < 4 * KeysReadyBound) begin
+      env.read_reg(RegStatus, status);
+    end
+    $display("MEASURED test-top-%s %s KEYS_READY %0d cycles after the key handshake", BuildName,
+             label, cycle - start);
+    if (!status[StatusKeysReady] || cycle - start > KeysReadyBound) begin
+      tb_error($sformatf("%s: KEYS_READY rose %0d cycles after the key, bound %0d", label,
+                         cycle - start, KeysReadyBound));
+    end
+  endtask
+
+  // KEYS_READY within its bound after both keys, low while a replacing key is expanded
+  task top_keys_ready();
+    bit taken;
+    bit ok;
+    env.reset_engine();
+    env.keys.load(ime_pkg::KeyData, env.data_key, 256, taken);
+    env.keys.load(ime_pkg::KeyTree, env.tree_key, 256, taken);
+    if (!taken) begin
+      tb_error("tree key not taken");
+      return;
+    end
+    keys_ready_after("both keys", 1'b0);
+    env.keys.load(ime_pkg::KeyData, env.data_key, 256, taken);
+    keys_ready_after("replacing data key", 1'b1);
+    env.keys.load(ime_pkg::KeyTree, env.tree_key, 256, taken);
+    keys_ready_after("replacing tree key", 1'b1);
+
+    // The replaced keys serve a clean boot
+    env.build_pages(0, 4);
+    env.write_clean_record();
+    env.configure();
+    start_expect_running("boot on replaced keys", ok);
+    if (!ok) return;
+    random_traffic(0, 256, 30, 60, 10, 16, ok);
+    if (!ok) return;
+
+    // irq_o follows IRQ_STATUS and IRQ_ENABLE at most one cycle after the APB access
+    env.keys.load(ime_pkg::KeyData, env.data_key, 256, taken);
+    env.write_reg(RegIrqEnable, 32'h0);
+    @(negedge env.vif.clk);
+    if (env.vif.irq) tb_error("irq_o high a cycle after IRQ_ENABLE was cleared");
+    env.write_reg(RegIrqEnable, IrqKeyRefused);
+    @(negedge env.vif.clk);
+    if (!env.vif.irq) tb_error("irq_o low a cycle after KEY_REFUSED was enabled");
+    env.write_reg(RegIrqStatus, IrqKeyRefused);
+    @(negedge env.vif.clk);
+    if (env.vif.irq) tb_error("irq_o high a cycle after KEY_REFUSED was cleared");
+    env.write_reg(RegIrqEnable, env.irq_enable);
+
+    // IDLE_CYCLES of 0 commits once the writes and their chains are done
+    env.idle_cycles = 0;
+    env.write_reg(RegIdleCycles, 32'h0);
+    random_traffic(0, 256, 20, 100, 0, 16, ok);
+    if (!ok) return;
+    begin
+      ime_pkg::root_record_t newest;
+      longint unsigned start = cycle;
+      do begin
+        env.wait_cycles(16);
+        void'(env.nv_store.newest(newest));
+      end while (!(newest.state == ime_pkg::RecClosed &&
+                   env.nv_store.history_cycle[$] > env.host.last_write) && cycle - start < 4000);
+      $display("MEASURED test-top-%s idle commit at IDLE_CYCLES 0 %0d cycles after the last B",
+               BuildName, cycle - start);
+      if (newest.state != ime_pkg::RecClosed || newest.root != env.model.fold()) begin
+        tb_error($sformatf("IDLE_CYCLES 0: no CLOSED commit of the model's root within 4000 cycles, newest %s",
+                           ime_tb_nv::describe(newest)));
+      end
+    end
+    env.check_invariants();
   endtask

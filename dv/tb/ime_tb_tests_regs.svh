@@ -251,6 +251,7 @@
   // addresses, and the ignored address bits, strobes and protection
   task check_port_stopped(reg_spec_t map[$]);
     bit listed[logic [11:0]];
+    logic [11:0] unlisted_writes[$] = '{12'h02c, 12'h04c, 12'h100, 12'hffc};
     logic [31:0] value;
     logic [31:0] after;
     bit slverr;
@@ -258,8 +259,10 @@
       listed[map[i].addr] = 1'b1;
       reg_access(1'b0, map[i].addr, '0, value, slverr);
       if (map[i].access == AccessWo) begin
-        tb_info($sformatf("%s reads %h (PSLVERR %0d), which the specification leaves open",
-                          map[i].name, value, slverr));
+        if (slverr || value !== 32'h0) begin
+          tb_error($sformatf("%s reads %h (PSLVERR %0d), expected 0 without an error",
+                             map[i].name, value, slverr));
+        end
         continue;
       end
       if (slverr || value !== map[i].reset) begin
@@ -275,8 +278,13 @@
         tb_error($sformatf("unlisted address %h reads %h with PSLVERR %0d", addr, value, slverr));
       end
     end
-    reg_access(1'b1, 12'h02c, 32'hffff_ffff, value, slverr);
-    if (!slverr) tb_error("write to unlisted address 02c answered without PSLVERR");
+    foreach (unlisted_writes[i]) begin
+      reg_access(1'b1, unlisted_writes[i], 32'hffff_ffff, value, slverr);
+      if (!slverr) begin
+        tb_error($sformatf("write to unlisted address %h answered without PSLVERR",
+                           unlisted_writes[i]));
+      end
+    end
 
     foreach (map[i]) begin
       if (map[i].access != AccessRo) continue;
@@ -329,8 +337,26 @@
     writes_expect("STOP_LOSS", 12'h01c, header_value("IME_STOP_LOSS_RESET"),
                   header_value("IME_STOP_LOSS_RESET"));
     writes_expect("IDLE_CYCLES", 12'h020, 32'h5a5, 32'h5a5);
+    writes_expect("IDLE_CYCLES", 12'h020, 32'hffff_ffff, 32'hffff_ffff);
+    writes_expect("IDLE_CYCLES", 12'h020, 32'h0, 32'h0);
     writes_expect("IDLE_CYCLES", 12'h020, header_value("IME_IDLE_CYCLES_RESET"),
                   header_value("IME_IDLE_CYCLES_RESET"));
+
+    // Bits above a field are dropped before its range check, and a value out of range is
+    // ignored without an error
+    writes_expect("IRQ_STATUS", 12'h024, 32'hffff_ffff, 32'h0);
+    writes_expect("REGION", 12'h010, 32'h0000_0110, 32'd16);
+    writes_expect("REGION", 12'h010, 32'h8000_0000 | 32'(RegionLog2Max), 32'(RegionLog2Max));
+    writes_expect("REGION", 12'h010, 32'h0000_0100 | 32'd15, 32'(RegionLog2Max));
+    writes_expect("STOP_LOSS", 12'h01c, 32'h0000_0012, 32'd2);
+    writes_expect("STOP_LOSS", 12'h01c, 32'h0001_0007, 32'd7);
+    writes_expect("STOP_LOSS", 12'h01c, 32'h0, 32'd7);
+    writes_expect("STOP_LOSS", 12'h01c, 32'h9, 32'd7);
+    writes_expect("STOP_LOSS", 12'h01c, 32'h0000_0010, 32'd7);
+    writes_expect("STOP_LOSS", 12'h01c, header_value("IME_STOP_LOSS_RESET"),
+                  header_value("IME_STOP_LOSS_RESET"));
+    reg_access(1'b0, 12'h024, '0, value, slverr);
+    if (value !== 32'h0) tb_error($sformatf("IRQ_STATUS reads %h after out-of-range writes", value));
 
     // Write one to clear, and the sticky STATUS bit beside it
     writes_expect("IRQ_STATUS", 12'h024, 32'hffff_ffff, 32'h0);

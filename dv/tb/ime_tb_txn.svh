@@ -86,7 +86,8 @@ class ime_tb_txn;
           beat = aligned + n * bytes;
           if (beat >= wrap_base + wrap_size) beat -= wrap_size;
         end
-        default: beat = (n == 0) ? addr : aligned + n * bytes;
+        // An INCR burst that crosses 4 KiB wraps within the page of its start address
+        default: beat = (n == 0) ? addr : (addr & ~64'hfff) | ((aligned + n * bytes) & 64'hfff);
       endcase
       beat_aligned = (beat / bytes) * bytes;
       beat_addr.push_back(addr_t'(beat));
