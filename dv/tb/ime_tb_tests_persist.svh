@@ -998,7 +998,7 @@
       tb_error($sformatf("%s: STATUS %h, expected STOPPED, not LOCKED, NEED_FORMAT %0d", label,
                          status, need_format));
     end
-    if (!status[StatusCmdRefused] || !(irq & IrqCmdRefused)) begin
+    if (!status[StatusCmdRefused] || (irq & IrqCmdRefused) == 0) begin
       tb_error($sformatf("%s: not refused, STATUS %h IRQ_STATUS %h", label, status, irq));
     end
     if (!env.vif.irq) tb_error($sformatf("%s: irq_o low with CMD_REFUSED enabled", label));
