@@ -391,7 +391,7 @@ module ime_root
       fault_valid_o <= 1'b0;
       unique case (state_q)
         StIdle: begin
-          if (start_i || read_slots_i || (commit_valid_i && !slots_read_q)) begin
+          if (start_i || ((read_slots_i || commit_valid_i) && !slots_read_q)) begin
             state_q      <= StRead;
             read_slot_q  <= 1'b0;
             reread_q     <= 1'b0;
