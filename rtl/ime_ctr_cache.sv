@@ -110,6 +110,24 @@ module ime_ctr_cache
   localparam int unsigned HashDepth = Stages + 2;
   localparam int unsigned GateDepth = 4;
   localparam int unsigned ReplayDepth = 4;
+  localparam int unsigned EndCountWidth = $clog2(NumEnds + 1);
+
+  // Drain cost in AES passes. A CMAC job is five passes and a write's line five blocks. An
+  // UPD chain is charged a hash at every level and the counter block, and the passes of the
+  // write that holds its increment, because that line is encrypted while the chain runs. A
+  // level-1 miss adds a check at every level up to the first cached one, at most the top,
+  // and a counter fill its own check and the same climb.
+  localparam int unsigned HashPasses = 5;
+  localparam int unsigned LinePasses = 5;
+  localparam int unsigned ChainCost = HashPasses * (Cfg.tree_levels + 1) + LinePasses;
+  localparam int unsigned MissCost = HashPasses * Cfg.tree_levels;
+  localparam int unsigned FillCost = HashPasses * (Cfg.tree_levels + 1);
+  localparam int unsigned CostLimit = Cfg.drain_cost_limit;
+  localparam int unsigned CostWidth = $clog2(CostLimit + 1);
+
+  if (CostLimit < ChainCost + MissCost) begin : g_cost_check
+    $error("ime_ctr_cache drain cost limit below one write that misses level 1");
+  end
 
   typedef struct packed {
     logic                         valid;
@@ -265,8 +283,20 @@ module ime_ctr_cache
   logic [EntryWidth-1:0] chain_hash_entry;
   logic [CreditWidth-1:0] upd_used;
   logic [CreditWidth-1:0] miss_used;
+  logic [EndCountWidth-1:0] upd_ends;
+  logic [EndCountWidth-1:0] miss_ends;
   logic [Ways-1:0] pin_ways;
   logic chain_idle;
+
+  // Drain cost
+  logic [CostWidth-1:0] cost_q;
+  logic [31:0] cost_held;
+  logic [31:0] cost_add;
+  logic [31:0] cost_return;
+  logic closed;
+  logic cost_room_chain;
+  logic cost_room_miss;
+  logic cost_room_fill;
 
   // Stop-loss and sweeps
   logic [3:0] n_use;
@@ -319,9 +349,9 @@ module ime_ctr_cache
       .probe_on_chip_i   (probe_on_chip_i),
       .room_req_i        (room_req),
       .room_meta_i       (room_meta),
-      .room_mshr_i       (room_mshr),
-      .room_write_i      (room_write),
-      .room_miss_i       (room_miss),
+      .room_mshr_i       (room_mshr && cost_room_fill),
+      .room_write_i      (room_write && cost_room_chain),
+      .room_miss_i       (room_miss && cost_room_miss),
       .fill_valid_i      (mshr_fill_valid),
       .commit_valid_i    (commit_valid),
       .sweep_want_i      (sweep_want && !drain_i),
@@ -609,11 +639,55 @@ module ime_ctr_cache
       .end_i        (end_i),
       .upd_used_o   (upd_used),
       .miss_used_o  (miss_used),
+      .upd_ends_o   (upd_ends),
+      .miss_ends_o  (miss_ends),
       .pin_set_i    (s2_q.set),
       .pin_ways_o   (pin_ways),
       .live_o       (chains_live_o),
       .idle_o       (chain_idle)
   );
+
+  // ---------------------------------------------------------------------------------------
+  // Drain cost
+  // ---------------------------------------------------------------------------------------
+
+  // Held cost with the reservations of the operations in the pipeline. A credited operation
+  // may start an UPD chain and a request in the first two stages may allocate an MSHR.
+  always_comb begin
+    cost_held = 32'(cost_q);
+    for (int i = 0; i < Stages; i++) begin
+      if (stage_valid[i] && stage_op[i].credit) cost_held = cost_held + ChainCost;
+      if (stage_valid[i] && stage_op[i].miss_credit) cost_held = cost_held + MissCost;
+    end
+    for (int i = 0; i < 2; i++) begin
+      if (stage_valid[i] && stage_op[i].kind == OpRequest) cost_held = cost_held + FillCost;
+    end
+  end
+
+  // Under lock or in a drain a write goes on at once to be refused, and no fill starts
+  assign closed = lock_i || drain_i;
+  assign cost_room_chain = cost_held + ChainCost <= CostLimit;
+  assign cost_room_miss = cost_held + ChainCost + MissCost <= CostLimit;
+  assign cost_room_fill = closed || (cost_held + FillCost <= CostLimit);
+
+  // A chain gives its cost back at its end, a fill once the verified block is in the cache
+  always_comb begin
+    cost_add = '0;
+    if (chain_start && chain_start_op == ChainUpd) begin
+      cost_add = cost_add + ChainCost + (s4_q.miss_credit ? MissCost : 0);
+    end
+    if (mshr_alloc) cost_add = cost_add + FillCost;
+    cost_return = 32'(upd_ends) * ChainCost + 32'(miss_ends) * MissCost +
+                  (fill_done ? FillCost : 0);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cost_q <= '0;
+    end else begin
+      cost_q <= CostWidth'(32'(cost_q) + cost_add - cost_return);
+    end
+  end
 
   // ---------------------------------------------------------------------------------------
   // Stop-loss interval and sweeps over every line
@@ -628,6 +702,7 @@ module ime_ctr_cache
       .init_i      (init),
       .stop_loss_i (ctl_i.stop_loss),
       .flush_i     (flush_i),
+      .stop_i      (drain_i),
       .take_i      (take_sweep),
       .in_flight_i (sweep_in_flight),
       .n_o         (n_use),
@@ -673,6 +748,16 @@ module ime_ctr_cache
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    32'(upd_used) + 32'(inflight_credit) <= Cfg.upd_credits)
   else $error("update credits overcommitted");
+
+  // Drain cost never passes its limit and never gives back more than it holds
+  cost_within_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(cost_q) <= CostLimit)
+  else $error("drain cost over its limit");
+
+  cost_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   32'(cost_q) + cost_add >= cost_return)
+  else $error("drain cost returned more than was held");
 
   idle_means_no_chain :
   assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> !chains_live_o)

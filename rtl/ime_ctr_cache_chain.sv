@@ -19,7 +19,8 @@ module ime_ctr_cache_chain
     localparam int unsigned WayIdxWidth = (Ways > 1) ? $clog2(Ways) : 1,
     localparam int unsigned SlotIdxWidth = $clog2(Slots),
     localparam int unsigned CreditWidth = $clog2(Cfg.upd_credits + 1),
-    localparam int unsigned PinCountWidth = $clog2(Cfg.upd_credits + 1)
+    localparam int unsigned PinCountWidth = $clog2(Cfg.upd_credits + 1),
+    localparam int unsigned EndCountWidth = $clog2(NumEnds + 1)
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -48,6 +49,9 @@ module ime_ctr_cache_chain
     // Credits in use
     output logic       [  CreditWidth-1:0] upd_used_o,
     output logic       [  CreditWidth-1:0] miss_used_o,
+    // Ends of UPD chains this cycle, and of those that hold a miss credit
+    output logic       [EndCountWidth-1:0] upd_ends_o,
+    output logic       [EndCountWidth-1:0] miss_ends_o,
     // Pinned ways of one set
     input  logic       [  SetIdxWidth-1:0] pin_set_i,
     output logic       [         Ways-1:0] pin_ways_o,
@@ -57,7 +61,6 @@ module ime_ctr_cache_chain
 
   localparam int unsigned Pins = Cfg.upd_credits;
   localparam int unsigned PinIdxWidth = (Pins > 1) ? $clog2(Pins) : 1;
-  localparam int unsigned EndCountWidth = $clog2(NumEnds + 1);
 
   if (Slots > (1 << (SeqWidth - 1)) || (1 << SlotIdxWidth) != Slots) begin : g_slot_check
     $error("ime_ctr_cache_chain needs a power-of-two slot count within half the seq space");
@@ -252,6 +255,8 @@ module ime_ctr_cache_chain
 
   assign upd_used_o  = upd_used_q;
   assign miss_used_o = miss_used_q;
+  assign upd_ends_o  = upd_returns;
+  assign miss_ends_o = miss_returns;
   assign live_o      = (live_q != '0);
   assign idle_o      = !live_o && !out_valid_q;
 

@@ -65,6 +65,8 @@ package ime_pkg;
     int unsigned  upd_credits;
     int unsigned  miss_credits;
     int unsigned  drain_bound;
+    // AES passes that live chains, counter fills and writes may owe at once
+    int unsigned  drain_cost_limit;
     // index k-1 holds level k, unused levels are zero
     level_sizes_t node_lines;
     level_sizes_t node_ways;
@@ -87,6 +89,7 @@ package ime_pkg;
       upd_credits: 64,
       miss_credits: 16,
       drain_bound: 4096,
+      drain_cost_limit: 4400,
       node_lines: {32'd1, 32'd8, 32'd64, 32'd64, 32'd128, 32'd256, 32'd512, 32'd1024, 32'd2048},
       node_ways: {32'd1, 32'd8, 32'd8, 32'd8, 32'd8, 32'd8, 32'd8, 32'd8, 32'd8}
   };
@@ -108,6 +111,7 @@ package ime_pkg;
       upd_credits: 16,
       miss_credits: 4,
       drain_bound: 4096,
+      drain_cost_limit: 960,
       node_lines: {32'd0, 32'd0, 32'd1, 32'd8, 32'd16, 32'd32, 32'd64, 32'd128, 32'd256},
       node_ways: {32'd0, 32'd0, 32'd1, 32'd8, 32'd4, 32'd4, 32'd4, 32'd4, 32'd4}
   };
@@ -130,6 +134,7 @@ package ime_pkg;
       upd_credits: 2,
       miss_credits: 1,
       drain_bound: 1024,
+      drain_cost_limit: 60,
       node_lines: {32'd0, 32'd0, 32'd0, 32'd0, 32'd0, 32'd0, 32'd0, 32'd1, 32'd2},
       node_ways: {32'd0, 32'd0, 32'd0, 32'd0, 32'd0, 32'd0, 32'd0, 32'd1, 32'd2}
   };

@@ -1120,6 +1120,79 @@ module tb_ime_ctr_cache;
     finish_test("credits_exhausted", e0, m0);
   endtask
 
+  // The drain cost counter fills up with pending fills, level-1 misses and chains, and an
+  // increment then waits although update credits are free, until chains end
+  task automatic test_drain_cost();
+    localparam int unsigned ChainCost = 5 * (Cfg.tree_levels + 1) + 5;
+    localparam int unsigned MissCost = 5 * Cfg.tree_levels;
+    localparam int unsigned FillCost = 5 * (Cfg.tree_levels + 1);
+    int unsigned e0;
+    int unsigned m0;
+    int unsigned answered0;
+    int unsigned held;
+    int unsigned passed;
+    int unsigned expected;
+    int unsigned fills;
+    block_t      cached[$];
+    block_t      missing[$];
+    e0 = errors;
+    m0 = u_mem.errors;
+    ctl.stop_loss = 4'd8;
+    pick_blocks(cached, 4, block_t'(32'h1A_0000), 1'b0);
+    pick_blocks(missing, Cfg.ctr_mshrs - 1, block_t'(32'h1B_0000), 1'b0);
+    foreach (cached[i]) preload(cached[i], 1'b0);
+    foreach (missing[i]) preload(missing[i], 1'b0);
+    foreach (cached[i]) issue(LineRead, line_of(cached[i], 0));
+    wait_quiet(20000);
+
+    // Fills held before their release, one MSHR left for the writes' lookups
+    hold_ends = 1'b1;
+    hold_releases = 1'b1;
+    foreach (missing[i]) issue(LineRead, line_of(missing[i], 1));
+    repeat (600) @(negedge clk);
+    fills = Cfg.ctr_mshrs - 32'(u_dut.u_miss.u_mshr.free_count);
+    if (fills != Cfg.ctr_mshrs - 1) fail($sformatf("%0d fills pending, not %0d", fills,
+                                                   Cfg.ctr_mshrs - 1));
+
+    // Writes that miss level 1, then writes that find it on chip
+    probe_on_chip_pct = 0;
+    probe_same_cycle  = 1'b1;
+    answered0 = answered_writes;
+    for (int i = 0; i < int'(Cfg.miss_credits); i++) issue(LineWrite, line_of(cached[i % 4], 10 + i));
+    repeat (600) @(negedge clk);
+    if (answered_writes - answered0 != Cfg.miss_credits) fail("writes within the miss credits did not pass");
+    probe_on_chip_pct = 100;
+    fork
+      for (int i = 0; i < int'(Cfg.upd_credits - Cfg.miss_credits); i++) begin
+        issue(LineWrite, line_of(cached[i % 4], 30 + i));
+      end
+    join_none
+    repeat (3000) @(negedge clk);
+
+    held = 32'(u_dut.cost_q);
+    passed = answered_writes - answered0;
+    expected = Cfg.miss_credits + (Cfg.drain_cost_limit - fills * FillCost -
+                                   Cfg.miss_credits * (ChainCost + MissCost)) / ChainCost;
+    $display("MEASURED ctr_cache drain cost %0d of %0d passes held by %0d fills and %0d writes, %0d of %0d update credits in use",
+             held, Cfg.drain_cost_limit, fills, passed, 32'(u_dut.upd_used), Cfg.upd_credits);
+    if (expected >= Cfg.upd_credits) fail("drain cost limit does not bind in this case");
+    if (passed != expected) fail($sformatf("%0d writes passed the drain cost limit, expected %0d",
+                                           passed, expected));
+    if (held + ChainCost <= Cfg.drain_cost_limit) fail("a write waits below the drain cost limit");
+    if (32'(u_dut.upd_used) >= Cfg.upd_credits) fail("writes wait for credits, not for the cost");
+
+    // Ends and releases give the cost back, and the waiting writes go on
+    hold_ends = 1'b0;
+    hold_releases = 1'b0;
+    wait fork;
+    wait_quiet(40000);
+    if (answered_writes - answered0 != Cfg.upd_credits) fail("waiting writes never passed");
+    if (u_dut.cost_q != '0) fail($sformatf("%0d passes of drain cost left when quiet",
+                                           32'(u_dut.cost_q)));
+    set_defaults();
+    finish_test("drain_cost_limit", e0, m0);
+  endtask
+
   // Writes to one block in back-to-back cycles, each sees the one before
   task automatic test_back_to_back();
     int unsigned e0;
@@ -1615,6 +1688,7 @@ module tb_ime_ctr_cache;
     test_dirty_eviction();
     test_pinning();
     test_credits();
+    test_drain_cost();
     test_back_to_back();
     test_store_readers();
     test_writes_open();
