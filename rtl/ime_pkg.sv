@@ -87,7 +87,7 @@ package ime_pkg;
       spec_entries: 8,
       minor_width: 7,
       upd_credits: 64,
-      miss_credits: 16,
+      miss_credits: 8,
       drain_bound: 4096,
       drain_cost_limit: 4400,
       node_lines: {32'd1, 32'd8, 32'd64, 32'd64, 32'd128, 32'd256, 32'd512, 32'd1024, 32'd2048},
