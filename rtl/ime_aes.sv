@@ -4,9 +4,10 @@
 // whose grant is registered, so a port sees its ready from a flop in the cycle after the
 // choice and the granted job goes into a short issue queue on that handshake. The queue
 // spreads Single, Ctr5 and the first pass of Cmac jobs over Cfg.aes_pipes round pipelines,
-// and returning CMAC passes take their pipeline back first. During a power-fail drain
-// re-encryption wins two grants in three while it asks. Results go straight to the port that
-// asked, with no backpressure and in any order across requests.
+// and returning CMAC passes take their pipeline back first. During a power-fail drain chain
+// hashes and re-encryption go ahead of the other classes, and re-encryption wins two grants in
+// three while it asks. Results go straight to the port that asked, with no backpressure and
+// in any order across requests.
 module ime_aes
   import ime_pkg::*;
 #(
@@ -142,6 +143,8 @@ module ime_aes
   logic [NumHashPorts-1:0] hash_fire;
   logic [NumHashPorts-1:0] hash_eligible;
   logic [AesClasses-1:0] class_req;
+  logic [AesClasses-1:0] arb_req;
+  logic drain_first;
   logic [AesClasses-1:0] class_gnt;
   logic [ClassIdxWidth-1:0] class_idx;
   logic class_valid;
@@ -276,6 +279,12 @@ module ime_aes
     class_req[AesClassHash] = class_req_hash;
   end
 
+  // Chain hashes and re-encryption ahead of every other class during a drain
+  localparam logic [AesClasses-1:0] DrainClasses = AesClasses'((1 << AesClassHash) |
+                                                                (1 << AesClassReenc));
+  assign drain_first = drain_i && ((class_req & DrainClasses) != '0);
+  assign arb_req = drain_first ? (class_req & DrainClasses) : class_req;
+
   // Arbitration
   ime_wrr_arb #(
       .N     (AesClasses),
@@ -283,7 +292,7 @@ module ime_aes
   ) u_class_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (class_req),
+      .req_i    (arb_req),
       .ack_i    (arb_ack),
       .gnt_o    (arb_gnt),
       .gnt_idx_o(arb_idx),
@@ -624,6 +633,11 @@ module ime_aes
       {pad_fire, hash_fire, zero_push}
   ))
   else $error("ime_aes more than one job granted or taken in a cycle");
+
+  drain_classes_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   drain_first && class_ack |-> (class_gnt & ~DrainClasses) == '0)
+  else $error("ime_aes granted another class ahead of a chain hash or re-encryption in a drain");
 
   grant_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_pending |-> issue_ready)
