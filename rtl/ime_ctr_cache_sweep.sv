@@ -14,6 +14,7 @@ module ime_ctr_cache_sweep #(
     input  logic                   init_i,
     input  logic [            3:0] stop_loss_i,
     input  logic                   flush_i,
+    input  logic                   stop_i,
     input  logic                   take_i,
     input  logic                   in_flight_i,
     output logic [            3:0] n_o,
@@ -77,6 +78,11 @@ module ime_ctr_cache_sweep #(
         active_q <= 1'b1;
         ptr_q    <= '0;
         if (flush_i) flush_q <= 1'b1;
+      end
+      // A drain drops the sweep for good, recovery makes up for the lines it has not reached
+      if (stop_i) begin
+        active_q <= 1'b0;
+        flush_q  <= 1'b0;
       end
     end
   end
