@@ -258,10 +258,15 @@ build has more than 64 lines, so there the exception is never used. As on the re
 the AW queue and the splitter hold four bursts ahead of their lines.
 
 Every increment takes an update credit, 64 in the large build. If the level-1 node of its
-block is not on chip, the increment also takes one of 16 miss credits. The counter cache
+block is not on chip, the increment also takes one of 8 miss credits. The counter cache
 learns this with a probe of level 1, which pins the node until the chain has passed that
-level. A credit comes back when its chain ends. The credits bound the work that a drain
-must finish, and the miss credits bound the slow part of it (see Budgets).
+level. A credit comes back when its chain ends. The miss credits bound the slow part of a
+drain (see Budgets). The AES work that a drain must finish is bounded by one drain-cost
+counter in AES passes, kept by the counter cache. An increment adds the passes of its chain
+and its line, and more if it missed level 1, a counter fill adds those of its check and
+its climb, and each gives them back when its chain ends or its block is filled. Work waits
+while the counter is at its limit, which the configuration sets so that the hash work
+never outlasts the longest chain (the interface specification derives the bound).
 
 Counter cache
 -------------
@@ -316,8 +321,8 @@ is freed, which needs its fill and so the chain's pass, or a lock, under which n
 allocated again.
 
 A sweep (after a lowered stop-loss interval, or for a shutdown) walks the sets first, so
-its steps do not wait for one another at the entry. It stops taking steps when a drain
-begins, because caches are not written back in a drain. Steps already admitted finish, so
+its steps do not wait for one another at the entry. A drain drops it, because caches are
+not written back in a drain, and it does not resume in HALTED. Steps already admitted finish, so
 up to eleven write-backs (four in the stages, six queued descriptors and the request
 register) may still leave after the drain has begun, and each gets its B before the cache
 reports idle. The flush is then never reported done, and the interval in the record stays
@@ -702,8 +707,9 @@ stored. Every pipeline has 16 job slots, one more than its 15 stages, so hashing
 a pipeline (64 jobs in the large build, 16 in the small one). A weighted arbiter divides
 the pipelines between read pads, write pads, hashes, re-encryption and recovery, so that no
 class starves and a sequential read stream gets the pipelines it needs. During a power-fail
-drain re-encryption wins two grants in three while it asks, because the drain bound gives
-its page a fixed time (the interface specification, section Re-encryption, has the rule).
+drain chain hashes and re-encryption go ahead of every other class, and re-encryption wins
+two grants in three while it asks, because the drain bound gives its page a fixed time (the
+interface specification, section Re-encryption, has the rule).
 
 The arbiter's grant is registered. A port sees ready in the cycle after it was chosen, and
 that ready comes from the grant flop and from flops of ime_aes only (the key loaded, room in
@@ -843,13 +849,12 @@ Budgets
        with pads ready because the read is issued at the pad grant
      - At most 16 cycles
    * - Drain, large build
-     - 64 live chains of at most 10 hashes each, of which at most 16 miss level 1, one
-       re-encryption (about 100 + 160 + 100 cycles and its chain), the longest chain about
-       1,100 cycles, outstanding B responses and the commit, overlapping to about 2,500
-     - At most 4,096 cycles
+     - Derived term by term in the interface specification, 3,524 cycles with 64 update
+       credits, 8 miss credits and a drain-cost limit of 4,400 AES passes
+     - At most 4,096 cycles, with credits chosen to stay under 3,900
    * - Drain, small build
-     - 16 live chains of at most 8 hashes on one pipeline, at most 4 missing level 1, one
-       re-encryption on one pipeline
+     - Derived the same way, 3,476 cycles with 16 update credits, 4 miss credits and a
+       drain-cost limit of 960 AES passes
      - At most 4,096 cycles
    * - Small build area
      - AES pipeline about 47k cells with a compact S-box, multiplier about 35k (less with
@@ -860,8 +865,12 @@ Budgets
 The miss credits exist because the update credits alone do not bound the drain. Take 64
 live chains that each miss level 1 under a different level-7 node. Each fetches and checks
 several levels, and each of the 8 buffer entries at a level is held about 695 cycles, so
-the 64 chains pass the buffers in eight rounds, about 5,600 cycles. With at most 16 such
-chains the rounds drop to two, about 1,400 cycles, inside the bound.
+the 64 chains pass the buffers in eight rounds, about 5,600 cycles. With 16 such chains
+there are two rounds, and ``top_drain_l1_miss_worst`` drained in 3,981 cycles. With 8, as
+many as a buffer has entries, there is one round and it drained in 1,870 (``make
+test-top-large``). The fewer miss credits cost random writes, which fell from 0.0518 to
+0.0352 lines a cycle in ``top_perf_random_write``, because level-1 misses are common in its
+window.
 
 The write target is measured with random full-line writes in a region configured at
 512 GiB, over the largest power-of-two window whose tree nodes fit every level's cache

@@ -61,7 +61,7 @@ configuration exists only for proofs and protocol models and is never shipped.
      - 4
      - 2
    * - Update credits, miss credits
-     - 64, 16
+     - 64, 8
      - 16, 4
      - 2, 1
    * - Minor counter width
@@ -933,10 +933,20 @@ once that write has its B, and by at most N before.
 Update chains are limited by credits so that the drain stays within its bound. An
 increment takes an update credit (64 large, 16 small, 2 formal). If the level-1 node of
 its counter block is not on chip when the increment is made, it also takes a miss credit
-(16 large, 4 small, 1 formal). The engine finds this out with a probe of level 1, which
+(8 large, 4 small, 1 formal). The engine finds this out with a probe of level 1, which
 pins that node until the chain has passed level 1. A credit returns when its chain ends,
 at the root or where it merges into a newer chain. An increment waits while the credit it
-needs is not free, and the write waits with it. A write that is probed once keeps its
+needs is not free, and the write waits with it.
+
+Credits alone do not bound the AES work that a drain must finish, because a counter fill
+and the write that holds an increment owe AES passes too. The counter cache therefore
+keeps one drain-cost counter in AES passes (a CMAC job is five passes). An increment adds
+5(L+1) + 5 passes for its chain and its line, where L is the number of tree levels, and a
+further 5L if it holds a miss credit. A counter fill adds 5(L+1) when its MSHR is
+allocated. A chain gives its passes back when it ends, and a fill when its verified block
+is in the cache. An increment, or a request that may allocate an MSHR, waits while its
+passes would take the counter over its limit (4,400 large, 960 small, 60 formal). Under
+lock and in a drain nothing waits for the counter, because such requests are refused. A write that is probed once keeps its
 answer, and its pin, while it waits for its counter block or its page, so it is never
 probed twice.
 
@@ -1075,21 +1085,122 @@ back the W beats of an accepted burst, or holds BREADY low, delays ``drain_done_
 long, because a burst cannot be answered before its last W beat.
 
 The worst case follows from the steps above. Every update credit is live, every chain
-misses the tree below its top levels, one re-encryption is in progress, memory answers in
-96 to 112 cycles with ready stalls, and the record port stalls. The chains overlap, so the
-drain is set by the longest chain (one fetch and one hash a level up to the root), the
-queue of hashes at the single top nodes where the chains merge, the re-encryption's
-allowance of 1,024 cycles (large) or 1,536 (small) running beside them, the last B
-responses and the commit. The cases ``top_drain_worst`` and ``top_drain_worst_reenc`` let
-``pf_warn_ni`` fall at four points of the traffic, once a quarter, a half, three quarters
-and all of the update credits' worth of lines are in memory, and ``top_drain_l1_miss_worst``
-once every miss credit is held by a chain that missed level 1. The first two measure
-2,082 and 2,202 cycles on the large build and 1,295 and 1,940 on the small one, and the third
-3,981 and 1,132 (``make top-large`` and ``make top-small``). ``top_drain_full_credits``
-holds every miss credit with its level-1 read unanswered beside the update credits of the
-writes before them and drains in 3,412 cycles on the large build. The later writes do not
-reach memory while those reads are held, so every update credit in use beside every miss
-credit held has not been shown, and the worst case itself has not been measured.
+misses the tree below its single top node, every miss credit is held, one re-encryption is
+in progress, memory answers in 96 to 128 cycles with ready stalls, and the record port
+stalls. We derive the bound term by term from the configuration, with P AES pipelines, L
+tree levels, a memory answer of 128 cycles and one level of a chain taking a hash of five
+passes (about 80 cycles) and its level stages, 100 cycles a level in the large build and
+110 in the small one, where rows are read a beat at a time.
+
+- Chains run side by side, so their part is the larger of the longest chain and the hash
+  work admitted. The longest chain is one fetch and L+1 hashes (the counter block and
+  every level). The hash work is at most the drain-cost limit, in passes, over the P
+  pipelines that chains have ahead of every class but re-encryption. The limit is set to
+  the work the pipelines finish within one longest chain, so the work never sets this
+  term. Updates merge at the single top node, which adds one hash behind the last chain.
+- Level-1 misses are verified in chain order through the speculative buffers, so the
+  misses that the miss credits allow pass in rounds of one buffer's entries. A round is a
+  fetch and a check at every level up to the first cached one, in the worst case every
+  level below the top node, where each missing ancestor is fetched in turn. The miss
+  credits equal the buffer entries in both builds, so there is one round.
+- The one re-encryption takes its 640 AES blocks from the chains, 640/P cycles.
+- The last metadata and data writes need their W beats and a memory B, with the write
+  slots full.
+- The commit is one record write, taken within 16 cycles, and the step into HALTED.
+
+.. list-table:: Drain bound by term, in cycles
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Term
+     - Rule
+     - Large
+     - Small
+   * - Longest chain
+     - 128 + (L+1) per level
+     - 1,128
+     - 1,008
+   * - Hash work admitted
+     - limit / P
+     - 1,100
+     - 960
+   * - Chains, the larger of the two
+     -
+     - 1,128
+     - 1,008
+   * - Merged hash at the top node
+     - one level
+     - 100
+     - 110
+   * - Level-1 misses
+     - rounds x ((L-1) x (128 + level) + level)
+     - 1,924
+     - 1,538
+   * - Re-encryption share
+     - 640 / P
+     - 160
+     - 640
+   * - Writes and their B
+     - 128 + write slots x beats a line
+     - 192
+     - 160
+   * - Commit
+     - 16 + 4
+     - 20
+     - 20
+   * - Bound
+     -
+     - 3,524
+     - 3,476
+
+Both figures are under 3,900 cycles. With the 16 miss credits of the earlier large
+configuration the misses would take two rounds and the bound would be 5,448, which is why
+the large build has 8. The specification's limit of 4,096 cycles stands for the small
+build, and its derived bound is 3,476.
+
+The cases ``top_drain_worst`` and ``top_drain_worst_reenc`` let ``pf_warn_ni`` fall at four
+points of the traffic, once a quarter, a half, three quarters and all of the update
+credits' worth of lines are in memory, and ``top_drain_l1_miss_worst`` once every miss
+credit is held by a chain that missed level 1. ``top_drain_full_credits`` holds every miss
+credit with its level-1 read unanswered beside the update credits of the writes before
+them. The longest drains measured are these (``make test-top-large`` and ``make
+test-top-small``, seed 1):
+
+.. list-table:: Measured drains, in cycles
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Case
+     - Large
+     - Small
+   * - ``top_drain_worst``
+     - 1,633
+     - 1,295
+   * - ``top_drain_worst_reenc``
+     - 2,174
+     - 1,940
+   * - ``top_drain_l1_miss_worst``
+     - 1,870
+     - 1,132
+   * - ``top_drain_worst_large``
+     - 1,947
+     - (large only)
+   * - ``top_drain_full_credits``
+     - 2,421
+     - (large only)
+   * - ``top_shutdown_pf``
+     - 2,917
+     - 1,770
+   * - ``top_shutdown_pf_worst``
+     - 3,702
+     - (large only)
+
+``top_shutdown_pf_worst`` lets ``pf_warn_ni`` fall during the write-backs of a shutdown and
+exceeds the derived bound, which assumes that those write-backs stop at once. The counter
+cache and ime_aes stop or give way at once, while the tree levels still finish the flush
+they were given (see the known issues list). In ``top_drain_full_credits`` the later writes
+do not reach memory while the level-1 reads are held, so every update credit in use beside
+every miss credit held has not been shown.
 
 In the other states a falling ``pf_warn_ni`` ends as follows, within the same bound:
 
@@ -1123,7 +1234,10 @@ cache refuses every write line that waits for a credit, a counter fill or a page
 overflow, as in step 2. Such a line takes no increment and starts no chain. A read whose
 counter block is not cached, or is still being fetched, is refused too, which step 3
 allows. A re-encryption in progress completes and is committed as in step 4, and no page
-starts one once ``pf_warn_ni`` has fallen. The engine then waits until every write that
+starts one once ``pf_warn_ni`` has fallen. From the cycle ``pf_warn_ni`` is first sampled
+low, chain hashes and re-encryption win the AES arbiter ahead of every other class, and the
+counter cache drops a sweep in progress, so a shutdown's counter-block write-backs stop.
+The engine then waits until every write that
 has its increment has received its memory B, every chain has ended and the host has taken
 the B of every accepted write burst. It commits CLOSED,
 unless a counter-block, node or root check has failed, in which case it commits nothing.

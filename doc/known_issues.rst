@@ -124,22 +124,22 @@ Failing cases and missed targets
   the memory response, because a register would delay reading a line that just arrived),
   ``ime_reenc``'s line store write pins and the read-data lane RAMs of
   ``ime_mem_mst_rdata`` (from a per-slot beat count).
-- Random writes on the large build reach 0.0518 lines a cycle against the target of 0.07
-  (``top_perf_random_write`` in ``make top-large``), with a mean counter-miss hold of 214.3
-  cycles and a peak of 324. The level-1 pin slots refused 5,220 probes of nodes that were on
-  chip, 3,361 of which were then answered off chip, and the miss path's largest parts are
-  memory (106 cycles) and the counter block's CMAC (80 cycles). Starting the CMAC header
-  pass when the miss is issued is not built.
-- ``top_shutdown_pf_worst`` fails on the large build. It does not reach its load: with
-  ``pf_warn_ni`` falling as SHUTDOWN is written, only 10 of the 16 level-1-miss writes and
-  14 of the 48 later writes reached memory in each of its five trials. Its drain now also
-  exceeds the bound of 4,096 cycles (4,097 in ``make top-large``), and the bench's
-  ``drain_within_bound`` assertion stops it. The tree level's registered store ports add a cycle to every store read and two to
-  an update chain, the counter cache's replays a cycle, and an AES request to an idle
-  arbiter a cycle. On the sources before them its longest drain was 4,081 cycles, and with
-  the counter cache's change alone 4,180. Its level-1 reads are held long before
-  the drain, so the memory master's age rule for writes may make this state differ from
-  one where the reads were recently issued.
+- Random writes on the large build reach 0.0352 lines a cycle against the target of 0.07
+  (``top_perf_random_write`` in ``make test-top-large``), with a mean counter-miss fill
+  latency of 211.5 cycles and a peak of 250 (``mshr_fill_latency_mean`` and ``_peak``).
+  They reached 0.0518 with 16 miss credits. The drain bound needs 8, one level-1 miss per
+  speculative buffer entry, and the miss credits are now the resource that holds writes
+  back (no miss credit free in 76 percent of the cycles). The drain bound ranks above the
+  write target. Starting the CMAC header pass when the miss is issued is not built.
+- ``top_shutdown_pf_worst`` fails on the large build because it does not reach its load:
+  with ``pf_warn_ni`` falling as SHUTDOWN is written, 7 of the 8 level-1-miss writes and 9
+  of the 40 later writes reached memory in each of its five trials. Its longest drain is
+  3,702 cycles (``make test-top-large``), inside 4,096 but over the derived bound of 3,524
+  and the 3,900 the architecture aims for. The derived bound assumes that a shutdown's
+  write-backs stop when ``pf_warn_ni`` falls. The counter cache drops its sweep and ime_aes
+  puts chain hashes first, but a tree level keeps writing back the nodes of a flush it has
+  started, because ime_tree_lvl has no drain input. That this is what lengthens the drain
+  has not been confirmed from a trace.
 - ``test-tree-large`` case ``rows_consecutive_updates`` fails its cover check on the large
   configuration at every seed. No update merged into a row right behind its copy within the
   case, so the case does not show what review row R1 asks for on that configuration. Its
@@ -200,12 +200,12 @@ Other limits
   three lines of a burst, whose increments are persisted before ``pf_warn_ni``. In every run
   the held line itself had not taken its increment and got SLVERR, so a line that takes its
   increment before its own W beats arrive is never seen.
-- ``top_drain_l1_miss_worst`` drains in 3,981 cycles on the large build, 115 cycles inside the
-  bound of 4,096. The tree level's registered store ports, the counter cache's replay
-  cycle and the registered AES grant each added to it (3,853 before them).
-- ``top_drain_full_credits`` holds all 16 miss credits with their level-1 reads unanswered
-  and drains in 3,412 cycles on the large build. Only 2 of the 48 later writes reached
+- ``top_drain_full_credits`` holds all 8 miss credits with their level-1 reads unanswered
+  and drains in 2,421 cycles on the large build. Only 2 of the 40 later writes reached
   memory while the reads were held, so the case does not show every update credit in use.
+- The drain bound's per-level figures (100 cycles large, 110 small) and the climb of a
+  level-1 miss through every level below the top node are estimates, checked only against
+  the measured drains. ``make formal`` was not run after the drain-cost counter was added.
 - No top-level case covers a memory error during a format, the fault count saturating at
   0xFFFF, or a wrong key at a recovery.
 - ``make test`` runs the top-level cases at seed 1, and ten random cases also at seeds 2
