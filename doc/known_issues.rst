@@ -205,7 +205,7 @@ Other limits
   memory while the reads were held, so the case does not show every update credit in use.
 - The drain bound's per-level figures (100 cycles large, 110 small) and the climb of a
   level-1 miss through every level below the top node are estimates, checked only against
-  the measured drains. ``make formal`` was not run after the drain-cost counter was added.
+  the measured drains.
 - No top-level case covers a memory error during a format, the fault count saturating at
   0xFFFF, or a wrong key at a recovery.
 - ``make test`` runs the top-level cases at seed 1, and ten random cases also at seeds 2
