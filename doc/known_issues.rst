@@ -130,36 +130,26 @@ Failing cases and missed targets
   the memory response, because a register would delay reading a line that just arrived),
   ``ime_reenc``'s line store write pins and the read-data lane RAMs of
   ``ime_mem_mst_rdata`` (from a per-slot beat count).
-- Random writes on the large build reach 0.0518 lines a cycle against the target of 0.07
-  (``top_perf_random_write`` in ``make top-large``), with a mean counter-miss hold of 214.3
-  cycles and a peak of 324. The level-1 pin slots refused 5,220 probes of nodes that were on
-  chip, 3,361 of which were then answered off chip, and the miss path's largest parts are
-  memory (106 cycles) and the counter block's CMAC (80 cycles). Starting the CMAC header
-  pass when the miss is issued is not built.
+- Random writes on the large build reach 0.0352 lines a cycle against the target of 0.07
+  (``top_perf_random_write`` in ``make test-top-large``), with a mean counter-miss fill
+  latency of 211.5 cycles and a peak of 250 (``mshr_fill_latency_mean`` and ``_peak``).
+  They reached 0.0518 with 16 miss credits. The drain bound needs 8, one level-1 miss per
+  speculative buffer entry, and the miss credits are now the resource that holds writes
+  back (no miss credit free in 76 percent of the cycles). The drain bound ranks above the
+  write target. Starting the CMAC header pass when the miss is issued is not built.
 - ``top_drain_full_credits`` and ``top_shutdown_pf_worst`` fail on both builds because
-  they do not reach their load. When ``pf_warn_ni`` falls after 8,000 cycles of holding,
-  ``top_drain_full_credits`` holds 16 of 64 update credits, 16 of 16 miss credits, 8 of
-  16 MSHRs and 16 of 64 write lines on the large build, and 4 of 16, 4 of 4, 4 of 4 and 8
-  of 8 on the small build. At best 32 update credits were in use at once, 149 cycles after
-  the first write. ``top_shutdown_pf_worst`` holds 12 of 64, 12 of 16, 16 of 16 and 24 of
-  64 on the large build, and 1 of 16, 1 of 4, 4 of 4 and 8 of 8 on the small build. The
-  later hot writes never reach memory while the level-1 reads of the misses are held, and
-  in a trial with the misses sent first only about 8 chains queued behind them before
-  increments stopped, so the bench has not found a way to hold every update credit. Their drains are
-  3,030 and 3,621 cycles on the large build and 1,114 and 1,200 on the small build
-  (``make test-top-large`` and ``make test-top-small`` with ``TB_TOP_TEST`` set to the
-  case). The drain-cost counter is not built, so the load does not include it.
-- ``top_drain_l1_miss_worst`` drains in 3,981 cycles on the large build, inside the bound of
-  4,096 but not under the margin of 3,900, so it fails there. Its level-1 reads take 1,939
-  cycles of the drain and its chains 1,877 more. The tree level's registered store ports,
-  the counter cache's replay cycle and the registered AES grant each added to it (3,853
-  before them).
-- When ``pf_warn_ni`` falls during a shutdown, the engine goes on issuing metadata
-  write-backs, although the specification says that write-backs stop. In
-  ``top_shutdown_pf_worst`` on the large build, 429 metadata writes were issued in the drain
-  that began a quarter of the way through the shutdown's 720, and that drain took 3,621
-  cycles, all of them waiting for write B responses. The bench prints the count but does
-  not check it yet. Earlier sources drained this case in 4,097 cycles.
+  they do not reach their load (every update credit, miss credit, MSHR and write slot in
+  use when ``pf_warn_ni`` falls). The later hot writes never reach memory while the level-1
+  reads of the misses are held, and in a trial with the misses sent first only about 8
+  chains queued behind them before increments stopped, so the bench has not found a way to
+  hold every update credit. Each case prints the load it reached (``MEASURED drain_load``).
+- When ``pf_warn_ni`` falls during a shutdown, a tree level goes on writing back the nodes
+  of a flush it has started, although the specification says that write-backs stop. The
+  counter cache drops its sweep and ``ime_aes`` puts chain hashes first, but
+  ``ime_tree_lvl`` has no drain input. Before that change, 429 metadata writes were issued
+  in the drain of ``top_shutdown_pf_worst`` on the large build, which began a quarter of
+  the way through the shutdown's 720, and the drain was spent waiting for write B
+  responses. The bench prints the count but does not check it yet.
 - ``test-tree-large`` case ``rows_consecutive_updates`` fails its cover check on the large
   configuration at every seed. No update merged into a row right behind its copy within the
   case, so the case does not show what review row R1 asks for on that configuration. Its
@@ -190,6 +180,9 @@ Other limits
   three lines of a burst, whose increments are persisted before ``pf_warn_ni``. In every run
   the held line itself had not taken its increment and got SLVERR, so a line that takes its
   increment before its own W beats arrive is never seen.
+- The drain bound's per-level figures (100 cycles large, 110 small) and the climb of a
+  level-1 miss through every level below the top node are estimates, checked only against
+  the measured drains.
 - No top-level case covers a memory error during a format, the fault count saturating at
   0xFFFF, or a wrong key at a recovery.
 - ``make test`` runs the top-level cases at seed 1, and ten random cases also at seeds 2
