@@ -8,8 +8,10 @@ YOSYS ?= yosys
 AXI_SLV_OUT := $(BUILD)/axi_slv
 AXI_SLV_FILES := -f rtl/common.f -f rtl/ime_host.f
 AXI_SLV_LINT_FILES := $(AXI_SLV_FILES) dv/axi_slv/ime_axi_slv_lint.sv
+AXI_SLV_BENCH := dv/axi_slv/tb_ime_axi_slv.sv dv/formal/ime_axi_slv_props.sv \
+                 dv/formal/bind_axi_slv.sv
 AXI_SLV_SOURCES := rtl/common.f rtl/ime_host.f $(shell cat rtl/common.f rtl/ime_host.f) \
-                   dv/axi_slv/tb_ime_axi_slv.sv
+                   $(AXI_SLV_BENCH)
 
 # SYNCASYNCNET: assertions use the asynchronous reset in disable iff.
 # One binary runs both builds. Its C++ takes far longer to compile than to run, so we
@@ -24,7 +26,7 @@ TESTS += test-axi-slv
 
 $(AXI_SLV_OUT)/Vtb: $(AXI_SLV_SOURCES)
 	@mkdir -p $(AXI_SLV_OUT)
-	$(VERILATOR) $(AXI_SLV_TB_FLAGS) $(AXI_SLV_FILES) dv/axi_slv/tb_ime_axi_slv.sv \
+	$(VERILATOR) $(AXI_SLV_TB_FLAGS) $(AXI_SLV_FILES) $(AXI_SLV_BENCH) \
 	  --top-module tb_ime_axi_slv -Mdir $(AXI_SLV_OUT) -o Vtb
 
 test-axi-slv: $(AXI_SLV_OUT)/Vtb

@@ -17,7 +17,8 @@ FORMAL_PROOFS := fv_meta_path:checked fv_meta_path:checked_cover fv_tree_level:l
                  fv_write_reaches_root:prove fv_release_checked:checked \
                  fv_pop_in_order:prove fv_write_reaches_root:cover fv_release_checked:checked_cover \
                  fv_pop_in_order:cover fv_faults_latched:prove fv_faults_latched:cover \
-                 fv_drain_bound:prove fv_drain_bound:cover
+                 fv_drain_bound:prove fv_drain_bound:cover fv_axi_slv_once:prove \
+                 fv_axi_slv_once:cover
 
 .PHONY: formal
 

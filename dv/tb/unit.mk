@@ -14,7 +14,8 @@ TB_TOP_PROPS := dv/formal/ime_pverify_props.sv dv/formal/ime_tree_lvl_props.sv \
                 dv/formal/ime_root_props.sv dv/formal/bind_pverify.sv dv/formal/bind_tree.sv \
                 dv/formal/bind_tree_buf.sv \
                 dv/formal/bind_csr.sv dv/formal/bind_mode.sv dv/formal/bind_ctr_cache.sv \
-                dv/formal/bind_root.sv dv/formal/ime_path_props.sv dv/formal/bind_path.sv
+                dv/formal/bind_root.sv dv/formal/ime_path_props.sv dv/formal/bind_path.sv \
+                dv/formal/ime_axi_slv_props.sv dv/formal/bind_axi_slv.sv
 TB_TOP_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh) dv/tb/unit.mk $(TB_TOP_PROPS)
 TB_TOP_RTL := $(shell cat $(TOP_LIST) 2>/dev/null)
 
