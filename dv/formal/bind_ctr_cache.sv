@@ -8,6 +8,7 @@ bind ime_ctr_cache ime_ctr_cache_props #(
     .req_valid_i  (req_valid_i),
     .req_write_i  (req_i.op == ime_pkg::LineWrite),
     .req_line_i   (req_i.line),
+    .req_slot_i   (req_i.slot),
     .req_ready_o  (req_ready_o),
     .ctr_valid_o  (ctr_valid_o),
     .ctr_write_o  (ctr_o.op == ime_pkg::LineWrite),
@@ -19,5 +20,7 @@ bind ime_ctr_cache ime_ctr_cache_props #(
     .meta_valid_o (meta_valid_o),
     .meta_write_o (meta_req_o.write),
     .meta_index_o (meta_req_o.index),
-    .meta_ready_i (meta_ready_i)
+    .meta_ready_i (meta_ready_i),
+    .write_answer_valid_o(write_answer_valid_o),
+    .write_answer_slot_o (write_answer_slot_o)
 );

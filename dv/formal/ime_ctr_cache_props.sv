@@ -11,13 +11,16 @@ module ime_ctr_cache_props
   import ime_pkg::*;
 #(
     parameter ime_cfg_t Cfg = CfgSmall,
-    localparam int unsigned PendingWidth = $clog2(Cfg.wr_outstanding + 1) + 1
+    localparam int unsigned PendingWidth = $clog2(Cfg.wr_outstanding + 1) + 1,
+    localparam int unsigned WrSlots = Cfg.wr_outstanding,
+    localparam int unsigned WrIndexWidth = $clog2(WrSlots)
 ) (
     input logic                           clk_i,
     input logic                           rst_ni,
     input logic                           req_valid_i,
     input logic                           req_write_i,
     input logic       [ LineIdxWidth-1:0] req_line_i,
+    input logic       [    SlotWidth-1:0] req_slot_i,
     input logic                           req_ready_o,
     input logic                           ctr_valid_o,
     input logic                           ctr_write_o,
@@ -29,7 +32,9 @@ module ime_ctr_cache_props
     input logic                           meta_valid_o,
     input logic                           meta_write_o,
     input logic       [BlockIdxWidth-1:0] meta_index_o,
-    input logic                           meta_ready_i
+    input logic                           meta_ready_i,
+    input logic                           write_answer_valid_o,
+    input logic       [    SlotWidth-1:0] write_answer_slot_o
 );
 
   localparam logic [MaxMinorWidth-1:0] MinorMax = MaxMinorWidth'((1 << Cfg.minor_width) - 1);
@@ -89,6 +94,31 @@ module ime_ctr_cache_props
     end
   end
 
+  // Writes waiting for their answer, by write slot. The host slave holds a slot until its
+  // line is done, so each answer is the only one for its LineWrite.
+  logic [WrSlots-1:0][PendingWidth-1:0] slot_waiting;
+  logic                                 slot_in;
+
+  assign slot_in = req_valid_i && req_ready_o && req_write_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_waiting <= '0;
+    end else begin
+      for (int unsigned s = 0; s < WrSlots; s++) begin
+        slot_waiting[s] <= slot_waiting[s] +
+            PendingWidth'(slot_in && req_slot_i == SlotWidth'(s)) -
+            PendingWidth'(write_answer_valid_o && write_answer_slot_o == SlotWidth'(s));
+      end
+    end
+  end
+
+  logic slot_answer_ok;
+
+  assign slot_answer_ok = !write_answer_valid_o ||
+                          (32'(write_answer_slot_o) < WrSlots &&
+                           slot_waiting[write_answer_slot_o[WrIndexWidth-1:0]] != '0);
+
   logic answer_ok;
   logic increment_ok;
 
@@ -102,6 +132,7 @@ module ime_ctr_cache_props
   always_comb begin
     if (rst_ni) begin
       write_answered_once : assert (answer_ok);
+      write_answer_waiting : assert (slot_answer_ok);
       minor_raised_once : assert (increment_ok);
       answer_reached : cover (write_out && !ctr_refused_o);
       increment_reached : cover (write_out && !ctr_refused_o && known);
@@ -111,6 +142,11 @@ module ime_ctr_cache_props
   write_answered_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_out |-> answer_ok)
   else $error("ime_ctr_cache_props counter for line %h given without a write waiting", watch);
+
+  write_answer_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_answer_valid_o |-> slot_answer_ok)
+  else $error("ime_ctr_cache_props write answer for slot %0d with no LineWrite waiting",
+              write_answer_slot_o);
 
   minor_raised_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_out && !ctr_refused_o |->

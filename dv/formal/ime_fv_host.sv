@@ -1,6 +1,6 @@
 // Host side of the counter cache in a proof. A held line request stays as it is, the host
-// slave keeps within its read and write limits, and the stop-loss setting and the drain
-// hold once set.
+// slave keeps within its read slots and its write slots, and the stop-loss setting and the
+// drain hold once set. A partial write's LineRmwRead takes a write slot, as in ime_axi_slv.
 
 module ime_fv_host
   import ime_pkg::*;
@@ -58,10 +58,10 @@ module ime_fv_host
       reads_out  <= '0;
       writes_out <= '0;
     end else begin
-      reads_out  <= reads_out + 3'(req_take && req_i.op != LineWrite) -
-                    3'(ctr_take && ctr_i.op != LineWrite);
-      writes_out <= writes_out + 3'(req_take && req_i.op == LineWrite) -
-                    3'(ctr_take && ctr_i.op == LineWrite);
+      reads_out  <= reads_out + 3'(req_take && req_i.op == LineRead) -
+                    3'(ctr_take && ctr_i.op == LineRead);
+      writes_out <= writes_out + 3'(req_take && req_i.op != LineRead) -
+                    3'(ctr_take && ctr_i.op != LineRead);
     end
   end
 
@@ -70,8 +70,8 @@ module ime_fv_host
       assume (req_i.op != line_op_e'(2'd3));
       assume (!req_held_q || (req_valid_i && req_i == req_last_q));
       assume (!req_valid_i || req_held_q ||
-              (req_i.op == LineWrite ? 32'(writes_out) < Cfg.wr_outstanding :
-                                       32'(reads_out) < Cfg.rd_outstanding));
+              (req_i.op != LineRead ? 32'(writes_out) < Cfg.wr_outstanding :
+                                      32'(reads_out) < Cfg.rd_outstanding));
       assume (stop_loss_i >= 4'd1 && stop_loss_i <= 4'd8);
       assume (stop_loss_q == '0 || stop_loss_i == stop_loss_q);
       assume (!drain_q || drain_i);
