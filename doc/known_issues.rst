@@ -38,11 +38,19 @@ Features not built
 - The Murphi model of one level's pipeline (``ime_level_pipe``) still describes the
   speculative buffer with node data in its entries. It does not follow the buffer rows of
   the node store, so it checks neither the row copies nor the entry mask of a filling row.
-- No proof shows that every accepted write raises its minor exactly once. ``fv_minor_once``
-  is built but does not close. PDR gave no result in about 45 minutes, and bounded checking
-  stalls at cycle 12 while the first write is answered at cycle 21, so ``make formal`` does
-  not run it. The property runs as a checker in ``test-ctr-cache`` and in both top-level
-  builds.
+- No closed proof shows that ``ime_ctr_cache`` raises the minor exactly once for each
+  LineWrite it takes. ``fv_minor_once`` is built but does not close. Its first counter for
+  a write now comes at cycle 31, bounded checking with ABC reaches cycle 23 in 300 s, and
+  PDR gave no result in about 45 minutes, so ``make formal`` does not run it. The host
+  slave's share of the property is proved only to 12 cycles (``fv_axi_slv_once``). Both
+  checkers run in their unit benches and in both top-level builds.
+- An INCR write burst that crosses a 4 KiB boundary, which AXI4 does not allow, is accepted,
+  and ``ime_axi_slv`` wraps its lines within the starting page. For example AWADDR 0x1DFF0,
+  AWLEN 127 and AWSIZE 4 on the small bus gives line requests for line 0x77F and then
+  0x740 to 0x75F, where the rule of Bursts and lines (each beat goes to the line that holds
+  its address) would give 0x780 to 0x79F. The interface specification does not say which
+  it should be. ``fv_axi_slv_once`` excludes such bursts, and ``ime_axi_slv_props`` stops
+  checking at the first one.
 - The proof over the metadata path from level 0 to the root (``fv_meta_path``) is bounded
   at 14 cycles, which covers start-up and the first fetches but no answered write. Its tasks
   ``reach`` and ``drain`` reach no root update and no finished drain within 22 cycles and

@@ -1284,8 +1284,8 @@ fetched node or counter block may have been tampered.
 Each property sits in a checker module ``dv/formal/ime_<unit>_props.sv`` with its small
 auxiliary state. Under ``FORMAL`` the checker states it as an immediate assertion, and
 otherwise as a concurrent assertion. ``dv/formal/bind_<unit>.sv`` binds the checkers into
-every instance of the unit. ``test-tree``, ``test-csr``, ``test-ctr-cache``, ``test-root``
-and both top-level builds compile the binds, so every property also runs in ``make test``.
+every instance of the unit. ``test-tree``, ``test-csr``, ``test-ctr-cache``, ``test-axi-slv``,
+``test-root`` and both top-level builds compile the binds, so every property also runs in ``make test``.
 A checker watches one node, chain or line. In a proof that is a free constant, so the proof
 covers all of them, and in simulation the checker picks the next one the unit meets. The
 proof tops ``dv/formal/fv_<proof>.sv`` hold the environment assumptions, and the
@@ -1338,6 +1338,14 @@ SymbiYosys file of the same name chooses the engine.
        without its B, every chain has ended and the host has taken every B. Then
        ``drain_done_o`` is set, and it stays with HALTED until reset
      - abc pdr, unbounded
+   * - ``fv_axi_slv_once``
+     - ``ime_axi_slv``
+     - Each write burst answered OKAY at its AW handshake gives one LineWrite request for each
+       run of its beats on the watched line, and no LineWrite goes out without one owed. Once
+       no write burst is open, every owed LineWrite has gone, unless a drain has started or
+       the line's merge read failed. A held line request stays as it is, and a request takes
+       a free slot in range
+     - abc bmc3, 12 cycles
    * - ``fv_meta_path``, task ``checked``
      - ``ime_ctr_cache``, both ``ime_tree_lvl``, ``ime_pverify``, ``ime_root``
      - Every property of the counter cache, tree level, buffer and verifier checkers on the
@@ -1348,7 +1356,8 @@ Each bounded proof and each unbounded one has a ``cover`` task beside it, which 
 the case its properties are about within the same depth: a release of a chain with an
 announced pair, a pop, a chain ending on a node that is still unverified, the release of a
 speculative root update, a drain that completes, a read of the fault log after two
-reports, and a level-1 fetch on the joined path. A cover that is not reached fails
+reports, a level-1 fetch on the joined path, and a LineWrite of the watched line followed by
+the close of its burst at the host slave. A cover that is not reached fails
 ``make formal`` like a failed proof, so assumptions that leave nothing to check cannot pass
 unnoticed.
 
@@ -1380,10 +1389,20 @@ commit, but the bound counts only the cycles in which the drain has nothing to w
 other inputs are free. The simulation checkers assert both assumptions, with 64 cycles for
 the commit.
 
+``fv_axi_slv_once`` leaves the host port free, apart from AXI4 rules: a held AW, AR or W
+stays as it is, and no INCR burst crosses a 4 KiB boundary. The region size is a free
+constant up to the formal maximum, and running, lock, accept and the line requests' ready
+are free, the drain never falling once set. The counter cache and ``ime_line_dp`` are free
+inputs that answer only what is outstanding: a write answer for a LineWrite that has none
+yet, a finished LineRead or LineRmwRead for a request of that slot, and a finished LineWrite
+only after its write answer, each with a free response and held until taken. Data are
+zero, because no property reads them, and the re-encryption line locks stay idle.
+
 ``fv_minor_once``, which ``make formal`` does not run yet (see below), drives
 ``ime_ctr_cache`` as the host slave, the tree and the verifier do.
-Line requests are held until taken and stay within the formal limits of two reads and two
-writes waiting for their counters. Memory answers outstanding reads in any order and after
+Line requests are held until taken and stay within the host slave's slots: at most two
+LineRead requests and two requests of write slots (LineWrite or LineRmwRead) wait for their
+counters. Memory answers outstanding reads in any order and after
 any delay, with a free major bit and free 3-bit minors for the lines in use, and write
 answers come at any time. Hash jobs are answered in any order with a zero hash, and memory
 answers carry no error, because the cache only moves hashes and reports errors. End records
@@ -1445,6 +1464,11 @@ property, which the cover task finds.
   do.
 - The root releases a speculative update at cycle 4 at the earliest. In 14 cycles the
   two-entry root buffer can fill, stall a chain and drain twice.
+- The host slave hands the first LineWrite of a line to the counter cache at cycle 9 and
+  closes its burst at cycle 11. The 12 cycles of ``fv_axi_slv_once`` cover one or two
+  short write bursts, one partial write up to its merge read, and a drain or lock in any of
+  those cycles, but no burst long enough to reuse a write slot. The unit bench runs the same
+  checker on long traffic.
 - On the joined path level 1 fetches its first node at cycle 9, after the counter cache's
   first miss and VERI chain, which the cover task shows. The fetched node's check record
   comes at cycle 15 and the first counter for a write at cycle 21, so the 14 cycles of task
@@ -1456,14 +1480,18 @@ What is not proved
 
 These items of the acceptance list still have no closed proof:
 
-- every accepted write raises its minor exactly once. ``fv_minor_once`` puts
-  ``ime_ctr_cache`` alone in the environment described above, with the checker
-  ``ime_ctr_cache_props``. ABC's PDR did not close it in about 45 minutes on a loaded
-  machine, smtbmc with yices or bitwuzla took more than ten minutes a cycle from cycle 12 on,
-  and the first counter for a write comes at cycle 21 (its cover task reaches the first
-  answer at cycle 21 and a second answer for the same line at cycle 22). ``make formal``
-  therefore does not run it, and the checker runs in ``test-ctr-cache`` and in the
-  top-level bench;
+- every accepted write raises its minor exactly once. The property is split at the port
+  between ``ime_axi_slv`` and ``ime_ctr_cache``. The host slave's share (one LineWrite for
+  each accepted write line, none for a refused one) is ``fv_axi_slv_once``, bounded at 12
+  cycles. The counter cache's share (one write answer and one raised minor for each
+  LineWrite it takes) is ``fv_minor_once`` with the checker ``ime_ctr_cache_props``, and it
+  has not closed. Its cover task now reaches the first counter for a write at cycle 31 and
+  the first raised minor at cycle 37 (``sby`` cover at depth 40, 100 s). ABC's BMC took
+  300 s to reach cycle 23, ABC's PDR gave no result in about 45 minutes, and no
+  strengthening invariants for k-induction over the cache's MSHRs, waiting lists and stores
+  have been written. ``make formal`` therefore does not run it. Each part's assumptions
+  about the other are asserted in the other's checker, as the table below shows, and both
+  checkers run in their unit benches and in both top-level builds;
 - a write reaches the root through every level. Task ``reach`` of ``fv_meta_path`` starts
   chains at level 1 from a free source, but no UPD chain reached the root within 22 cycles,
   so ``make formal`` does not run it. ``ime_path_props`` asserts in the top-level bench that,
@@ -1474,6 +1502,34 @@ These items of the acceptance list still have no closed proof:
   ``fv_drain_bound`` covers ime_mode's share, the worst-case drain cases measure the rest,
   and ``ime_path_props`` asserts in the top-level bench that no chain is live at level 0
   after the build's drain bound once the drain has started.
+
+The split of the minor property rests on these assumptions and the checks that discharge
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Assumption
+     - Made by
+     - Asserted by
+   * - A held line request stays as it is, its op is one of the three line ops, and a slot
+       has one request at a time (at most two reads and two write-slot requests)
+     - ``fv_minor_once`` (``ime_fv_host``), ``fv_meta_path``
+     - ``ime_axi_slv_props`` (``line_request_held``, ``line_request_slot``), proved in
+       ``fv_axi_slv_once`` and run in ``test-axi-slv`` and the top-level bench
+   * - A write answer names a slot with a LineWrite waiting for it
+     - ``fv_axi_slv_once``
+     - ``ime_ctr_cache_props`` (``write_answer_waiting``), in ``fv_meta_path`` task
+       ``checked``, ``test-ctr-cache`` and the top-level bench
+   * - A finished line comes only for an outstanding request of its slot, a LineWrite only
+       after its write answer, and is held until taken
+     - ``fv_axi_slv_once``
+     - Not asserted. ``ime_line_dp`` finishes a line only after taking its counter, which
+       the top-level bench exercises
+   * - Memory, hash, end, check and release answers follow the protocol of Metadata chains
+     - ``fv_minor_once``
+     - The tree level, verifier and root proofs and checkers above, and ``ime_path_props``
 
 Internal signals
 ~~~~~~~~~~~~~~~~
@@ -1486,6 +1542,10 @@ buffer inside ``ime_tree_lvl``: ``alloc_i``, ``merge_i``, ``alloc_entry_i.seq``,
 the nets between its units: ``chain_valid``, ``chain_ready`` and ``chain`` of level 0 and
 of the root, ``chains_live``, ``lock`` and ``mode_state``. ``fv_meta_path`` wires the same
 signals itself. Every other checker and proof top uses only the ports of its unit.
+``ime_axi_slv_props`` reads the AW channel, ``ctl_i.region_log2``, ``running_i``,
+``lock_i``, ``drain_i``, ``writes_open_o``, the line request port and ``line_done_i`` (op,
+slot and response) of ``ime_axi_slv``. ``ime_ctr_cache_props`` reads the request port,
+the counter port, the metadata request port and ``write_answer_valid_o`` with its slot.
 
 Running
 ~~~~~~~
