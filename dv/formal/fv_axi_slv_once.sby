@@ -1,7 +1,7 @@
 # Each write burst answered OKAY at its address gives one LineWrite for each of its segments
 # on a line, none without one owed, and all of them before its B unless a drain or a failed
 # merge read refused them, bounded (see the verification document). The cover task shows a
-# LineWrite of the watched line and a closed burst within the same bound.
+# LineWrite of the watched line at cycle 9 and a closed burst at cycle 14.
 
 [tasks]
 prove
@@ -10,7 +10,7 @@ cover
 [options]
 prove: mode bmc
 cover: mode cover
-depth 12
+depth 15
 
 [engines]
 prove: abc bmc3
