@@ -42,8 +42,9 @@ Features not built
   LineWrite it takes. ``fv_minor_once`` is built but does not close. Its first counter for
   a write now comes at cycle 31, bounded checking with ABC reaches cycle 23 in 300 s, and
   PDR gave no result in about 45 minutes, so ``make formal`` does not run it. The host
-  slave's share of the property is proved only to 15 cycles (``fv_axi_slv_once``). Both
-  checkers run in their unit benches and in both top-level builds.
+  slave's share is proved only to 14 cycles (``fv_axi_slv_once``). They reach no write
+  burst that closes after its LineWrite, so a missing LineWrite is caught only in
+  simulation. Both checkers run in their unit benches and in both top-level builds.
 - An INCR write burst that crosses a 4 KiB boundary, which AXI4 does not allow, is accepted,
   and ``ime_axi_slv`` wraps its lines within the starting page. For example AWADDR 0x1DFF0,
   AWLEN 127 and AWSIZE 4 on the small bus gives line requests for line 0x77F and then

@@ -1345,7 +1345,7 @@ SymbiYosys file of the same name chooses the engine.
        no write burst is open, every owed LineWrite has gone, unless a drain has started or
        the line's merge read failed. A held line request stays as it is, and a request takes
        a free slot in range
-     - abc bmc3, 15 cycles
+     - abc bmc3, 14 cycles
    * - ``fv_meta_path``, task ``checked``
      - ``ime_ctr_cache``, both ``ime_tree_lvl``, ``ime_pverify``, ``ime_root``
      - Every property of the counter cache, tree level, buffer and verifier checkers on the
@@ -1465,10 +1465,14 @@ property, which the cover task finds.
 - The root releases a speculative update at cycle 4 at the earliest. In 14 cycles the
   two-entry root buffer can fill, stall a chain and drain twice.
 - The host slave hands the first LineWrite of a line to the counter cache at cycle 9 and
-  closes its burst at cycle 14, with finished lines held until taken. The 15 cycles of
-  ``fv_axi_slv_once`` cover one or two short write bursts, one partial write up to its
-  merge read, and a drain or lock in any of those cycles, but no burst long enough to reuse
-  a write slot. The unit bench runs the same checker on long traffic.
+  closes its burst at cycle 14 at the earliest, with finished lines held until taken, which
+  its cover task shows at depth 15. The proof itself is bounded at 14 cycles (0 to 13),
+  because ABC had not finished cycle 14 after 12 minutes. It therefore checks that no
+  LineWrite goes out without an accepted write line, for one or two short bursts, a partial
+  write up to its merge read and a drain or lock in any cycle, and it checks the held
+  request and the slots. It does not reach a write burst that closes after its LineWrite,
+  so the rule that every owed LineWrite has gone once no burst is open is checked only in
+  simulation, by the same checker in ``test-axi-slv`` and both top-level builds.
 - On the joined path level 1 fetches its first node at cycle 9, after the counter cache's
   first miss and VERI chain, which the cover task shows. The fetched node's check record
   comes at cycle 15 and the first counter for a write at cycle 21, so the 14 cycles of task
@@ -1485,7 +1489,7 @@ These items of the acceptance list still have no closed proof:
 
 - every accepted write raises its minor exactly once. The property is split at the port
   between ``ime_axi_slv`` and ``ime_ctr_cache``. The host slave's share (one LineWrite for
-  each accepted write line, none for a refused one) is ``fv_axi_slv_once``, bounded at 15
+  each accepted write line, none for a refused one) is ``fv_axi_slv_once``, bounded at 14
   cycles. The counter cache's share (one write answer and one raised minor for each
   LineWrite it takes) is ``fv_minor_once`` with the checker ``ime_ctr_cache_props``, and it
   has not closed. Its cover task now reaches the first counter for a write at cycle 31 and
