@@ -1569,7 +1569,9 @@ head without a release fails ``pop_after_release`` at cycle 2.
 ``.ci/run``, beside ``make test``. Each time below includes reading and preparing the
 design, which takes most of it in the shorter runs. On a machine loaded far beyond its
 cores the conversion of a tree level for abc has taken more than 900 s, and preparing
-``fv_meta_path`` took 19 minutes, so ``make formal`` can time out there.
+``fv_meta_path`` took 19 minutes, so ``make formal`` can time out there. With
+``fv_axi_slv_once`` added, ``make formal FORMAL_JOBS=2`` passed all 18 runs in 182 s of wall
+time on a shared machine, where ``fv_axi_slv_once`` took 141 s (prove) and 109 s (cover).
 
 .. list-table::
    :header-rows: 1
@@ -1626,6 +1628,12 @@ cores the conversion of a tree level for abc has taken more than 900 s, and prep
    * - ``fv_drain_bound.cover``
      - PASS
      - 4
+   * - ``fv_axi_slv_once.prove``
+     - PASS
+     - 141
+   * - ``fv_axi_slv_once.cover``
+     - PASS
+     - 109
 
 Gate-level checks
 -----------------
