@@ -41,11 +41,17 @@ Features not built
   four-cycle job read is not built. ``pipe_pin_apply`` and ``pipe_grant_yields`` drive the
   earlier forms of their cases, not a speculative write whose copy reads a row that a pop
   evicts, nor two trusted writes to a cached node with the hash port granted between them.
-- No proof shows that every accepted write raises its minor exactly once. ``fv_minor_once``
-  is built but does not close. PDR gave no result in about 45 minutes, and bounded checking
-  stalls at cycle 12 while the first write is answered at cycle 21, so ``make formal`` does
-  not run it. The property runs as a checker in ``test-ctr-cache`` and in both top-level
-  builds.
+- No closed proof shows that ``ime_ctr_cache`` raises the minor exactly once for each
+  LineWrite it takes. ``fv_minor_once`` is built but does not close. Its first counter for
+  a write now comes at cycle 31, bounded checking with ABC reaches cycle 23 in 300 s, and
+  PDR gave no result in about 45 minutes, so ``make formal`` does not run it. The host
+  slave's share is proved only to 14 cycles (``fv_axi_slv_once``). They reach no write
+  burst that closes after its LineWrite, so a missing LineWrite is caught only in
+  simulation. Both checkers run in their unit benches and in both top-level builds.
+- The minor-once checkers leave out INCR write bursts that cross a 4 KiB boundary, whose
+  lines the interface specification wraps within the starting page. ``fv_axi_slv_once``
+  assumes no such burst, and ``ime_axi_slv_props`` stops checking at the first one, so
+  their line requests are checked only by the top-level bench's reference model.
 - The proof over the metadata path from level 0 to the root (``fv_meta_path``) is bounded
   at 14 cycles, which covers start-up and the first fetches but no answered write. Its tasks
   ``reach`` and ``drain`` reach no root update and no finished drain within 22 cycles and
