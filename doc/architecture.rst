@@ -789,7 +789,7 @@ The reads in flight are compared with a write by a 12-bit key rather than by the
 address. The key folds the level and index together by XOR, bits i, i+12 and i+24 into
 bit i, so a write can also wait for a read of another address that shares its key. That
 costs the write one read latency and never lets a write pass a read of its own address.
-With the 88 metadata read IDs of the large build busy, about one write in 50 waits in this
+With 88 metadata reads in flight on the large build, about one write in 50 waits in this
 way. Level 0 has the most blocks, so the master keeps an index of
 ``region_log2_max - 12`` bits (21 in the small build and 27 in the large build), and an
 assertion checks that no owner sends a larger one.
@@ -804,10 +804,17 @@ address by a cycle, which AXI4 allows.
 
 Each class of answer has one bus that all its ports share (``data_rd_rsp_o``,
 ``data_wr_rsp_o`` and ``meta_rsp_o``), and a port takes the answer in a cycle where its
-own valid is set. The port and tag of every read slot are written into a small RAM one
-cycle after the read is granted and read at the line's last beat, so they come out beside
-the line, and each port's valid is decoded from the port in the RAM output. This puts a
-few gates between the RAM and the valid outputs.
+own valid is set. We steer a read line by its ID. Each port reads under its own range of
+IDs, with the class in the top bit, the port above the tag and the requester's own tag in
+the low bits, so the ID of a read needs no table and no ID is taken from a pool. The R
+beat's ID is registered with the beat and again with the whole line, and each port's
+valid is a compare of those flops with the port number, and the answer's tag is their low
+bits. The valids therefore come from a few gates after flops, in the same cycle as before.
+An earlier version kept each read's port and tag in a small RAM read at the line's last
+beat. Its output drove every port's valid, and the whole large build missed 480 MHz on
+those paths alone. The interface specification lists the ranges under Memory IDs. The read slot of
+a line, used for the lane RAMs and the keys of reads in flight, is the port's first slot
+plus the tag, and it is worked out from the ID as the R beat arrives.
 
 A metadata write answer carries the written block or node index in the low 34 bits of its
 data, and its other data bits are those of the read line bus and mean nothing. The

@@ -198,8 +198,8 @@ usual names (``aw``, ``aw_valid``, ``w``, ``w_valid``, ``b_ready``, ``ar``, ``ar
    * - ID (AW, AR, B, R)
      - 8
      - 8
-     - 10
-     - 10
+     - 11
+     - 11
    * - ADDR (AW, AR)
      - 48
      - 48
@@ -403,7 +403,7 @@ still waiting.
 Memory port
 -----------
 
-The memory port is an AXI4 master of the bus width with 10-bit IDs, 48-bit addresses and
+The memory port is an AXI4 master of the bus width with 11-bit IDs, 48-bit addresses and
 64 user bits on W and R. Every request is a single-line burst.
 
 .. list-table:: Memory request attributes
@@ -425,15 +425,82 @@ The memory port is an AXI4 master of the bus width with 10-bit IDs, 48-bit addre
        persistent endpoint
    * - AxQOS
      - 2 for metadata reads, 1 for data reads and writes, 0 for metadata writes
-   * - AxID[9]
-     - 0 for data lines, 1 for counter blocks and tree nodes. The engine chooses
-       AxID[8:0]
+   * - AxID[10]
+     - 0 for data lines, 1 for counter blocks and tree nodes, so data and metadata use
+       separate ID ranges. AxID[9:0] is given under Memory IDs
    * - WUSER
      - The line tag on a data write (first beat only on 128 bits, later beats zero),
        zero on a metadata write
 
 Data lines keep their host byte address. Counter blocks and tree nodes lie in the
 metadata window described under Metadata address map.
+
+Memory IDs
+~~~~~~~~~~
+
+Each unit that reads through the memory port has its own range of read IDs. ARID holds the
+class bit, then the unit's port number, then the unit's own tag for the read in the low
+bits, and the bits between are zero. The tag is the unit's slot or row for the line, and a
+unit never has two reads with one tag outstanding, so no two outstanding reads share an
+ID. The engine steers each R burst to its unit by these bits alone. For example, a read of
+tree level 3 for its buffer entry 5 goes out on the large build with ARID 0x435
+(class 1, port 3 in ARID[7:4], tag 5 in ARID[3:0]).
+
+.. list-table:: Read ID ranges
+   :header-rows: 1
+   :widths: 28 12 14 14 16 16
+
+   * - Reader
+     - ARID[10]
+     - Port
+     - Tag
+     - Tags, large
+     - Tags, small
+   * - Line data path
+     - 0
+     - 0
+     - Line slot
+     - 192
+     - 40
+   * - Recovery, data lines
+     - 0
+     - 1
+     - Line slot
+     - 64
+     - 32
+   * - Re-encryption
+     - 0
+     - 2
+     - Line of the page
+     - 64
+     - 64
+   * - Counter cache
+     - 1
+     - 0
+     - MSHR
+     - 16
+     - 4
+   * - Tree level k (1 up)
+     - 1
+     - k
+     - Buffer entry
+     - 8
+     - 4
+   * - Recovery, counter blocks
+     - 1
+     - levels + 1 (10 large, 8 small)
+     - Block slot
+     - 4
+     - 2
+
+The port field sits right above the tag field, whose width is that of the most tags of a
+port in the class. On the large build a data read has its port in ARID[9:8] and its tag in
+ARID[7:0], and a metadata read its port in ARID[7:4] and its tag in ARID[3:0]. On the small
+build these are ARID[7:6] and ARID[5:0], and ARID[5:2] and ARID[1:0].
+
+Write IDs are not split by unit. A data write uses an AWID[9:0] from 0 to 63 on the large
+build and from 0 to 7 on the small one, one for each write outstanding. A metadata write
+uses its write table row, 0 to 15, which two writes to one address share.
 
 The memory must store the 64 user bits with each line and return them on RUSER. The
 engine reads the tag from RUSER of the first beat of a data line and ignores RUSER on later
@@ -522,6 +589,8 @@ has 2^(R-12-3k) nodes of 64 bytes.
 ``meta_base`` is 4 KiB aligned and must be at least 2^region_log2, or START is refused
 with CONFIG_ERR. Software must also keep the window below 2^48 and outside any memory the
 host uses. Metadata of children beyond the configured region is never read or written.
+Every access in the window carries AxID[10] set, in the ID ranges given under Memory IDs,
+and no data line does.
 
 Registers
 ---------

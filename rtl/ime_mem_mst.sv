@@ -1,14 +1,13 @@
 // Memory AXI4 master shared by the data path and the metadata levels
 
-// Every request is one line. Reads take an ID from a free pool per class, so responses may
-// return in any order, and the beats of a line are gathered per ID in lane RAMs. Each class
-// has one answer bus that every port shares, and a port's valid says which one it is for. Metadata
-// ports are granted one at a time by a registered ready, and taken requests pass in order
-// through one short queue, while a write's line goes straight into its row of the write
-// table. In that table a later write replaces a queued one or waits for the B of the one in
-// flight, and a metadata read waits while its address is in the table. Metadata reads go
-// first, and data writes go ahead of metadata writes until one of those has waited
-// WriteBackAgeLimit cycles.
+// Every request is one line. A read goes out under an ID made of its class, its port and the
+// requester's own tag, so responses may return in any order and each answer is steered from
+// the ID alone. The beats of a line are gathered per ID in lane RAMs. Metadata ports are
+// granted one at a time by a registered ready, and taken requests pass in order through one
+// short queue, while a write's line goes straight into its row of the write table. In that
+// table a later write replaces a queued one or waits for the B of the one in flight, and a
+// metadata read waits while its address is in the table. Metadata reads go first, and data
+// writes go ahead of metadata writes until one of those has waited WriteBackAgeLimit cycles.
 module ime_mem_mst
   import ime_pkg::*;
 #(
@@ -17,9 +16,10 @@ module ime_mem_mst
     parameter type mem_rsp_t = mem512_rsp_t,
     parameter int unsigned NumDataPorts = 1,
     parameter int unsigned NumMetaPorts = Cfg.tree_levels + 2,
-    parameter int unsigned DataReadIds = Cfg.rd_outstanding + Cfg.wr_outstanding,
+    // Reads each port may have in flight, tagged from 0 up
+    parameter logic [NumDataPorts-1:0][15:0] DataReadTags = {NumDataPorts{16'(Cfg.rd_outstanding)}},
+    parameter logic [NumMetaPorts-1:0][15:0] MetaReadTags = {NumMetaPorts{16'(Cfg.spec_entries)}},
     parameter int unsigned DataWriteIds = Cfg.wr_outstanding,
-    parameter int unsigned MetaReadIds = Cfg.ctr_mshrs + Cfg.tree_levels * Cfg.spec_entries,
     parameter int unsigned MetaWriteEntries = 16,
     parameter int unsigned WriteBackAgeLimit = 256,
     parameter int unsigned IntakeDepth = 4,
@@ -54,35 +54,82 @@ module ime_mem_mst
     output logic                            writes_idle_o
 );
 
+  // Tags of the ports before a port, and the most tags of one port
+  function automatic int unsigned data_tags_below(int unsigned port);
+    int unsigned sum = 0;
+    for (int unsigned p = 0; p < port; p++) sum += 32'(DataReadTags[p]);
+    return sum;
+  endfunction
+
+  function automatic int unsigned meta_tags_below(int unsigned port);
+    int unsigned sum = 0;
+    for (int unsigned p = 0; p < port; p++) sum += 32'(MetaReadTags[p]);
+    return sum;
+  endfunction
+
+  function automatic int unsigned data_tags_most();
+    int unsigned most = 1;
+    for (int unsigned p = 0; p < NumDataPorts; p++) if (32'(DataReadTags[p]) > most) most = 32'(DataReadTags[p]);
+    return most;
+  endfunction
+
+  function automatic int unsigned meta_tags_most();
+    int unsigned most = 1;
+    for (int unsigned p = 0; p < NumMetaPorts; p++) if (32'(MetaReadTags[p]) > most) most = 32'(MetaReadTags[p]);
+    return most;
+  endfunction
+
   localparam int unsigned DataWidth = Cfg.data_width;
   localparam int unsigned IdLowWidth = MemIdWidth - 1;
+  localparam int unsigned DataReadIds = data_tags_below(NumDataPorts);
+  localparam int unsigned MetaReadIds = meta_tags_below(NumMetaPorts);
+  localparam int unsigned DataTagWidth = (data_tags_most() > 1) ? $clog2(data_tags_most()) : 1;
+  localparam int unsigned MetaTagWidth = (meta_tags_most() > 1) ? $clog2(meta_tags_most()) : 1;
   localparam int unsigned ReadSlots = DataReadIds + MetaReadIds;
   localparam int unsigned ReadSlotWidth = $clog2(ReadSlots);
   localparam int unsigned WriteSlotWidth = (DataWriteIds > 1) ? $clog2(DataWriteIds) : 1;
   localparam int unsigned EntryIdxWidth = (MetaWriteEntries > 1) ? $clog2(MetaWriteEntries) : 1;
   localparam int unsigned MetaReadIdxWidth = (MetaReadIds > 1) ? $clog2(MetaReadIds) : 1;
-  localparam int unsigned PortWidth = (DataPortWidth > MetaPortWidth) ? DataPortWidth
-                                                                       : MetaPortWidth;
   // Level 0 has the most entries, so its index width holds every level's
   localparam int unsigned IndexWidth = Cfg.region_log2_max - 12;
   localparam int unsigned AddressKeyWidth = 12;
   localparam int unsigned AddressWidth = LevelWidth + IndexWidth;
 
-  if (DataReadIds > (1 << IdLowWidth) || MetaReadIds > (1 << IdLowWidth) ||
+  if (DataPortWidth + DataTagWidth > IdLowWidth || MetaPortWidth + MetaTagWidth > IdLowWidth ||
       DataWriteIds > (1 << IdLowWidth) || MetaWriteEntries > (1 << IdLowWidth)) begin : g_id_check
-    $error("ime_mem_mst ID pools exceed the AXI ID space");
+    $error("ime_mem_mst ID ranges exceed the AXI ID space");
   end
 
-  // Read slots of each class
-  localparam logic [ReadSlots-1:0] DataSlots = {{MetaReadIds{1'b0}}, {DataReadIds{1'b1}}};
-  localparam logic [ReadSlots-1:0] MetaSlots = ~DataSlots;
+  // A read ID below its class bit, port above tag
+  function automatic logic [IdLowWidth-1:0] data_read_id(logic [DataPortWidth-1:0] port,
+                                                         logic [DataTagWidth-1:0] tag);
+    return IdLowWidth'({port, tag});
+  endfunction
 
-  // Lowest set bit alone, from a prefix OR in log depth where a scan would chain every slot
-  function automatic logic [ReadSlots-1:0] lowest_slot(logic [ReadSlots-1:0] vector);
-    logic [ReadSlots-1:0] below;
-    below = vector;
-    for (int shift = 1; shift < ReadSlots; shift = shift * 2) below = below | (below << shift);
-    return vector & ~(below << 1);
+  function automatic logic [IdLowWidth-1:0] meta_read_id(logic [MetaPortWidth-1:0] port,
+                                                         logic [MetaTagWidth-1:0] tag);
+    return IdLowWidth'({port, tag});
+  endfunction
+
+  // Read slot of an ID, data slots first and each port's tags side by side. The slot indexes
+  // the lane RAMs and the flags of reads in flight, never the answer.
+  function automatic logic [ReadSlotWidth-1:0] slot_of_id(logic [MemIdWidth-1:0] id);
+    logic [ReadSlotWidth-1:0] base;
+    base = '0;
+    if (id[MemIdWidth-1]) begin
+      for (int unsigned p = 0; p < NumMetaPorts; p++) begin
+        if (id[MetaTagWidth+:MetaPortWidth] == MetaPortWidth'(p)) begin
+          base = ReadSlotWidth'(DataReadIds + meta_tags_below(p));
+        end
+      end
+      return base + ReadSlotWidth'(id[MetaTagWidth-1:0]);
+    end
+    for (int unsigned p = 0; p < NumDataPorts; p++) begin
+      if (id[DataTagWidth+:DataPortWidth] == DataPortWidth'(p)) begin
+        base = ReadSlotWidth'(data_tags_below(p));
+      end
+    end
+    return base + ReadSlotWidth'(id[DataTagWidth-1:0]);
   endfunction
 
   // Short key of a metadata address, its level and index folded by XOR
@@ -95,22 +142,6 @@ module ime_mem_mst
     for (int i = 0; i < AddressWidth; i++) key[i%AddressKeyWidth] = key[i%AddressKeyWidth] ^ address[i];
     return key;
   endfunction
-
-  // Index of a one-hot slot vector, an OR tree per index bit
-  function automatic logic [ReadSlotWidth-1:0] slot_of(logic [ReadSlots-1:0] onehot);
-    logic [ReadSlotWidth-1:0] index;
-    logic [    ReadSlots-1:0] mask;
-    for (int b = 0; b < ReadSlotWidth; b++) begin
-      for (int i = 0; i < ReadSlots; i++) mask[i] = ((i >> b) & 1) != 0;
-      index[b] = |(onehot & mask);
-    end
-    return index;
-  endfunction
-
-  typedef struct packed {
-    logic [MemIdWidth-1:0] id;
-    axi_resp_e             resp;
-  } b_entry_t;
 
   typedef struct packed {
     logic                     meta;
@@ -216,16 +247,14 @@ module ime_mem_mst
   logic [   IndexWidth-1:0]                    w_issue_index;
   logic [    LineWidth-1:0]                    meta_wdata;
   logic                                        meta_wdata_valid;
-  logic                                        b_fifo_out_valid;
-  logic                                        b_meta;
-  logic [EntryIdxWidth-1:0]                    b_entry;
+  logic                                        b_meta_valid;
+  logic [EntryIdxWidth-1:0]                    b_meta_entry;
   logic                                        b_error;
-  logic                                        b_pop;
   logic [ NumMetaPorts-1:0]                    ack_port;
   logic [  MemTagWidth-1:0]                    ack_tag;
   logic                                        ack_error;
   logic [   IndexWidth-1:0]                    ack_index;
-  logic                                        meta_line_q;
+  logic                                        meta_line;
   logic                                        table_idle;
   logic [  MetaReadIds-1:0]                    open_read_valid;
   logic [  MetaReadIds-1:0][     AddressKeyWidth-1:0] open_read_key;
@@ -271,15 +300,15 @@ module ime_mem_mst
       .issue_index_o    (w_issue_index),
       .issue_data_o     (meta_wdata),
       .issue_data_valid_o(meta_wdata_valid),
-      .b_valid_i        (b_fifo_out_valid && b_meta),
-      .b_entry_i        (b_entry),
+      .b_valid_i        (b_meta_valid),
+      .b_entry_i        (b_meta_entry),
       .b_error_i        (b_error),
-      .b_pop_i          (b_pop && b_meta),
+      .b_pop_i          (b_meta_valid),
       .ack_port_o       (ack_port),
       .ack_tag_o        (ack_tag),
       .ack_error_o      (ack_error),
       .ack_index_o      (ack_index),
-      .line_out_i       (meta_line_q),
+      .line_out_i       (meta_line),
       .idle_o           (table_idle)
   );
 
@@ -293,12 +322,10 @@ module ime_mem_mst
   logic      [ NumDataPorts-1:0]                  data_rd_gnt;
   logic      [DataPortWidth-1:0]                  data_rd_idx;
   logic                                           data_rd_any;
-  logic                                           meta_rd_free;
-  logic                                           data_rd_free;
-  logic      [    ReadSlots-1:0]                  meta_slot_pick;
-  logic      [    ReadSlots-1:0]                  data_slot_pick;
-  logic      [ReadSlotWidth-1:0]                  meta_rd_id;
-  logic      [ReadSlotWidth-1:0]                  data_rd_id;
+  logic      [   IdLowWidth-1:0]                  meta_rd_id;
+  logic      [   IdLowWidth-1:0]                  data_rd_id;
+  logic      [ReadSlotWidth-1:0]                  meta_rd_slot;
+  logic      [ReadSlotWidth-1:0]                  data_rd_slot;
   logic                                           ar_take_meta;
   logic                                           ar_take_data;
 
@@ -328,17 +355,16 @@ module ime_mem_mst
     assign data_rd_any = data_rd_valid_i[0];
   end
 
-  assign meta_rd_free   = ((~rd_busy_q & MetaSlots) != '0);
-  assign data_rd_free   = ((~rd_busy_q & DataSlots) != '0);
-  assign meta_slot_pick = lowest_slot(~rd_busy_q & MetaSlots);
-  assign data_slot_pick = lowest_slot(~rd_busy_q & DataSlots);
-  assign meta_rd_id     = slot_of(meta_slot_pick >> DataReadIds);
-  assign data_rd_id     = slot_of(data_slot_pick);
-  assign ar_stage_free  = !ar_stage_valid_q || ar_fifo_in_ready;
+  // A requester never reuses a tag before its answer, so its ID is free whenever it asks
+  assign meta_rd_id    = meta_read_id(MetaPortWidth'(head.port), MetaTagWidth'(head.tag));
+  assign data_rd_id    = data_read_id(data_rd_idx, DataTagWidth'(data_rd_req_i[data_rd_idx].tag));
+  assign meta_rd_slot  = slot_of_id({1'b1, meta_rd_id});
+  assign data_rd_slot  = slot_of_id({1'b0, data_rd_id});
+  assign ar_stage_free = !ar_stage_valid_q || ar_fifo_in_ready;
 
   // Metadata reads first, then data reads
-  assign ar_take_meta   = active_q && ar_stage_free && head_read && meta_rd_free;
-  assign ar_take_data   = active_q && ar_stage_free && !ar_take_meta && data_rd_any && data_rd_free;
+  assign ar_take_meta  = active_q && ar_stage_free && head_read;
+  assign ar_take_data  = active_q && ar_stage_free && !ar_take_meta && data_rd_any;
 
   always_comb begin
     for (int p = 0; p < NumDataPorts; p++) begin
@@ -356,14 +382,14 @@ module ime_mem_mst
     end else if (ar_take_meta) begin
       ar_stage_valid_q <= 1'b1;
       ar_stage_q.meta  <= 1'b1;
-      ar_stage_q.id    <= IdLowWidth'(meta_rd_id);
+      ar_stage_q.id    <= meta_rd_id;
       ar_stage_q.level <= head.level;
       ar_stage_q.index <= head.index;
       ar_stage_q.line  <= '0;
     end else if (ar_take_data) begin
       ar_stage_valid_q <= 1'b1;
       ar_stage_q.meta  <= 1'b0;
-      ar_stage_q.id    <= IdLowWidth'(data_rd_id);
+      ar_stage_q.id    <= data_rd_id;
       ar_stage_q.level <= '0;
       ar_stage_q.index <= '0;
       ar_stage_q.line  <= data_rd_req_i[data_rd_idx].line;
@@ -376,9 +402,6 @@ module ime_mem_mst
   // Write issue
   // ---------------------------------------------------------------------------------------
 
-  logic     [  DataWriteIds-1:0]                  wr_busy_q;
-  logic     [  DataWriteIds-1:0][  PortWidth-1:0] wr_port_q;
-  logic     [  DataWriteIds-1:0][MemTagWidth-1:0] wr_tag_q;
   logic                                           data_wr_free;
   logic     [WriteSlotWidth-1:0]                  data_wr_slot;
   logic     [  NumDataPorts-1:0]                  data_wr_gnt;
@@ -392,17 +415,6 @@ module ime_mem_mst
   logic     [      TagWidth-1:0]                  w_user_q;
   logic                                           w_stage_done;
   logic                                           w_stage_data_valid;
-
-  always_comb begin
-    data_wr_free = 1'b0;
-    data_wr_slot = '0;
-    for (int s = DataWriteIds - 1; s >= 0; s--) begin
-      if (!wr_busy_q[s]) begin
-        data_wr_free = 1'b1;
-        data_wr_slot = WriteSlotWidth'(s);
-      end
-    end
-  end
 
   if (NumDataPorts > 1) begin : g_data_wr_arb
     ime_rr_arb #(
@@ -520,106 +532,33 @@ module ime_mem_mst
   logic                     resp_error;
   logic [    LineWidth-1:0] resp_data;
   logic [     TagWidth-1:0] resp_user;
-  logic                     last_valid;
-  logic [ReadSlotWidth-1:0] last_slot;
-  logic                     last_meta;
-  logic [    PortWidth-1:0] last_port;
-  logic [  MemTagWidth-1:0] resp_tag;
+  logic [   MemIdWidth-1:0] resp_id;
 
   // Ready from the register after reset, responses to clients have no backpressure
   assign r_ready = active_q;
 
   ime_mem_mst_rdata #(
-      .DataWidth  (DataWidth),
-      .DataReadIds(DataReadIds),
-      .MetaReadIds(MetaReadIds)
+      .DataWidth(DataWidth),
+      .ReadSlots(ReadSlots)
   ) u_rdata (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .r_valid_i   (mem_rsp_i.r_valid),
       .r_ready_i   (r_ready),
       .r_id_i      (mem_rsp_i.r.id),
+      .r_slot_i    (slot_of_id(mem_rsp_i.r.id)),
       .r_data_i    (mem_rsp_i.r.data),
       .r_resp_i    (mem_rsp_i.r.resp),
       .r_last_i    (mem_rsp_i.r.last),
       .r_user_i    (mem_rsp_i.r.user),
       .slot_busy_i (rd_busy_q),
-      .last_valid_o(last_valid),
-      .last_slot_o (last_slot),
       .resp_valid_o(resp_valid),
       .resp_slot_o (resp_slot),
+      .resp_id_o   (resp_id),
       .resp_data_o (resp_data),
       .resp_user_o (resp_user),
       .resp_error_o(resp_error)
   );
-
-  // Port and tag of every read slot, written from registers one cycle after the grant and
-  // read at the line's last beat, so they come out of the RAM beside the line
-  typedef struct packed {
-    logic [PortWidth-1:0]   port;
-    logic [MemTagWidth-1:0] tag;
-  } slot_info_t;
-
-  logic                     info_we_q;
-  logic [ReadSlotWidth-1:0] info_waddr_q;
-  slot_info_t               info_wdata_q;
-  slot_info_t               info_rdata;
-  logic                     data_line_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) info_we_q <= 1'b0;
-    else info_we_q <= ar_take_meta || ar_take_data;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ar_take_meta) begin
-      info_waddr_q      <= ReadSlotWidth'(32'(meta_rd_id) + DataReadIds);
-      info_wdata_q.port <= PortWidth'(head.port);
-      info_wdata_q.tag  <= head.tag;
-    end else if (ar_take_data) begin
-      info_waddr_q      <= data_rd_id;
-      info_wdata_q.port <= PortWidth'(data_rd_idx);
-      info_wdata_q.tag  <= data_rd_req_i[data_rd_idx].tag;
-    end
-  end
-
-  ime_ram_1r1w #(
-      .Depth(ReadSlots),
-      .Width($bits(slot_info_t))
-  ) u_slot_info (
-      .clk_i  (clk_i),
-      .we_i   (info_we_q),
-      .waddr_i(info_waddr_q),
-      .wdata_i(info_wdata_q),
-      .re_i   (last_valid),
-      .raddr_i(last_slot),
-      .rdata_o(info_rdata)
-  );
-
-  assign last_meta = (32'(last_slot) >= DataReadIds);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      data_line_q <= 1'b0;
-      meta_line_q <= 1'b0;
-    end else begin
-      data_line_q <= last_valid && !last_meta;
-      meta_line_q <= last_valid && last_meta;
-    end
-  end
-
-  assign last_port = info_rdata.port;
-  assign resp_tag  = info_rdata.tag;
-
-  always_comb begin
-    for (int p = 0; p < NumDataPorts; p++) begin
-      data_rd_rsp_valid_o[p] = data_line_q && (last_port == PortWidth'(p));
-    end
-    data_rd_rsp_o.tag   = resp_tag;
-    data_rd_rsp_o.data  = resp_data;
-    data_rd_rsp_o.user  = resp_user;
-    data_rd_rsp_o.error = resp_error;
-  end
 
   // A metadata line's return releases a write that waits for it
   assign resp_slot_meta = (32'(resp_slot) >= DataReadIds);
@@ -633,121 +572,83 @@ module ime_mem_mst
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_key_q <= '0;
-    end else begin
-      for (int m = 0; m < MetaReadIds; m++) begin
-        if (ar_take_meta && meta_slot_pick[DataReadIds+m]) rd_key_q[m] <= head_key;
-      end
+    end else if (ar_take_meta) begin
+      rd_key_q[32'(meta_rd_slot)-DataReadIds] <= head_key;
     end
   end
 
   assign open_read_valid = rd_busy_q[DataReadIds+:MetaReadIds];
   assign open_read_key   = rd_key_q;
 
-  // Read slot pool
+  // Reads in flight
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_busy_q <= '0;
     end else begin
-      if (resp_valid) begin
-        rd_busy_q[resp_slot] <= 1'b0;
-      end
-      for (int i = 0; i < ReadSlots; i++) begin
-        if ((ar_take_meta && meta_slot_pick[i]) || (ar_take_data && data_slot_pick[i])) begin
-          rd_busy_q[i] <= 1'b1;
-        end
-      end
+      if (resp_valid) rd_busy_q[resp_slot] <= 1'b0;
+      if (ar_take_meta) rd_busy_q[meta_rd_slot] <= 1'b1;
+      if (ar_take_data) rd_busy_q[data_rd_slot] <= 1'b1;
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // Write responses
+  // Answers
   // ---------------------------------------------------------------------------------------
 
-  logic                          b_fifo_in_ready;
-  b_entry_t                      b_fifo_in;
-  b_entry_t                      b_fifo_out;
-  logic     [               1:0] unused_b_count;
-  logic     [WriteSlotWidth-1:0] b_slot;
+  logic wr_idle;
+  logic b_idle;
 
-  assign b_ready        = active_q && b_fifo_in_ready;
-  assign b_fifo_in.id   = mem_rsp_i.b.id;
-  assign b_fifo_in.resp = mem_rsp_i.b.resp;
-
-  ime_fifo #(
-      .T    (b_entry_t),
-      .Depth(2)
-  ) u_b_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (mem_rsp_i.b_valid && active_q),
-      .in_ready_o (b_fifo_in_ready),
-      .in_data_i  (b_fifo_in),
-      .out_valid_o(b_fifo_out_valid),
-      .out_ready_i(b_pop),
-      .out_data_o (b_fifo_out),
-      .count_o    (unused_b_count)
+  ime_mem_mst_answer #(
+      .NumDataPorts(NumDataPorts),
+      .NumMetaPorts(NumMetaPorts),
+      .DataTagWidth(DataTagWidth),
+      .MetaTagWidth(MetaTagWidth),
+      .DataWriteIds(DataWriteIds),
+      .Entries     (MetaWriteEntries),
+      .IndexWidth  (IndexWidth)
+  ) u_answer (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .active_i           (active_q),
+      .line_valid_i       (resp_valid),
+      .line_id_i          (resp_id),
+      .line_data_i        (resp_data),
+      .line_user_i        (resp_user),
+      .line_error_i       (resp_error),
+      .meta_line_o        (meta_line),
+      .ack_port_i         (ack_port),
+      .ack_tag_i          (ack_tag),
+      .ack_error_i        (ack_error),
+      .ack_index_i        (ack_index),
+      .b_valid_i          (mem_rsp_i.b_valid),
+      .b_id_i             (mem_rsp_i.b.id),
+      .b_resp_i           (mem_rsp_i.b.resp),
+      .b_ready_o          (b_ready),
+      .b_meta_valid_o     (b_meta_valid),
+      .b_meta_entry_o     (b_meta_entry),
+      .b_error_o          (b_error),
+      .wr_take_i          (w_take_data),
+      .wr_port_i          (data_wr_idx),
+      .wr_tag_i           (data_wr_req_i[data_wr_idx].tag),
+      .wr_free_o          (data_wr_free),
+      .wr_slot_o          (data_wr_slot),
+      .data_rd_rsp_valid_o(data_rd_rsp_valid_o),
+      .data_rd_rsp_o      (data_rd_rsp_o),
+      .data_wr_rsp_valid_o(data_wr_rsp_valid_o),
+      .data_wr_rsp_o      (data_wr_rsp_o),
+      .meta_rsp_valid_o   (meta_rsp_valid_o),
+      .meta_rsp_o         (meta_rsp_o),
+      .wr_idle_o          (wr_idle),
+      .b_idle_o           (b_idle)
   );
-
-  assign b_meta  = b_fifo_out.id[MemIdWidth-1];
-  assign b_entry = EntryIdxWidth'(b_fifo_out.id[IdLowWidth-1:0]);
-  assign b_slot  = WriteSlotWidth'(b_fifo_out.id[IdLowWidth-1:0]);
-  assign b_error = (b_fifo_out.resp != AxiOkay);
-
-  // Every B leaves the queue in the cycle after it arrives
-  assign b_pop   = b_fifo_out_valid;
-
-  always_comb begin
-    for (int p = 0; p < NumDataPorts; p++) begin
-      data_wr_rsp_valid_o[p] = b_pop && !b_meta && (wr_port_q[b_slot] == PortWidth'(p));
-    end
-    data_wr_rsp_o.tag   = wr_tag_q[b_slot];
-    data_wr_rsp_o.error = b_error;
-  end
-
-  // Data write slot pool
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_busy_q <= '0;
-      wr_port_q <= '0;
-      wr_tag_q  <= '0;
-    end else begin
-      if (b_pop && !b_meta) begin
-        wr_busy_q[b_slot] <= 1'b0;
-      end
-      if (w_take_data) begin
-        wr_busy_q[data_wr_slot] <= 1'b1;
-        wr_port_q[data_wr_slot] <= PortWidth'(data_wr_idx);
-        wr_tag_q[data_wr_slot]  <= data_wr_req_i[data_wr_idx].tag;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // Metadata answers, read data first
-  // ---------------------------------------------------------------------------------------
-
-  // A write answer names its block or node in the low data bits for the fault log. Its
-  // other data bits are those of the read line bus and mean nothing.
-  always_comb begin
-    for (int p = 0; p < NumMetaPorts; p++) begin
-      meta_rsp_valid_o[p] = (meta_line_q && (last_port == PortWidth'(p))) || ack_port[p];
-    end
-    meta_rsp_o.write = !meta_line_q;
-    meta_rsp_o.tag   = meta_line_q ? resp_tag : ack_tag;
-    meta_rsp_o.error = meta_line_q ? resp_error : ack_error;
-    meta_rsp_o.data  = resp_data;
-    if (!meta_line_q) meta_rsp_o.data[BlockIdxWidth-1:0] = BlockIdxWidth'(ack_index);
-  end
 
   // ---------------------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------------------
 
-  assign writes_idle_o = intake_idle && table_idle && (wr_busy_q == '0) && !w_stage_valid_q &&
-                         !w_bus_busy;
-  assign idle_o        = writes_idle_o && (rd_busy_q == '0) &&
-                         !ar_stage_valid_q && !ar_bus_busy && !b_fifo_out_valid;
+  assign writes_idle_o = intake_idle && table_idle && wr_idle && !w_stage_valid_q && !w_bus_busy;
+  assign idle_o        = writes_idle_o && (rd_busy_q == '0) && !ar_stage_valid_q && !ar_bus_busy &&
+                         b_idle;
 
 `ifndef SYNTHESIS
   // Indices beyond the largest region never occur, so the master keeps only IndexWidth bits
@@ -757,11 +658,6 @@ module ime_mem_mst
     end
     return 1'b1;
   endfunction
-
-  b_slot_in_use :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   b_fifo_out_valid && !b_meta |-> wr_busy_q[b_slot])
-  else $error("B for an ID not in use");
 
   // Clients hold their requests until taken
   for (genvar p = 0; p < NumMetaPorts; p++) begin : g_meta_stable
@@ -790,17 +686,32 @@ module ime_mem_mst
   else $error("ime_mem_mst queue head issued as a read and a write at once");
 
   // Each line is answered on the port of its read slot
-  line_answer_one_port :
+  // Each port reads under its own tags, and never under one still in flight
+  meta_read_tag_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   $onehot0({data_rd_rsp_valid_o, meta_rsp_valid_o & {NumMetaPorts{meta_line_q}}}) &&
-                   (resp_valid == ({data_rd_rsp_valid_o,
-                                    meta_rsp_valid_o & {NumMetaPorts{meta_line_q}}} != '0)))
-  else $error("ime_mem_mst read line answered on no port or on several");
+                   ar_take_meta |-> 32'(head.tag) < 32'(MetaReadTags[head.port]))
+  else $error("ime_mem_mst metadata read tag beyond its port's ID range");
 
-  line_answer_matches_slot :
+  data_read_tag_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   resp_valid |-> (meta_line_q == resp_slot_meta) && (data_line_q == !resp_slot_meta))
-  else $error("ime_mem_mst answer class differs from the line's read slot");
+                   ar_take_data |->
+                   32'(data_rd_req_i[data_rd_idx].tag) < 32'(DataReadTags[data_rd_idx]))
+  else $error("ime_mem_mst data read tag beyond its port's ID range");
+
+  meta_read_id_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ar_take_meta |-> !rd_busy_q[meta_rd_slot])
+  else $error("ime_mem_mst metadata read under a tag still in flight");
+
+  data_read_id_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ar_take_data |-> !rd_busy_q[data_rd_slot])
+  else $error("ime_mem_mst data read under a tag still in flight");
+
+  line_slot_matches_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   resp_valid |-> resp_slot == slot_of_id(resp_id))
+  else $error("ime_mem_mst read line's slot differs from its ID");
 
   // Whole addresses of the reads in flight, for the check below
   logic [MetaReadIds-1:0][LevelWidth-1:0] check_level_q;
@@ -808,7 +719,7 @@ module ime_mem_mst
 
   always_ff @(posedge clk_i) begin
     for (int m = 0; m < MetaReadIds; m++) begin
-      if (ar_take_meta && meta_slot_pick[DataReadIds+m]) begin
+      if (ar_take_meta && 32'(meta_rd_slot) == DataReadIds + m) begin
         check_level_q[m] <= head.level;
         check_index_q[m] <= head.index;
       end

@@ -1,15 +1,14 @@
 // Read data of the memory master: beats gathered per ID into whole lines
 
-// Every R beat is registered with its read slot, then written into the lane RAM of its beat
-// at that slot. The last beat reads the earlier lanes back, so the whole line leaves one
-// cycle after it with the first beat's user bits and an error if any beat had one.
+// Every R beat is registered with its ID and read slot, then written into the lane RAM of its
+// beat at that slot. The last beat reads the earlier lanes back, so the whole line leaves one
+// cycle after it with its ID from a register, the first beat's user bits and an error if any
+// beat had one.
 module ime_mem_mst_rdata
   import ime_pkg::*;
 #(
     parameter int unsigned DataWidth = 512,
-    parameter int unsigned DataReadIds = 8,
-    parameter int unsigned MetaReadIds = 8,
-    localparam int unsigned ReadSlots = DataReadIds + MetaReadIds,
+    parameter int unsigned ReadSlots = 16,
     localparam int unsigned ReadSlotWidth = $clog2(ReadSlots)
 ) (
     input  logic                          clk_i,
@@ -18,18 +17,17 @@ module ime_mem_mst_rdata
     input  logic                          r_valid_i,
     input  logic                          r_ready_i,
     input  logic      [   MemIdWidth-1:0] r_id_i,
+    input  logic      [ReadSlotWidth-1:0] r_slot_i,
     input  logic      [    DataWidth-1:0] r_data_i,
     input  axi_resp_e                     r_resp_i,
     input  logic                          r_last_i,
     input  logic      [     TagWidth-1:0] r_user_i,
     // Read slots in use
     input  logic      [    ReadSlots-1:0] slot_busy_i,
-    // Last beat of a line, one cycle ahead of the line
-    output logic                          last_valid_o,
-    output logic      [ReadSlotWidth-1:0] last_slot_o,
     // Whole lines
     output logic                          resp_valid_o,
     output logic      [ReadSlotWidth-1:0] resp_slot_o,
+    output logic      [   MemIdWidth-1:0] resp_id_o,
     output logic      [    LineWidth-1:0] resp_data_o,
     output logic      [     TagWidth-1:0] resp_user_o,
     output logic                          resp_error_o
@@ -38,38 +36,33 @@ module ime_mem_mst_rdata
   localparam int unsigned Beats = LineWidth / DataWidth;
   localparam int unsigned BeatWidth = (Beats > 1) ? $clog2(Beats) : 1;
   localparam int unsigned LaneRams = (Beats > 1) ? Beats - 1 : 1;
-  localparam int unsigned IdLowWidth = MemIdWidth - 1;
 
   logic                     r_valid_q;
   logic [ReadSlotWidth-1:0] r_slot_q;
+  logic [   MemIdWidth-1:0] r_id_q;
   logic [    DataWidth-1:0] r_data_q;
   logic                     r_error_q;
   logic                     r_last_q;
   logic                     r_more_q;
-  logic                     r_last_valid_q;
   logic [     TagWidth-1:0] r_user_q;
   logic [ReadSlotWidth-1:0] r_slot;
-  logic [ReadSlotWidth-1:0] r_slot_in;
 
   logic                     resp_valid_q;
   logic [ReadSlotWidth-1:0] resp_slot_q;
+  logic [   MemIdWidth-1:0] resp_id_q;
   logic [    DataWidth-1:0] resp_last_q;
   logic                     resp_error_q;
 
   assign resp_valid_o = resp_valid_q;
   assign resp_slot_o  = resp_slot_q;
+  assign resp_id_o    = resp_id_q;
   assign resp_error_o = resp_error_q;
-
-  // Metadata slots follow the data slots
-  assign r_slot_in = r_id_i[MemIdWidth-1] ?
-      ReadSlotWidth'(32'(r_id_i[IdLowWidth-1:0]) + DataReadIds) :
-      ReadSlotWidth'(r_id_i[IdLowWidth-1:0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r_valid_q      <= 1'b0;
-      r_last_valid_q <= 1'b0;
       r_slot_q       <= '0;
+      r_id_q         <= '0;
       r_data_q       <= '0;
       r_error_q      <= 1'b0;
       r_last_q       <= 1'b0;
@@ -77,9 +70,9 @@ module ime_mem_mst_rdata
       r_user_q       <= '0;
     end else begin
       r_valid_q      <= r_valid_i && r_ready_i;
-      r_last_valid_q <= r_valid_i && r_ready_i && r_last_i;
       if (r_valid_i && r_ready_i) begin
-        r_slot_q  <= r_slot_in;
+        r_slot_q  <= r_slot_i;
+        r_id_q    <= r_id_i;
         r_data_q  <= r_data_i;
         r_error_q <= (r_resp_i != AxiOkay);
         r_last_q  <= r_last_i;
@@ -90,8 +83,6 @@ module ime_mem_mst_rdata
   end
 
   assign r_slot       = r_slot_q;
-  assign last_slot_o  = r_slot_q;
-  assign last_valid_o = r_last_valid_q;
 
   if (Beats > 1) begin : g_gather
     logic [ReadSlots-1:0][BeatWidth-1:0] beat_q;
@@ -143,12 +134,14 @@ module ime_mem_mst_rdata
       if (!rst_ni) begin
         resp_valid_q <= 1'b0;
         resp_slot_q  <= '0;
+        resp_id_q    <= '0;
         resp_last_q  <= '0;
         resp_error_q <= 1'b0;
       end else begin
         resp_valid_q <= r_valid_q && r_last_q;
         if (r_valid_q && r_last_q) begin
           resp_slot_q  <= r_slot;
+          resp_id_q    <= r_id_q;
           resp_last_q  <= r_data_q;
           resp_error_q <= error_q[r_slot] || r_error_q;
         end
@@ -174,6 +167,7 @@ module ime_mem_mst_rdata
       if (!rst_ni) begin
         resp_valid_q <= 1'b0;
         resp_slot_q  <= '0;
+        resp_id_q    <= '0;
         resp_last_q  <= '0;
         resp_error_q <= 1'b0;
         resp_user_q  <= '0;
@@ -181,6 +175,7 @@ module ime_mem_mst_rdata
         resp_valid_q <= r_valid_q;
         if (r_valid_q) begin
           resp_slot_q  <= r_slot;
+          resp_id_q    <= r_id_q;
           resp_last_q  <= r_data_q;
           resp_error_q <= r_error_q;
           resp_user_q  <= r_user_q;
@@ -200,18 +195,12 @@ module ime_mem_mst_rdata
 
   r_id_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   r_valid_i && r_ready_i |->
-                   (r_id_i[MemIdWidth-1] ? 32'(r_id_i[IdLowWidth-1:0]) < MetaReadIds
-                                         : 32'(r_id_i[IdLowWidth-1:0]) < DataReadIds))
+                   r_valid_i && r_ready_i |-> 32'(r_slot_i) < ReadSlots)
   else $error("R beat ID out of range");
 
   more_flag_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> r_more_q == !r_last_q)
   else $error("ime_mem_mst_rdata write enable register out of step with its beat");
-
-  last_flag_matches :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_last_valid_q == (r_valid_q && r_last_q))
-  else $error("ime_mem_mst_rdata last-beat register out of step with its beat");
 
   line_for_busy_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resp_valid_q |-> slot_busy_i[resp_slot_q])

@@ -2,6 +2,7 @@ rtl/ime_mem_mst_intake.sv
 rtl/ime_mem_mst_wtab.sv
 rtl/ime_mem_mst_bus.sv
 rtl/ime_mem_mst_rdata.sv
+rtl/ime_mem_mst_answer.sv
 rtl/ime_mem_mst.sv
 rtl/ime_ctr_cache_pkg.sv
 rtl/ime_ctr_cache_wait.sv

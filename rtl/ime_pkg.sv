@@ -31,7 +31,7 @@ package ime_pkg;
   localparam int unsigned HostAddrWidth = 48;
   localparam int unsigned MemAddrWidth = 48;
   localparam int unsigned HostIdWidth = 8;
-  localparam int unsigned MemIdWidth = 10;
+  localparam int unsigned MemIdWidth = 11;
   localparam int unsigned MemUserWidth = 64;
   localparam int unsigned ApbAddrWidth = 12;
   localparam int unsigned ApbDataWidth = 32;
@@ -142,6 +142,26 @@ package ime_pkg;
 
   function automatic int unsigned cfg_level_nodes(ime_cfg_t cfg, int unsigned level);
     return 1 << (cfg.region_log2_max - 12 - 3 * level);
+  endfunction
+
+  // Read tags of each memory master port, in the top's port order (data: line data path,
+  // recovery, re-encryption; metadata: counter cache, tree levels 1 up, recovery). Each port
+  // reads under its own range of memory IDs, so these must cover every tag its unit uses.
+  localparam int unsigned MemDataPorts = 3;
+  localparam int unsigned MemMetaPortsMax = MaxTreeLevels + 2;
+
+  function automatic logic [MemDataPorts-1:0][15:0] cfg_data_read_tags(ime_cfg_t cfg);
+    return {16'(LinesPerPage), 16'((cfg.aes_pipes > 1) ? 64 : 32),
+            16'(cfg.rd_outstanding + cfg.wr_outstanding)};
+  endfunction
+
+  function automatic logic [MemMetaPortsMax-1:0][15:0] cfg_meta_read_tags(ime_cfg_t cfg);
+    logic [MemMetaPortsMax-1:0][15:0] tags;
+    tags = '0;
+    tags[0] = 16'(cfg.ctr_mshrs);
+    for (int unsigned level = 1; level <= cfg.tree_levels; level++) tags[level] = 16'(cfg.spec_entries);
+    tags[cfg.tree_levels+1] = 16'((cfg.aes_pipes > 1) ? cfg.aes_pipes : 2);
+    return tags;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -900,12 +900,16 @@ module ime_top
   );
 
   // Memory master
+  localparam logic [MemMetaPortsMax-1:0][15:0] MetaReadTags = cfg_meta_read_tags(Cfg);
+
   ime_mem_mst #(
       .Cfg         (Cfg),
       .mem_req_t   (mem_req_t),
       .mem_rsp_t   (mem_rsp_t),
       .NumDataPorts(DataPorts),
-      .NumMetaPorts(MetaPorts)
+      .NumMetaPorts(MetaPorts),
+      .DataReadTags(cfg_data_read_tags(Cfg)),
+      .MetaReadTags(MetaReadTags[MetaPorts-1:0])
   ) u_mem_mst (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),

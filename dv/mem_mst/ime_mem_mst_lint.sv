@@ -14,8 +14,9 @@ module ime_mem_mst_lint
   import ime_pkg::*;
 #(
     localparam ime_cfg_t Cfg = `IME_LINT_CFG,
-    localparam int unsigned NumDataPorts = 1,
-    localparam int unsigned NumMetaPorts = Cfg.tree_levels + 2
+    localparam int unsigned NumDataPorts = MemDataPorts,
+    localparam int unsigned NumMetaPorts = Cfg.tree_levels + 2,
+    localparam logic [MemMetaPortsMax-1:0][15:0] MetaReadTags = cfg_meta_read_tags(Cfg)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -46,7 +47,9 @@ module ime_mem_mst_lint
       .mem_req_t(`IME_LINT_MEM_REQ),
       .mem_rsp_t(`IME_LINT_MEM_RSP),
       .NumDataPorts(NumDataPorts),
-      .NumMetaPorts(NumMetaPorts)
+      .NumMetaPorts(NumMetaPorts),
+      .DataReadTags(cfg_data_read_tags(Cfg)),
+      .MetaReadTags(MetaReadTags[NumMetaPorts-1:0])
   ) u_dut (
       .clk_i(clk_i),
       .rst_ni(rst_ni),

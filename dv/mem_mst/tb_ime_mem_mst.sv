@@ -26,7 +26,10 @@ module tb_ime_mem_mst;
   localparam int unsigned NumData = 2;
   localparam int unsigned NumMeta = 3;
   localparam int unsigned TableRows = 8;
-  localparam int unsigned MetaReadIds = Cfg.ctr_mshrs + Cfg.tree_levels * Cfg.spec_entries;
+  // Read tags of each port, so each port has its own range of memory IDs
+  localparam int unsigned DataTags = 64;
+  localparam int unsigned MetaTags = 32;
+  localparam int unsigned MetaReadIds = NumMeta * MetaTags;
   localparam int unsigned AgeLimit = 256;
   localparam int unsigned Watchdog = 400000;
   localparam logic [MemAddrWidth-1:0] MetaBase = (Cfg.data_width == 512) ? 48'h80_0000_0000
@@ -113,6 +116,8 @@ module tb_ime_mem_mst;
       .mem_rsp_t        (mem_rsp_t),
       .NumDataPorts     (NumData),
       .NumMetaPorts     (NumMeta),
+      .DataReadTags     ({NumData{16'(DataTags)}}),
+      .MetaReadTags     ({NumMeta{16'(MetaTags)}}),
       .MetaWriteEntries (TableRows),
       .WriteBackAgeLimit(AgeLimit)
   ) u_dut (
@@ -329,21 +334,33 @@ module tb_ime_mem_mst;
     return value;
   endfunction
 
-  function automatic int free_tag(int p, bit meta);
-    for (int tries = 0; tries < 1000; tries++) begin
-      int t;
-      t = $urandom % 256;
-      if (meta ? !meta_pending[p].exists(t) : !data_pending[p].exists(t)) return t;
+  // A read takes a tag of its port's range that is not in flight, as the units do, and waits
+  // for one. A write may use any tag.
+  task automatic free_tag(int p, bit meta, bit write, output int tag);
+    int range;
+    range = write ? 256 : (meta ? MetaTags : DataTags);
+    tag   = -1;
+    while (tag < 0) begin
+      int start;
+      start = $urandom % range;
+      for (int i = 0; i < range; i++) begin
+        int t;
+        t = (start + i) % range;
+        if (meta ? !meta_pending[p].exists(t) : !data_pending[p].exists(t)) begin
+          tag = t;
+          break;
+        end
+      end
+      if (tag < 0) @(negedge clk);
     end
-    return -1;
-  endfunction
+  endtask
 
   task automatic data_read(int p, logic [LineIdxWidth-1:0] line);
     addr_t    addr;
     int       t;
     pending_t pend;
     addr = addr_t'({line, 6'b0});
-    t    = free_tag(p, 1'b0);
+    free_tag(p, 1'b0, 1'b0, t);
     pend.write = 1'b0;
     pend.addr  = addr;
     pend.data  = ref_line.exists(addr) ? ref_line[addr] : '0;
@@ -363,7 +380,7 @@ module tb_ime_mem_mst;
     int       t;
     pending_t pend;
     addr = addr_t'({line, 6'b0});
-    t    = free_tag(p, 1'b0);
+    free_tag(p, 1'b0, 1'b1, t);
     pend.write = 1'b1;
     pend.addr  = addr;
     pend.data  = random_line();
@@ -389,7 +406,7 @@ module tb_ime_mem_mst;
     int       t;
     pending_t pend;
     addr = spec_meta_addr(level, index);
-    t    = free_tag(p, 1'b1);
+    free_tag(p, 1'b1, write, t);
     pend.write = write;
     pend.addr  = addr;
     pend.index = index;
@@ -885,8 +902,9 @@ module tb_ime_mem_mst;
     finish_test("write_table_full", e0, m0);
   endtask
 
-  // More metadata reads than read IDs while memory holds every R beat. The reads beyond the
-  // IDs wait in the master and at their ports, and each one is answered exactly once.
+  // More metadata reads than read tags while memory holds every R beat. Every tag of every
+  // port goes out, the reads beyond them wait at their ports, and each one is answered
+  // exactly once.
   task automatic test_reads_held();
     int unsigned     e0;
     int unsigned     m0;

@@ -179,7 +179,7 @@ class ime_tb_mem;
           ));
     end
     if (ax.id[ime_pkg::MemIdWidth-1] != meta) begin
-      tb_error($sformatf("memory %s %h has ID %h, bit 9 must mark metadata", what, ax.addr, ax.id));
+      tb_error($sformatf("memory %s %h has ID %h, its top bit must mark metadata", what, ax.addr, ax.id));
     end
     if (meta ? ax.qos != (write ? 4'd0 : 4'd2) : ax.qos != 4'd1) begin
       tb_error($sformatf("memory %s %h has QOS %0d", what, ax.addr, ax.qos));

@@ -8,7 +8,8 @@ module ime_mem_mst_syn
     localparam int unsigned NumDataPorts = 3,
     localparam int unsigned NumMetaPorts = Cfg.tree_levels + 2,
     localparam int unsigned MemReqWidth = Small ? $bits(mem128_req_t) : $bits(mem512_req_t),
-    localparam int unsigned MemRspWidth = Small ? $bits(mem128_rsp_t) : $bits(mem512_rsp_t)
+    localparam int unsigned MemRspWidth = Small ? $bits(mem128_rsp_t) : $bits(mem512_rsp_t),
+    localparam logic [MemMetaPortsMax-1:0][15:0] MetaReadTags = cfg_meta_read_tags(Cfg)
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -41,7 +42,9 @@ module ime_mem_mst_syn
         .mem_req_t   (mem128_req_t),
         .mem_rsp_t   (mem128_rsp_t),
         .NumDataPorts(NumDataPorts),
-        .NumMetaPorts(NumMetaPorts)
+        .NumMetaPorts(NumMetaPorts),
+        .DataReadTags(cfg_data_read_tags(Cfg)),
+        .MetaReadTags(MetaReadTags[NumMetaPorts-1:0])
     ) u_mem_mst (
         .clk_i              (clk_i),
         .rst_ni             (rst_ni),
@@ -72,7 +75,9 @@ module ime_mem_mst_syn
         .mem_req_t   (mem512_req_t),
         .mem_rsp_t   (mem512_rsp_t),
         .NumDataPorts(NumDataPorts),
-        .NumMetaPorts(NumMetaPorts)
+        .NumMetaPorts(NumMetaPorts),
+        .DataReadTags(cfg_data_read_tags(Cfg)),
+        .MetaReadTags(MetaReadTags[NumMetaPorts-1:0])
     ) u_mem_mst (
         .clk_i              (clk_i),
         .rst_ni             (rst_ni),

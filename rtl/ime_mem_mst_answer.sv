@@ -1,0 +1,215 @@
+// Answers of the memory master: read lines, data write responses and metadata write acks
+
+// A read line is steered by its registered ID alone. The top bit gives the class, the bits
+// above the tag give the port and the low bits are the requester's own tag, so each answer
+// valid is a short compare of flops. A data write holds a write slot until its B, which
+// keeps the port and tag, and the write table's acks use the metadata bus when no read line
+// does.
+module ime_mem_mst_answer
+  import ime_pkg::*;
+#(
+    parameter int unsigned NumDataPorts = 1,
+    parameter int unsigned NumMetaPorts = 2,
+    parameter int unsigned DataTagWidth = 8,
+    parameter int unsigned MetaTagWidth = 4,
+    parameter int unsigned DataWriteIds = 8,
+    parameter int unsigned Entries = 16,
+    parameter int unsigned IndexWidth = BlockIdxWidth,
+    localparam int unsigned DataPortWidth = (NumDataPorts > 1) ? $clog2(NumDataPorts) : 1,
+    localparam int unsigned MetaPortWidth = (NumMetaPorts > 1) ? $clog2(NumMetaPorts) : 1,
+    localparam int unsigned WriteSlotWidth = (DataWriteIds > 1) ? $clog2(DataWriteIds) : 1,
+    localparam int unsigned EntryIdxWidth = (Entries > 1) ? $clog2(Entries) : 1,
+    localparam int unsigned IdLowWidth = MemIdWidth - 1
+) (
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    active_i,
+    // Whole read lines
+    input  logic                                    line_valid_i,
+    input  logic         [        MemIdWidth-1:0]   line_id_i,
+    input  logic         [         LineWidth-1:0]   line_data_i,
+    input  logic         [          TagWidth-1:0]   line_user_i,
+    input  logic                                    line_error_i,
+    output logic                                    meta_line_o,
+    // Metadata write acks
+    input  logic         [      NumMetaPorts-1:0]   ack_port_i,
+    input  logic         [       MemTagWidth-1:0]   ack_tag_i,
+    input  logic                                    ack_error_i,
+    input  logic         [        IndexWidth-1:0]   ack_index_i,
+    // B channel
+    input  logic                                    b_valid_i,
+    input  logic         [        MemIdWidth-1:0]   b_id_i,
+    input  axi_resp_e                               b_resp_i,
+    output logic                                    b_ready_o,
+    // Metadata write B, popped in the cycle it is shown
+    output logic                                    b_meta_valid_o,
+    output logic         [     EntryIdxWidth-1:0]   b_meta_entry_o,
+    output logic                                    b_error_o,
+    // Data write slots
+    input  logic                                    wr_take_i,
+    input  logic         [     DataPortWidth-1:0]   wr_port_i,
+    input  logic         [       MemTagWidth-1:0]   wr_tag_i,
+    output logic                                    wr_free_o,
+    output logic         [    WriteSlotWidth-1:0]   wr_slot_o,
+    // Answers
+    output logic         [      NumDataPorts-1:0]   data_rd_rsp_valid_o,
+    output data_rd_rsp_t                            data_rd_rsp_o,
+    output logic         [      NumDataPorts-1:0]   data_wr_rsp_valid_o,
+    output data_wr_rsp_t                            data_wr_rsp_o,
+    output logic         [      NumMetaPorts-1:0]   meta_rsp_valid_o,
+    output meta_rsp_t                               meta_rsp_o,
+    // No data write slot in use and no B waiting
+    output logic                                    wr_idle_o,
+    output logic                                    b_idle_o
+);
+
+  typedef struct packed {
+    logic [MemIdWidth-1:0] id;
+    axi_resp_e             resp;
+  } b_entry_t;
+
+  // ---------------------------------------------------------------------------------------
+  // Read lines
+  // ---------------------------------------------------------------------------------------
+
+  logic                     data_line;
+  logic [DataPortWidth-1:0] data_port;
+  logic [MetaPortWidth-1:0] meta_port;
+
+  assign data_line   = line_valid_i && !line_id_i[MemIdWidth-1];
+  assign meta_line_o = line_valid_i && line_id_i[MemIdWidth-1];
+  assign data_port   = line_id_i[DataTagWidth+:DataPortWidth];
+  assign meta_port   = line_id_i[MetaTagWidth+:MetaPortWidth];
+
+  always_comb begin
+    for (int p = 0; p < NumDataPorts; p++) begin
+      data_rd_rsp_valid_o[p] = data_line && (data_port == DataPortWidth'(p));
+    end
+    data_rd_rsp_o.tag   = MemTagWidth'(line_id_i[DataTagWidth-1:0]);
+    data_rd_rsp_o.data  = line_data_i;
+    data_rd_rsp_o.user  = line_user_i;
+    data_rd_rsp_o.error = line_error_i;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Write responses
+  // ---------------------------------------------------------------------------------------
+
+  logic                                           b_fifo_in_ready;
+  b_entry_t                                       b_fifo_in;
+  logic                                           b_fifo_out_valid;
+  b_entry_t                                       b_fifo_out;
+  logic     [                1:0]                 unused_b_count;
+  logic                                           b_meta;
+  logic     [ WriteSlotWidth-1:0]                 b_slot;
+  logic     [   DataWriteIds-1:0]                 wr_busy_q;
+  logic     [   DataWriteIds-1:0][DataPortWidth-1:0] wr_port_q;
+  logic     [   DataWriteIds-1:0][  MemTagWidth-1:0] wr_tag_q;
+
+  assign b_ready_o      = active_i && b_fifo_in_ready;
+  assign b_fifo_in.id   = b_id_i;
+  assign b_fifo_in.resp = b_resp_i;
+
+  // Every B leaves the queue in the cycle after it arrives
+  ime_fifo #(
+      .T    (b_entry_t),
+      .Depth(2)
+  ) u_b_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (b_valid_i && active_i),
+      .in_ready_o (b_fifo_in_ready),
+      .in_data_i  (b_fifo_in),
+      .out_valid_o(b_fifo_out_valid),
+      .out_ready_i(b_fifo_out_valid),
+      .out_data_o (b_fifo_out),
+      .count_o    (unused_b_count)
+  );
+
+  assign b_meta         = b_fifo_out.id[MemIdWidth-1];
+  assign b_slot         = WriteSlotWidth'(b_fifo_out.id[IdLowWidth-1:0]);
+  assign b_error_o      = (b_fifo_out.resp != AxiOkay);
+  assign b_meta_valid_o = b_fifo_out_valid && b_meta;
+  assign b_meta_entry_o = EntryIdxWidth'(b_fifo_out.id[IdLowWidth-1:0]);
+
+  always_comb begin
+    for (int p = 0; p < NumDataPorts; p++) begin
+      data_wr_rsp_valid_o[p] = b_fifo_out_valid && !b_meta &&
+                               (wr_port_q[b_slot] == DataPortWidth'(p));
+    end
+    data_wr_rsp_o.tag   = wr_tag_q[b_slot];
+    data_wr_rsp_o.error = b_error_o;
+  end
+
+  // Lowest free data write slot
+  always_comb begin
+    wr_free_o = 1'b0;
+    wr_slot_o = '0;
+    for (int s = DataWriteIds - 1; s >= 0; s--) begin
+      if (!wr_busy_q[s]) begin
+        wr_free_o = 1'b1;
+        wr_slot_o = WriteSlotWidth'(s);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_busy_q <= '0;
+      wr_port_q <= '0;
+      wr_tag_q  <= '0;
+    end else begin
+      if (b_fifo_out_valid && !b_meta) begin
+        wr_busy_q[b_slot] <= 1'b0;
+      end
+      if (wr_take_i) begin
+        wr_busy_q[wr_slot_o] <= 1'b1;
+        wr_port_q[wr_slot_o] <= wr_port_i;
+        wr_tag_q[wr_slot_o]  <= wr_tag_i;
+      end
+    end
+  end
+
+  assign wr_idle_o = (wr_busy_q == '0);
+  assign b_idle_o  = !b_fifo_out_valid;
+
+  // ---------------------------------------------------------------------------------------
+  // Metadata answers, read lines first
+  // ---------------------------------------------------------------------------------------
+
+  // A write answer names its block or node in the low data bits for the fault log. Its
+  // other data bits are those of the read line bus and mean nothing.
+  always_comb begin
+    for (int p = 0; p < NumMetaPorts; p++) begin
+      meta_rsp_valid_o[p] = (meta_line_o && (meta_port == MetaPortWidth'(p))) || ack_port_i[p];
+    end
+    meta_rsp_o.write = !meta_line_o;
+    meta_rsp_o.tag   = meta_line_o ? MemTagWidth'(line_id_i[MetaTagWidth-1:0]) : ack_tag_i;
+    meta_rsp_o.error = meta_line_o ? line_error_i : ack_error_i;
+    meta_rsp_o.data  = line_data_i;
+    if (!meta_line_o) meta_rsp_o.data[BlockIdxWidth-1:0] = BlockIdxWidth'(ack_index_i);
+  end
+
+`ifndef SYNTHESIS
+  b_slot_in_use :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   b_fifo_out_valid && !b_meta |-> wr_busy_q[b_slot])
+  else $error("B for an ID not in use");
+
+  no_write_slot_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_take_i |-> wr_free_o)
+  else $error("ime_mem_mst_answer data write taken with every slot in use");
+
+  ack_beside_no_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_port_i != '0 |-> !meta_line_o)
+  else $error("ime_mem_mst_answer write ack and read line on the metadata bus at once");
+
+  line_on_one_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   line_valid_i |-> $onehot({data_rd_rsp_valid_o,
+                                             meta_rsp_valid_o & {NumMetaPorts{meta_line_o}}}))
+  else $error("ime_mem_mst_answer read line answered on no port or on several");
+`endif
+
+endmodule
