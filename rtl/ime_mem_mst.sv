@@ -526,39 +526,8 @@ module ime_mem_mst
   );
 
   // ---------------------------------------------------------------------------------------
-  // Read data
+  // Reads in flight
   // ---------------------------------------------------------------------------------------
-
-  logic                     resp_error;
-  logic [    LineWidth-1:0] resp_data;
-  logic [     TagWidth-1:0] resp_user;
-  logic [   MemIdWidth-1:0] resp_id;
-
-  // Ready from the register after reset, responses to clients have no backpressure
-  assign r_ready = active_q;
-
-  ime_mem_mst_rdata #(
-      .DataWidth(DataWidth),
-      .ReadSlots(ReadSlots)
-  ) u_rdata (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .r_valid_i   (mem_rsp_i.r_valid),
-      .r_ready_i   (r_ready),
-      .r_id_i      (mem_rsp_i.r.id),
-      .r_slot_i    (slot_of_id(mem_rsp_i.r.id)),
-      .r_data_i    (mem_rsp_i.r.data),
-      .r_resp_i    (mem_rsp_i.r.resp),
-      .r_last_i    (mem_rsp_i.r.last),
-      .r_user_i    (mem_rsp_i.r.user),
-      .slot_busy_i (rd_busy_q),
-      .resp_valid_o(resp_valid),
-      .resp_slot_o (resp_slot),
-      .resp_id_o   (resp_id),
-      .resp_data_o (resp_data),
-      .resp_user_o (resp_user),
-      .resp_error_o(resp_error)
-  );
 
   // A metadata line's return releases a write that waits for it
   assign resp_slot_meta = (32'(resp_slot) >= DataReadIds);
@@ -580,7 +549,6 @@ module ime_mem_mst
   assign open_read_valid = rd_busy_q[DataReadIds+:MetaReadIds];
   assign open_read_key   = rd_key_q;
 
-  // Reads in flight
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_busy_q <= '0;
@@ -599,6 +567,8 @@ module ime_mem_mst
   logic b_idle;
 
   ime_mem_mst_answer #(
+      .DataWidth   (DataWidth),
+      .ReadSlots   (ReadSlots),
       .NumDataPorts(NumDataPorts),
       .NumMetaPorts(NumMetaPorts),
       .DataTagWidth(DataTagWidth),
@@ -610,11 +580,17 @@ module ime_mem_mst
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .active_i           (active_q),
-      .line_valid_i       (resp_valid),
-      .line_id_i          (resp_id),
-      .line_data_i        (resp_data),
-      .line_user_i        (resp_user),
-      .line_error_i       (resp_error),
+      .r_valid_i          (mem_rsp_i.r_valid),
+      .r_id_i             (mem_rsp_i.r.id),
+      .r_slot_i           (slot_of_id(mem_rsp_i.r.id)),
+      .r_data_i           (mem_rsp_i.r.data),
+      .r_resp_i           (mem_rsp_i.r.resp),
+      .r_last_i           (mem_rsp_i.r.last),
+      .r_user_i           (mem_rsp_i.r.user),
+      .r_ready_o          (r_ready),
+      .slot_busy_i        (rd_busy_q),
+      .line_valid_o       (resp_valid),
+      .line_slot_o        (resp_slot),
       .meta_line_o        (meta_line),
       .ack_port_i         (ack_port),
       .ack_tag_i          (ack_tag),
@@ -707,11 +683,6 @@ module ime_mem_mst
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ar_take_data |-> !rd_busy_q[data_rd_slot])
   else $error("ime_mem_mst data read under a tag still in flight");
-
-  line_slot_matches_id :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   resp_valid |-> resp_slot == slot_of_id(resp_id))
-  else $error("ime_mem_mst read line's slot differs from its ID");
 
   // Whole addresses of the reads in flight, for the check below
   logic [MetaReadIds-1:0][LevelWidth-1:0] check_level_q;

@@ -1,6 +1,6 @@
 // Answers of the memory master: read lines, data write responses and metadata write acks
 
-// A read line is steered by its registered ID alone. The top bit gives the class, the bits
+// R beats are gathered into whole lines, and a line is steered by its registered ID alone. The top bit gives the class, the bits
 // above the tag give the port and the low bits are the requester's own tag, so each answer
 // valid is a short compare of flops. A data write holds a write slot until its B, which
 // keeps the port and tag, and the write table's acks use the metadata bus when no read line
@@ -8,6 +8,8 @@
 module ime_mem_mst_answer
   import ime_pkg::*;
 #(
+    parameter int unsigned DataWidth = 512,
+    parameter int unsigned ReadSlots = 16,
     parameter int unsigned NumDataPorts = 1,
     parameter int unsigned NumMetaPorts = 2,
     parameter int unsigned DataTagWidth = 8,
@@ -19,17 +21,25 @@ module ime_mem_mst_answer
     localparam int unsigned MetaPortWidth = (NumMetaPorts > 1) ? $clog2(NumMetaPorts) : 1,
     localparam int unsigned WriteSlotWidth = (DataWriteIds > 1) ? $clog2(DataWriteIds) : 1,
     localparam int unsigned EntryIdxWidth = (Entries > 1) ? $clog2(Entries) : 1,
-    localparam int unsigned IdLowWidth = MemIdWidth - 1
+    localparam int unsigned IdLowWidth = MemIdWidth - 1,
+    localparam int unsigned ReadSlotWidth = $clog2(ReadSlots)
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
     input  logic                                    active_i,
-    // Whole read lines
-    input  logic                                    line_valid_i,
-    input  logic         [        MemIdWidth-1:0]   line_id_i,
-    input  logic         [         LineWidth-1:0]   line_data_i,
-    input  logic         [          TagWidth-1:0]   line_user_i,
-    input  logic                                    line_error_i,
+    // R channel, with the read slot of the beat's ID
+    input  logic                                    r_valid_i,
+    input  logic         [        MemIdWidth-1:0]   r_id_i,
+    input  logic         [     ReadSlotWidth-1:0]   r_slot_i,
+    input  logic         [         DataWidth-1:0]   r_data_i,
+    input  axi_resp_e                               r_resp_i,
+    input  logic                                    r_last_i,
+    input  logic         [          TagWidth-1:0]   r_user_i,
+    output logic                                    r_ready_o,
+    input  logic         [         ReadSlots-1:0]   slot_busy_i,
+    // A whole line answered, and whether on the metadata bus
+    output logic                                    line_valid_o,
+    output logic         [     ReadSlotWidth-1:0]   line_slot_o,
     output logic                                    meta_line_o,
     // Metadata write acks
     input  logic         [      NumMetaPorts-1:0]   ack_port_i,
@@ -72,23 +82,55 @@ module ime_mem_mst_answer
   // Read lines
   // ---------------------------------------------------------------------------------------
 
+  logic                     line_valid;
+  logic [   MemIdWidth-1:0] line_id;
+  logic [    LineWidth-1:0] line_data;
+  logic [     TagWidth-1:0] line_user;
+  logic                     line_error;
   logic                     data_line;
   logic [DataPortWidth-1:0] data_port;
   logic [MetaPortWidth-1:0] meta_port;
 
-  assign data_line   = line_valid_i && !line_id_i[MemIdWidth-1];
-  assign meta_line_o = line_valid_i && line_id_i[MemIdWidth-1];
-  assign data_port   = line_id_i[DataTagWidth+:DataPortWidth];
-  assign meta_port   = line_id_i[MetaTagWidth+:MetaPortWidth];
+  // Ready from the register after reset, answers to clients have no backpressure
+  assign r_ready_o = active_i;
+
+  ime_mem_mst_rdata #(
+      .DataWidth(DataWidth),
+      .ReadSlots(ReadSlots)
+  ) u_rdata (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .r_valid_i   (r_valid_i),
+      .r_ready_i   (r_ready_o),
+      .r_id_i      (r_id_i),
+      .r_slot_i    (r_slot_i),
+      .r_data_i    (r_data_i),
+      .r_resp_i    (r_resp_i),
+      .r_last_i    (r_last_i),
+      .r_user_i    (r_user_i),
+      .slot_busy_i (slot_busy_i),
+      .resp_valid_o(line_valid),
+      .resp_slot_o (line_slot_o),
+      .resp_id_o   (line_id),
+      .resp_data_o (line_data),
+      .resp_user_o (line_user),
+      .resp_error_o(line_error)
+  );
+
+  assign line_valid_o = line_valid;
+  assign data_line    = line_valid && !line_id[MemIdWidth-1];
+  assign meta_line_o  = line_valid && line_id[MemIdWidth-1];
+  assign data_port    = line_id[DataTagWidth+:DataPortWidth];
+  assign meta_port    = line_id[MetaTagWidth+:MetaPortWidth];
 
   always_comb begin
     for (int p = 0; p < NumDataPorts; p++) begin
       data_rd_rsp_valid_o[p] = data_line && (data_port == DataPortWidth'(p));
     end
-    data_rd_rsp_o.tag   = MemTagWidth'(line_id_i[DataTagWidth-1:0]);
-    data_rd_rsp_o.data  = line_data_i;
-    data_rd_rsp_o.user  = line_user_i;
-    data_rd_rsp_o.error = line_error_i;
+    data_rd_rsp_o.tag   = MemTagWidth'(line_id[DataTagWidth-1:0]);
+    data_rd_rsp_o.data  = line_data;
+    data_rd_rsp_o.user  = line_user;
+    data_rd_rsp_o.error = line_error;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -185,9 +227,9 @@ module ime_mem_mst_answer
       meta_rsp_valid_o[p] = (meta_line_o && (meta_port == MetaPortWidth'(p))) || ack_port_i[p];
     end
     meta_rsp_o.write = !meta_line_o;
-    meta_rsp_o.tag   = meta_line_o ? MemTagWidth'(line_id_i[MetaTagWidth-1:0]) : ack_tag_i;
-    meta_rsp_o.error = meta_line_o ? line_error_i : ack_error_i;
-    meta_rsp_o.data  = line_data_i;
+    meta_rsp_o.tag   = meta_line_o ? MemTagWidth'(line_id[MetaTagWidth-1:0]) : ack_tag_i;
+    meta_rsp_o.error = meta_line_o ? line_error : ack_error_i;
+    meta_rsp_o.data  = line_data;
     if (!meta_line_o) meta_rsp_o.data[BlockIdxWidth-1:0] = BlockIdxWidth'(ack_index_i);
   end
 
@@ -207,7 +249,7 @@ module ime_mem_mst_answer
 
   line_on_one_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   line_valid_i |-> $onehot({data_rd_rsp_valid_o,
+                   line_valid |-> $onehot({data_rd_rsp_valid_o,
                                              meta_rsp_valid_o & {NumMetaPorts{meta_line_o}}}))
   else $error("ime_mem_mst_answer read line answered on no port or on several");
 `endif
