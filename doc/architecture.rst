@@ -771,7 +771,14 @@ the last cycle is therefore granted for the next cycle, and its request is read 
 one-hot AND-OR of the ports when it is taken. The port granted last stays ready while no
 other port waits, so a lone port streams one request a cycle, and ports that stream
 together take the cycles in turn. The first request of a port that was not the last one
-granted waits two cycles for its grant.
+granted waits two cycles for its grant. Ports that wait with a read are granted ahead of ports
+that wait with a write, until a write has waited 64 cycles, and then that write takes the
+next grant. This keeps fetches, which unblock chains, from queueing behind write-backs,
+above all during a drain. The order is among waiting requests only: a port that is already
+ready keeps streaming, and a read port that was just served waits a cycle before it counts
+as waiting again, so a write can be granted between two reads of a busy read port. The unit
+bench case ``meta_reads_before_writes`` checks the order, and an assertion in the intake
+checks that a write is granted beside a waiting read only past its age limit.
 
 A taken request goes into a four-entry queue with its kind, port, tag, level and index.
 A write also takes a free row of the write table when it is taken, and its line passes

@@ -514,7 +514,9 @@ because it issues a read only when it has room for the data and takes every B at
 
 The engine issues ready requests in this order of priority: metadata reads, then data
 reads and writes, then metadata writes (counter persists and write-backs). A metadata
-write that has waited 256 cycles goes ahead of both to keep write-backs from starving.
+write that has waited 256 cycles goes ahead of both to keep write-backs from starving. Inside
+the engine a metadata read is also taken from its unit ahead of a metadata write that waits
+at the same time, until that write has waited 64 cycles.
 
 The port itself guarantees these orderings, which a memory monitor can check:
 

@@ -65,9 +65,8 @@ Failing cases and missed targets
   4,000.
 - ``ime_csr``, ``ime_mode`` and the top's glue take 5,229 cells together in the last whole
   small build (2,646, 360 and 2,223), against 5,000.
-- Four modules still have more than 600 lines of logic, not counting comments and blank
-  lines: ``ime_mem_mst`` 697, ``ime_reenc`` 655, ``ime_tree_lvl`` 613 and
-  ``ime_tree_lvl_store`` 610. ``ime_top`` has 877, nearly all of them instance connections.
+- Three modules still have more than 600 lines of logic, not counting comments and blank
+  lines: ``ime_reenc`` 655, ``ime_tree_lvl`` 613 and ``ime_tree_lvl_store`` 610. ``ime_top`` has 877, nearly all of them instance connections.
 - The large builds of ``ime_recover`` and ``ime_reenc`` have not been synthesized on their
   own, so their clock is checked only in the whole large build.
 - ``ime_line_dp`` grew on the small build from 12,853 to 19,107 cells when its write side
@@ -78,8 +77,12 @@ Failing cases and missed targets
 - ``ime_mem_mst`` still carries whole lines on its ports. The 9:1 metadata request mux and
   line register, the 3:1 data write mux and line register and the shared answer buses
   remain, because the owner-side interface is not built. Its data-port readies depend on
-  the intake queue's head, the write table and W ready through 24 to 25 levels of logic, and
-  its per-port answer valids are decoded from a slot RAM's output.
+  the intake queue's head, the write table and W ready through 25 to 28 levels of logic.
+  On the small build the read lines of the answer buses come straight from the lane RAMs of
+  the read-data gather, and a metadata answer passes one 2:1 mux (the write answer's index)
+  on its way out. Giving each port its own read ID range took the small unit from 32,324 to
+  34,647 cells (``make synth-block BLOCK=ime_mem_mst CFG=small``), because it has 170 read
+  slots where the shared pools had 72, each with its beat count, error flag and busy flag.
 - ``ime_pverify`` keeps an input register for each level pair's RAM write pins, eight 64-bit
   compares and a pool and queue per level, about 7,000 cells on the small build. Reaching
   4,000 needs the tree levels to compare and send a match bit, which changes their ports.
@@ -92,12 +95,14 @@ Failing cases and missed targets
   one cycle apart share the single multiplier, and the second takes 13 cycles against the
   unit bench's budget of 10. At the top level this happens only when the beats of two lines
   interleave, and no top-level case measures that latency.
-- The whole large build misses 480 MHz at the slow corner before placement by 826.5 ps on
-  1,043 endpoints (``make synth-large``). Every failing path starts at the read data of
-  the memory master's read-slot RAM, from which each port's answer valid is decoded, and
-  ends in the answer paths of the tree levels, the counter cache, the line data path and
-  ``ime_recover``. The run before missed by 3,680.7 ps, at the tree level's store pins,
-  which now come from registers.
+- The whole large build missed 480 MHz at the slow corner before placement by 826.5 ps on
+  1,043 endpoints (``make synth-large``). Every failing path started at the read data of
+  the memory master's read-slot RAM, from which each port's answer valid was decoded, and
+  ended in the answer paths of the tree levels, the counter cache, the line data path and
+  ``ime_recover``. That RAM is gone, and the answer valids now come from registered ID bits
+  through a few gates, but the whole large build has not been synthesized since, so whether
+  it now closes is not known. The run before missed by 3,680.7 ps, at the tree level's store
+  pins, which now come from registers.
 - The 14 S-box sets of ``ime_aes`` take about half of its cells, 204 to 272 cells an S-box
   against the 128 gates of the network. The flow's ABC area script maps with no delay
   target, so ABC copies shared gates of the network to cut depth. The same script with a

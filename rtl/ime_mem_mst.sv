@@ -22,6 +22,7 @@ module ime_mem_mst
     parameter int unsigned DataWriteIds = Cfg.wr_outstanding,
     parameter int unsigned MetaWriteEntries = 16,
     parameter int unsigned WriteBackAgeLimit = 256,
+    parameter int unsigned IntakeWriteAgeLimit = 64,
     parameter int unsigned IntakeDepth = 4,
     localparam int unsigned DataPortWidth = (NumDataPorts > 1) ? $clog2(NumDataPorts) : 1,
     localparam int unsigned MetaPortWidth = (NumMetaPorts > 1) ? $clog2(NumMetaPorts) : 1
@@ -210,7 +211,8 @@ module ime_mem_mst
   ime_mem_mst_intake #(
       .NumMetaPorts(NumMetaPorts),
       .Entries     (MetaWriteEntries),
-      .QueueDepth  (IntakeDepth),
+      .QueueDepth   (IntakeDepth),
+      .WriteAgeLimit(IntakeWriteAgeLimit),
       .IndexWidth  (IndexWidth),
       .head_t      (meta_head_t)
   ) u_intake (
@@ -256,13 +258,11 @@ module ime_mem_mst
   logic [   IndexWidth-1:0]                    ack_index;
   logic                                        meta_line;
   logic                                        table_idle;
-  logic [  MetaReadIds-1:0]                    open_read_valid;
-  logic [  MetaReadIds-1:0][     AddressKeyWidth-1:0] open_read_key;
+  logic [    ReadSlots-1:0]                    rd_busy_q;
+  logic [  MetaReadIds-1:0][     AddressKeyWidth-1:0] rd_key_q;
   logic [     AddressKeyWidth-1:0]                    head_key;
   logic                                        resp_valid;
   logic [ReadSlotWidth-1:0]                    resp_slot;
-  logic                                        resp_slot_meta;
-  logic [MetaReadIdxWidth-1:0]                 resp_meta_idx;
 
   ime_mem_mst_wtab #(
       .NumMetaPorts     (NumMetaPorts),
@@ -287,11 +287,12 @@ module ime_mem_mst
       .head_i           (head),
       .head_blocked_o   (head_blocked),
       .head_take_o      (head_take_write),
-      .read_valid_i     (open_read_valid),
-      .read_key_i       (open_read_key),
+      .read_valid_i     (rd_busy_q[DataReadIds+:MetaReadIds]),
+      .read_key_i       (rd_key_q),
       .head_key_i       (head_key),
-      .read_done_i      (resp_valid && resp_slot_meta),
-      .read_done_idx_i  (resp_meta_idx),
+      // A metadata line's return releases a write that waits for it
+      .read_done_i      (resp_valid && (32'(resp_slot) >= DataReadIds)),
+      .read_done_idx_i  (MetaReadIdxWidth'(32'(resp_slot) - DataReadIds)),
       .stage_free_i     (w_stage_free),
       .data_ready_i     (data_wr_first),
       .issue_o          (w_take_meta),
@@ -316,7 +317,6 @@ module ime_mem_mst
   // Read issue
   // ---------------------------------------------------------------------------------------
 
-  logic      [    ReadSlots-1:0]                  rd_busy_q;
 
   logic                                           head_read;
   logic      [ NumDataPorts-1:0]                  data_rd_gnt;
@@ -529,13 +529,7 @@ module ime_mem_mst
   // Reads in flight
   // ---------------------------------------------------------------------------------------
 
-  // A metadata line's return releases a write that waits for it
-  assign resp_slot_meta = (32'(resp_slot) >= DataReadIds);
-  assign resp_meta_idx  = MetaReadIdxWidth'(32'(resp_slot) - DataReadIds);
-
   // Address keys of metadata reads in flight, for the write table
-  logic [MetaReadIds-1:0][AddressKeyWidth-1:0] rd_key_q;
-
   assign head_key = address_key(head.level, head.index);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -545,9 +539,6 @@ module ime_mem_mst
       rd_key_q[32'(meta_rd_slot)-DataReadIds] <= head_key;
     end
   end
-
-  assign open_read_valid = rd_busy_q[DataReadIds+:MetaReadIds];
-  assign open_read_key   = rd_key_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -700,7 +691,7 @@ module ime_mem_mst
   function automatic logic read_open_at(logic [LevelWidth-1:0] level,
                                         logic [IndexWidth-1:0] index);
     for (int m = 0; m < MetaReadIds; m++) begin
-      if (open_read_valid[m] && check_level_q[m] == level && check_index_q[m] == index) begin
+      if (rd_busy_q[DataReadIds+m] && check_level_q[m] == level && check_index_q[m] == index) begin
         return 1'b1;
       end
     end

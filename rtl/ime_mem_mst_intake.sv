@@ -3,19 +3,23 @@
 // Every metadata ready is a register, and at most one port is ready in a cycle. A port whose
 // request was refused in the last cycle still holds it, so it is granted for the next cycle,
 // and the last port granted stays ready while no other port waits, so a lone port streams one
-// request a cycle. A taken request goes into a short queue with its write table row, and a
-// write's line is registered once and written into that row in the next cycle.
+// request a cycle. Ports that wait with a read are granted ahead of ports that wait with a
+// write, until a write has waited WriteAgeLimit cycles. A taken request goes into a short
+// queue with its write table row, and a write's line is registered once and written into
+// that row in the next cycle.
 module ime_mem_mst_intake
   import ime_pkg::*;
 #(
     parameter int unsigned NumMetaPorts = 4,
     parameter int unsigned Entries = 16,
     parameter int unsigned QueueDepth = 4,
+    parameter int unsigned WriteAgeLimit = 64,
     parameter int unsigned IndexWidth = BlockIdxWidth,
     parameter type head_t = logic,
     localparam int unsigned MetaPortWidth = (NumMetaPorts > 1) ? $clog2(NumMetaPorts) : 1,
     localparam int unsigned EntryIdxWidth = (Entries > 1) ? $clog2(Entries) : 1,
-    localparam int unsigned CountWidth = $clog2(QueueDepth + 1)
+    localparam int unsigned CountWidth = $clog2(QueueDepth + 1),
+    localparam int unsigned AgeWidth = $clog2(WriteAgeLimit + 1)
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
@@ -54,6 +58,11 @@ module ime_mem_mst_intake
   logic                         queue_room;
   logic                         row_room;
   logic      [NumMetaPorts-1:0] candidate;
+  logic      [NumMetaPorts-1:0] read_candidate;
+  logic      [NumMetaPorts-1:0] write_candidate;
+  logic      [NumMetaPorts-1:0] request;
+  logic      [    AgeWidth-1:0] write_age_q;
+  logic                         write_overdue;
   logic      [NumMetaPorts-1:0] grant;
   logic      [MetaPortWidth-1:0] unused_grant_idx;
   logic                         grant_any;
@@ -94,12 +103,30 @@ module ime_mem_mst_intake
     end
   end
 
+  // Reads first, so chains waiting on a fetch are not held up by write-backs, above all during
+  // a drain. A write that waited too long takes the next grant.
+  assign read_candidate  = candidate & ~waiting_write_q;
+  assign write_candidate = candidate & waiting_write_q;
+  assign write_overdue   = (write_age_q == AgeWidth'(WriteAgeLimit));
+  assign request         = ((read_candidate != '0) && !(write_overdue && (write_candidate != '0))) ?
+                           read_candidate : write_candidate;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_age_q <= '0;
+    end else if (write_candidate == '0 || (grant_any && (grant & waiting_write_q) != '0)) begin
+      write_age_q <= '0;
+    end else if (!write_overdue) begin
+      write_age_q <= write_age_q + 1'b1;
+    end
+  end
+
   ime_rr_arb #(
       .N(NumMetaPorts)
   ) u_grant_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (candidate),
+      .req_i    (request),
       .ack_i    (active_i),
       .gnt_o    (grant),
       .gnt_idx_o(unused_grant_idx),
@@ -200,6 +227,17 @@ module ime_mem_mst_intake
   row_free_on_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_take_o |-> row_free_i)
   else $error("ime_mem_mst_intake write taken with no free row");
+
+  reads_granted_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   grant_any && (grant & waiting_write_q) != '0 |->
+                   read_candidate == '0 || write_overdue)
+  else $error("ime_mem_mst_intake write granted while a read waited");
+
+  write_age_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   write_overdue && write_candidate != '0 |-> (grant & waiting_write_q) != '0)
+  else $error("ime_mem_mst_intake write past its age limit not granted");
 
   no_ready_while_inactive :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !active_i |-> ready_q == '0)

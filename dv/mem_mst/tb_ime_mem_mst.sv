@@ -31,6 +31,7 @@ module tb_ime_mem_mst;
   localparam int unsigned MetaTags = 32;
   localparam int unsigned MetaReadIds = NumMeta * MetaTags;
   localparam int unsigned AgeLimit = 256;
+  localparam int unsigned IntakeAge = 64;
   localparam int unsigned Watchdog = 400000;
   localparam logic [MemAddrWidth-1:0] MetaBase = (Cfg.data_width == 512) ? 48'h80_0000_0000
                                                                          : 48'h2_0000_0000;
@@ -119,7 +120,8 @@ module tb_ime_mem_mst;
       .DataReadTags     ({NumData{16'(DataTags)}}),
       .MetaReadTags     ({NumMeta{16'(MetaTags)}}),
       .MetaWriteEntries (TableRows),
-      .WriteBackAgeLimit(AgeLimit)
+      .WriteBackAgeLimit(AgeLimit),
+      .IntakeWriteAgeLimit(IntakeAge)
   ) u_dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
@@ -991,6 +993,53 @@ module tb_ime_mem_mst;
     finish_test("write_waits_for_key_twin", e0, m0);
   endtask
 
+  // A port waiting with a metadata read is granted ahead of a port waiting with a write, so a
+  // drain's fetches do not queue behind write-backs. All three ports offer at once, the read
+  // port granted last takes its read at once, and the other read must be taken before the
+  // write whatever the round-robin order.
+  task automatic test_reads_before_writes();
+    int unsigned     e0;
+    int unsigned     m0;
+    longint unsigned taken[NumMeta];
+    e0 = errors;
+    m0 = u_mem.errors;
+    u_mem.ready_pct   = 100;
+    u_mem.rsp_pct     = 100;
+    u_mem.min_latency = 1;
+    u_mem.max_latency = 4;
+    for (int w = 0; w < NumMeta; w++) begin
+      int first_read;
+      first_read = (w + 1) % NumMeta;
+      for (int lead = 0; lead < 2; lead++) begin
+        int last_read;
+        last_read = lead ? (w + 2) % NumMeta : first_read;
+        meta_access(last_read, 1'b0, 1, longint'(7100 + w));
+        wait_idle(2000);
+        for (int p = 0; p < NumMeta; p++) begin
+          automatic int port = p;
+          fork
+            begin
+              meta_access(port, port == w, 1, longint'(7200 + 8 * w + port));
+              taken[port] = cycle;
+            end
+          join_none
+        end
+        wait fork;
+        for (int p = 0; p < NumMeta; p++) begin
+          if (p != w && taken[p] >= taken[w]) begin
+            fail($sformatf("write on port %0d taken at %0d, not after the read on port %0d at %0d",
+                           w, taken[w], p, taken[p]));
+          end
+        end
+        wait_idle(2000);
+        if (u_mem.peek(spec_meta_addr(1, 7200 + 8 * w + w)) != ref_meta[spec_meta_addr(1, 7200 + 8 * w + w)]) begin
+          fail("write taken after the reads did not land");
+        end
+      end
+    end
+    finish_test("meta_reads_before_writes", e0, m0);
+  endtask
+
   initial begin
     clk   = 1'b0;
     rst_n = 1'b0;
@@ -1020,6 +1069,7 @@ module tb_ime_mem_mst;
     test_stream_rate();
     test_write_table_full();
     test_reads_held();
+    test_reads_before_writes();
     test_key_twin();
     test_errors();
     test_reset();
