@@ -59,7 +59,7 @@ Failing cases and missed targets
   Through ``make synth-block`` on the small build the units stand at: ``ime_tree_lvl`` level 1 35,554 against 10,000 and a middle level 24,799
   (before its registered store ports); ``ime_ctr_cache`` 39,304 against 10,000 (hierarchy
   kept); ``ime_axi_slv`` 33,865 against 9,000; ``ime_aes`` 72,336 against 56,000;
-  ``ime_ghash`` 33,613 against 30,000; ``ime_mem_mst`` 32,324 against 5,000;
+  ``ime_ghash`` 33,613 against 30,000; ``ime_mem_mst`` 34,966 against 5,000;
   ``ime_recover`` 16,800 against 7,000; ``ime_pverify`` 10,550 against 4,000; ``ime_root``
   6,247 against 3,000; ``ime_line_dp`` 19,107 against 7,000; ``ime_reenc`` 7,338 against
   4,000.
@@ -81,7 +81,7 @@ Failing cases and missed targets
   On the small build the read lines of the answer buses come straight from the lane RAMs of
   the read-data gather, and a metadata answer passes one 2:1 mux (the write answer's index)
   on its way out. Giving each port its own read ID range took the small unit from 32,324 to
-  34,647 cells (``make synth-block BLOCK=ime_mem_mst CFG=small``), because it has 170 read
+  34,966 cells (``make synth-block BLOCK=ime_mem_mst CFG=small``), because it has 170 read
   slots where the shared pools had 72, each with its beat count, error flag and busy flag.
 - ``ime_pverify`` keeps an input register for each level pair's RAM write pins, eight 64-bit
   compares and a pool and queue per level, about 7,000 cells on the small build. Reaching
