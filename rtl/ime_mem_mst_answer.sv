@@ -24,53 +24,53 @@ module ime_mem_mst_answer
     localparam int unsigned IdLowWidth = MemIdWidth - 1,
     localparam int unsigned ReadSlotWidth = $clog2(ReadSlots)
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  logic                                    active_i,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              active_i,
     // R channel, with the read slot of the beat's ID
-    input  logic                                    r_valid_i,
-    input  logic         [        MemIdWidth-1:0]   r_id_i,
-    input  logic         [     ReadSlotWidth-1:0]   r_slot_i,
-    input  logic         [         DataWidth-1:0]   r_data_i,
-    input  axi_resp_e                               r_resp_i,
-    input  logic                                    r_last_i,
-    input  logic         [          TagWidth-1:0]   r_user_i,
-    output logic                                    r_ready_o,
-    input  logic         [         ReadSlots-1:0]   slot_busy_i,
+    input  logic                              r_valid_i,
+    input  logic         [    MemIdWidth-1:0] r_id_i,
+    input  logic         [ ReadSlotWidth-1:0] r_slot_i,
+    input  logic         [     DataWidth-1:0] r_data_i,
+    input  axi_resp_e                         r_resp_i,
+    input  logic                              r_last_i,
+    input  logic         [      TagWidth-1:0] r_user_i,
+    output logic                              r_ready_o,
+    input  logic         [     ReadSlots-1:0] slot_busy_i,
     // A whole line answered, and whether on the metadata bus
-    output logic                                    line_valid_o,
-    output logic         [     ReadSlotWidth-1:0]   line_slot_o,
-    output logic                                    meta_line_o,
+    output logic                              line_valid_o,
+    output logic         [ ReadSlotWidth-1:0] line_slot_o,
+    output logic                              meta_line_o,
     // Metadata write acks
-    input  logic         [      NumMetaPorts-1:0]   ack_port_i,
-    input  logic         [       MemTagWidth-1:0]   ack_tag_i,
-    input  logic                                    ack_error_i,
-    input  logic         [        IndexWidth-1:0]   ack_index_i,
+    input  logic         [  NumMetaPorts-1:0] ack_port_i,
+    input  logic         [   MemTagWidth-1:0] ack_tag_i,
+    input  logic                              ack_error_i,
+    input  logic         [    IndexWidth-1:0] ack_index_i,
     // B channel
-    input  logic                                    b_valid_i,
-    input  logic         [        MemIdWidth-1:0]   b_id_i,
-    input  axi_resp_e                               b_resp_i,
-    output logic                                    b_ready_o,
+    input  logic                              b_valid_i,
+    input  logic         [    MemIdWidth-1:0] b_id_i,
+    input  axi_resp_e                         b_resp_i,
+    output logic                              b_ready_o,
     // Metadata write B, popped in the cycle it is shown
-    output logic                                    b_meta_valid_o,
-    output logic         [     EntryIdxWidth-1:0]   b_meta_entry_o,
-    output logic                                    b_error_o,
+    output logic                              b_meta_valid_o,
+    output logic         [ EntryIdxWidth-1:0] b_meta_entry_o,
+    output logic                              b_error_o,
     // Data write slots
-    input  logic                                    wr_take_i,
-    input  logic         [     DataPortWidth-1:0]   wr_port_i,
-    input  logic         [       MemTagWidth-1:0]   wr_tag_i,
-    output logic                                    wr_free_o,
-    output logic         [    WriteSlotWidth-1:0]   wr_slot_o,
+    input  logic                              wr_take_i,
+    input  logic         [ DataPortWidth-1:0] wr_port_i,
+    input  logic         [   MemTagWidth-1:0] wr_tag_i,
+    output logic                              wr_free_o,
+    output logic         [WriteSlotWidth-1:0] wr_slot_o,
     // Answers
-    output logic         [      NumDataPorts-1:0]   data_rd_rsp_valid_o,
-    output data_rd_rsp_t                            data_rd_rsp_o,
-    output logic         [      NumDataPorts-1:0]   data_wr_rsp_valid_o,
-    output data_wr_rsp_t                            data_wr_rsp_o,
-    output logic         [      NumMetaPorts-1:0]   meta_rsp_valid_o,
-    output meta_rsp_t                               meta_rsp_o,
+    output logic         [  NumDataPorts-1:0] data_rd_rsp_valid_o,
+    output data_rd_rsp_t                      data_rd_rsp_o,
+    output logic         [  NumDataPorts-1:0] data_wr_rsp_valid_o,
+    output data_wr_rsp_t                      data_wr_rsp_o,
+    output logic         [  NumMetaPorts-1:0] meta_rsp_valid_o,
+    output meta_rsp_t                         meta_rsp_o,
     // No data write slot in use and no B waiting
-    output logic                                    wr_idle_o,
-    output logic                                    b_idle_o
+    output logic                              wr_idle_o,
+    output logic                              b_idle_o
 );
 
   typedef struct packed {
@@ -137,16 +137,16 @@ module ime_mem_mst_answer
   // Write responses
   // ---------------------------------------------------------------------------------------
 
-  logic                                           b_fifo_in_ready;
-  b_entry_t                                       b_fifo_in;
-  logic                                           b_fifo_out_valid;
-  b_entry_t                                       b_fifo_out;
-  logic     [                1:0]                 unused_b_count;
-  logic                                           b_meta;
-  logic     [ WriteSlotWidth-1:0]                 b_slot;
-  logic     [   DataWriteIds-1:0]                 wr_busy_q;
-  logic     [   DataWriteIds-1:0][DataPortWidth-1:0] wr_port_q;
-  logic     [   DataWriteIds-1:0][  MemTagWidth-1:0] wr_tag_q;
+  logic                                             b_fifo_in_ready;
+  b_entry_t                                         b_fifo_in;
+  logic                                             b_fifo_out_valid;
+  b_entry_t                                         b_fifo_out;
+  logic     [               1:0]                    unused_b_count;
+  logic                                             b_meta;
+  logic     [WriteSlotWidth-1:0]                    b_slot;
+  logic     [  DataWriteIds-1:0]                    wr_busy_q;
+  logic     [  DataWriteIds-1:0][DataPortWidth-1:0] wr_port_q;
+  logic     [  DataWriteIds-1:0][  MemTagWidth-1:0] wr_tag_q;
 
   assign b_ready_o      = active_i && b_fifo_in_ready;
   assign b_fifo_in.id   = b_id_i;
@@ -248,9 +248,9 @@ module ime_mem_mst_answer
   else $error("ime_mem_mst_answer write ack and read line on the metadata bus at once");
 
   line_on_one_port :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   line_valid |-> $onehot({data_rd_rsp_valid_o,
-                                             meta_rsp_valid_o & {NumMetaPorts{meta_line_o}}}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_valid |-> $onehot(
+      {data_rd_rsp_valid_o, meta_rsp_valid_o & {NumMetaPorts{meta_line_o}}}
+  ))
   else $error("ime_mem_mst_answer read line answered on no port or on several");
 `endif
 
