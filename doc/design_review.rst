@@ -309,6 +309,17 @@ last run of its target at seed 1, and every failing case is in the known issues 
      - - ``top_perf_random_write`` gives a mean counter-miss hold of 214.3 cycles (peak 324)
          on the large build at 0.0518 writes a cycle, within the budget but at a rate
          below the 0.07 target, which is a known issue
+   * - R6
+     - The read-slot RAM of ``ime_mem_mst`` is indexed by the RID that arrives with the
+       beat, so its row cannot be read a cycle ahead, and registering the valid decoded
+       from it would take the small build's read latency from 16 to 17
+     - high
+     - Each answering port reads under its own range of IDs with its tag in the low bits,
+       and the answer valids and tag come from registered ID bits. The slot RAM is gone
+     - - ``top_read_latency`` and ``top_read_latency_saturated`` give 16 cycles on the small
+         build and 13 on the large one (``make test-top-small`` and ``make test-top-large``).
+         ``make synth-block BLOCK=ime_mem_mst`` meets 480 MHz on both builds. The whole
+         large build has not been synthesized since, which is a known issue
 
 Proofs
 ------
