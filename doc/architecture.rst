@@ -464,6 +464,17 @@ again, it would be checked against the stale parent entry and raise a false faul
 are released when the parent has applied the hash. The level-1 probe used for the miss
 credit pins in the same way.
 
+A probe that finds its node in the level-1 cache pins the line by a count kept beside its
+tag, next to the valid and dirty bits. A line with a count is never a victim and is not
+written back by a flush, so any number of probes can hold cached nodes, and a probe of a
+cached node is answered on chip unless the line is being evicted in that very cycle. Only
+a node that is buffered but not cached takes one of the pin slots (eight in the large
+build, four in the small one). When such a node is released into the cache, the slot's
+pins move onto its line and the slot is free again. The chain of the increment gives its
+pins back when level 1 takes it in, from the node's slot first and then from its line.
+The count is as wide as the update credits need (7 bits in the large build), so it cannot
+fill up while every credit is pinned on one node.
+
 Persistence
 -----------
 
@@ -980,6 +991,11 @@ wait behind them, in 34 %. The small build with 16 slots shows the same pattern 
 1,165 probes refused, no miss credit free in 40 % of cycles and no MSHR in 56 %). More
 pin slots at level 1, or a pin shared by every probe of one node, should be the next
 step, and we have not tried either.
+
+Both are now in place, as the pin count beside each level-1 tag described under Pinning.
+With it, ``top_perf_random_write`` on the large build reaches 0.0663 lines a cycle with
+no probe of an on-chip node answered off chip (3,273 probes, none off chip), still short
+of 0.07, and the worst drains grow past their bound (see the known issues).
 
 Uniform writes over the whole region are limited as the budget predicts. On the large
 build they reached 0.0101 lines a cycle both before and after the slot change

@@ -159,45 +159,50 @@ module ime_tree_lvl
   // State
   // ---------------------------------------------------------------------------------------
 
-  logic                                         alive_q;
-  node_t                                        pending_probe_node;
+  logic                                            alive_q;
+  node_t                                           pending_probe_node;
 
   // Speculative buffer, a ring in allocation order
-  logic         [   Entries-1:0]                buf_valid;
-  buf_entry_t   [   Entries-1:0]                buf_entries;
-  entry_idx_t                                   buf_head;
-  entry_idx_t                                   buf_tail;
-  logic                                         buf_full;
+  logic         [      Entries-1:0]                buf_valid;
+  buf_entry_t   [      Entries-1:0]                buf_entries;
+  entry_idx_t                                      buf_head;
+  entry_idx_t                                      buf_tail;
+  logic                                            buf_full;
 
   // Chain queue
-  logic         [QueueDepth-1:0]                chain_valid;
-  chain_entry_t [QueueDepth-1:0]                chain_entries;
-  queue_idx_t                                   chain_tail;
-  logic                                         chain_full;
+  logic         [   QueueDepth-1:0]                chain_valid;
+  chain_entry_t [   QueueDepth-1:0]                chain_entries;
+  queue_idx_t                                      chain_tail;
+  logic                                            chain_full;
 
   // Node table and hash request
-  logic         [ NodeSlots-1:0]                slot_active;
-  node_slot_t   [ NodeSlots-1:0]                slots;
-  logic                                         hash_pending;
+  logic         [    NodeSlots-1:0]                slot_active;
+  node_slot_t   [    NodeSlots-1:0]                slots;
+  logic                                            hash_pending;
 
   // Tags, store and write-backs
-  logic                                         in_lookup_hit;
-  logic         [      Ways-1:0][NodeWidth-1:0] view_node;
-  logic         [      Ways-1:0]                view_pinned;
-  logic                                         submit_cache_hit;
-  logic                                         probe_cache_hit;
-  node_t                                        flush_node;
-  logic                                         flush_ready;
+  logic                                            in_lookup_hit;
+  logic         [         Ways-1:0][NodeWidth-1:0] view_node;
+  logic         [         Ways-1:0]                view_pinned;
+  logic                                            submit_cache_hit;
+  logic                                            probe_cache_hit;
+  logic                                            probe_line_full;
+  logic                                            pin_line;
+  logic         [PinCountWidth-1:0]                unpin_line;
+  logic                                            pop_cached;
+  logic         [PinCountWidth-1:0]                move_count;
+  node_t                                           flush_node;
+  logic                                            flush_ready;
   // The store alone uses the value field of the finish register
   /* verilator lint_off UNUSEDSIGNAL */
-  finish_t                                      finish_q;
+  finish_t                                         finish_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                         finish_wait;
-  logic                                         evict_valid;
-  node_t                                        evict_node;
-  tree_node_t                                   store_rdata;
-  logic                                         write_busy;
-  logic                                         mem_busy;
+  logic                                            finish_wait;
+  logic                                            evict_valid;
+  node_t                                           evict_node;
+  tree_node_t                                      store_rdata;
+  logic                                            write_busy;
+  logic                                            mem_busy;
 
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -364,50 +369,28 @@ module ime_tree_lvl
   // ---------------------------------------------------------------------------------------
 
   op_e  op;
+  op_e  early_op;
   logic finish_busy;
+  logic fill_held;
 
   assign finish_busy = (finish_q.kind != FinNone) || finish_wait;
 
-  // The intake decision settles last, so it only picks between the other operations'
-  // outcome and OpIntake at the very end. An intake is only chosen when early_op is OpNone,
-  // so every other operation is taken from early_op, which keeps the decision off its paths.
-  op_e  early_op;
-  logic intake_go;
-  logic pop_go;
-  logic check_go;
-  logic submit_go;
-  logic fill_held;
-  logic in_store_write;
-  logic in_fill_clash;
-
-  // A pop waits for a free write-back register whether or not it will need it, because its
-  // victim is only known at the end of this cycle. No operation that writes the store starts
-  // while a fetched node waits for the store's write port.
-  assign pop_go         = pop_ready && !write_busy && !fill_held;
-  assign check_go       = check_found && !hash_pending && !fill_held;
-  assign submit_go      = submit_found && !hash_pending;
-  assign in_store_write = in_trusted_update || in_merge || in_copy || (in_miss && in_update);
-  assign in_fill_clash  = in_store_write && fill_held;
-
-  always_comb begin
-    early_op = OpNone;
-    if (!finish_busy) begin
-      if (pop_go) begin
-        early_op = OpPop;
-      end else if (check_go) begin
-        early_op = OpCheck;
-      end else if (submit_go) begin
-        early_op = OpSubmit;
-      end else if (flush_ready) begin
-        early_op = OpFlush;
-      end
-    end
-    intake_go = !finish_busy && !pop_go && !check_go && !submit_go && !flush_ready &&
-                intake_valid && !in_stall && !in_fill_clash;
-    op = intake_go ? OpIntake : early_op;
-  end
-
-  assign intake_take = intake_go;
+  ime_tree_lvl_op u_op (
+      .finish_busy_i  (finish_busy),
+      .pop_ready_i    (pop_ready),
+      .check_found_i  (check_found),
+      .submit_found_i (submit_found),
+      .flush_ready_i  (flush_ready),
+      .hash_pending_i (hash_pending),
+      .write_busy_i   (write_busy),
+      .fill_held_i    (fill_held),
+      .intake_valid_i (intake_valid),
+      .intake_stall_i (in_stall),
+      .intake_writes_i(in_trusted_update || in_merge || in_copy || (in_miss && in_update)),
+      .early_op_o     (early_op),
+      .op_o           (op),
+      .intake_go_o    (intake_take)
+  );
 
   entry_idx_t new_entry_idx;
 
@@ -468,6 +451,7 @@ module ime_tree_lvl
       .QueueDepth   (QueueDepth),
       .NodeWidth    (NodeWidth),
       .TagRamMinBits(TagRamMinBits),
+      .PinWidth     (PinCountWidth),
       .finish_t     (finish_t),
       .meta_req_t   (meta_req_t),
       .meta_rsp_t   (meta_rsp_t)
@@ -515,6 +499,11 @@ module ime_tree_lvl
       .probe_node_i       (pending_probe_node),
       .probe_node_next_i  ((Level == 1) ? probe_node_i : '0),
       .probe_hit_o        (probe_cache_hit),
+      .pin_line_i         (pin_line),
+      .pin_full_o         (probe_line_full),
+      .unpin_line_i       (unpin_line),
+      .pop_cached_o       (pop_cached),
+      .move_count_i       (move_count),
       .flush_i            (flush_i),
       .flush_node_o       (flush_node),
       .flush_pinned_i     (query_hit[QueryFlush] || pin_query_hit[PinFlush]),
@@ -687,9 +676,10 @@ module ime_tree_lvl
 
   if (Level == 1) begin : g_probe
     logic probe_on_chip;
+    logic probe_cached;
 
-    assign probe_on_chip = find_hit[FindProbe] ||
-                           (probe_cache_hit && !(evict_valid && evict_node == pending_probe_node));
+    assign probe_cached  = probe_cache_hit && !(evict_valid && evict_node == pending_probe_node);
+    assign probe_on_chip = find_hit[FindProbe] || probe_cached;
 
     ime_tree_lvl_pin #(
         .Slots     (PinSlots),
@@ -703,11 +693,18 @@ module ime_tree_lvl
         .probe_node_i   (probe_node_i),
         .probe_node_o   (pending_probe_node),
         .probe_on_chip_i(probe_on_chip),
+        .probe_cached_i (probe_cached),
+        .line_full_i    (probe_line_full),
+        .pin_line_o     (pin_line),
         .probe_valid_o  (probe_valid_o),
         .probe_on_chip_o(probe_on_chip_o),
         .unpin_valid_i  (intake_take && intake_pins != '0),
         .unpin_node_i   (in_node),
         .unpin_count_i  (intake_pins),
+        .unpin_line_o   (unpin_line),
+        .move_valid_i   (pop_cached),
+        .move_node_i    (pop_entry.node),
+        .move_count_o   (move_count),
         .query_node_i   (pin_query_node),
         .query_pinned_o (pin_query_hit)
     );
@@ -717,12 +714,16 @@ module ime_tree_lvl
     logic unused_probe;
     assign unused_probe    = probe_valid_i ^ (^probe_node_i) ^ (^intake_pins) ^
                              find_hit[FindProbe] ^ (^find_idx[FindProbe]) ^ probe_cache_hit ^
-                             (^pin_query_node) ^ evict_valid ^ (^evict_node);
+                             (^pin_query_node) ^ evict_valid ^ (^evict_node) ^
+                             probe_line_full ^ pop_cached;
     assign probe_ready_o = 1'b0;
     assign probe_valid_o = 1'b0;
     assign probe_on_chip_o = 1'b0;
     assign pending_probe_node = '0;
     assign pin_query_hit = '0;
+    assign pin_line = 1'b0;
+    assign unpin_line = '0;
+    assign move_count = '0;
   end
 
   // ---------------------------------------------------------------------------------------

@@ -22,6 +22,7 @@ module ime_tree_lvl_store
     parameter int unsigned QueueDepth = 8,
     parameter int unsigned NodeWidth = 8,
     parameter int unsigned TagRamMinBits = 256,
+    parameter int unsigned PinWidth = 1,
     parameter type finish_t = logic,
     parameter type meta_req_t = ime_pkg::meta_req_t,
     parameter type meta_rsp_t = ime_pkg::meta_rsp_t,
@@ -80,6 +81,13 @@ module ime_tree_lvl_store
     input  logic       [    NodeWidth-1:0]                probe_node_i,
     input  logic       [    NodeWidth-1:0]                probe_node_next_i,
     output logic                                          probe_hit_o,
+    // Level-1 pin counts beside the tags: a probe's pin on its cached line, pins a chain gives
+    // back from its cached node, and pins of a released node moved onto its line
+    input  logic                                          pin_line_i,
+    output logic                                          pin_full_o,
+    input  logic       [     PinWidth-1:0]                unpin_line_i,
+    output logic                                          pop_cached_o,
+    input  logic       [     PinWidth-1:0]                move_count_i,
     // Write-back of every dirty line
     input  logic                                          flush_i,
     output logic       [    NodeWidth-1:0]                flush_node_o,
@@ -154,17 +162,11 @@ module ime_tree_lvl_store
     return rows;
   endfunction
 
-  function automatic way_t way_after(way_t way, int unsigned step);
-    return way_t'((32'(way) + step) & (Ways - 1));
-  endfunction
-
-  way_t                                      victim_ptr_q;
   logic    [Entries-1:0][EntriesPerNode-1:0] mask_q;
   finish_t                                   finish_next;
   finish_t                                   finish_wait_q;
   finish_t                                   finish_q;
-  logic                                      flush_active_q;
-  logic    [LineAddrWidth:0]                 flush_line_q;
+  line_t                                     flush_line;
   line_t                                     flush_line_next;
 
   assign finish_o      = finish_q;
@@ -197,6 +199,8 @@ module ime_tree_lvl_store
   rows_t                                          store_waddr;
   tree_node_t                                     store_wdata;
   tree_node_t                                     store_rdata;
+  logic       [          Ways-1:0]                view_counted;
+  logic                                           line_counted;
 
   assign lookup_node[LookIntake] = in_node_i;
   assign lookup_node[LookPop]    = pop_node_i;
@@ -220,7 +224,11 @@ module ime_tree_lvl_store
       .Lookups    (Lookups),
       .ViewLookup (LookPop),
       .LookupsUsed((Level == 1) ? {Lookups{1'b1}} : ~(Lookups'(1) << LookProbe)),
-      .RamMinBits (TagRamMinBits)
+      .RamMinBits (TagRamMinBits),
+      .Pins       (Level == 1),
+      .PinWidth   (PinWidth),
+      .PinLookup  (LookProbe),
+      .UnpinLookup(LookIntake)
   ) u_tags (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -232,7 +240,7 @@ module ime_tree_lvl_store
       .view_valid_o (view_valid),
       .view_dirty_o (view_dirty),
       .view_node_o  (view_node),
-      .line_i       (flush_line_q[LineAddrWidth-1:0]),
+      .line_i       (flush_line),
       .line_next_i  (flush_line_next),
       .line_dirty_o (line_dirty),
       .line_node_o  (line_node),
@@ -244,7 +252,15 @@ module ime_tree_lvl_store
       .tag_dirty_i  (tag_dirty),
       .new_set_i    (set_of(pop_node_i)),
       .new_way_i    (new_way),
-      .new_node_i   (pop_node_i)
+      .new_node_i   (pop_node_i),
+      .pin_i        (pin_line_i),
+      .pin_full_o   (pin_full_o),
+      .unpin_i      (intake_i && unpin_line_i != '0),
+      .unpin_count_i(unpin_line_i),
+      .move_i       (pop_cached_o),
+      .move_count_i (move_count_i),
+      .view_pinned_o(view_counted),
+      .line_pinned_o(line_counted)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -266,63 +282,36 @@ module ime_tree_lvl_store
   } pop_plan_t;
 
   logic      pop_hit;
-  logic      pop_has_victim;
-  way_t      pop_victim;
-  logic      pop_victim_dirty;
-  logic      pop_to_memory;
   logic      pop_commit;
   pop_plan_t pop_plan_q;
 
-  assign new_way = pop_plan_q.way;
+  assign new_way       = pop_plan_q.way;
 
-  assign pop_hit    = lookup_hit[LookPop];
-  assign view_set   = set_of(pop_node_i);
-  assign pop_commit = (finish_q.kind == FinPop);
+  assign pop_hit       = lookup_hit[LookPop];
+  assign view_set      = set_of(pop_node_i);
+  assign pop_commit    = (finish_q.kind == FinPop);
   assign evict_valid_o = pop_commit && pop_plan_q.victim_valid;
-  assign evict_node_o = pop_plan_q.victim_node;
+  assign evict_node_o  = pop_plan_q.victim_node;
+  assign pop_cached_o  = pop_commit && !pop_plan_q.to_memory;
 
-  // An invalid way first, then the first unpinned way from the rotating pointer. The ways
-  // are rotated so that the pointer's way comes first, and searched as one vector.
-  logic [Ways-1:0] way_free;
-  logic [Ways-1:0] way_invalid;
-  logic [Ways-1:0] way_rotated;
-  way_t            rotated_pick;
-
-  always_comb begin
-    for (int unsigned w = 0; w < Ways; w++) begin
-      way_free[w]    = !(view_valid[w] && view_pinned_i[w]);
-      way_invalid[w] = !view_valid[w];
-    end
-    for (int unsigned i = 0; i < Ways; i++) way_rotated[i] = way_free[way_after(victim_ptr_q, i)];
-    rotated_pick   = way_t'(onehot_index(first_one(pick_t'(way_rotated))));
-    pop_has_victim = |way_free;
-    pop_victim     = way_after(victim_ptr_q, 32'(rotated_pick));
-    if (way_invalid != '0) pop_victim = way_t'(onehot_index(first_one(pick_t'(way_invalid))));
-    pop_victim_dirty = view_valid[pop_victim] && view_dirty[pop_victim];
-    pop_to_memory    = !pop_hit && !pop_has_victim;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pop_plan_q <= '0;
-    end else if (op_i == OpPop) begin
-      pop_plan_q.hit <= pop_hit;
-      pop_plan_q.to_memory <= pop_to_memory;
-      pop_plan_q.way <= pop_hit ? lookup_way[LookPop] : pop_victim;
-      pop_plan_q.victim_valid <= !pop_hit && !pop_to_memory && view_valid[pop_victim];
-      pop_plan_q.victim_dirty <= !pop_hit && !pop_to_memory && pop_victim_dirty;
-      pop_plan_q.victim_node <= view_node[pop_victim];
-      pop_plan_q.dirty <= pop_hit ? (view_dirty[lookup_way[LookPop]] || pop_dirty_i) : pop_dirty_i;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      victim_ptr_q <= '0;
-    end else if (pop_commit && !pop_plan_q.hit && !pop_plan_q.to_memory) begin
-      victim_ptr_q <= way_after(victim_ptr_q, 1);
-    end
-  end
+  ime_tree_lvl_victim #(
+      .Ways     (Ways),
+      .NodeWidth(NodeWidth),
+      .plan_t   (pop_plan_t)
+  ) u_victim (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .decide_i     (op_i == OpPop),
+      .commit_i     (pop_commit),
+      .hit_i        (pop_hit),
+      .hit_way_i    (lookup_way[LookPop]),
+      .dirty_i      (pop_dirty_i),
+      .view_valid_i (view_valid),
+      .view_dirty_i (view_dirty),
+      .view_node_i  (view_node),
+      .view_pinned_i(view_pinned_i | view_counted),
+      .plan_o       (pop_plan_q)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Store reads and tag writes
@@ -361,16 +350,15 @@ module ime_tree_lvl_store
       end
       OpSubmit: begin
         store_raddr = {EntriesPerNode{submit_buf_hit_i ? buf_row(submit_buf_i) :
-                                                         line_of(submit_node_i,
-                                                                 lookup_way[LookSubmit])}};
+                                      line_of(submit_node_i, lookup_way[LookSubmit])}};
         store_re = 1'b1;
       end
       OpFlush: begin
-        store_raddr = {EntriesPerNode{row_t'(flush_line_q[LineAddrWidth-1:0])}};
+        store_raddr = {EntriesPerNode{row_t'(flush_line)}};
         store_re    = line_dirty;
         tag_we      = line_dirty;
         tag_set     = set_of(line_node);
-        tag_way     = way_t'(32'(flush_line_q) & (Ways - 1));
+        tag_way     = way_t'(32'(flush_line) & (Ways - 1));
         tag_node    = line_node;
         tag_dirty   = 1'b0;
       end
@@ -399,11 +387,11 @@ module ime_tree_lvl_store
   // An intake writes in its own cycle and a finish two cycles after its decision. The two
   // never meet, because no operation starts while a finish is pending. An update that
   // fetches its node writes its entry into the new row at once, under the row's mask.
-  logic                      op_write;
-  logic [EntriesPerNode-1:0] op_we;
-  row_t                      op_waddr;
-  tree_node_t                op_wdata;
-  logic                      in_fetch_update;
+  logic                            op_write;
+  logic       [EntriesPerNode-1:0] op_we;
+  row_t                            op_waddr;
+  tree_node_t                      op_wdata;
+  logic                            in_fetch_update;
 
   assign in_fetch_update = in_miss_i && in_update_i;
 
@@ -509,11 +497,11 @@ module ime_tree_lvl_store
 
   // Every macro pin is driven from a port register. Each entry RAM has its own address
   // registers, so one register drives the macros of one RAM only.
-  logic [EntriesPerNode-1:0]                   port_re_q;
-  logic [EntriesPerNode-1:0]                   port_we_q;
-  (* keep *) row_t [EntriesPerNode-1:0]        port_raddr_q;
-  (* keep *) row_t [EntriesPerNode-1:0]        port_waddr_q;
-  tree_node_t                                  port_wdata_q;
+  logic       [EntriesPerNode-1:0] port_re_q;
+  logic       [EntriesPerNode-1:0] port_we_q;
+  (* keep *)row_t       [EntriesPerNode-1:0] port_raddr_q;
+  (* keep *)row_t       [EntriesPerNode-1:0] port_waddr_q;
+  tree_node_t                      port_wdata_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -613,8 +601,6 @@ module ime_tree_lvl_store
   tree_node_t write_data;
   logic       write_busy;
   logic       mem_busy;
-  logic       flush_done;
-  logic       flush_blocked;
 
   assign write_busy_o = write_busy;
   assign busy_o       = mem_busy || fill_held_q || (port_we_q != '0);
@@ -657,54 +643,24 @@ module ime_tree_lvl_store
       .fault_o         (fault_o)
   );
 
-  // The pin check of a flush step is registered from the cycle before. A cycle that changed
-  // the line, the tags or the pins (intake, a flush step, a pop's write) voids it, and only a
-  // probe arriving now is checked late.
-  logic flush_unpinned_q;
-  logic flush_quiet_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flush_unpinned_q <= 1'b0;
-      flush_quiet_q    <= 1'b0;
-    end else begin
-      flush_unpinned_q <= !flush_pinned_i;
-      flush_quiet_q    <= !intake_i && (op_i != OpFlush) && !pop_commit &&
-                          !(flush_i && !flush_active_q);
-    end
-  end
-
-  assign flush_done    = (32'(flush_line_q) >= Lines);
-  assign flush_blocked = line_dirty && (write_busy || !flush_unpinned_q || flush_probe_i);
-  assign flush_ready_o = flush_active_q && flush_quiet_q && !flush_done && !flush_blocked;
-  assign flush_busy_o  = flush_active_q;
-
-  // Line of the next cycle, for the tag read a cycle ahead
-  always_comb begin
-    flush_line_next = flush_line_q[LineAddrWidth-1:0];
-    if (flush_i && !flush_active_q) begin
-      flush_line_next = '0;
-    end else if (op_i == OpFlush) begin
-      flush_line_next = flush_line_q[LineAddrWidth-1:0] + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flush_active_q <= 1'b0;
-      flush_line_q   <= '0;
-    end else begin
-      if (flush_i && !flush_active_q) begin
-        flush_active_q <= 1'b1;
-        flush_line_q   <= '0;
-      end else if (op_i == OpFlush) begin
-        flush_line_q <= flush_line_q + 1'b1;
-      end else if (flush_active_q && flush_done && finish_q.kind == FinNone &&
-                   finish_wait_q.kind == FinNone && !mem_busy) begin
-        flush_active_q <= 1'b0;
-      end
-    end
-  end
+  ime_tree_lvl_flush #(
+      .Lines(Lines)
+  ) u_flush (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .step_i      (op_i == OpFlush),
+      .changed_i   (intake_i || pop_commit),
+      .line_dirty_i(line_dirty),
+      .pinned_i    (flush_pinned_i || line_counted),
+      .probe_i     (flush_probe_i),
+      .write_busy_i(write_busy),
+      .drained_i   (finish_q.kind == FinNone && finish_wait_q.kind == FinNone && !mem_busy),
+      .line_o      (flush_line),
+      .line_next_o (flush_line_next),
+      .ready_o     (flush_ready_o),
+      .busy_o      (flush_busy_o)
+  );
 
 `ifndef SYNTHESIS
   pop_write_has_room :
@@ -717,22 +673,6 @@ module ime_tree_lvl_store
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pop_commit |-> pop_hit == pop_plan_q.hit && (!pop_hit || lookup_way[LookPop] == pop_plan_q.way))
   else $error("ime_tree_lvl_store pop lookup changed between its two cycles");
-
-  flush_step_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (op_i == OpFlush) |-> flush_active_q && !flush_done)
-  else $error("ime_tree_lvl_store flush step outside a flush");
-
-  flush_skips_pinned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (op_i == OpFlush) && line_dirty |-> !flush_pinned_i && !write_busy)
-  else $error("ime_tree_lvl_store pinned or blocked line written back");
-
-  victim_not_pinned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (op_i == OpPop) && !pop_hit && !pop_to_memory |->
-                   !(view_valid[pop_victim] && view_pinned_i[pop_victim]))
-  else $error("ime_tree_lvl_store pinned line chosen as victim");
 
   fill_meets_no_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_held_q |-> !op_write)

@@ -1,4 +1,4 @@
-// Node cache tags of one tree level: tags, valid and dirty bits
+// Node cache tags of one tree level: tags, valid and dirty bits, and level-1 pin counts
 
 // Valid and dirty bits are flops. A tag array over RamMinBits goes into ime_ram_1r1w, one
 // copy per read port, all written together, and a smaller one stays in flops. Either way
@@ -7,6 +7,8 @@
 // Only a pop into a victim way changes a tag, and it rewrites the whole set from the pop
 // port's row. A port that read the set being written takes the written row from a bypass
 // register instead of the RAM, so the RAM's read-during-write behaviour never matters.
+// On level 1 each line also keeps a count of the counter-cache probes that pinned it. A
+// line with a count is never a victim, so any number of probes can hold cached nodes.
 module ime_tree_lvl_tags
   import ime_pkg::*;
 #(
@@ -17,6 +19,10 @@ module ime_tree_lvl_tags
     parameter int unsigned ViewLookup = 1,
     parameter logic [Lookups-1:0] LookupsUsed = '1,
     parameter int unsigned RamMinBits = 4096,
+    parameter bit Pins = 1'b0,
+    parameter int unsigned PinWidth = 1,
+    parameter int unsigned PinLookup = 0,
+    parameter int unsigned UnpinLookup = 0,
     localparam int unsigned Sets = Lines / Ways,
     localparam int unsigned SetBits = $clog2(Sets),
     localparam int unsigned SetWidth = (SetBits > 0) ? SetBits : 1,
@@ -24,34 +30,44 @@ module ime_tree_lvl_tags
     localparam int unsigned WayWidth = (WayBits > 0) ? WayBits : 1,
     localparam int unsigned LineAddrWidth = (Lines > 1) ? $clog2(Lines) : 1
 ) (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
     // Lookups of whole nodes, with the node each lookup will ask for next cycle
-    input  logic       [       Lookups-1:0][NodeWidth-1:0] lookup_node_i,
-    input  logic       [       Lookups-1:0][NodeWidth-1:0] lookup_next_i,
-    output logic       [       Lookups-1:0]                lookup_hit_o,
-    output logic       [       Lookups-1:0][ WayWidth-1:0] lookup_way_o,
+    input  logic [      Lookups-1:0][NodeWidth-1:0] lookup_node_i,
+    input  logic [      Lookups-1:0][NodeWidth-1:0] lookup_next_i,
+    output logic [      Lookups-1:0]                lookup_hit_o,
+    output logic [      Lookups-1:0][ WayWidth-1:0] lookup_way_o,
     // Every way of the set of lookup ViewLookup, for victim choice
-    input  logic       [      SetWidth-1:0]                view_set_i,
-    output logic       [          Ways-1:0]                view_valid_o,
-    output logic       [          Ways-1:0]                view_dirty_o,
-    output logic       [          Ways-1:0][NodeWidth-1:0] view_node_o,
+    input  logic [     SetWidth-1:0]                view_set_i,
+    output logic [         Ways-1:0]                view_valid_o,
+    output logic [         Ways-1:0]                view_dirty_o,
+    output logic [         Ways-1:0][NodeWidth-1:0] view_node_o,
     // One line, for the flush sweep
-    input  logic       [ LineAddrWidth-1:0]                line_i,
-    input  logic       [ LineAddrWidth-1:0]                line_next_i,
-    output logic                                           line_dirty_o,
-    output logic       [     NodeWidth-1:0]                line_node_o,
+    input  logic [LineAddrWidth-1:0]                line_i,
+    input  logic [LineAddrWidth-1:0]                line_next_i,
+    output logic                                    line_dirty_o,
+    output logic [    NodeWidth-1:0]                line_node_o,
     // Tag write, new_i when the way takes another node
-    input  logic                                           tag_we_i,
-    input  logic                                           tag_new_i,
-    input  logic       [      SetWidth-1:0]                tag_set_i,
-    input  logic       [      WayWidth-1:0]                tag_way_i,
-    input  logic       [     NodeWidth-1:0]                tag_node_i,
-    input  logic                                           tag_dirty_i,
+    input  logic                                    tag_we_i,
+    input  logic                                    tag_new_i,
+    input  logic [     SetWidth-1:0]                tag_set_i,
+    input  logic [     WayWidth-1:0]                tag_way_i,
+    input  logic [    NodeWidth-1:0]                tag_node_i,
+    input  logic                                    tag_dirty_i,
     // Same write of a new tag, from registered state only
-    input  logic       [      SetWidth-1:0]                new_set_i,
-    input  logic       [      WayWidth-1:0]                new_way_i,
-    input  logic       [     NodeWidth-1:0]                new_node_i
+    input  logic [     SetWidth-1:0]                new_set_i,
+    input  logic [     WayWidth-1:0]                new_way_i,
+    input  logic [    NodeWidth-1:0]                new_node_i,
+    // Pin counts: one more on the line of lookup PinLookup, some taken off the line of
+    // lookup UnpinLookup, and a buffered node's pins moved onto the line it is released into
+    input  logic                                    pin_i,
+    output logic                                    pin_full_o,
+    input  logic                                    unpin_i,
+    input  logic [     PinWidth-1:0]                unpin_count_i,
+    input  logic                                    move_i,
+    input  logic [     PinWidth-1:0]                move_count_i,
+    output logic [         Ways-1:0]                view_pinned_o,
+    output logic                                    line_pinned_o
 );
 
   localparam int unsigned TagBits = (NodeWidth > SetBits) ? NodeWidth - SetBits : 0;
@@ -218,6 +234,78 @@ module ime_tree_lvl_tags
       valid_q[tag_set_i][tag_way_i] <= 1'b1;
       dirty_q[tag_set_i][tag_way_i] <= tag_dirty_i;
     end
+  end
+
+  // Pin counts
+  if (Pins) begin : g_pins
+    typedef logic [PinWidth-1:0] count_t;
+
+    count_t [Sets-1:0][Ways-1:0] pins_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int unsigned s = 0; s < Sets; s++) pins_q[s] <= '0;
+      end else begin
+        for (int unsigned s = 0; s < Sets; s++) begin
+          for (int unsigned w = 0; w < Ways; w++) begin
+            count_t add;
+            count_t take;
+            add  = '0;
+            take = '0;
+            if (pin_i && port_set[PinLookup] == set_t'(s) && lookup_way_o[PinLookup] == way_t'(w))
+              add = count_t'(1);
+            if (move_i && new_set_i == set_t'(s) && new_way_i == way_t'(w))
+              add = add + move_count_i;
+            if (unpin_i && port_set[UnpinLookup] == set_t'(s) &&
+                lookup_way_o[UnpinLookup] == way_t'(w))
+              take = unpin_count_i;
+            if (add != '0 || take != '0) pins_q[s][w] <= pins_q[s][w] + add - take;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int unsigned w = 0; w < Ways; w++) view_pinned_o[w] = (pins_q[view_set_i][w] != '0);
+    end
+    assign line_pinned_o = (pins_q[port_set[LinePort]][line_way] != '0);
+    assign pin_full_o    = (pins_q[port_set[PinLookup]][lookup_way_o[PinLookup]] == '1);
+
+`ifndef SYNTHESIS
+    function automatic count_t pins_at(set_t set, way_t way);
+      return pins_q[set][way];
+    endfunction
+
+    pin_on_hit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     pin_i |-> lookup_hit_o[PinLookup] && !pin_full_o)
+    else $error("ime_tree_lvl_tags pin on a line that is not cached or is full");
+
+    unpin_has_pins :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     unpin_i |-> lookup_hit_o[UnpinLookup] &&
+                                 pins_at(
+        port_set[UnpinLookup], lookup_way_o[UnpinLookup]
+    ) >= unpin_count_i)
+    else $error("ime_tree_lvl_tags more pins taken off a line than it holds");
+
+    pinned_line_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) tag_new_i |-> pins_at(
+        new_set_i, new_way_i
+    ) == '0)
+    else $error("ime_tree_lvl_tags pinned line given to another node");
+
+    pins_on_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     move_i && move_count_i != '0 |-> tag_we_i)
+    else $error("ime_tree_lvl_tags pins moved onto a line that is not written");
+`endif
+  end else begin : g_no_pins
+    logic unused_pins;
+    assign unused_pins   = pin_i ^ unpin_i ^ move_i ^ (^unpin_count_i) ^ (^move_count_i);
+    assign view_pinned_o = '0;
+    assign line_pinned_o = 1'b0;
+    assign pin_full_o    = 1'b0;
   end
 
 `ifndef SYNTHESIS

@@ -285,7 +285,7 @@ module ime_tb_perf;
         probes++;
         if (!tb_top.u_dut.u_top.u_ctr_cache.u_issue.probe_on_chip_i) probes_off_chip++;
       end
-      if (tb_top.u_dut.u_top.g_level[1].u_level.g_probe.u_pin.probe_valid_i &&
+      if (tb_top.u_dut.u_top.g_level[1].u_level.g_probe.u_pin.probe_valid_o &&
           tb_top.u_dut.u_top.g_level[1].u_level.g_probe.u_pin.probe_on_chip_i &&
           !tb_top.u_dut.u_top.g_level[1].u_level.g_probe.u_pin.accept) begin
         probes_refused++;

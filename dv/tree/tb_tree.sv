@@ -844,7 +844,7 @@ module tb_tree;
             errors++;
           end
         end
-        if (g_lvl[k].u_lvl.op == 3'd1 && g_lvl[k].u_lvl.u_store.pop_to_memory) cover_pop_memory++;
+        if (g_lvl[k].u_lvl.op == 3'd1 && g_lvl[k].u_lvl.u_store.u_victim.to_memory) cover_pop_memory++;
         if (g_lvl[k].u_lvl.u_chain.emit && g_lvl[k].u_lvl.u_chain.head.update &&
             g_lvl[k].u_lvl.u_chain.head.state == 3'd4) begin
           cover_merged_fetcher++;
@@ -863,6 +863,39 @@ module tb_tree;
           cover_multi_pop++;
         end
       end
+    end
+  end
+
+  // Level-1 pins as counts beside the tags: a release that chose its way while a line of
+  // the set was held by counts alone, the most probe pins on lines at once, and probes of
+  // a cached node answered off chip
+  int unsigned cover_count_skip;
+  int unsigned cover_cached_refused;
+  int          line_pins;
+  int          line_pins_peak;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      line_pins = 0;
+    end else begin
+      if (g_lvl[1].u_lvl.early_op == 3'd1 && !g_lvl[1].u_lvl.u_store.pop_hit) begin
+        bit counted_only;
+        counted_only = 1'b0;
+        for (int w = 0; w < Cfg.node_ways[0]; w++) begin
+          if (g_lvl[1].u_lvl.u_store.view_valid[w] && g_lvl[1].u_lvl.u_store.view_counted[w] &&
+              !g_lvl[1].u_lvl.u_store.view_pinned_i[w]) begin
+            counted_only = 1'b1;
+          end
+        end
+        if (counted_only) cover_count_skip++;
+      end
+      if (probe_rsp_valid[1] && !probe_on_chip[1] &&
+          g_lvl[1].u_lvl.g_probe.u_pin.probe_cached_i) begin
+        cover_cached_refused++;
+      end
+      line_pins = line_pins + int'(g_lvl[1].u_lvl.pin_line) - int'(g_lvl[1].u_lvl.unpin_line) +
+                  int'(g_lvl[1].u_lvl.move_count);
+      if (line_pins > line_pins_peak) line_pins_peak = line_pins;
     end
   end
 
@@ -2343,9 +2376,11 @@ module tb_tree;
   // Probes that found their node on chip but got no pin are counted and printed.
   task automatic test_pins_many_probes();
     int unsigned memory_before;
+    int unsigned refused_before;
     begin_test("pins_many_probes");
     relax_credits();
     memory_before  = cover_pop_memory;
+    refused_before = cover_probe_refused;
     hash_serial    = 1'b1;
     hash_ready_pct = 30;
     hash_lat_min   = 80;
@@ -2367,11 +2402,64 @@ module tb_tree;
       for (int o = 0; o < 8; o++) evict(block_at((Cfg.node_ways[0] + r) * L1Sets, o));
     end
     final_check();
+    $display("pins_many_probes: %0d probes of on-chip nodes answered off chip",
+             cover_probe_refused - refused_before);
     if (cover_pop_memory == memory_before) begin
       $display("ERROR: no release met a set with every way pinned");
       errors++;
     end
     end_test("pins_many_probes");
+  endtask
+
+  // Level-1 pins as counts beside the tags: the cached nodes of one level-1 set are probed
+  // more often than the level has pin slots while its chain queue is backed up, and nodes
+  // of other sets sharing that set are fetched and released into it. Every probe of a cached
+  // node is pinned, a counted line is never the victim, and the tree checks pass.
+  task automatic test_pins_count_under_eviction();
+    int unsigned skip_before;
+    int unsigned refused_before;
+    // The formal build's two ways need more probes each to hold more than its two slots
+    int          per_node = (Cfg.spec_entries < 4) ? 5 : 3;
+    begin_test("pins_count_under_eviction");
+    relax_credits();
+    skip_before    = cover_count_skip;
+    refused_before = cover_cached_refused;
+    line_pins_peak = 0;
+    hash_serial    = 1'b1;
+    hash_ready_pct = 15;
+    hash_lat_min   = 80;
+    hash_lat_max   = 140;
+    for (int n = 0; n < Cfg.node_ways[0]; n++) begin
+      veri(block_at(n * L1Sets, 0));
+      for (int o = 1; o < 8; o++) preload(block_at(n * L1Sets, o));
+    end
+    quiesce();
+    for (int round = 0; round < 8 && !abort; round++) begin
+      veri(block_at((Cfg.node_ways[0] + (round % 3)) * L1Sets, round % 8));
+      for (int n = 0; n < Cfg.node_ways[0]; n++) begin
+        for (int i = 0; i < per_node; i++) begin
+          upd(block_at(n * L1Sets, 1 + ((round + n + 2 * i) % 7)));
+        end
+      end
+    end
+    quiesce();
+    for (int r = 0; r < 3; r++) begin
+      for (int o = 0; o < 8; o++) evict(block_at((Cfg.node_ways[0] + r) * L1Sets, o));
+    end
+    final_check();
+    $display("pins_count_under_eviction: %0d probe pins on lines at most, %0d pin slots",
+             line_pins_peak, Cfg.spec_entries);
+    if (cover_count_skip == skip_before || line_pins_peak <= int'(Cfg.spec_entries)) begin
+      $display("ERROR: no release chose its way while more probes held lines than pin slots");
+      errors++;
+    end
+    // The bench relaxes the formal build's credits past what its counts can hold
+    if (cover_cached_refused != refused_before && (1 << PinCountWidth) > upd_credits) begin
+      $display("ERROR: %0d probes of cached nodes answered off chip",
+               cover_cached_refused - refused_before);
+      errors++;
+    end
+    end_test("pins_count_under_eviction");
   endtask
 
   // Reset in mid-traffic, then a message in the first cycle after reset
@@ -2461,6 +2549,7 @@ module tb_tree;
     if (wanted("rows_writeback_backpressure")) test_rows_writeback_backpressure();
     if (wanted("release_writeback_same_node")) test_release_writeback_same_node();
     if (wanted("pins_many_probes")) test_pins_many_probes();
+    if (wanted("pins_count_under_eviction")) test_pins_count_under_eviction();
     if (wanted("random")) begin
       for (int s = 0; s < 4; s++) test_random(seed_base * 100 + s, 150);
     end
@@ -2476,6 +2565,8 @@ module tb_tree;
         "coverage: merge behind copy %0d, release with dirty victim %0d, write held %0d, read behind write-back %0d, probe on chip without pin %0d",
         cover_copy_merge, cover_pop_victim, cover_write_held, cover_refetch, cover_probe_refused);
     $display("coverage: update into a filling row %0d", cover_fill_mask);
+    $display("coverage: release past a counted line %0d, cached probe answered off chip %0d",
+             cover_count_skip, cover_cached_refused);
     if (skipped_tests != 0) $display("%0d skipped", skipped_tests);
     if (known_failed_tests != 0) $display("%0d known failures", known_failed_tests);
     $display("%0d passed, %0d failed", passed_tests, failed_tests);
