@@ -31,6 +31,10 @@ Features not built
   in. On the formal configuration, whose 2-bit counts the tree bench overruns by raising
   the update credits to 16, about 17 probes a seed of a cached node are still answered
   off chip.
+- ``rtl/ime_tree_lvl.sv`` still holds 623 lines of logic, above the house limit of about
+  600, after its central operation choice moved into ``ime_tree_lvl_op``. Most of what is
+  left is the wiring of its eight submodules and the types they share. The node store
+  (``ime_tree_lvl_store``) is at 565 after its victim choice and flush sweep moved out.
 - Metadata still moves one node or counter block per request between ``ime_mem_mst`` and its
   owners. The four-beat transfer of the small build, with each beat written into its RAM
   row as it arrives, is not built, and neither is the owner-side interface that would let
