@@ -263,10 +263,9 @@ last run of its target at seed 1, and every failing case is in the known issues 
      - Every store operation of a tree level is one central operation, and the next starts
        only after the last has written. A new version is a copy of the sealed row, written
        a cycle after its read with the new entry in place
-     - - ``test-tree`` case ``rows_consecutive_updates`` passes on the formal and small
-         configurations. On the large configuration its root and memory checks pass, but
-         no update merged into a row right behind its copy, so it fails its cover check
-         and is a known issue
+     - - ``test-tree`` and ``test-tree-large`` case ``rows_consecutive_updates`` passes on
+         the formal, small and large configurations, with updates merged into a row right
+         behind its copy on each
        - The ``ime_level_pipe`` model does not follow the buffer rows yet, so it does not
          cover the copy in flight
    * - R2

@@ -144,10 +144,6 @@ Failing cases and missed targets
   the counter cache's change alone 4,180. Its level-1 reads are held long before
   the drain, so the memory master's age rule for writes may make this state differ from
   one where the reads were recently issued.
-- ``test-tree-large`` case ``rows_consecutive_updates`` fails its cover check on the large
-  configuration at every seed. No update merged into a row right behind its copy within the
-  case, so the case does not show what review row R1 asks for on that configuration. Its
-  root and memory checks pass, and it passes on the formal and small configurations.
 - The small build's read latency is 16 cycles from the last memory beat to the first host
   beat, exactly the limit (``top_read_latency`` and ``top_read_latency_saturated`` in
   ``make top-small``).

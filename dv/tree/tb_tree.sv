@@ -2253,7 +2253,10 @@ module tb_tree;
 
   // Buffer rows, review row R1: updates to every entry of one uncached node, back to back,
   // while its hash job waits. Each new version is a copy of the sealed row, and the next
-  // update merges into the copy in the cycles right after it lands.
+  // update merges into the copy in the cycles right after it lands. The rounds are bursts
+  // with growing gaps between them, so that a burst meets a version whose job is already out.
+  // Back to back, the large build takes every update into the row while the node is still
+  // being fetched.
   task automatic test_rows_consecutive_updates();
     int unsigned copy_merge_before;
     begin_test("rows_consecutive_updates");
@@ -2266,6 +2269,7 @@ module tb_tree;
     for (int o = 0; o < 8; o++) preload(block_at(7, o));
     for (int round = 0; round < 6 && !abort; round++) begin
       for (int o = 0; o < 8; o++) upd(block_at(7, o));
+      step(100 + 50 * round);
     end
     final_check();
     if (cover_copy_merge == copy_merge_before) begin

@@ -18,7 +18,7 @@ TREE_CONFIGS ?= formal small formal_ram small_ram
 TREE_SEEDS   ?= 1 2 3
 # Cases that fail today on one configuration, each listed in doc/known_issues.rst. They
 # run and are reported, but do not fail the target.
-TREE_KNOWN_large := rows_consecutive_updates release_writeback_same_node
+TREE_KNOWN_large := release_writeback_same_node
 
 # The large build has nine level variants and the longest C++ build. Without optimization
 # it built in 12 minutes where -O1 took 25 on the same loaded machine, at the cost of a
