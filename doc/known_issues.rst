@@ -30,7 +30,9 @@ Features not built
   this, and the first two cases are listed as known failures of ``top-large`` until it is
   in. On the formal configuration, whose 2-bit counts the tree bench overruns by raising
   the update credits to 16, about 17 probes a seed of a cached node are still answered
-  off chip.
+  off chip. The counts add 1,280 flip-flops with their adders to the small build's level
+  1 (256 lines of 5 bits) and 14,336 to the large build's (2,048 lines of 7 bits), and
+  ``make synth-block`` has not been run on the level since.
 - ``rtl/ime_tree_lvl.sv`` still holds 623 lines of logic, above the house limit of about
   600, after its central operation choice moved into ``ime_tree_lvl_op``. Most of what is
   left is the wiring of its eight submodules and the types they share. The node store
