@@ -21,16 +21,22 @@ Features not built
   compile of those 320 MB of C++ has not finished on this machine. ``make gate-root`` runs
   the same flow on the ``ime_root`` netlist with its unit bench and passes, and ``make
   gate-reset`` passed on the netlist of the last whole small build.
-- Level-1 pins are still kept in a table of slots, not as a count beside the cache tag. A
-  probe of a cached node can therefore be refused when the slots are full and is then
-  answered off chip. The tree bench case ``pins_many_probes`` counts such probes (34 on the
-  small configuration and 25 on the large one) and does not fail on them. A version with a
-  pin count beside each cache line was built, and it took random writes on the large build
-  to 0.0665 lines a cycle with no probe answered off chip. It was not taken, because
-  ``top_drain_worst_large`` and ``top_drain_full_credits`` then drained in 4,626 and 4,644
-  cycles against the bound of 4,096, on the sources before the tree level's registered
-  store ports. Joined with those ports, the tree bench case ``pins_count_under_eviction``
-  no longer reaches its scenario on the large configuration, and no top-level case has run.
+- With the level-1 pin count beside each cache tag, ``top_drain_worst_large`` and
+  ``top_drain_full_credits`` drain in 4,328 and 4,743 cycles against the bound of 4,096,
+  and ``top_shutdown_pf_worst`` in 6,388, while ``top_drain_l1_miss_worst`` stays at
+  3,981 (one seed each, ``test-top-large``). Writes whose level-1 node is on chip no
+  longer take a miss credit, so more increments and counter fills owe AES passes when
+  ``pf_warn_n`` falls. The drain-cost counter in the counter cache is meant to bound
+  this, and the first two cases are listed as known failures of ``top-large`` until it is
+  in. On the formal configuration, whose 2-bit counts the tree bench overruns by raising
+  the update credits to 16, about 17 probes a seed of a cached node are still answered
+  off chip. The counts add 1,280 flip-flops with their adders to the small build's level
+  1 (256 lines of 5 bits) and 14,336 to the large build's (2,048 lines of 7 bits), and
+  ``make synth-block`` has not been run on the level since.
+- ``rtl/ime_tree_lvl.sv`` still holds 623 lines of logic, above the house limit of about
+  600, after its central operation choice moved into ``ime_tree_lvl_op``. Most of what is
+  left is the wiring of its eight submodules and the types they share. The node store
+  (``ime_tree_lvl_store``) is at 565 after its victim choice and flush sweep moved out.
 - Metadata still moves one node or counter block per request between ``ime_mem_mst`` and its
   owners. The four-beat transfer of the small build, with each beat written into its RAM
   row as it arrives, is not built, and neither is the owner-side interface that would let
@@ -155,10 +161,6 @@ Failing cases and missed targets
   in the drain of ``top_shutdown_pf_worst`` on the large build, which began a quarter of
   the way through the shutdown's 720, and the drain was spent waiting for write B
   responses. The bench prints the count but does not check it yet.
-- ``test-tree-large`` case ``rows_consecutive_updates`` fails its cover check on the large
-  configuration at every seed. No update merged into a row right behind its copy within the
-  case, so the case does not show what review row R1 asks for on that configuration. Its
-  root and memory checks pass, and it passes on the formal and small configurations.
 - The small build's read latency is 16 cycles from the last memory beat to the first host
   beat, exactly the limit (``top_read_latency`` and ``top_read_latency_saturated`` in
   ``make top-small``).
