@@ -624,6 +624,7 @@ module ime_top
         .probe_valid_o   (level_probe_rsp_valid),
         .probe_on_chip_o (level_probe_on_chip),
         .flush_i         (flush),
+        .flush_stop_i    (pf_seen_q),
         .flush_busy_o    (level_flush_busy[k-1]),
         .idle_o          (level_idle[k-1]),
         .fault_valid_o   (level_fault_valid[k-1]),

@@ -69,6 +69,7 @@ module ime_tree_lvl
     output logic                            probe_on_chip_o,
     // Write-back of every dirty line
     input  logic                            flush_i,
+    input  logic                            flush_stop_i,
     output logic                            flush_busy_o,
     output logic                            idle_o,
     output logic                            fault_valid_o,
@@ -505,6 +506,7 @@ module ime_tree_lvl
       .pop_cached_o       (pop_cached),
       .move_count_i       (move_count),
       .flush_i            (flush_i),
+      .flush_stop_i       (flush_stop_i),
       .flush_node_o       (flush_node),
       .flush_pinned_i     (query_hit[QueryFlush] || pin_query_hit[PinFlush]),
       .flush_probe_i      (Level == 1 && probe_valid_i && alive_q && probe_node_i == flush_node),

@@ -11,6 +11,7 @@ module ime_tree_lvl_flush #(
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  logic                     flush_i,
+    input  logic                     stop_i,
     input  logic                     step_i,
     input  logic                     changed_i,
     input  logic                     line_dirty_i,
@@ -32,7 +33,7 @@ module ime_tree_lvl_flush #(
   logic                   done;
   logic                   blocked;
 
-  assign start = flush_i && !flush_active_q;
+  assign start = flush_i && !flush_active_q && !stop_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -46,7 +47,8 @@ module ime_tree_lvl_flush #(
 
   assign done    = (32'(flush_line_q) >= Lines);
   assign blocked = line_dirty_i && (write_busy_i || !unpinned_q || probe_i);
-  assign ready_o = flush_active_q && quiet_q && !done && !blocked;
+  // A power-fail drain stops the sweep at once, and a step already taken still lands
+  assign ready_o = flush_active_q && quiet_q && !done && !blocked && !stop_i;
   assign busy_o  = flush_active_q;
   assign line_o  = flush_line_q[LineAddrWidth-1:0];
 
@@ -70,7 +72,7 @@ module ime_tree_lvl_flush #(
         flush_line_q   <= '0;
       end else if (step_i) begin
         flush_line_q <= flush_line_q + 1'b1;
-      end else if (flush_active_q && done && drained_i) begin
+      end else if (flush_active_q && (done || stop_i) && drained_i) begin
         flush_active_q <= 1'b0;
       end
     end
@@ -80,6 +82,10 @@ module ime_tree_lvl_flush #(
   step_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_i |-> flush_active_q && !done)
   else $error("ime_tree_lvl_flush flush step outside a flush");
+
+  no_step_after_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(stop_i) |-> !ready_o)
+  else $error("ime_tree_lvl_flush flush step offered after the drain began");
 
   skips_pinned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

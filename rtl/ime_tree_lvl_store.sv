@@ -90,6 +90,7 @@ module ime_tree_lvl_store
     input  logic       [     PinWidth-1:0]                move_count_i,
     // Write-back of every dirty line
     input  logic                                          flush_i,
+    input  logic                                          flush_stop_i,
     output logic       [    NodeWidth-1:0]                flush_node_o,
     input  logic                                          flush_pinned_i,
     input  logic                                          flush_probe_i,
@@ -649,6 +650,7 @@ module ime_tree_lvl_store
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (flush_i),
+      .stop_i      (flush_stop_i),
       .step_i      (op_i == OpFlush),
       .changed_i   (intake_i || pop_commit),
       .line_dirty_i(line_dirty),

@@ -104,9 +104,13 @@ module ime_tree_lvl_tags
   logic     [ Sets-1:0][Ways-1:0] valid_q;
   logic     [ Sets-1:0][Ways-1:0] dirty_q;
 
-  // Set each port looks at this cycle and next cycle
+  // Set each port looks at this cycle and next cycle. The per-set flops are indexed by the
+  // registered copy of the next set, which equals port_set once running, so the set
+  // decode starts at a flop and not at the end of the lookup node's logic.
   set_t     [Ports-1:0]           port_set;
   set_t     [Ports-1:0]           port_next_set;
+  set_t     [Ports-1:0]           port_set_q;
+  set_t                           view_set;
   tag_row_t [Ports-1:0]           port_row;
   tag_row_t                       view_row;
 
@@ -117,11 +121,20 @@ module ime_tree_lvl_tags
   assign port_set[LinePort]      = set_of_line(line_i);
   assign port_next_set[LinePort] = set_of_line(line_next_i);
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) port_set_q <= '0;
+    else port_set_q <= port_next_set;
+  end
+
+  assign view_set = port_set_q[ViewLookup];
+
   // Tag array
   logic                 ram_we;
   tag_row_t             write_row;
   tag_row_t             bypass_row_q;
-  logic     [Ports-1:0] bypass_q;
+  logic                 bypass_we_q;
+  set_t                 bypass_set_q;
+  logic     [Ports-1:0] bypass;
   tag_row_t [Ports-1:0] ram_row;
 
   // The array is written from the new tag's own inputs, which do not wait for the level's
@@ -173,23 +186,23 @@ module ime_tree_lvl_tags
     end
   end
 
+  // Bypass of a set written in the cycle of its read. The compare is made a cycle after the
+  // write from registers, because the next set comes late in the cycle.
   for (genvar p = 0; p < Ports; p++) begin : g_port_row
-    assign port_row[p] = bypass_q[p] ? bypass_row_q : ram_row[p];
+    assign bypass[p]   = bypass_we_q && (bypass_set_q == port_set_q[p]);
+    assign port_row[p] = bypass[p] ? bypass_row_q : ram_row[p];
   end
 
-  // Bypass of a set written in the cycle of its read
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bypass_q <= '0;
-    end else begin
-      for (int unsigned p = 0; p < Ports; p++) begin
-        bypass_q[p] <= ram_we && (port_next_set[p] == new_set_i);
-      end
-    end
+    if (!rst_ni) bypass_we_q <= 1'b0;
+    else bypass_we_q <= ram_we;
   end
 
   always_ff @(posedge clk_i) begin
-    if (ram_we) bypass_row_q <= write_row;
+    if (ram_we) begin
+      bypass_row_q <= write_row;
+      bypass_set_q <= new_set_i;
+    end
   end
 
   assign view_row = port_row[ViewLookup];
@@ -200,7 +213,7 @@ module ime_tree_lvl_tags
       lookup_hit_o[l] = 1'b0;
       lookup_way_o[l] = '0;
       for (int unsigned w = 0; w < Ways; w++) begin
-        if (LookupsUsed[l] && valid_q[port_set[l]][w] && port_row[l][w] == tag_of(
+        if (LookupsUsed[l] && valid_q[port_set_q[l]][w] && port_row[l][w] == tag_of(
                 lookup_node_i[l]
             )) begin
           lookup_hit_o[l] = 1'b1;
@@ -217,12 +230,13 @@ module ime_tree_lvl_tags
 
   always_comb begin
     for (int unsigned w = 0; w < Ways; w++) begin
-      view_valid_o[w] = valid_q[view_set_i][w];
-      view_dirty_o[w] = dirty_q[view_set_i][w];
-      view_node_o[w]  = node_from(view_row[w], view_set_i);
+      view_valid_o[w] = valid_q[view_set][w];
+      view_dirty_o[w] = dirty_q[view_set][w];
+      view_node_o[w]  = node_from(view_row[w], view_set);
     end
-    line_dirty_o = valid_q[port_set[LinePort]][line_way] && dirty_q[port_set[LinePort]][line_way];
-    line_node_o  = node_from(port_row[LinePort][line_way], port_set[LinePort]);
+    line_dirty_o = valid_q[port_set_q[LinePort]][line_way] &&
+                   dirty_q[port_set_q[LinePort]][line_way];
+    line_node_o  = node_from(port_row[LinePort][line_way], port_set_q[LinePort]);
   end
 
   // Valid and dirty are control state, the tag value is data
@@ -252,11 +266,12 @@ module ime_tree_lvl_tags
             count_t take;
             add  = '0;
             take = '0;
-            if (pin_i && port_set[PinLookup] == set_t'(s) && lookup_way_o[PinLookup] == way_t'(w))
+            if (pin_i && port_set_q[PinLookup] == set_t'(s) &&
+                lookup_way_o[PinLookup] == way_t'(w))
               add = count_t'(1);
             if (move_i && new_set_i == set_t'(s) && new_way_i == way_t'(w))
               add = add + move_count_i;
-            if (unpin_i && port_set[UnpinLookup] == set_t'(s) &&
+            if (unpin_i && port_set_q[UnpinLookup] == set_t'(s) &&
                 lookup_way_o[UnpinLookup] == way_t'(w))
               take = unpin_count_i;
             if (add != '0 || take != '0) pins_q[s][w] <= pins_q[s][w] + add - take;
@@ -266,10 +281,10 @@ module ime_tree_lvl_tags
     end
 
     always_comb begin
-      for (int unsigned w = 0; w < Ways; w++) view_pinned_o[w] = (pins_q[view_set_i][w] != '0);
+      for (int unsigned w = 0; w < Ways; w++) view_pinned_o[w] = (pins_q[view_set][w] != '0);
     end
-    assign line_pinned_o = (pins_q[port_set[LinePort]][line_way] != '0);
-    assign pin_full_o    = (pins_q[port_set[PinLookup]][lookup_way_o[PinLookup]] == '1);
+    assign line_pinned_o = (pins_q[port_set_q[LinePort]][line_way] != '0);
+    assign pin_full_o    = (pins_q[port_set_q[PinLookup]][lookup_way_o[PinLookup]] == '1);
 
 `ifndef SYNTHESIS
     function automatic count_t pins_at(set_t set, way_t way);

@@ -344,6 +344,7 @@ module fv_meta_path
         .probe_valid_o   (level_probe_rsp_valid),
         .probe_on_chip_o (level_probe_on_chip),
         .flush_i         (1'b0),
+        .flush_stop_i    (1'b0),
         .flush_busy_o    (level_flush_busy[k-1]),
         .idle_o          (level_idle[k-1]),
         .fault_valid_o   (level_fault_valid[k-1]),

@@ -130,6 +130,7 @@ module fv_tree_level
       .probe_valid_o   (probe_valid),
       .probe_on_chip_o (probe_on_chip),
       .flush_i         (flush_i),
+      .flush_stop_i    (1'b0),
       .flush_busy_o    (flush_busy),
       .idle_o          (idle),
       .fault_valid_o   (fault_valid),

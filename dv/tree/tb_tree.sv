@@ -142,6 +142,7 @@ module tb_tree;
         .probe_valid_o   (probe_rsp_valid[k]),
         .probe_on_chip_o (probe_on_chip[k]),
         .flush_i         (flush_req),
+        .flush_stop_i    (1'b0),
         .flush_busy_o    (flush_busy[k]),
         .idle_o          (level_idle[k]),
         .fault_valid_o   (level_fault_valid[k]),
