@@ -55,7 +55,7 @@ include $(wildcard model/model.mk)
 # top-small and top-large and are reported, but do not fail the run.
 TOP_KNOWN_COMMON := top_drain_full_credits top_shutdown_pf_worst
 TOP_KNOWN_small  := $(TOP_KNOWN_COMMON)
-TOP_KNOWN_large  := $(TOP_KNOWN_COMMON) top_perf_random_write top_drain_l1_miss_worst
+TOP_KNOWN_large  := $(TOP_KNOWN_COMMON) top_perf_random_write
 TOP_CASES        := $(shell sed -n '/string all\[\$$\] = /,/};/p' dv/tb/ime_tb_tests.svh | \
                       grep -o 'top_[a-z0-9_]*')
 # The worst-case drain is specified for the large build

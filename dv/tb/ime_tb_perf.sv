@@ -77,6 +77,7 @@ module ime_tb_perf;
   longint unsigned drain_nv_taken;
   bit drain_hash_queued[$];
   int unsigned upd_now;
+  int unsigned cost_now;
   int unsigned miss_now;
   int unsigned mshr_now;
 
@@ -270,6 +271,7 @@ module ime_tb_perf;
     mshr_valid_prev  = valid;
     mshr_filled_prev = filled;
     upd_now  = 32'(tb_top.u_dut.u_top.u_ctr_cache.upd_used);
+    cost_now = 32'(tb_top.u_dut.u_top.u_ctr_cache.cost_q);
     miss_now = 32'(tb_top.u_dut.u_top.u_ctr_cache.miss_used);
     mshr_now = $countones(valid);
     sample_drain();

@@ -90,23 +90,26 @@
     return count;
   endfunction
 
-  // The load as it stands, from the monitors and the host port. The drain-cost counter is
-  // not built, so it is not part of the load yet.
+  // The load as it stands, from the monitors and the host port. The drain-cost counter is at
+  // its limit when it has no room left for one more increment's chain and line.
   function bit full_load(output string text);
     int unsigned upd = 0;
     int unsigned miss = 0;
     int unsigned mshr = 0;
     int unsigned slots = write_slots_used();
+    int unsigned cost = 0;
+    int unsigned increment_cost = 5 * (Cfg.tree_levels + 1) + 5;
 `ifndef IME_TB_GATE
     upd  = tb_top.u_perf.upd_now;
     miss = tb_top.u_perf.miss_now;
     mshr = tb_top.u_perf.mshr_now;
+    cost = tb_top.u_perf.cost_now;
 `endif
-    text = $sformatf("%0d of %0d update credits, %0d of %0d miss credits, %0d of %0d MSHRs, %0d of %0d write slots",
+    text = $sformatf("%0d of %0d update credits, %0d of %0d miss credits, %0d of %0d MSHRs, %0d of %0d write slots, %0d of %0d drain-cost passes",
                      upd, Cfg.upd_credits, miss, Cfg.miss_credits, mshr, Cfg.ctr_mshrs, slots,
-                     Cfg.wr_outstanding);
+                     Cfg.wr_outstanding, cost, Cfg.drain_cost_limit);
     return upd == Cfg.upd_credits && miss == Cfg.miss_credits && mshr == Cfg.ctr_mshrs &&
-        slots == Cfg.wr_outstanding;
+        slots == Cfg.wr_outstanding && cost + increment_cost > Cfg.drain_cost_limit;
   endfunction
 
   // Builds the load the drain bound reasons about. Hot writes on cached counter blocks and
@@ -176,7 +179,7 @@
     end
     if (!met) tb_info($sformatf("most update credits at %0d cycles: %s", best_at, best));
     drain_load(writes, l1_target, written, l1_open, l1_fetching, open);
-    $display("MEASURED drain_load %s on test-top-%s: %s, drain-cost counter not built, %s, pf_warn_n %0d cycles after the first write (lines in memory: %0d of %0d missing level 1, %0d of %0d first hot, %0d of %0d counter misses, %0d of %0d last hot)",
+    $display("MEASURED drain_load %s on test-top-%s: %s, %s, pf_warn_n %0d cycles after the first write (lines in memory: %0d of %0d missing level 1, %0d of %0d first hot, %0d of %0d counter misses, %0d of %0d last hot)",
              current_test, BuildName, load, choose(met, "load reached", "LOAD NOT REACHED"),
              cycle - start, lines_in_memory(group[0]), group[0].size(),
              lines_in_memory(group[1]), group[1].size(), lines_in_memory(group[2]),
