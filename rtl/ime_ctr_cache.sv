@@ -125,6 +125,24 @@ module ime_ctr_cache
   localparam int unsigned CostLimit = Cfg.drain_cost_limit;
   localparam int unsigned CostWidth = $clog2(CostLimit + 1);
 
+  // Reservation of the operation admitted in a cycle, by case
+  localparam int unsigned CostCases = 6;
+  localparam int unsigned CostCaseWidth = $clog2(CostCases);
+  localparam int unsigned CaseNone = 0;
+  localparam int unsigned CaseCommit = 1;
+  localparam int unsigned CaseRequest = 2;
+  localparam int unsigned CaseRequestChain = 3;
+  localparam int unsigned CaseRequestMiss = 4;
+  localparam int unsigned CaseRequestBoth = 5;
+  localparam int unsigned CaseCost[CostCases] = '{
+      0,
+      ChainCost + MissCost,
+      FillCost,
+      FillCost + ChainCost,
+      FillCost + MissCost,
+      FillCost + ChainCost + MissCost
+  };
+
   if (CostLimit < ChainCost + MissCost) begin : g_cost_check
     $error("ime_ctr_cache drain cost limit below one write that misses level 1");
   end
@@ -293,7 +311,15 @@ module ime_ctr_cache
   logic [31:0] cost_held;
   logic [31:0] cost_add;
   logic [31:0] cost_return;
+  int cost_base;
+  logic [CostCases-1:0] next_room_chain;
+  logic [CostCases-1:0] next_room_miss;
+  logic [CostCases-1:0] next_room_fill;
+  logic [CostCaseWidth-1:0] cost_case;
   logic closed;
+  logic cost_room_chain_q;
+  logic cost_room_miss_q;
+  logic cost_room_fill_q;
   logic cost_room_chain;
   logic cost_room_miss;
   logic cost_room_fill;
@@ -664,12 +690,6 @@ module ime_ctr_cache
     end
   end
 
-  // Under lock or in a drain a write goes on at once to be refused, and no fill starts
-  assign closed = lock_i || drain_i;
-  assign cost_room_chain = cost_held + ChainCost <= CostLimit;
-  assign cost_room_miss = cost_held + ChainCost + MissCost <= CostLimit;
-  assign cost_room_fill = closed || (cost_held + FillCost <= CostLimit);
-
   // A chain gives its cost back at its end, a fill once the verified block is in the cache
   always_comb begin
     cost_add = '0;
@@ -688,6 +708,59 @@ module ime_ctr_cache
       cost_q <= CostWidth'(32'(cost_q) + cost_add - cost_return);
     end
   end
+
+  // Room for the next cycle. The admission path is too long for the adder and compares, so
+  // we register the room one cycle ahead. Next cycle's held cost is at most this cycle's
+  // held cost plus the reservation of the operation admitted now, because a chain start or
+  // an allocation only moves a reservation into the counter. Returns, and reservations
+  // dropped without a chain or an allocation, are left out for one cycle to keep the chain
+  // ends off this path. The admitted operation is only known late, so every case is
+  // compared against a constant and the take signals select the result.
+  assign cost_base = int'(cost_held);
+
+  always_comb begin
+    for (int k = 0; k < CostCases; k++) begin
+      next_room_chain[k] = cost_base <= int'(CostLimit) - int'(CaseCost[k] + ChainCost);
+      next_room_miss[k]  = cost_base <= int'(CostLimit) - int'(CaseCost[k] + ChainCost + MissCost);
+      next_room_fill[k]  = cost_base <= int'(CostLimit) - int'(CaseCost[k] + FillCost);
+    end
+  end
+
+  // Same priority as the first stage's operation
+  always_comb begin
+    cost_case = CostCaseWidth'(CaseNone);
+    if (take_fill) begin
+      cost_case = CostCaseWidth'(CaseNone);
+    end else if (take_commit) begin
+      cost_case = CostCaseWidth'(CaseCommit);
+    end else if (take_request && take_credit && take_miss_credit) begin
+      cost_case = CostCaseWidth'(CaseRequestBoth);
+    end else if (take_request && take_credit) begin
+      cost_case = CostCaseWidth'(CaseRequestChain);
+    end else if (take_request && take_miss_credit) begin
+      cost_case = CostCaseWidth'(CaseRequestMiss);
+    end else if (take_request) begin
+      cost_case = CostCaseWidth'(CaseRequest);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cost_room_chain_q <= 1'b1;
+      cost_room_miss_q  <= 1'b1;
+      cost_room_fill_q  <= 1'b1;
+    end else begin
+      cost_room_chain_q <= next_room_chain[cost_case];
+      cost_room_miss_q  <= next_room_miss[cost_case];
+      cost_room_fill_q  <= next_room_fill[cost_case];
+    end
+  end
+
+  // Under lock or in a drain a write goes on at once to be refused, and no fill starts
+  assign closed = lock_i || drain_i;
+  assign cost_room_chain = cost_room_chain_q;
+  assign cost_room_miss = cost_room_miss_q;
+  assign cost_room_fill = closed || cost_room_fill_q;
 
   // ---------------------------------------------------------------------------------------
   // Stop-loss interval and sweeps over every line
@@ -753,6 +826,14 @@ module ime_ctr_cache
   cost_within_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(cost_q) <= CostLimit)
   else $error("drain cost over its limit");
+
+  // The registered room is never wider than the room of the held cost
+  cost_room_safe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (cost_room_chain_q -> cost_held + ChainCost <= CostLimit) &&
+                   (cost_room_miss_q -> cost_held + ChainCost + MissCost <= CostLimit) &&
+                   (cost_room_fill_q -> cost_held + FillCost <= CostLimit))
+  else $error("drain cost room ahead of the held cost");
 
   cost_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
