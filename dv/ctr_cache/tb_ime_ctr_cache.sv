@@ -172,7 +172,7 @@ module tb_ime_ctr_cache;
       .mem_rsp_t   (mem_rsp_t),
       .NumDataPorts(1),
       .NumMetaPorts(1),
-      .MetaReadIds (Cfg.ctr_mshrs)
+      .MetaReadTags(16'(Cfg.ctr_mshrs))
   ) u_mem_mst (
       .clk_i              (clk),
       .rst_ni             (rst_n),
