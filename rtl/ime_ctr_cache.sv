@@ -310,7 +310,8 @@ module ime_ctr_cache
   logic [CostWidth-1:0] cost_q;
   logic [31:0] cost_held;
   logic [31:0] cost_add;
-  logic [31:0] cost_return;
+  logic [CostWidth-1:0] cost_return;
+  logic [CostWidth-1:0] cost_return_q;
   int cost_base;
   logic [CostCases-1:0] next_room_chain;
   logic [CostCases-1:0] next_room_miss;
@@ -690,22 +691,26 @@ module ime_ctr_cache
     end
   end
 
-  // A chain gives its cost back at its end, a fill once the verified block is in the cache
+  // A chain gives its cost back at its end, a fill once the verified block is in the cache.
+  // The returns are registered and taken off a cycle later, to keep the end counts off the
+  // counter's adder.
   always_comb begin
     cost_add = '0;
     if (chain_start && chain_start_op == ChainUpd) begin
       cost_add = cost_add + ChainCost + (s4_q.miss_credit ? MissCost : 0);
     end
     if (mshr_alloc) cost_add = cost_add + FillCost;
-    cost_return = 32'(upd_ends) * ChainCost + 32'(miss_ends) * MissCost +
-                  (fill_done ? FillCost : 0);
+    cost_return = CostWidth'(32'(upd_ends) * ChainCost + 32'(miss_ends) * MissCost +
+                             (fill_done ? FillCost : 0));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cost_q <= '0;
+      cost_q        <= '0;
+      cost_return_q <= '0;
     end else begin
-      cost_q <= CostWidth'(32'(cost_q) + cost_add - cost_return);
+      cost_q        <= CostWidth'(32'(cost_q) + cost_add - 32'(cost_return_q));
+      cost_return_q <= cost_return;
     end
   end
 
@@ -713,8 +718,7 @@ module ime_ctr_cache
   // we register the room one cycle ahead. Next cycle's held cost is at most this cycle's
   // held cost plus the reservation of the operation admitted now, because a chain start or
   // an allocation only moves a reservation into the counter. Returns, and reservations
-  // dropped without a chain or an allocation, are left out for one cycle to keep the chain
-  // ends off this path. The admitted operation is only known late, so every case is
+  // dropped without a chain or an allocation, are left out for one cycle. The admitted operation is only known late, so every case is
   // compared against a constant and the take signals select the result.
   assign cost_base = int'(cost_held);
 
@@ -837,7 +841,7 @@ module ime_ctr_cache
 
   cost_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   32'(cost_q) + cost_add >= cost_return)
+                   32'(cost_q) + cost_add >= 32'(cost_return_q))
   else $error("drain cost returned more than was held");
 
   idle_means_no_chain :
