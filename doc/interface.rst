@@ -1078,10 +1078,11 @@ further 5L if it holds a miss credit. A counter fill adds 5(L+1) when its MSHR i
 allocated. A chain gives its passes back when it ends, and a fill when its verified block
 is in the cache. An increment, or a request that may allocate an MSHR, waits while its
 passes would take the counter over its limit (4,400 large, 960 small, 60 formal). The
-counter cache decides this from room registered a cycle earlier, so passes given back,
-and the passes of an operation that leaves the pipeline without a chain or a fill, are
-still counted for one cycle. Admission can therefore be one cycle late, but never lets the
-counter pass its limit. Under lock and in a drain nothing waits for the counter, because such requests are
+counter cache decides this from room registered a cycle earlier, and it takes returned
+passes off the counter a cycle after the chain or fill ends. Passes given back are
+therefore still counted for two cycles, and the passes of an operation that leaves the
+pipeline without a chain or a fill for one. Admission can be up to two cycles late, but
+the counter never passes its limit. Under lock and in a drain nothing waits for the counter, because such requests are
 refused. A write that is probed once keeps its answer, and its pin, while it waits for its
 counter block or its page, so it is never probed twice.
 
