@@ -46,7 +46,7 @@ module ime_mem_mst
     input  meta_req_t    [NumMetaPorts-1:0] meta_req_i,
     output logic         [NumMetaPorts-1:0] meta_ready_o,
     output logic         [NumMetaPorts-1:0] meta_rsp_valid_o,
-    output meta_rsp_t                       meta_rsp_o,
+    output meta_rsp_t    [NumMetaPorts-1:0] meta_rsp_o,
     // Memory
     output mem_req_t                        mem_req_o,
     input  mem_rsp_t                        mem_rsp_i,

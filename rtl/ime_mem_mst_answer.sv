@@ -1,10 +1,11 @@
 // Answers of the memory master: read lines, data write responses and metadata write acks
 
-// R beats are gathered into whole lines, and a line is steered by its registered ID alone. The top bit gives the class, the bits
-// above the tag give the port and the low bits are the requester's own tag, so each answer
-// valid is a short compare of flops. A data write holds a write slot until its B, which
-// keeps the port and tag, and the write table's acks use the metadata bus when no read line
-// does.
+// R beats are gathered into whole lines, and a line is steered by its ID alone. The top bit
+// gives the class, the bits above the tag give the port and the low bits are the requester's
+// own tag. The port valids are decoded while the line's last beat is registered, and every
+// metadata port gets its own tag register, so each answer leaves a flop that drives one unit.
+// A data write holds a write slot until its B, which keeps the port and tag, and the write
+// table's acks use the metadata bus when no read line does.
 module ime_mem_mst_answer
   import ime_pkg::*;
 #(
@@ -67,7 +68,7 @@ module ime_mem_mst_answer
     output logic         [  NumDataPorts-1:0] data_wr_rsp_valid_o,
     output data_wr_rsp_t                      data_wr_rsp_o,
     output logic         [  NumMetaPorts-1:0] meta_rsp_valid_o,
-    output meta_rsp_t                         meta_rsp_o,
+    output meta_rsp_t    [  NumMetaPorts-1:0] meta_rsp_o,
     // No data write slot in use and no B waiting
     output logic                              wr_idle_o,
     output logic                              b_idle_o
@@ -83,13 +84,14 @@ module ime_mem_mst_answer
   // ---------------------------------------------------------------------------------------
 
   logic                     line_valid;
-  logic [   MemIdWidth-1:0] line_id;
+  logic                     line_load;
+  logic [   MemIdWidth-1:0] line_next_id;
   logic [    LineWidth-1:0] line_data;
   logic [     TagWidth-1:0] line_user;
   logic                     line_error;
-  logic                     data_line;
-  logic [DataPortWidth-1:0] data_port;
-  logic [MetaPortWidth-1:0] meta_port;
+  logic                     next_meta;
+  logic [DataPortWidth-1:0] next_data_port;
+  logic [MetaPortWidth-1:0] next_meta_port;
 
   // Ready from the register after reset, answers to clients have no backpressure
   assign r_ready_o = active_i;
@@ -98,36 +100,72 @@ module ime_mem_mst_answer
       .DataWidth(DataWidth),
       .ReadSlots(ReadSlots)
   ) u_rdata (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .r_valid_i   (r_valid_i),
-      .r_ready_i   (r_ready_o),
-      .r_id_i      (r_id_i),
-      .r_slot_i    (r_slot_i),
-      .r_data_i    (r_data_i),
-      .r_resp_i    (r_resp_i),
-      .r_last_i    (r_last_i),
-      .r_user_i    (r_user_i),
-      .slot_busy_i (slot_busy_i),
-      .resp_valid_o(line_valid),
-      .resp_slot_o (line_slot_o),
-      .resp_id_o   (line_id),
-      .resp_data_o (line_data),
-      .resp_user_o (line_user),
-      .resp_error_o(line_error)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .r_valid_i     (r_valid_i),
+      .r_ready_i     (r_ready_o),
+      .r_id_i        (r_id_i),
+      .r_slot_i      (r_slot_i),
+      .r_data_i      (r_data_i),
+      .r_resp_i      (r_resp_i),
+      .r_last_i      (r_last_i),
+      .r_user_i      (r_user_i),
+      .slot_busy_i   (slot_busy_i),
+      .resp_valid_o  (line_valid),
+      .resp_slot_o   (line_slot_o),
+      .resp_load_o   (line_load),
+      .resp_next_id_o(line_next_id),
+      .resp_data_o   (line_data),
+      .resp_user_o   (line_user),
+      .resp_error_o  (line_error)
   );
 
-  assign line_valid_o = line_valid;
-  assign data_line    = line_valid && !line_id[MemIdWidth-1];
-  assign meta_line_o  = line_valid && line_id[MemIdWidth-1];
-  assign data_port    = line_id[DataTagWidth+:DataPortWidth];
-  assign meta_port    = line_id[MetaTagWidth+:MetaPortWidth];
+  assign line_valid_o   = line_valid;
+  assign next_meta      = line_next_id[MemIdWidth-1];
+  assign next_data_port = line_next_id[DataTagWidth+:DataPortWidth];
+  assign next_meta_port = line_next_id[MetaTagWidth+:MetaPortWidth];
+
+  // Port valids and tags, registered with the line
+  // The tag registers of the metadata ports hold the same value and are kept apart on
+  // purpose. One register for all ports would drive every tree level and the recovery unit
+  // across unit boundaries, where synthesis of a unit adds no buffers.
+  logic                                        meta_line_q;
+  logic [NumDataPorts-1:0]                     data_valid_q;
+  logic [ DataTagWidth-1:0]                    data_tag_q;
+  logic [NumMetaPorts-1:0]                     meta_valid_q;
+  (* keep *)logic [NumMetaPorts-1:0][MetaTagWidth-1:0] meta_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_line_q  <= 1'b0;
+      data_valid_q <= '0;
+      data_tag_q   <= '0;
+      meta_valid_q <= '0;
+      meta_tag_q   <= '0;
+    end else begin
+      meta_line_q <= line_load && next_meta;
+      for (int p = 0; p < NumDataPorts; p++) begin
+        data_valid_q[p] <= line_load && !next_meta && (next_data_port == DataPortWidth'(p));
+      end
+      for (int p = 0; p < NumMetaPorts; p++) begin
+        meta_valid_q[p] <= line_load && next_meta && (next_meta_port == MetaPortWidth'(p));
+      end
+      if (line_load && !next_meta) begin
+        data_tag_q <= line_next_id[DataTagWidth-1:0];
+      end
+      if (line_load && next_meta) begin
+        for (int p = 0; p < NumMetaPorts; p++) begin
+          meta_tag_q[p] <= line_next_id[MetaTagWidth-1:0];
+        end
+      end
+    end
+  end
+
+  assign meta_line_o = meta_line_q;
 
   always_comb begin
-    for (int p = 0; p < NumDataPorts; p++) begin
-      data_rd_rsp_valid_o[p] = data_line && (data_port == DataPortWidth'(p));
-    end
-    data_rd_rsp_o.tag   = MemTagWidth'(line_id[DataTagWidth-1:0]);
+    data_rd_rsp_valid_o = data_valid_q;
+    data_rd_rsp_o.tag   = MemTagWidth'(data_tag_q);
     data_rd_rsp_o.data  = line_data;
     data_rd_rsp_o.user  = line_user;
     data_rd_rsp_o.error = line_error;
@@ -224,13 +262,13 @@ module ime_mem_mst_answer
   // other data bits are those of the read line bus and mean nothing.
   always_comb begin
     for (int p = 0; p < NumMetaPorts; p++) begin
-      meta_rsp_valid_o[p] = (meta_line_o && (meta_port == MetaPortWidth'(p))) || ack_port_i[p];
+      meta_rsp_valid_o[p]    = meta_valid_q[p] || ack_port_i[p];
+      meta_rsp_o[p].write    = !meta_valid_q[p];
+      meta_rsp_o[p].tag      = meta_valid_q[p] ? MemTagWidth'(meta_tag_q[p]) : ack_tag_i;
+      meta_rsp_o[p].error    = meta_valid_q[p] ? line_error : ack_error_i;
+      meta_rsp_o[p].data     = line_data;
+      if (!meta_valid_q[p]) meta_rsp_o[p].data[BlockIdxWidth-1:0] = BlockIdxWidth'(ack_index_i);
     end
-    meta_rsp_o.write = !meta_line_o;
-    meta_rsp_o.tag   = meta_line_o ? MemTagWidth'(line_id[MetaTagWidth-1:0]) : ack_tag_i;
-    meta_rsp_o.error = meta_line_o ? line_error : ack_error_i;
-    meta_rsp_o.data  = line_data;
-    if (!meta_line_o) meta_rsp_o.data[BlockIdxWidth-1:0] = BlockIdxWidth'(ack_index_i);
   end
 
 `ifndef SYNTHESIS
@@ -249,9 +287,14 @@ module ime_mem_mst_answer
 
   line_on_one_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni) line_valid |-> $onehot(
-      {data_rd_rsp_valid_o, meta_rsp_valid_o & {NumMetaPorts{meta_line_o}}}
+      {data_valid_q, meta_valid_q}
   ))
   else $error("ime_mem_mst_answer read line answered on no port or on several");
+
+  port_valid_with_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (data_valid_q != '0 || meta_valid_q != '0) |-> line_valid)
+  else $error("ime_mem_mst_answer port valid without a read line");
 `endif
 
 endmodule

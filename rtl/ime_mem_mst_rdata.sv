@@ -2,8 +2,9 @@
 
 // Every R beat is registered with its ID and read slot, then written into the lane RAM of its
 // beat at that slot. The last beat reads the earlier lanes back, so the whole line leaves one
-// cycle after it with its ID from a register, the first beat's user bits and an error if any
-// beat had one.
+// cycle after it with the first beat's user bits and an error if any beat had one. The line's
+// ID is not registered here: the answer side registers its own valids and tag copies from
+// resp_next_id_o while resp_load_o is asserted.
 module ime_mem_mst_rdata
   import ime_pkg::*;
 #(
@@ -27,7 +28,8 @@ module ime_mem_mst_rdata
     // Whole lines
     output logic                          resp_valid_o,
     output logic      [ReadSlotWidth-1:0] resp_slot_o,
-    output logic      [   MemIdWidth-1:0] resp_id_o,
+    output logic                          resp_load_o,
+    output logic      [   MemIdWidth-1:0] resp_next_id_o,
     output logic      [    LineWidth-1:0] resp_data_o,
     output logic      [     TagWidth-1:0] resp_user_o,
     output logic                          resp_error_o
@@ -49,13 +51,12 @@ module ime_mem_mst_rdata
 
   logic                     resp_valid_q;
   logic [ReadSlotWidth-1:0] resp_slot_q;
-  logic [   MemIdWidth-1:0] resp_id_q;
   logic [    DataWidth-1:0] resp_last_q;
   logic                     resp_error_q;
 
   assign resp_valid_o = resp_valid_q;
   assign resp_slot_o  = resp_slot_q;
-  assign resp_id_o    = resp_id_q;
+  assign resp_next_id_o = r_id_q;
   assign resp_error_o = resp_error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -134,20 +135,19 @@ module ime_mem_mst_rdata
       if (!rst_ni) begin
         resp_valid_q <= 1'b0;
         resp_slot_q  <= '0;
-        resp_id_q    <= '0;
         resp_last_q  <= '0;
         resp_error_q <= 1'b0;
       end else begin
         resp_valid_q <= r_valid_q && r_last_q;
         if (r_valid_q && r_last_q) begin
           resp_slot_q  <= r_slot;
-          resp_id_q    <= r_id_q;
           resp_last_q  <= r_data_q;
           resp_error_q <= error_q[r_slot] || r_error_q;
         end
       end
     end
 
+    assign resp_load_o = r_valid_q && r_last_q;
     assign resp_data_o = {resp_last_q, lane_rdata};
     assign resp_user_o = lane_user;
 
@@ -167,7 +167,6 @@ module ime_mem_mst_rdata
       if (!rst_ni) begin
         resp_valid_q <= 1'b0;
         resp_slot_q  <= '0;
-        resp_id_q    <= '0;
         resp_last_q  <= '0;
         resp_error_q <= 1'b0;
         resp_user_q  <= '0;
@@ -175,7 +174,6 @@ module ime_mem_mst_rdata
         resp_valid_q <= r_valid_q;
         if (r_valid_q) begin
           resp_slot_q  <= r_slot;
-          resp_id_q    <= r_id_q;
           resp_last_q  <= r_data_q;
           resp_error_q <= r_error_q;
           resp_user_q  <= r_user_q;
@@ -183,6 +181,7 @@ module ime_mem_mst_rdata
       end
     end
 
+    assign resp_load_o = r_valid_q;
     assign resp_data_o = resp_last_q;
     assign resp_user_o = resp_user_q;
   end

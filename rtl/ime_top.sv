@@ -179,7 +179,6 @@ module ime_top
   meta_rsp_t    [      MetaPorts-1:0]               meta_rsp;
   data_rd_rsp_t                                     data_rd_answer;
   data_wr_rsp_t                                     data_wr_answer;
-  meta_rsp_t                                        meta_answer;
   logic                                             mem_idle;
   logic                                             mem_writes_idle;
 
@@ -934,7 +933,7 @@ module ime_top
       .meta_req_i         (meta_req),
       .meta_ready_o       (meta_ready),
       .meta_rsp_valid_o   (meta_rsp_valid),
-      .meta_rsp_o         (meta_answer),
+      .meta_rsp_o         (meta_rsp),
       .mem_req_o          (mem_req_o),
       .mem_rsp_i          (mem_rsp_i),
       .idle_o             (mem_idle),
@@ -945,10 +944,6 @@ module ime_top
   for (genvar p = 0; p < DataPorts; p++) begin : g_data_answer
     assign data_rd_rsp[p] = data_rd_answer;
     assign data_wr_rsp[p] = data_wr_answer;
-  end
-
-  for (genvar p = 0; p < MetaPorts; p++) begin : g_meta_answer
-    assign meta_rsp[p] = meta_answer;
   end
 
 `ifndef SYNTHESIS

@@ -35,7 +35,7 @@ module ime_mem_mst_lint
     input meta_req_t [NumMetaPorts-1:0] meta_req_i,
     output logic [NumMetaPorts-1:0] meta_ready_o,
     output logic [NumMetaPorts-1:0] meta_rsp_valid_o,
-    output meta_rsp_t meta_rsp_o,
+    output meta_rsp_t [NumMetaPorts-1:0] meta_rsp_o,
     output `IME_LINT_MEM_REQ mem_req_o,
     input `IME_LINT_MEM_RSP mem_rsp_i,
     output logic idle_o,

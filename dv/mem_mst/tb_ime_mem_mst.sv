@@ -99,16 +99,11 @@ module tb_ime_mem_mst;
   logic                       writes_idle;
   data_rd_rsp_t               data_rd_answer;
   data_wr_rsp_t               data_wr_answer;
-  meta_rsp_t                  meta_answer;
 
-  // The unit answers each class on one bus, and a port's valid picks it up
+  // Data answers share one bus a class, and a port's valid picks it up
   for (genvar p = 0; p < NumData; p++) begin : g_data_answer
     assign data_rd_rsp[p] = data_rd_answer;
     assign data_wr_rsp[p] = data_wr_answer;
-  end
-
-  for (genvar p = 0; p < NumMeta; p++) begin : g_meta_answer
-    assign meta_rsp[p] = meta_answer;
   end
 
   ime_mem_mst #(
@@ -140,7 +135,7 @@ module tb_ime_mem_mst;
       .meta_req_i         (meta_req),
       .meta_ready_o       (meta_ready),
       .meta_rsp_valid_o   (meta_rsp_valid),
-      .meta_rsp_o         (meta_answer),
+      .meta_rsp_o         (meta_rsp),
       .mem_req_o          (mem_req),
       .mem_rsp_i          (mem_rsp),
       .idle_o             (idle),
