@@ -126,14 +126,18 @@ module ime_mem_mst_answer
   assign next_meta_port = line_next_id[MetaTagWidth+:MetaPortWidth];
 
   // Port valids and tags, registered with the line
-  // The tag registers of the metadata ports hold the same value and are kept apart on
-  // purpose. One register for all ports would drive every tree level and the recovery unit
-  // across unit boundaries, where synthesis of a unit adds no buffers.
-  logic                                        meta_line_q;
-  logic [NumDataPorts-1:0]                     data_valid_q;
-  logic [ DataTagWidth-1:0]                    data_tag_q;
-  logic [NumMetaPorts-1:0]                     meta_valid_q;
-  (* keep *)logic [NumMetaPorts-1:0][MetaTagWidth-1:0] meta_tag_q;
+  logic                                      meta_line_q;
+  logic [NumDataPorts-1:0]                   data_valid_q;
+  logic [DataTagWidth-1:0]                   data_tag_q;
+  logic [NumMetaPorts-1:0]                   meta_load;
+  logic [NumMetaPorts-1:0]                   meta_valid_q;
+  logic [NumMetaPorts-1:0][MetaTagWidth-1:0] meta_tag_q;
+
+  always_comb begin
+    for (int p = 0; p < NumMetaPorts; p++) begin
+      meta_load[p] = line_load && next_meta && (next_meta_port == MetaPortWidth'(p));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -141,22 +145,28 @@ module ime_mem_mst_answer
       data_valid_q <= '0;
       data_tag_q   <= '0;
       meta_valid_q <= '0;
-      meta_tag_q   <= '0;
     end else begin
-      meta_line_q <= line_load && next_meta;
+      meta_line_q  <= line_load && next_meta;
+      meta_valid_q <= meta_load;
       for (int p = 0; p < NumDataPorts; p++) begin
         data_valid_q[p] <= line_load && !next_meta && (next_data_port == DataPortWidth'(p));
-      end
-      for (int p = 0; p < NumMetaPorts; p++) begin
-        meta_valid_q[p] <= line_load && next_meta && (next_meta_port == MetaPortWidth'(p));
       end
       if (line_load && !next_meta) begin
         data_tag_q <= line_next_id[DataTagWidth-1:0];
       end
-      if (line_load && next_meta) begin
-        for (int p = 0; p < NumMetaPorts; p++) begin
-          meta_tag_q[p] <= line_next_id[MetaTagWidth-1:0];
-        end
+    end
+  end
+
+  // Each metadata port loads its own tag register, and only for its own lines, so synthesis
+  // can't merge the copies. One register for all ports would drive every tree level and the
+  // recovery unit across unit boundaries, where the unit's synthesis adds no buffers.
+  for (genvar p = 0; p < NumMetaPorts; p++) begin : g_meta_tag
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        meta_tag_q[p] <= '0;
+      end else if (meta_load[p]) begin
+        meta_tag_q[p] <= line_next_id[MetaTagWidth-1:0];
       end
     end
   end
@@ -262,11 +272,11 @@ module ime_mem_mst_answer
   // other data bits are those of the read line bus and mean nothing.
   always_comb begin
     for (int p = 0; p < NumMetaPorts; p++) begin
-      meta_rsp_valid_o[p]    = meta_valid_q[p] || ack_port_i[p];
-      meta_rsp_o[p].write    = !meta_valid_q[p];
-      meta_rsp_o[p].tag      = meta_valid_q[p] ? MemTagWidth'(meta_tag_q[p]) : ack_tag_i;
-      meta_rsp_o[p].error    = meta_valid_q[p] ? line_error : ack_error_i;
-      meta_rsp_o[p].data     = line_data;
+      meta_rsp_valid_o[p] = meta_valid_q[p] || ack_port_i[p];
+      meta_rsp_o[p].write = !meta_valid_q[p];
+      meta_rsp_o[p].tag   = meta_valid_q[p] ? MemTagWidth'(meta_tag_q[p]) : ack_tag_i;
+      meta_rsp_o[p].error = meta_valid_q[p] ? line_error : ack_error_i;
+      meta_rsp_o[p].data  = line_data;
       if (!meta_valid_q[p]) meta_rsp_o[p].data[BlockIdxWidth-1:0] = BlockIdxWidth'(ack_index_i);
     end
   end

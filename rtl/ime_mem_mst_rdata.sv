@@ -55,22 +55,22 @@ module ime_mem_mst_rdata
   logic                     resp_error_q;
 
   assign resp_valid_o = resp_valid_q;
-  assign resp_slot_o  = resp_slot_q;
+  assign resp_slot_o = resp_slot_q;
   assign resp_next_id_o = r_id_q;
   assign resp_error_o = resp_error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r_valid_q      <= 1'b0;
-      r_slot_q       <= '0;
-      r_id_q         <= '0;
-      r_data_q       <= '0;
-      r_error_q      <= 1'b0;
-      r_last_q       <= 1'b0;
-      r_more_q       <= 1'b0;
-      r_user_q       <= '0;
+      r_valid_q <= 1'b0;
+      r_slot_q  <= '0;
+      r_id_q    <= '0;
+      r_data_q  <= '0;
+      r_error_q <= 1'b0;
+      r_last_q  <= 1'b0;
+      r_more_q  <= 1'b0;
+      r_user_q  <= '0;
     end else begin
-      r_valid_q      <= r_valid_i && r_ready_i;
+      r_valid_q <= r_valid_i && r_ready_i;
       if (r_valid_i && r_ready_i) begin
         r_slot_q  <= r_slot_i;
         r_id_q    <= r_id_i;
@@ -83,7 +83,7 @@ module ime_mem_mst_rdata
     end
   end
 
-  assign r_slot       = r_slot_q;
+  assign r_slot = r_slot_q;
 
   if (Beats > 1) begin : g_gather
     logic [ReadSlots-1:0][BeatWidth-1:0] beat_q;
