@@ -28,7 +28,7 @@ module ime_mem_mst_syn
     input  meta_req_t    [NumMetaPorts-1:0] meta_req_i,
     output logic         [NumMetaPorts-1:0] meta_ready_o,
     output logic         [NumMetaPorts-1:0] meta_rsp_valid_o,
-    output meta_rsp_t                       meta_rsp_o,
+    output meta_rsp_t    [NumMetaPorts-1:0] meta_rsp_o,
     output logic         [ MemReqWidth-1:0] mem_req_o,
     input  logic         [ MemRspWidth-1:0] mem_rsp_i,
     output logic                            idle_o,
