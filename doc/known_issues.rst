@@ -74,7 +74,7 @@ Failing cases and missed targets
   Through ``make synth-block`` on the small build the units stand at: ``ime_tree_lvl`` level 1 35,554 against 10,000 and a middle level 24,799
   (before its registered store ports); ``ime_ctr_cache`` 39,304 against 10,000 (hierarchy
   kept); ``ime_axi_slv`` 33,865 against 9,000; ``ime_aes`` 62,692 against 56,000;
-  ``ime_mem_mst`` 34,966 against 5,000;
+  ``ime_mem_mst`` 38,049 against 5,000;
   ``ime_recover`` 16,800 against 7,000; ``ime_pverify`` 10,550 against 4,000; ``ime_root``
   6,247 against 3,000; ``ime_line_dp`` 19,107 against 7,000; ``ime_reenc`` 7,338 against
   4,000.
@@ -92,19 +92,23 @@ Failing cases and missed targets
 - ``ime_mem_mst`` still carries whole lines on its ports. The 9:1 metadata request mux and
   line register, the 3:1 data write mux and line register and the shared data answer bus
   remain, because the owner-side interface is not built. Its data-port readies depend on
-  the intake queue's head, the write table and W ready through 25 to 28 levels of logic.
-  On the small build the read lines of the answer buses come straight from the lane RAMs of
+  the intake queue's head, the write table and W ready through 25 to 28 levels of logic. On
+  the small build the read lines of the answer buses come straight from the lane RAMs of
   the read-data gather, and a metadata answer passes one 2:1 mux (the write answer's index
-  and tag) on its way out. Each metadata port has its own answer and its own tag register. Giving each port its own read ID range took the small unit from 32,324 to
-  34,966 cells (``make synth-block BLOCK=ime_mem_mst CFG=small``), because it has 170 read
-  slots where the shared pools had 72, each with its beat count, error flag and busy flag.
+  and tag) on its way out. Each metadata port has its own answer and its own tag register.
+  Giving each port its own read ID range took the small unit from 32,324 to 34,966 cells
+  (``make synth-block BLOCK=ime_mem_mst CFG=small``), because it has 170 read slots where
+  the shared pools had 72, each with its beat count, error flag and busy flag. A metadata
+  answer for each port then took it to 38,049 cells (49,281 on the large build), of which
+  4,302 are buffers in front of the nine answer ports, because every port's copy of the
+  line's data bits leaves the unit on its own output.
 - ``ime_recover_tree`` writes a fetched block into its bank RAMs straight from the metadata
   answer, with no register between. The bank write address is the answer's tag through the
   answer's tag mux in ``ime_mem_mst`` and the fill-or-entry mux of the unit, the write
-  enables are the answer's valid and write flag through an OR, and the write data comes from
-  the read-data gather (its lane RAMs on the small build) through the same two muxes. These macro pins are therefore
-  driven by logic that starts in another unit. Registering the fill costs a cycle on every
-  recovery fill and has not been done.
+  enables are the answer's valid and write flag through an OR, and the write data comes
+  from the read-data gather (its lane RAMs on the small build) through the same two muxes.
+  These macro pins are therefore driven by logic that starts in another unit. Registering
+  the fill costs a cycle on every recovery fill and has not been done.
 - ``ime_pverify`` keeps an input register for each level pair's RAM write pins, eight 64-bit
   compares and a pool and queue per level, about 7,000 cells on the small build. Reaching
   4,000 needs the tree levels to compare and send a match bit, which changes their ports.
