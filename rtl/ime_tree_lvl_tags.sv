@@ -253,42 +253,121 @@ module ime_tree_lvl_tags
   // Pin counts
   if (Pins) begin : g_pins
     typedef logic [PinWidth-1:0] count_t;
+    typedef logic [PinWidth:0] wide_count_t;
 
     count_t [Sets-1:0][Ways-1:0] pins_q;
+
+    // Pin events are registered as they come and applied a cycle later to their own lines
+    // only, so the lookup and pin decision paths end at these flops and no line carries an
+    // adder. Until applied, a pending pin or move counts as pinned and a pending unpin is
+    // ignored, so every reader sees at least the pins a line really holds.
+    logic   pin_q;
+    set_t   pin_set_q;
+    way_t   pin_way_q;
+    logic   unpin_q;
+    set_t   unpin_set_q;
+    way_t   unpin_way_q;
+    count_t unpin_count_q;
+    logic   move_q;
+    set_t   move_set_q;
+    way_t   move_way_q;
+    count_t move_count_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pin_q         <= 1'b0;
+        pin_set_q     <= '0;
+        pin_way_q     <= '0;
+        unpin_q       <= 1'b0;
+        unpin_set_q   <= '0;
+        unpin_way_q   <= '0;
+        unpin_count_q <= '0;
+        move_q        <= 1'b0;
+        move_set_q    <= '0;
+        move_way_q    <= '0;
+        move_count_q  <= '0;
+      end else begin
+        pin_q         <= pin_i;
+        pin_set_q     <= port_set_q[PinLookup];
+        pin_way_q     <= lookup_way_o[PinLookup];
+        unpin_q       <= unpin_i;
+        unpin_set_q   <= port_set_q[UnpinLookup];
+        unpin_way_q   <= lookup_way_o[UnpinLookup];
+        unpin_count_q <= unpin_i ? unpin_count_i : '0;
+        move_q        <= move_i && move_count_i != '0;
+        move_set_q    <= new_set_i;
+        move_way_q    <= new_way_i;
+        move_count_q  <= move_i ? move_count_i : '0;
+      end
+    end
+
+    // Pins each pending event adds to or takes from a line
+    function automatic count_t pending_add(set_t set, way_t way);
+      count_t add;
+      add = '0;
+      if (pin_q && pin_set_q == set && pin_way_q == way) add = count_t'(1);
+      if (move_q && move_set_q == set && move_way_q == way) add = add + move_count_q;
+      return add;
+    endfunction
+
+    function automatic count_t pending_take(set_t set, way_t way);
+      if (unpin_q && unpin_set_q == set && unpin_way_q == way) return unpin_count_q;
+      return '0;
+    endfunction
+
+    function automatic logic pending_pin(set_t set, way_t way);
+      return (pin_q && pin_set_q == set && pin_way_q == way) ||
+             (move_q && move_set_q == set && move_way_q == way);
+    endfunction
+
+    // New count of each event's line, with the other events on the same line folded in
+    count_t pin_next;
+    count_t unpin_next;
+    count_t move_next;
+
+    assign pin_next = pins_q[pin_set_q][pin_way_q] + pending_add(pin_set_q, pin_way_q) -
+                      pending_take(pin_set_q, pin_way_q);
+    assign unpin_next = pins_q[unpin_set_q][unpin_way_q] + pending_add(unpin_set_q, unpin_way_q) -
+                        pending_take(unpin_set_q, unpin_way_q);
+    assign move_next = pins_q[move_set_q][move_way_q] + pending_add(move_set_q, move_way_q) -
+                       pending_take(move_set_q, move_way_q);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         for (int unsigned s = 0; s < Sets; s++) pins_q[s] <= '0;
       end else begin
-        for (int unsigned s = 0; s < Sets; s++) begin
-          for (int unsigned w = 0; w < Ways; w++) begin
-            count_t add;
-            count_t take;
-            add  = '0;
-            take = '0;
-            if (pin_i && port_set_q[PinLookup] == set_t'(s) &&
-                lookup_way_o[PinLookup] == way_t'(w))
-              add = count_t'(1);
-            if (move_i && new_set_i == set_t'(s) && new_way_i == way_t'(w))
-              add = add + move_count_i;
-            if (unpin_i && port_set_q[UnpinLookup] == set_t'(s) &&
-                lookup_way_o[UnpinLookup] == way_t'(w))
-              take = unpin_count_i;
-            if (add != '0 || take != '0) pins_q[s][w] <= pins_q[s][w] + add - take;
-          end
-        end
+        if (pin_q) pins_q[pin_set_q][pin_way_q] <= pin_next;
+        if (unpin_q) pins_q[unpin_set_q][unpin_way_q] <= unpin_next;
+        if (move_q) pins_q[move_set_q][move_way_q] <= move_next;
       end
     end
 
+    // Readers, from flops only except the way of the pin lookup
     always_comb begin
-      for (int unsigned w = 0; w < Ways; w++) view_pinned_o[w] = (pins_q[view_set][w] != '0);
+      for (int unsigned w = 0; w < Ways; w++) begin
+        view_pinned_o[w] = (pins_q[view_set][w] != '0) || pending_pin(view_set, way_t'(w));
+      end
     end
-    assign line_pinned_o = (pins_q[port_set_q[LinePort]][line_way] != '0);
-    assign pin_full_o    = (pins_q[port_set_q[PinLookup]][lookup_way_o[PinLookup]] == '1);
+    assign line_pinned_o = (pins_q[port_set_q[LinePort]][line_way] != '0) ||
+                           pending_pin(port_set_q[LinePort], line_way);
+
+    // A pending pin or move can fill the line, a pending unpin is left out
+    logic [Ways-1:0] way_full;
+
+    always_comb begin
+      for (int unsigned w = 0; w < Ways; w++) begin
+        wide_count_t held;
+        held = wide_count_t'(pins_q[port_set_q[PinLookup]][w]) +
+               wide_count_t'(pending_add(port_set_q[PinLookup], way_t'(w)));
+        way_full[w] = held >= wide_count_t'({PinWidth{1'b1}});
+      end
+    end
+    assign pin_full_o = way_full[lookup_way_o[PinLookup]];
 
 `ifndef SYNTHESIS
+    // Count a line really holds, pending events included
     function automatic count_t pins_at(set_t set, way_t way);
-      return pins_q[set][way];
+      return pins_q[set][way] + pending_add(set, way) - pending_take(set, way);
     endfunction
 
     pin_on_hit :
@@ -314,6 +393,29 @@ module ime_tree_lvl_tags
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      move_i && move_count_i != '0 |-> tag_we_i)
     else $error("ime_tree_lvl_tags pins moved onto a line that is not written");
+
+    // No reader may see a line as free while a pin on it waits to be applied
+    pending_pin_seen :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (pin_q || move_q) |-> (pins_at(pin_q ? pin_set_q : move_set_q,
+                                                    pin_q ? pin_way_q : move_way_q) != '0))
+    else $error("ime_tree_lvl_tags pending pin leaves its line with no count");
+
+    readers_conservative :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) readers_cover_pins())
+    else $error("ime_tree_lvl_tags pin reader sees fewer pins than the line holds");
+
+    function automatic logic readers_cover_pins();
+      logic cover_ok;
+      cover_ok = 1'b1;
+      for (int unsigned w = 0; w < Ways; w++) begin
+        if (pins_at(view_set, way_t'(w)) != '0 && !view_pinned_o[w]) cover_ok = 1'b0;
+      end
+      if (pins_at(port_set_q[LinePort], line_way) != '0 && !line_pinned_o) cover_ok = 1'b0;
+      if (pins_at(port_set_q[PinLookup], lookup_way_o[PinLookup]) == '1 && !pin_full_o)
+        cover_ok = 1'b0;
+      return cover_ok;
+    endfunction
 `endif
   end else begin : g_no_pins
     logic unused_pins;
