@@ -480,6 +480,14 @@ pins back when level 1 takes it in, from the node's slot first and then from its
 The count is as wide as the update credits need (7 bits in the large build), so it cannot
 fill up while every credit is pinned on one node.
 
+A pin, an unpin or a move of pins is registered in the cycle it is decided, and only the
+count of its own line is written in the next cycle, through one read multiplexer and one
+adder per kind of event. While an event waits in its register, a pending pin or move
+counts as a pin on its line and a pending unpin is left out, so victim choice, the flush
+and the full-count check never see fewer pins than a line holds. The release of a pin
+thus shows one cycle later than it otherwise would, which can only keep a line on chip
+for one more cycle.
+
 Persistence
 -----------
 

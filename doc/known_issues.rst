@@ -30,9 +30,14 @@ Features not built
   this, and the first two cases are listed as known failures of ``top-large`` until it is
   in. On the formal configuration, whose 2-bit counts the tree bench overruns by raising
   the update credits to 16, about 17 probes a seed of a cached node are still answered
-  off chip. The counts add 1,280 flip-flops with their adders to the small build's level
-  1 (256 lines of 5 bits) and 14,336 to the large build's (2,048 lines of 7 bits), and
-  ``make synth-block`` has not been run on the level since.
+  off chip. The counts add 1,280 flip-flops to the small build's level 1 (256 lines of 5
+  bits) and 14,336 to the large build's (2,048 lines of 7 bits). Their changes are now
+  applied a cycle late to one line each, which took ``make synth-block
+  BLOCK=ime_tree_lvl CFG=small LEVEL=1`` from 62,264 cells and +378.8 ps at 32 levels to
+  53,853 cells and +449.8 ps at 14 levels, but the level is still about 15,000 cells
+  above its size before the counts (38,728 cells with ``SYN_HIERARCHY=1``, now 56,050).
+  Most of that is the count flip-flops with their write multiplexers and the six read
+  multiplexers over all lines. Keeping the counts in a RAM would remove most of it.
 - ``rtl/ime_tree_lvl.sv`` still holds 623 lines of logic, above the house limit of about
   600, after its central operation choice moved into ``ime_tree_lvl_op``. Most of what is
   left is the wiring of its eight submodules and the types they share. The node store
