@@ -4,8 +4,9 @@ Design review
 The architecture was reviewed before design work by working concrete cases through it:
 requests that meet on the same state, full queues, errors and resets in mid-operation,
 and the budgets recomputed. Rows 1 to 13 are the faults found in the plan. Rows S1 to S6
-come from a second review of the fixed plan, and rows R1 to R5 from the review of its
-revision on storage, widths and clock. Each row gives the fix as it is built and the
+come from a second review of the fixed plan, rows R1 to R5 from the review of its
+revision on storage, widths and clock, and rows R6 to R9 from the review of its revision
+on small build widths, clock gates and the drain bound. Each row gives the fix as it is built and the
 tests and runs that check it. Where a fix is built only in part, or a check that it needs
 is missing or fails, the row says so, and the known issues list carries the item.
 
@@ -338,6 +339,37 @@ last run of its target at seed 1, and every failing case is in the known issues 
          model-variants``)
        - No tree bench or top-level case lands an update in each cycle of a job's reads,
          which is a known issue
+   * - R8
+     - A fetched node's beats reach the CMAC message store through the shared AES request
+       port while another level holds it, and the level has one beat register, so a beat
+       is lost and the check fails falsely or never completes
+     - medium
+     - Not built. A node moves between the memory master and its level, and into the CMAC
+       message store, as one whole node in both builds, so no beat can be refused on its
+       way to the store. The four-beat transfer of the small build, with the check job and
+       its message-store row reserved when the read is issued, is a known issue
+     - - No case yet. The small-build stress case with back-to-back node fetches, updates
+         merging into filling rows and the AES request port kept busy comes with the
+         four-beat transfer
+   * - R9
+     - A drain bound written as update credits times the longest chain gives about 21,760
+       cycles, and counter fills whose level-1 probe hits and writes holding increments
+       also owe AES passes, which is why a pin-count version drained in 4,626 cycles
+     - high
+     - The bound is derived term by term in the interface specification's drain section
+       (3,524 cycles large, 3,476 small). Work is admitted through one drain-cost counter
+       in AES passes over update chains, counter fills and writes holding increments, with
+       its limit in the configuration (4,400 large, 960 small). The large build's miss
+       credits are 8, one a speculative buffer entry. During a drain, chain hashes and the
+       re-encryption take the AES first, metadata reads go ahead of write-backs, and the
+       levels' flush sweeps stop
+     - - ``test-ctr-cache`` case ``drain_cost_limit`` fills the counter to its limit on
+         both builds and shows an increment waiting
+       - Every drain case of ``make test-top-large`` prints its phases, and those that
+         pass stay under 3,900 cycles with the level-1 pin count in place (longest
+         ``top_drain_worst_large`` at 2,972)
+       - ``top_drain_full_credits`` and ``top_shutdown_pf_worst`` do not reach their full
+         load and fail on both builds, which is a known issue
 
 Proofs
 ------

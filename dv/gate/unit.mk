@@ -80,7 +80,7 @@ $(GATE_BUILD)/tb/tb: $(GATE_BUILD)/flat.v $(GATE_CELLS) $(wildcard dv/tb/*.sv dv
 	@start=$$(date +%s); \
 	$(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
 	  --x-assign unique --x-initial unique -Idv/tb dv/tb/tb.vlt \
-	  $(if $(filter small,$(GATE_CFG)),+define+IME_TB_SMALL) +define+IME_TB_GATE \
+	  $(if $(filter small,$(GATE_CFG)),+define+IME_TB_SMALL) +define+IME_TB_GATE +define+IME_TB_NO_PERF \
 	  rtl/ime_pkg.sv $(GATE_BUILD)/flat.v $(GATE_CELLS) -f syn/models/models.f $(TB_TOP_BENCH) dv/tb/tb_top.sv \
 	  --top-module tb_top -Mdir $(GATE_BUILD)/tb -o tb > $(GATE_BUILD)/tb_build.log 2>&1 || \
 	  { tail -n 40 $(GATE_BUILD)/tb_build.log; exit 1; }; \

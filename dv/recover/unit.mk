@@ -16,8 +16,10 @@ RECOVER_LINT_FILES := -f rtl/common.f -f rtl/ime_recover.f syn/wrappers/ime_reco
 # SYNCASYNCNET: assertions use the asynchronous reset in disable iff
 RECOVER_WAIVE := -Wno-SYNCASYNCNET
 
-# The bench runs some hundred thousand cycles, so the C++ is compiled without optimization
+# The bench runs some hundred thousand cycles, so the C++ is compiled without optimization.
+# The top-level bench's performance monitor is not part of this bench.
 RECOVER_TB_FLAGS := --binary $(COV_BUILD) --timing --assert -Wall $(RECOVER_WAIVE) -Wno-fatal \
+                    +define+IME_TB_NO_PERF \
                     --timescale 1ns/1ps -j $(JOBS) --x-assign unique --x-initial unique \
                     -Idv/tb dv/tb/tb.vlt -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 

@@ -55,7 +55,7 @@
   // the last memory B, then drain_done. Hash queueing counts the cycles of the chain phase
   // in which a hash port waited for the AES.
   function string phase_breakdown(longint unsigned from, longint unsigned to);
-`ifndef IME_TB_GATE
+`ifndef IME_TB_NO_PERF
     longint unsigned l1_end = from;
     longint unsigned chain_end;
     longint unsigned b_end;

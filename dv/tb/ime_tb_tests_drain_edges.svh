@@ -99,7 +99,7 @@
     int unsigned slots = write_slots_used();
     int unsigned cost = 0;
     int unsigned increment_cost = 5 * (Cfg.tree_levels + 1) + 5;
-`ifndef IME_TB_GATE
+`ifndef IME_TB_NO_PERF
     upd  = tb_top.u_perf.upd_now;
     miss = tb_top.u_perf.miss_now;
     mshr = tb_top.u_perf.mshr_now;
@@ -167,7 +167,7 @@
     start = cycle;
     forever begin
       met = full_load(load);
-`ifndef IME_TB_GATE
+`ifndef IME_TB_NO_PERF
       if (tb_top.u_perf.upd_now > best_upd) begin
         best_upd = tb_top.u_perf.upd_now;
         best = load;

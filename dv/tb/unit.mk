@@ -59,7 +59,7 @@ $(TB_CRYPTO_OUT)/tb: $(TB_TOP_SOURCES)
 	@mkdir -p $(TB_CRYPTO_OUT)
 	@echo "crypto-check: build"
 	@$(VERILATOR) $(TB_TOP_FLAGS) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-	  rtl/ime_pkg.sv $(TB_TOP_BENCH) dv/tb/tb_crypto_check.sv --top-module tb_crypto_check \
+	  +define+IME_TB_NO_PERF rtl/ime_pkg.sv $(TB_TOP_BENCH) dv/tb/tb_crypto_check.sv --top-module tb_crypto_check \
 	  -Mdir $(TB_CRYPTO_OUT) -o tb > $(TB_CRYPTO_OUT)/build.log 2>&1 || \
 	  { tail -n 40 $(TB_CRYPTO_OUT)/build.log; exit 1; }
 
