@@ -50,7 +50,14 @@ Features not built
 - No closed proof shows that ``ime_ctr_cache`` raises the minor exactly once for each
   LineWrite it takes. ``fv_minor_once`` is built but does not close. Its first counter for
   a write now comes at cycle 31, bounded checking with ABC reaches cycle 23 in 300 s, and
-  PDR gave no result in about 45 minutes, so ``make formal`` does not run it. The host
+  PDR gave no result in about 45 minutes, so ``make formal`` does not run it.
+  ``fv_minor_step`` proves, without a bound, only the fourth stage's share: each write
+  answered there raises the addressed minor of the row it read by exactly one. That the row
+  read is the latest one and that each LineWrite reaches that stage exactly once are not
+  proved. Its checker is bound in that proof only, not in the unit or top-level benches. The
+  fourth stage parks a write only at the configured top minor, so it relies on the fetch
+  store never holding a larger minor, which rests on the tree's check of a fetched block
+  and is not proved. The host
   slave's share is proved only to 14 cycles (``fv_axi_slv_once``). They reach no write
   burst that closes after its LineWrite, so a missing LineWrite is caught only in
   simulation. Both checkers run in their unit benches and in both top-level builds.

@@ -1449,6 +1449,15 @@ SymbiYosys file of the same name chooses the engine.
        the line's merge read failed. A held line request stays as it is, and a request takes
        a free slot in range
      - abc bmc3, 14 cycles
+   * - ``fv_minor_step``
+     - ``ime_ctr_cache_update``
+     - A write answered in the fourth stage of the counter cache writes the row it read with
+       its own minor one up and the rest of the block unchanged, and is answered with that
+       counter. A write hit without an answer is parked on the overflow list or refused in
+       a drain and writes nothing. The data row otherwise changes only by a fill from the
+       fetch store or a commit (major one up, minors zero), and no minor is written above
+       the configured width
+     - smtbmc yices, k-induction at depth 4, unbounded
    * - ``fv_meta_path``, task ``checked``
      - ``ime_ctr_cache``, both ``ime_tree_lvl``, ``ime_pverify``, ``ime_root``
      - Every property of the counter cache, tree level, buffer and verifier checkers on the
@@ -1459,8 +1468,9 @@ Each bounded proof and each unbounded one has a ``cover`` task beside it, which 
 the case its properties are about within the same depth: a release of a chain with an
 announced pair, a pop, a chain ending on a node that is still unverified, the release of a
 speculative root update, a drain that completes, a read of the fault log after two
-reports, a level-1 fetch on the joined path, and a LineWrite of the watched line followed by
-the close of its burst at the host slave. A cover that is not reached fails
+reports, a level-1 fetch on the joined path, a LineWrite of the watched line followed by
+the close of its burst at the host slave, and an answered write, a parked write and a page
+commit in the counter cache's fourth stage. A cover that is not reached fails
 ``make formal`` like a failed proof, so assumptions that leave nothing to check cannot pass
 unnoticed.
 
@@ -1521,6 +1531,16 @@ MSHR) and its own minor only. Two lines of one page give the writes of another l
 change the block between two writes of the watched line, and four pages over the single
 two-way set of the formal configuration give eviction, write-back and a fetch again. The
 watched line is any of them.
+
+``fv_minor_step`` leaves every input of ``ime_ctr_cache_update`` free: the operation, its
+second-stage decision, the way state, the data row read for it, the fetch store's row, the
+drain, and the re-encryption and commit hand-offs. It assumes only that both rows hold
+minors within the configured 3 bits. Without it, a row with minor 127, the top of the
+7-bit field, is raised to 0, because the stage parks a write only at the configured top (7). The assumption holds for
+the store, because the proof's own ``minors_in_range`` shows that increments, commits and
+fills write no minor above 7 when the rows they read hold none. For the fetch store it
+rests on the tree's check, because a fill copies only a block whose check has passed, and
+no proof covers that part.
 
 ``fv_meta_path`` keeps the same line requests, limits and re-encryption answers in task
 ``checked``, without flush and with the record always open, and raises the lock from the
@@ -1599,7 +1619,12 @@ These items of the acceptance list still have no closed proof:
   the first raised minor at cycle 37 (``sby`` cover at depth 40, 100 s). ABC's BMC took
   300 s to reach cycle 23, ABC's PDR gave no result in about 45 minutes, and no
   strengthening invariants for k-induction over the cache's MSHRs, waiting lists and stores
-  have been written. ``make formal`` therefore does not run it. Each part's assumptions
+  have been written. ``make formal`` therefore does not run it. ``fv_minor_step`` proves
+  the increment step of that share without a bound, on the fourth stage alone: each write
+  answered there raises the addressed minor by exactly one in the row it read. It does not
+  show that the row read is the latest one (the entry's wait on sets that older operations
+  change), nor that each LineWrite taken reaches that stage as an answered write exactly
+  once through the MSHRs, waiting lists, replays and overflow parking. Each part's assumptions
   about the other are asserted in the other's checker, as the table below shows, and both
   checkers run in their unit benches and in both top-level builds;
 - a write reaches the root through every level. Task ``reach`` of ``fv_meta_path`` starts
@@ -1637,6 +1662,11 @@ them.
      - ``fv_axi_slv_once``
      - Not asserted. ``ime_line_dp`` finishes a line only after taking its counter, which
        the top-level bench exercises
+   * - The data row and the fetch store's row read by the fourth stage hold minors within the
+       configured width
+     - ``fv_minor_step``
+     - ``minors_in_range`` in the same proof for the store. Not asserted for the fetch store,
+       whose blocks are filled only after the tree's check
    * - Memory, hash, end, check and release answers follow the protocol of Metadata chains
      - ``fv_minor_once``
      - The tree level, verifier and root proofs and checkers above, and ``ime_path_props``
@@ -1647,7 +1677,10 @@ Internal signals
 ``ime_tree_lvl_buf_props`` is bound to the ports of ``ime_tree_lvl_buf``, the speculative
 buffer inside ``ime_tree_lvl``: ``alloc_i``, ``merge_i``, ``alloc_entry_i.seq``,
 ``release_valid_i``, ``release_seq_i``, ``pop_i``, ``head_o``, ``tail_o``, ``valid_o`` and
-``entries_o[].seq``, and ``fv_pop_in_order`` drives that module's ports.
+``entries_o[].seq``, and ``fv_pop_in_order`` drives that module's ports. ``ime_ctr_cache_update_props`` reads the ports
+of ``ime_ctr_cache_update``, the fourth stage inside ``ime_ctr_cache_pipe``, and only
+``fv_minor_step`` binds it (``dv/formal/bind_ctr_cache_update.sv``), so it does not run in
+``test-ctr-cache`` or the top-level builds.
 ``dv/formal/bind_path.sv`` binds ``ime_path_props`` into ``ime_top`` and connects it to
 the nets between its units: ``chain_valid``, ``chain_ready`` and ``chain`` of level 0 and
 of the root, ``chains_live``, ``lock`` and ``mode_state``. ``fv_meta_path`` wires the same
