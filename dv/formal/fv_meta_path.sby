@@ -27,7 +27,7 @@ cover_task: smtbmc yices
 [script]
 read_slang -DFORMAL -DSYNTHESIS -DIME_FV_PATH -f rtl/common.f -f rtl/ime_meta.f -f rtl/ime_tree.f \
   dv/formal/ime_fv_reset.sv dv/formal/ime_fv_host.sv dv/formal/ime_ctr_cache_props.sv \
-  dv/formal/bind_ctr_cache.sv \
+  dv/formal/bind_ctr_cache.sv dv/formal/ime_ctr_cache_pipe_props.sv dv/formal/bind_ctr_cache_pipe.sv \
   dv/formal/ime_tree_lvl_props.sv dv/formal/ime_tree_lvl_buf_props.sv dv/formal/bind_tree.sv \
   dv/formal/bind_tree_buf.sv dv/formal/ime_pverify_props.sv dv/formal/bind_pverify.sv \
   dv/formal/ime_path_props.sv dv/formal/fv_meta_path.sv --top fv_meta_path \

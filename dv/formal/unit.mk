@@ -18,7 +18,8 @@ FORMAL_PROOFS := fv_meta_path:checked fv_meta_path:checked_cover fv_tree_level:l
                  fv_pop_in_order:prove fv_write_reaches_root:cover fv_release_checked:checked_cover \
                  fv_pop_in_order:cover fv_faults_latched:prove fv_faults_latched:cover \
                  fv_drain_bound:prove fv_drain_bound:cover fv_axi_slv_once:prove \
-                 fv_axi_slv_once:cover fv_minor_step:prove fv_minor_step:cover
+                 fv_axi_slv_once:cover fv_minor_step:prove fv_minor_step:cover \
+                 fv_minor_pipe:prove fv_minor_pipe:cover fv_minor_admit:prove fv_minor_admit:cover
 
 .PHONY: formal
 
