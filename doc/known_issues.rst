@@ -51,10 +51,13 @@ Features not built
   LineWrite it takes. ``fv_minor_once`` is built but does not close. Its first counter for
   a write now comes at cycle 31, bounded checking with ABC reaches cycle 23 in 300 s, and
   PDR gave no result in about 45 minutes, so ``make formal`` does not run it.
-  ``fv_minor_step`` proves, without a bound, only the fourth stage's share: each write
-  answered there raises the addressed minor of the row it read by exactly one. That the row
-  read is the latest one and that each LineWrite reaches that stage exactly once are not
-  proved. Its checker is bound in that proof only, not in the unit or top-level benches. The
+  ``fv_minor_step``, ``fv_minor_pipe`` and ``fv_minor_admit`` prove, without a bound, the
+  store's share: each write answered in the fourth stage raises the addressed minor of its
+  row by exactly one, and that row is the newest one. That each LineWrite reaches that
+  stage as an answered write exactly once (MSHRs, waiting lists, replays, overflow parking)
+  and that a persisted block carries every increment are not proved. ``fv_minor_pipe``
+  admits no page commit. Their checkers are bound in the proofs only, not in the unit or
+  top-level benches. The
   fourth stage parks a write only at the configured top minor, so it relies on the fetch
   store never holding a larger minor, which rests on the tree's check of a fetched block
   and is not proved. The host

@@ -1458,10 +1458,20 @@ SymbiYosys file of the same name chooses the engine.
        fetch store or a commit (major one up, minors zero), and no minor is written above
        the configured width
      - smtbmc yices, k-induction at depth 4, unbounded
+   * - ``fv_minor_pipe``
+     - ``ime_ctr_cache_pipe``
+     - A write hit in the fourth stage reads the newest block of its row, that is the last
+       block the stage decided to write there, so no increment is lost to a stale read
+     - abc scorr, dc2 and pdr, unbounded
+   * - ``fv_minor_admit``
+     - ``ime_ctr_cache_issue``
+     - The entry admits no operation while an older operation in the pipeline that changes
+       the same set is in one of its four stages
+     - smtbmc yices, k-induction at depth 2, unbounded
    * - ``fv_meta_path``, task ``checked``
      - ``ime_ctr_cache``, both ``ime_tree_lvl``, ``ime_pverify``, ``ime_root``
-     - Every property of the counter cache, tree level, buffer and verifier checkers on the
-       joined path, the verifier's record protocol included
+     - Every property of the counter cache, pipeline, tree level, buffer and verifier
+       checkers on the joined path, the verifier's record protocol included
      - abc bmc3, 14 cycles
 
 Each bounded proof and each unbounded one has a ``cover`` task beside it, which must reach
@@ -1469,8 +1479,9 @@ the case its properties are about within the same depth: a release of a chain wi
 announced pair, a pop, a chain ending on a node that is still unverified, the release of a
 speculative root update, a drain that completes, a read of the fault log after two
 reports, a level-1 fetch on the joined path, a LineWrite of the watched line followed by
-the close of its burst at the host slave, and an answered write, a parked write and a page
-commit in the counter cache's fourth stage. A cover that is not reached fails
+the close of its burst at the host slave, an answered write, a parked write and a page
+commit in the counter cache's fourth stage, a second write hit on one data row of the
+pipeline, and an admitted request at its entry. A cover that is not reached fails
 ``make formal`` like a failed proof, so assumptions that leave nothing to check cannot pass
 unnoticed.
 
@@ -1541,6 +1552,17 @@ the store, because the proof's own ``minors_in_range`` shows that increments, co
 fills write no minor above 7 when the rows they read hold none. For the fetch store it
 rests on the tree's check, because a fill copies only a block whose check has passed, and
 no proof covers that part.
+
+``fv_minor_pipe`` replaces the entry, MSHRs, waiting lists, hash loader and memory around
+``ime_ctr_cache_pipe`` by free inputs. It assumes what ``fv_minor_admit`` proves: an
+operation enters only while no operation that changes its set is in the four stages. Line
+requests use lines 0 and 1 of pages 0 to 3 with any op and slot, fetched blocks carry a free
+major bit and two free 3-bit minors, and the hash loader and write-back reads of the data
+store are free. No page commit enters, so the proof does not cover a commit's row write.
+Storage starts at zero as in ``fv_meta_path``, and the watched row is a free constant.
+``fv_minor_admit`` leaves every input of ``ime_ctr_cache_issue`` free apart from set
+indices within the set count. With the single set of the formal configuration, this means
+that nothing is admitted while a write, fill, sweep or commit is in the stages.
 
 ``fv_meta_path`` keeps the same line requests, limits and re-encryption answers in task
 ``checked``, without flush and with the record always open, and raises the lock from the
@@ -1621,10 +1643,14 @@ These items of the acceptance list still have no closed proof:
   strengthening invariants for k-induction over the cache's MSHRs, waiting lists and stores
   have been written. ``make formal`` therefore does not run it. ``fv_minor_step`` proves
   the increment step of that share without a bound, on the fourth stage alone: each write
-  answered there raises the addressed minor by exactly one in the row it read. It does not
-  show that the row read is the latest one (the entry's wait on sets that older operations
-  change), nor that each LineWrite taken reaches that stage as an answered write exactly
-  once through the MSHRs, waiting lists, replays and overflow parking. Each part's assumptions
+  answered there raises the addressed minor by exactly one in the row it read.
+  ``fv_minor_pipe`` and ``fv_minor_admit`` add, also without a bound, that the row read is
+  the newest one, because the entry admits nothing into a set that an older operation still
+  changes. Together they show that no answered write is lost or applied twice in the
+  store. Still not proved are that each LineWrite taken reaches the fourth stage as an
+  answered write exactly once, through the MSHRs, waiting lists, replays and overflow
+  parking, and that the block handed to memory carries every increment (a persist reads
+  its row when it leaves the queue). Each part's assumptions
   about the other are asserted in the other's checker, as the table below shows, and both
   checkers run in their unit benches and in both top-level builds;
 - a write reaches the root through every level. Task ``reach`` of ``fv_meta_path`` starts
@@ -1667,6 +1693,12 @@ them.
      - ``fv_minor_step``
      - ``minors_in_range`` in the same proof for the store. Not asserted for the fetch store,
        whose blocks are filled only after the tree's check
+   * - The entry admits no operation into a set that an older operation in the stages
+       changes
+     - ``fv_minor_pipe``
+     - ``ime_ctr_cache_issue_props`` (``admitted_set_clear``), proved in ``fv_minor_admit``.
+       ``ime_ctr_cache_pipe_props`` asserts it at the pipeline in ``fv_meta_path`` task
+       ``checked``
    * - Memory, hash, end, check and release answers follow the protocol of Metadata chains
      - ``fv_minor_once``
      - The tree level, verifier and root proofs and checkers above, and ``ime_path_props``
@@ -1677,18 +1709,27 @@ Internal signals
 ``ime_tree_lvl_buf_props`` is bound to the ports of ``ime_tree_lvl_buf``, the speculative
 buffer inside ``ime_tree_lvl``: ``alloc_i``, ``merge_i``, ``alloc_entry_i.seq``,
 ``release_valid_i``, ``release_seq_i``, ``pop_i``, ``head_o``, ``tail_o``, ``valid_o`` and
-``entries_o[].seq``, and ``fv_pop_in_order`` drives that module's ports. ``ime_ctr_cache_update_props`` reads the ports
-of ``ime_ctr_cache_update``, the fourth stage inside ``ime_ctr_cache_pipe``, and only
-``fv_minor_step`` binds it (``dv/formal/bind_ctr_cache_update.sv``), so it does not run in
-``test-ctr-cache`` or the top-level builds.
+``entries_o[].seq``, and ``fv_pop_in_order`` drives that module's ports.
 ``dv/formal/bind_path.sv`` binds ``ime_path_props`` into ``ime_top`` and connects it to
 the nets between its units: ``chain_valid``, ``chain_ready`` and ``chain`` of level 0 and
 of the root, ``chains_live``, ``lock`` and ``mode_state``. ``fv_meta_path`` wires the same
-signals itself. Every other checker and proof top uses only the ports of its unit.
+signals itself. Apart from ``ime_ctr_cache_pipe_props`` below, every other checker and
+proof top uses only the ports of its unit.
 ``ime_axi_slv_props`` reads the AW channel, ``ctl_i.region_log2``, ``running_i``,
 ``lock_i``, ``drain_i``, ``writes_open_o``, the line request port and ``line_done_i`` (op,
 slot and response) of ``ime_axi_slv``. ``ime_ctr_cache_props`` reads the request port,
 the counter port, the metadata request port and ``write_answer_valid_o`` with its slot.
+
+``ime_ctr_cache_update_props`` reads the ports of ``ime_ctr_cache_update``, the fourth
+stage inside ``ime_ctr_cache_pipe``, and only ``fv_minor_step`` binds it
+(``dv/formal/bind_ctr_cache_update.sv``), so it does not run in ``test-ctr-cache`` or the
+top-level builds. ``ime_ctr_cache_pipe_props`` is bound into ``ime_ctr_cache_pipe`` by
+``fv_minor_pipe`` and ``fv_meta_path`` and reads the pipeline's internal nets: the admitted
+operation (``s0_take``, ``s0_op.set``), the fourth stage (``s4_valid_q``, ``s4_act_q``,
+``s4_q``), the data store's read data and the store write that the fourth stage decides
+(``data_we``, ``data_waddr``, ``data_wdata``). ``ime_ctr_cache_issue_props`` reads the
+ports of ``ime_ctr_cache_issue`` and is bound by ``fv_minor_admit`` only. Neither runs in
+simulation.
 
 Running
 ~~~~~~~
@@ -1699,7 +1740,13 @@ time. Anything but PASS, a time-out included, fails the target. The work folders
 ``build/formal``, with the counterexample trace of a failed proof. As a check of the
 checks, two faults were planted in copies of the RTL: an ``ime_pverify`` that passes a chain
 without its end record fails ``release_checked`` at cycle 2, and a buffer that pops its
-head without a release fails ``pop_after_release`` at cycle 2.
+head without a release fails ``pop_after_release`` at cycle 2. For the counter cache's
+store share, a fourth stage that also clears minor 0 when it raises minor 3 fails
+``write_raises_one`` at step 1, a pipeline that reports no stage as busy fails
+``write_reads_newest`` at step 7, and an entry that admits a read into a busy set fails
+``admitted_set_clear`` at step 1. A pipeline that reports only its first two stages as busy
+still passed a 16-cycle bounded check of ``fv_minor_pipe``, so that property alone does not
+show the wait on the last two stages to be needed.
 
 ``make formal`` passed all 16 runs in 303 s of wall time with ``FORMAL_JOBS=2`` in the last
 ``.ci/run``, beside ``make test``. Each time below includes reading and preparing the
@@ -1707,7 +1754,11 @@ design, which takes most of it in the shorter runs. On a machine loaded far beyo
 cores the conversion of a tree level for abc has taken more than 900 s, and preparing
 ``fv_meta_path`` took 19 minutes, so ``make formal`` can time out there. With
 ``fv_axi_slv_once`` added, ``make formal FORMAL_JOBS=2`` passed all 18 runs in 182 s of wall
-time on a shared machine, where ``fv_axi_slv_once`` took 141 s (prove) and 109 s (cover).
+time on a shared machine, where ``fv_axi_slv_once`` took 141 s (prove) and 109 s (cover). With
+the three proofs of the counter cache's store share added, ``make formal FORMAL_JOBS=2``
+passed all 24 runs in 212 s of wall time on a shared machine, and the table gives their
+times from that run. The other runs took less than before there, and the table keeps their
+earlier times.
 
 .. list-table::
    :header-rows: 1
@@ -1770,6 +1821,24 @@ time on a shared machine, where ``fv_axi_slv_once`` took 141 s (prove) and 109 s
    * - ``fv_axi_slv_once.cover``
      - PASS
      - 109
+   * - ``fv_minor_step.prove``
+     - PASS
+     - 3
+   * - ``fv_minor_step.cover``
+     - PASS
+     - 0
+   * - ``fv_minor_pipe.prove``
+     - PASS
+     - 12
+   * - ``fv_minor_pipe.cover``
+     - PASS
+     - 2
+   * - ``fv_minor_admit.prove``
+     - PASS
+     - 1
+   * - ``fv_minor_admit.cover``
+     - PASS
+     - 0
 
 Gate-level checks
 -----------------
