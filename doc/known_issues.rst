@@ -55,8 +55,7 @@ Features not built
   store's share: each write answered in the fourth stage raises the addressed minor of its
   row by exactly one, and that row is the newest one. That each LineWrite reaches that
   stage as an answered write exactly once (MSHRs, waiting lists, replays, overflow parking)
-  and that a persisted block carries every increment are not proved. ``fv_minor_pipe``
-  admits no page commit. Their checkers are bound in the proofs only, not in the unit or
+  and that a persisted block carries every increment are not proved. Their checkers are bound in the proofs only, not in the unit or
   top-level benches. The
   fourth stage parks a write only at the configured top minor, so it relies on the fetch
   store never holding a larger minor, which rests on the tree's check of a fetched block

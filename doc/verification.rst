@@ -1556,13 +1556,13 @@ no proof covers that part.
 ``fv_minor_pipe`` replaces the entry, MSHRs, waiting lists, hash loader and memory around
 ``ime_ctr_cache_pipe`` by free inputs. It assumes what ``fv_minor_admit`` proves: an
 operation enters only while no operation that changes its set is in the four stages. Line
-requests use lines 0 and 1 of pages 0 to 3 with any op and slot, fetched blocks carry a free
-major bit and two free 3-bit minors, and the hash loader and write-back reads of the data
-store are free. No page commit enters, so the proof does not cover a commit's row write.
-Storage starts at zero as in ``fv_meta_path``, and the watched row is a free constant.
-``fv_minor_admit`` leaves every input of ``ime_ctr_cache_issue`` free apart from set
-indices within the set count. With the single set of the formal configuration, this means
-that nothing is admitted while a write, fill, sweep or commit is in the stages.
+requests use lines 0 and 1 of pages 0 to 3 with any op and slot, and fetched blocks carry a
+free major bit and two free 3-bit minors. Page commits, and the hash loader's and write-back
+reads of the data store, are free. Storage starts at zero as in ``fv_meta_path``, and the
+watched row is a free constant. ``fv_minor_admit`` leaves every input of
+``ime_ctr_cache_issue`` free apart from set indices within the set count. With the single
+set of the formal configuration, this means that nothing is admitted while a write, fill,
+sweep or commit is in the stages.
 
 ``fv_meta_path`` keeps the same line requests, limits and re-encryption answers in task
 ``checked``, without flush and with the record always open, and raises the lock from the

@@ -1,7 +1,7 @@
 // ime_ctr_cache_pipe at the formal size with the entry, MSHRs, hash loader and memory
 // replaced by free inputs. An operation enters only while no older one that changes its
 // set is in the stages, as the entry admits it. Requests use lines 0 and 1 of pages 0 to 3,
-// fetched blocks carry a free major bit and two free 3-bit minors, and no page commit enters.
+// and fetched blocks carry a free major bit and two free 3-bit minors.
 
 module fv_minor_pipe
   import ime_pkg::*;
@@ -31,6 +31,7 @@ module fv_minor_pipe
     input logic take_fill_i,
     input logic take_request_i,
     input logic take_sweep_i,
+    input logic take_commit_i,
     input line_op_e req_op_i,
     input logic [1:0] req_block_i,
     input logic req_offset_i,
@@ -142,7 +143,7 @@ module fv_minor_pipe
       .writes_open_i       (writes_open_i),
       .init_o              (),
       .take_fill_i         (take_fill_i),
-      .take_commit_i       (1'b0),
+      .take_commit_i       (take_commit_i),
       .take_request_i      (take_request_i),
       .take_sweep_i        (take_sweep_i),
       .take_req_i          (take_req),
@@ -231,7 +232,8 @@ module fv_minor_pipe
   always_comb begin
     if (rst_ni) begin
       assume (req_op_i != line_op_e'(2'd3));
-      assume (!(take_fill_i || take_request_i || take_sweep_i) || busy_valid == '0);
+      assume (!(take_fill_i || take_commit_i || take_request_i || take_sweep_i) ||
+              busy_valid == '0);
     end
   end
 
