@@ -55,12 +55,11 @@ Features not built
   store's share: each write answered in the fourth stage raises the addressed minor of its
   row by exactly one, and that row is the newest one. That each LineWrite reaches that
   stage as an answered write exactly once (MSHRs, waiting lists, replays, overflow parking)
-  and that a persisted block carries every increment are not proved. Their checkers are bound in the proofs only, not in the unit or
-  top-level benches. The
-  fourth stage parks a write only at the configured top minor, so it relies on the fetch
-  store never holding a larger minor, which rests on the tree's check of a fetched block
-  and is not proved. The host
-  slave's share is proved only to 14 cycles (``fv_axi_slv_once``). They reach no write
+  and that a persisted block carries every increment are not proved. Their checkers are
+  bound in the proofs only, not in the unit or top-level benches. The fourth stage parks a
+  write only at the configured top minor, so it relies on the fetch store never holding a
+  larger minor, which rests on the tree's check of a fetched block and is not proved. The
+  host slave's share is proved only to 14 cycles (``fv_axi_slv_once``). They reach no write
   burst that closes after its LineWrite, so a missing LineWrite is caught only in
   simulation. Both checkers run in their unit benches and in both top-level builds.
 - The minor-once checkers leave out INCR write bursts that cross a 4 KiB boundary, whose

@@ -1546,12 +1546,13 @@ watched line is any of them.
 ``fv_minor_step`` leaves every input of ``ime_ctr_cache_update`` free: the operation, its
 second-stage decision, the way state, the data row read for it, the fetch store's row, the
 drain, and the re-encryption and commit hand-offs. It assumes only that both rows hold
-minors within the configured 3 bits. Without it, a row with minor 127, the top of the
-7-bit field, is raised to 0, because the stage parks a write only at the configured top (7). The assumption holds for
-the store, because the proof's own ``minors_in_range`` shows that increments, commits and
-fills write no minor above 7 when the rows they read hold none. For the fetch store it
-rests on the tree's check, because a fill copies only a block whose check has passed, and
-no proof covers that part.
+minors within the configured 3 bits. Without it, a row with minor 127, the top of the 7-bit
+field, is raised to 0, because the stage parks a write only at the configured top (7). For
+the store it holds as long as every row that a write hit reads was written by the fourth
+stage, which a valid tag implies, because the proof's own ``minors_in_range`` shows that
+increments, commits and fills write no minor above 7 when the rows they read hold none.
+That step from the tag is not proved. For the fetch store it rests on the tree's check,
+because a fill copies only a block whose check has passed, and no proof covers that part.
 
 ``fv_minor_pipe`` replaces the entry, MSHRs, waiting lists, hash loader and memory around
 ``ime_ctr_cache_pipe`` by free inputs. It assumes what ``fv_minor_admit`` proves: an
@@ -1646,13 +1647,13 @@ These items of the acceptance list still have no closed proof:
   answered there raises the addressed minor by exactly one in the row it read.
   ``fv_minor_pipe`` and ``fv_minor_admit`` add, also without a bound, that the row read is
   the newest one, because the entry admits nothing into a set that an older operation still
-  changes. Together they show that no answered write is lost or applied twice in the
-  store. Still not proved are that each LineWrite taken reaches the fourth stage as an
-  answered write exactly once, through the MSHRs, waiting lists, replays and overflow
-  parking, and that the block handed to memory carries every increment (a persist reads
-  its row when it leaves the queue). Each part's assumptions
-  about the other are asserted in the other's checker, as the table below shows, and both
-  checkers run in their unit benches and in both top-level builds;
+  changes. Together they show that each answered write adds exactly one to the newest
+  stored minor of its line. Still not proved are that each LineWrite taken reaches the
+  fourth stage as an answered write exactly once, through the MSHRs, waiting lists, replays
+  and overflow parking, and that the block handed to memory carries every increment (a
+  persist reads its row when it leaves the queue). Each part's assumptions about the other
+  are asserted in the other's checker, as the table below shows, and both checkers run in
+  their unit benches and in both top-level builds;
 - a write reaches the root through every level. Task ``reach`` of ``fv_meta_path`` starts
   chains at level 1 from a free source, but no UPD chain reached the root within 22 cycles,
   so ``make formal`` does not run it. ``ime_path_props`` asserts in the top-level bench that,
@@ -1691,8 +1692,8 @@ them.
    * - The data row and the fetch store's row read by the fourth stage hold minors within the
        configured width
      - ``fv_minor_step``
-     - ``minors_in_range`` in the same proof for the store. Not asserted for the fetch store,
-       whose blocks are filled only after the tree's check
+     - ``minors_in_range`` in the same proof for the rows the fourth stage writes. Not
+       asserted for the fetch store, whose blocks are filled only after the tree's check
    * - The entry admits no operation into a set that an older operation in the stages
        changes
      - ``fv_minor_pipe``
@@ -1728,7 +1729,7 @@ top-level builds. ``ime_ctr_cache_pipe_props`` is bound into ``ime_ctr_cache_pip
 operation (``s0_take``, ``s0_op.set``), the fourth stage (``s4_valid_q``, ``s4_act_q``,
 ``s4_q``), the data store's read data and the store write that the fourth stage decides
 (``data_we``, ``data_waddr``, ``data_wdata``). ``ime_ctr_cache_issue_props`` reads the
-ports of ``ime_ctr_cache_issue`` and is bound by ``fv_minor_admit`` only. Neither runs in
+ports of ``ime_ctr_cache_issue`` and is bound by ``fv_minor_admit`` only. None of the three runs in
 simulation.
 
 Running
@@ -1753,12 +1754,12 @@ show the wait on the last two stages to be needed.
 design, which takes most of it in the shorter runs. On a machine loaded far beyond its
 cores the conversion of a tree level for abc has taken more than 900 s, and preparing
 ``fv_meta_path`` took 19 minutes, so ``make formal`` can time out there. With
-``fv_axi_slv_once`` added, ``make formal FORMAL_JOBS=2`` passed all 18 runs in 182 s of wall
-time on a shared machine, where ``fv_axi_slv_once`` took 141 s (prove) and 109 s (cover). With
-the three proofs of the counter cache's store share added, ``make formal FORMAL_JOBS=2``
-passed all 24 runs in 212 s of wall time on a shared machine, and the table gives their
-times from that run. The other runs took less than before there, and the table keeps their
-earlier times.
+``fv_axi_slv_once`` added, ``make formal FORMAL_JOBS=2`` passed all 18 runs in 182 s of
+wall time on a shared machine, where ``fv_axi_slv_once`` took 141 s (prove) and 109 s
+(cover). With the three proofs of the counter cache's store share added, ``make formal
+FORMAL_JOBS=2`` passed all 24 runs in 219 s of wall time on a shared machine, and the table
+gives their times from that run. The other runs took less than before there, and the table
+keeps their earlier times.
 
 .. list-table::
    :header-rows: 1
@@ -1823,13 +1824,13 @@ earlier times.
      - 109
    * - ``fv_minor_step.prove``
      - PASS
-     - 3
+     - 2
    * - ``fv_minor_step.cover``
      - PASS
-     - 0
+     - 1
    * - ``fv_minor_pipe.prove``
      - PASS
-     - 12
+     - 74
    * - ``fv_minor_pipe.cover``
      - PASS
      - 2
