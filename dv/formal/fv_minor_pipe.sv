@@ -39,32 +39,32 @@ module fv_minor_pipe
     input logic fetch_major_i,
     input logic [1:0][2:0] fetch_minor_i,
     input logic take_replay_i,
-    input logic [ ListIdxWidth-1:0] take_list_i,
+    input logic [ListIdxWidth-1:0] take_list_i,
     input logic take_credit_i,
     input logic take_miss_credit_i,
     input logic take_pin_i,
-    input logic [ MshrIdxWidth-1:0] fill_idx_i,
-    input logic [ BlockIdxWidth-1:0] fill_block_i,
-    input logic [ BlockIdxWidth-1:0] commit_block_i,
-    input logic [ SetIdxWidth-1:0] sweep_set_i,
-    input logic [ WayIdxWidth-1:0] sweep_way_i,
+    input logic [MshrIdxWidth-1:0] fill_idx_i,
+    input logic [BlockIdxWidth-1:0] fill_block_i,
+    input logic [BlockIdxWidth-1:0] commit_block_i,
+    input logic [SetIdxWidth-1:0] sweep_set_i,
+    input logic [WayIdxWidth-1:0] sweep_way_i,
     input logic [$clog2(HashDepth+1)-1:0] hash_count_i,
-    input logic [ CreditWidth-1:0] upd_used_i,
-    input logic [ CreditWidth-1:0] miss_used_i,
-    input logic [ $clog2(Mshrs+1)-1:0] mshr_free_count_i,
+    input logic [CreditWidth-1:0] upd_used_i,
+    input logic [CreditWidth-1:0] miss_used_i,
+    input logic [$clog2(Mshrs+1)-1:0] mshr_free_count_i,
     input logic chain_room_i,
-    input logic [ Ways-1:0] pin_ways_i,
-    input logic [ Ways-1:0] protect_ways_i,
+    input logic [Ways-1:0] pin_ways_i,
+    input logic [Ways-1:0] protect_ways_i,
     input logic mshr_hit_i,
-    input logic [ MshrIdxWidth-1:0] mshr_hit_idx_i,
-    input logic [ MshrIdxWidth-1:0] mshr_alloc_idx_i,
-    input logic [ 3:0] n_i,
+    input logic [MshrIdxWidth-1:0] mshr_hit_idx_i,
+    input logic [MshrIdxWidth-1:0] mshr_alloc_idx_i,
+    input logic [3:0] n_i,
     input logic hash_want_i,
-    input logic [ LineAddrWidth-1:0] hash_row_i,
+    input logic [LineAddrWidth-1:0] hash_row_i,
     input logic fetch_we_i,
-    input logic [ MshrIdxWidth-1:0] fetch_waddr_i,
+    input logic [MshrIdxWidth-1:0] fetch_waddr_i,
     input logic veri_want_i,
-    input logic [ MshrIdxWidth-1:0] veri_idx_i,
+    input logic [MshrIdxWidth-1:0] veri_idx_i,
     input logic meta_ready_i,
     input logic ctr_ready_i,
     input logic overflow_ready_i,
@@ -105,21 +105,22 @@ module fv_minor_pipe
       .rst_no(rst_ni)
   );
 
-  line_req_t  take_req;
+  line_req_t take_req;
   ctr_block_t fetched;
   logic [LineWidth-1:0] fetch_wdata;
 
   always_comb begin
-    take_req      = '0;
-    take_req.op   = req_op_i;
+    take_req = '0;
+    take_req.op = req_op_i;
     take_req.slot = req_slot_i;
-    take_req.line = {(LineIdxWidth - PageOffsetWidth - 2)'(0), req_block_i,
-                     (PageOffsetWidth - 1)'(0), req_offset_i};
-    fetched          = '0;
-    fetched.major    = MajorWidth'(fetch_major_i);
+    take_req.line = {
+      (LineIdxWidth - PageOffsetWidth - 2)'(0), req_block_i, (PageOffsetWidth - 1)'(0), req_offset_i
+    };
+    fetched = '0;
+    fetched.major = MajorWidth'(fetch_major_i);
     fetched.minor[0] = MaxMinorWidth'(fetch_minor_i[0]);
     fetched.minor[1] = MaxMinorWidth'(fetch_minor_i[1]);
-    fetch_wdata      = LineWidth'(fetched);
+    fetch_wdata = LineWidth'(fetched);
   end
 
   logic [Stages-1:0]                  busy_valid;

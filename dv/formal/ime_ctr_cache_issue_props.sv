@@ -7,18 +7,18 @@ module ime_ctr_cache_issue_props
     parameter int unsigned SetIdxWidth = 1,
     parameter int unsigned Busy = 4
 ) (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
-    input logic                                  take_fill_i,
-    input logic                                  take_commit_i,
-    input logic                                  take_sweep_i,
-    input logic                                  take_request_i,
-    input logic [ LineIdxWidth-1:0]              take_line_i,
-    input logic [  SetIdxWidth-1:0]              fill_set_i,
-    input logic [  SetIdxWidth-1:0]              commit_set_i,
-    input logic [  SetIdxWidth-1:0]              sweep_set_i,
-    input logic [         Busy-1:0]              busy_valid_i,
-    input logic [         Busy-1:0][SetIdxWidth-1:0] busy_set_i
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input logic                                     take_fill_i,
+    input logic                                     take_commit_i,
+    input logic                                     take_sweep_i,
+    input logic                                     take_request_i,
+    input logic [LineIdxWidth-1:0]                  take_line_i,
+    input logic [ SetIdxWidth-1:0]                  fill_set_i,
+    input logic [ SetIdxWidth-1:0]                  commit_set_i,
+    input logic [ SetIdxWidth-1:0]                  sweep_set_i,
+    input logic [        Busy-1:0]                  busy_valid_i,
+    input logic [        Busy-1:0][SetIdxWidth-1:0] busy_set_i
 );
 
   // Set of the admitted operation, in the pipeline's order of precedence
@@ -31,7 +31,8 @@ module ime_ctr_cache_issue_props
     take_set = sweep_set_i;
     if (take_fill_i) take_set = fill_set_i;
     else if (take_commit_i) take_set = commit_set_i;
-    else if (take_request_i) take_set = (Sets > 1) ? SetIdxWidth'(take_line_i >> PageOffsetWidth) : '0;
+    else if (take_request_i)
+      take_set = (Sets > 1) ? SetIdxWidth'(take_line_i >> PageOffsetWidth) : '0;
   end
   /* verilator lint_on WIDTHTRUNC */
 
@@ -54,8 +55,8 @@ module ime_ctr_cache_issue_props
 `else
   admitted_set_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> admit_ok)
-  else $error("ime_ctr_cache_issue_props operation admitted into set %0d while it changes",
-              take_set);
+  else
+    $error("ime_ctr_cache_issue_props operation admitted into set %0d while it changes", take_set);
 `endif
 
 endmodule

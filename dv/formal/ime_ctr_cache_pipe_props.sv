@@ -13,18 +13,18 @@ module ime_ctr_cache_pipe_props
     parameter int unsigned SetIdxWidth = 1,
     parameter int unsigned Stages = 4
 ) (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input logic                                       take_i,
-    input logic [SetIdxWidth-1:0]                     take_set_i,
-    input logic [     Stages-1:0]                     busy_valid_i,
-    input logic [     Stages-1:0][SetIdxWidth-1:0]    busy_set_i,
-    input logic                     write_hit_i,
-    input logic [LineAddrWidth-1:0] hit_row_i,
-    input logic [    LineWidth-1:0] data_rdata_i,
-    input logic                     data_we_i,
-    input logic [LineAddrWidth-1:0] data_waddr_i,
-    input logic [    LineWidth-1:0] data_wdata_i
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input logic                                      take_i,
+    input logic [  SetIdxWidth-1:0]                  take_set_i,
+    input logic [       Stages-1:0]                  busy_valid_i,
+    input logic [       Stages-1:0][SetIdxWidth-1:0] busy_set_i,
+    input logic                                      write_hit_i,
+    input logic [LineAddrWidth-1:0]                  hit_row_i,
+    input logic [    LineWidth-1:0]                  data_rdata_i,
+    input logic                                      data_we_i,
+    input logic [LineAddrWidth-1:0]                  data_waddr_i,
+    input logic [    LineWidth-1:0]                  data_wdata_i
 );
 
   logic [LineAddrWidth-1:0] watch_row;
@@ -58,7 +58,10 @@ module ime_ctr_cache_pipe_props
     end
   end
 
-  logic read_ok;
+  ctr_block_t shadow_block;
+  logic       read_ok;
+
+  assign shadow_block = ctr_block_t'(shadow);
 
   assign read_ok = !(write_hit_i && hit_row_i == watch_row && known) || data_rdata_i == shadow;
 
@@ -67,15 +70,15 @@ module ime_ctr_cache_pipe_props
     if (rst_ni) begin
       admitted_set_clear : assert (admit_ok);
       write_reads_newest : assert (read_ok);
-      second_write_reached : cover (write_hit_i && hit_row_i == watch_row && known &&
-                                    ctr_block_t'(shadow).minor[0] != '0);
+      second_write_reached :
+      cover (write_hit_i && hit_row_i == watch_row && known && shadow_block.minor[0] != '0);
     end
   end
 `else
   admitted_set_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> admit_ok)
-  else $error("ime_ctr_cache_pipe_props operation admitted into set %0d while it changes",
-              take_set_i);
+  else
+    $error("ime_ctr_cache_pipe_props operation admitted into set %0d while it changes", take_set_i);
 
   write_reads_newest :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_hit_i |-> read_ok)

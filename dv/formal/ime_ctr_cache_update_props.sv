@@ -12,24 +12,24 @@ module ime_ctr_cache_update_props
     parameter int unsigned LineAddrWidth = 1,
     parameter int unsigned ListIdxWidth = 1
 ) (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           drain_i,
-    input logic                           write_hit_i,
-    input logic                           commit_i,
-    input logic                           fill_i,
-    input logic       [LineAddrWidth-1:0] op_row_i,
-    input logic       [ PageOffsetWidth-1:0] op_offset_i,
-    input logic       [    LineWidth-1:0] data_rdata_i,
-    input logic       [    LineWidth-1:0] fetch_rdata_i,
-    input logic                           data_we_i,
-    input logic       [LineAddrWidth-1:0] data_waddr_i,
-    input logic       [    LineWidth-1:0] data_wdata_i,
-    input logic                           out_push_i,
-    input line_ctr_t                      out_i,
-    input logic                           increment_i,
-    input logic                           wait_append_i,
-    input logic       [ ListIdxWidth-1:0] wait_append_list_i
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            drain_i,
+    input logic                            write_hit_i,
+    input logic                            commit_i,
+    input logic                            fill_i,
+    input logic      [  LineAddrWidth-1:0] op_row_i,
+    input logic      [PageOffsetWidth-1:0] op_offset_i,
+    input logic      [      LineWidth-1:0] data_rdata_i,
+    input logic      [      LineWidth-1:0] fetch_rdata_i,
+    input logic                            data_we_i,
+    input logic      [  LineAddrWidth-1:0] data_waddr_i,
+    input logic      [      LineWidth-1:0] data_wdata_i,
+    input logic                            out_push_i,
+    input line_ctr_t                       out_i,
+    input logic                            increment_i,
+    input logic                            wait_append_i,
+    input logic      [   ListIdxWidth-1:0] wait_append_list_i
 );
 
   localparam logic [MaxMinorWidth-1:0] MinorMax = MaxMinorWidth'((1 << Cfg.minor_width) - 1);
