@@ -1759,7 +1759,8 @@ wall time on a shared machine, where ``fv_axi_slv_once`` took 141 s (prove) and 
 (cover). With the three proofs of the counter cache's store share added, ``make formal
 FORMAL_JOBS=2`` passed all 24 runs in 219 s of wall time on a shared machine, and the table
 gives their times from that run. The other runs took less than before there, and the table
-keeps their earlier times.
+keeps their earlier times. A second run on the final sources, with the machine more loaded,
+passed all 24 in 370 s, where ``fv_minor_pipe`` took 182 s to prove.
 
 .. list-table::
    :header-rows: 1
