@@ -75,9 +75,18 @@ module ime_recover
   assign halt = halt_i || failed_q;
   assign stop = halt || !running_q;
 
-  // Only the region size is used here
+  // Only the region size is used here. It is copied into a register of our own, because it
+  // comes through the register block's decode and feeds the line count of both sides. The
+  // region is written only while stopped, long before a sweep starts.
   logic unused_ctl;
   assign unused_ctl = ^{ctl_i.meta_base, ctl_i.stop_loss, ctl_i.idle_cycles};
+
+  logic [5:0] region_log2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) region_log2_q <= '0;
+    else region_log2_q <= ctl_i.region_log2;
+  end
 
   // ---------------------------------------------------------------------------------------
   // Answers of the memory master, registered for the control. Line and block data go
@@ -188,7 +197,7 @@ module ime_recover
       .rst_ni             (rst_ni),
       .start_i            (start_i),
       .format_i           (format_i),
-      .region_log2_i      (ctl_i.region_log2),
+      .region_log2_i      (region_log2_q),
       .generation_i       (generation_i),
       .halt_i             (stop),
       .finished_o         (lines_finished),
@@ -267,7 +276,7 @@ module ime_recover
       .rst_ni          (rst_ni),
       .start_i         (start_i),
       .format_i        (format_i),
-      .region_log2_i   (ctl_i.region_log2),
+      .region_log2_i   (region_log2_q),
       .generation_i    (generation_i),
       .halt_i          (stop),
       .finished_o      (tree_finished),
