@@ -903,7 +903,8 @@ there are two rounds, and ``top_drain_l1_miss_worst`` drained in 3,981 cycles. W
 many as a buffer has entries, there is one round and it drained in 1,870 (``make
 test-top-large``). The fewer miss credits cost random writes, which fell from 0.0518 to
 0.0352 lines a cycle in ``top_perf_random_write``, because level-1 misses are common in its
-window.
+window. The level-1 pin counts took it back to 0.0663, because a write whose level-1 node
+is cached or buffered takes no miss credit.
 
 The write target is measured with random full-line writes in a region configured at
 512 GiB, over the largest power-of-two window whose tree nodes fit every level's cache

@@ -311,8 +311,8 @@ last run of its target at seed 1, and every failing case is in the known issues 
        allow at most 261 cycles a miss, and registered store reads eat the margin
      - high
      - MSHR hold budget of at most 230 cycles mean
-     - - ``top_perf_random_write`` gives a mean counter-miss hold of 214.3 cycles (peak 324)
-         on the large build at 0.0518 writes a cycle, within the budget but at a rate
+     - - ``top_perf_random_write`` gives a mean counter-miss hold of 214.1 cycles (peak 295)
+         on the large build at 0.0663 writes a cycle, within the budget but at a rate
          below the 0.07 target, which is a known issue
    * - R6
      - The read-slot RAM of ``ime_mem_mst`` is indexed by the RID that arrives with the

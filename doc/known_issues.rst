@@ -21,23 +21,16 @@ Features not built
   compile of those 320 MB of C++ has not finished on this machine. ``make gate-root`` runs
   the same flow on the ``ime_root`` netlist with its unit bench and passes, and ``make
   gate-reset`` passed on the netlist of the last whole small build.
-- With the level-1 pin count beside each cache tag, ``top_drain_worst_large`` and
-  ``top_drain_full_credits`` drain in 4,328 and 4,743 cycles against the bound of 4,096,
-  and ``top_shutdown_pf_worst`` in 6,388, while ``top_drain_l1_miss_worst`` stays at
-  3,981 (one seed each, ``test-top-large``). Writes whose level-1 node is on chip no
-  longer take a miss credit, so more increments and counter fills owe AES passes when
-  ``pf_warn_n`` falls. The drain-cost counter in the counter cache is meant to bound
-  this, and the first two cases are listed as known failures of ``top-large`` until it is
-  in. On the formal configuration, whose 2-bit counts the tree bench overruns by raising
-  the update credits to 16, about 17 probes a seed of a cached node are still answered
-  off chip. The counts add 1,280 flip-flops to the small build's level 1 (256 lines of 5
-  bits) and 14,336 to the large build's (2,048 lines of 7 bits). Their changes are now
-  applied a cycle late to one line each, which took ``make synth-block
+- The level-1 pin counts beside the cache tags are kept in flip-flops, 1,280 on the small
+  build's level 1 (256 lines of 5 bits) and 14,336 on the large build's (2,048 lines of 7
+  bits), with a write multiplexer for each line and six read multiplexers over all lines.
+  Their changes are applied a cycle late to one line each, which took ``make synth-block
   BLOCK=ime_tree_lvl CFG=small LEVEL=1`` from 62,264 cells and +378.8 ps at 32 levels to
-  53,853 cells and +449.8 ps at 14 levels, but the level is still about 15,000 cells
-  above its size before the counts (38,728 cells with ``SYN_HIERARCHY=1``, now 56,050).
-  Most of that is the count flip-flops with their write multiplexers and the six read
-  multiplexers over all lines. Keeping the counts in a RAM would remove most of it.
+  53,853 cells and +449.8 ps at 14 levels, but the small level 1 is still about 15,000
+  cells above its size before the counts (38,728 with ``SYN_HIERARCHY=1``, now 56,050).
+  Keeping the counts in a RAM would remove most of it. On the formal configuration, whose
+  2-bit counts the tree bench overruns by raising the update credits to 16, about 17 probes
+  a seed of a cached node are still answered off chip.
 - ``rtl/ime_tree_lvl.sv`` still holds 623 lines of logic, above the house limit of about
   600, after its central operation choice moved into ``ime_tree_lvl_op``. Most of what is
   left is the wiring of its eight submodules and the types they share. The node store
@@ -93,8 +86,9 @@ Failing cases and missed targets
   4,000.
 - ``ime_csr``, ``ime_mode`` and the top's glue take 5,229 cells together in the last whole
   small build (2,646, 360 and 2,223), against 5,000.
-- Three modules still have more than 600 lines of logic, not counting comments and blank
-  lines: ``ime_reenc`` 655, ``ime_tree_lvl`` 613 and ``ime_tree_lvl_store`` 610. ``ime_top`` has 877, nearly all of them instance connections.
+- Two modules still have more than 600 lines of logic, not counting comments and blank
+  lines: ``ime_reenc`` 655 and ``ime_tree_lvl`` 623. ``ime_top`` has about 880, nearly all
+  of them instance connections.
 - The large builds of ``ime_recover`` and ``ime_reenc`` have not been synthesized on their
   own, so their clock is checked only in the whole large build.
 - ``ime_line_dp`` grew on the small build from 12,853 to 19,107 cells when its write side
@@ -143,11 +137,17 @@ Failing cases and missed targets
   interleave, and no top-level case measures that latency.
 - The whole large build misses 480 MHz at the slow corner before placement (``make
   synth-large``). See the synthesis document for the runs and their worst paths.
-- Every run now maps with our ABC area script, which takes the clock period as its delay
-  target. With the hierarchy kept an S-box of ``ime_aes`` maps to 131 cells against 254
-  before (``make synth-block BLOCK=ime_aes CFG=small SYN_HIERARCHY=1``). No whole build has
-  been synthesized with it yet, so the whole builds' figures above are from the flow's
-  script.
+- Every run maps with our ABC area script, which takes the clock period as its delay
+  target. ABC then maps each unit of a whole build as if its inputs arrived at the clock
+  edge, so a path through two units can be mapped loosely in both. On the same sources the
+  small build had 451,125 cells and -51.1 ps with our script against 510,578 cells and
+  +237.4 ps with the flow's (``make synth-small``). The failing path ran from the register
+  block's region size through ``ime_recover`` and ``ime_aes``, and ``ime_recover`` now keeps
+  its own copy of the region size.
+- ``make synth-block BLOCK=ime_ctr_cache CFG=large`` misses 480 MHz by 112.9 ps on one path
+  from the input ``lock_i`` to the output ``req_ready_o``, through the issue stage's lock and
+  priority logic (-153.4 ps before the drain-cost room was registered). Its flop-to-flop
+  slack is +532.1 ps.
 - ``ime_ctr_cache`` keeps the 512-bit overflow block in flops, because ``ime_reenc`` reads
   the old minors from the block handed over without a clock. Its 512-bit hash request,
   metadata request, update data path and answer queue keep it far above its budget, and
@@ -165,26 +165,31 @@ Failing cases and missed targets
   the memory response, because a register would delay reading a line that just arrived),
   ``ime_reenc``'s line store write pins and the read-data lane RAMs of
   ``ime_mem_mst_rdata`` (from a per-slot beat count).
-- Random writes on the large build reach 0.0352 lines a cycle against the target of 0.07
-  (``top_perf_random_write`` in ``make test-top-large``), with a mean counter-miss fill
-  latency of 211.5 cycles and a peak of 250 (``mshr_fill_latency_mean`` and ``_peak``).
-  They reached 0.0518 with 16 miss credits. The drain bound needs 8, one level-1 miss per
-  speculative buffer entry, and the miss credits are now the resource that holds writes
-  back (no miss credit free in 76 percent of the cycles). The drain bound ranks above the
-  write target. Starting the CMAC header pass when the miss is issued is not built.
+- Random writes on the large build reach 0.0663 lines a cycle against the target of 0.07
+  (``top_perf_random_write`` in ``make top-large``), with a mean counter-miss fill latency
+  of 214.1 cycles and a peak of 295 (``mshr_fill_latency_mean`` and ``_peak``). The drain
+  bound takes the large build's miss credits from 16 to 8, one level-1 miss a speculative
+  buffer entry, and the level-1 pin counts keep writes whose node is on chip from taking
+  one (0.0352 with 8 miss credits and no counts, 0.0518 with 16). What holds the figure is
+  the counter-miss path, whose largest parts are memory (about 106 cycles) and the counter
+  block's CMAC (about 80 cycles). Starting the CMAC header pass when the miss is issued,
+  and handing the filled row to the cache by pointer, are not built.
 - ``top_drain_full_credits`` and ``top_shutdown_pf_worst`` fail on both builds because
   they do not reach their load (every update credit, miss credit, MSHR and write slot in
   use when ``pf_warn_ni`` falls). The later hot writes never reach memory while the level-1
   reads of the misses are held, and in a trial with the misses sent first only about 8
   chains queued behind them before increments stopped, so the bench has not found a way to
-  hold every update credit. Each case prints the load it reached (``MEASURED drain_load``).
-- When ``pf_warn_ni`` falls during a shutdown, a tree level goes on writing back the nodes
-  of a flush it has started, although the specification says that write-backs stop. The
-  counter cache drops its sweep and ``ime_aes`` puts chain hashes first, but
-  ``ime_tree_lvl`` has no drain input. Before that change, 429 metadata writes were issued
-  in the drain of ``top_shutdown_pf_worst`` on the large build, which began a quarter of
-  the way through the shutdown's 720, and the drain was spent waiting for write B
-  responses. The bench prints the count but does not check it yet.
+  hold every update credit. Each case prints the load it reached (``MEASURED drain_load``),
+  which on the large build is at best 8 of 64 update credits, all 8 miss credits, all 16
+  MSHRs and 24 of 64 write slots. The drain-cost limit of 4,400 passes is smaller than what
+  every credit, miss credit and MSHR would owe together (about 4,700), so the load that the
+  cases ask for cannot be reached as specified, and the specification does not yet say
+  which load bounds the drain.
+- When ``pf_warn_ni`` falls during a shutdown, the tree levels stop their flush sweeps and
+  the counter cache its sweep, and a step already taken still lands. In
+  ``top_shutdown_pf_worst`` the drain fell from 3,666 to 1,984 cycles on the large build.
+  The bench prints how many metadata writes were issued after ``pf_warn_ni`` but does not
+  check it.
 - The small build's read latency is 16 cycles from the last memory beat to the first host
   beat, exactly the limit (``top_read_latency`` and ``top_read_latency_saturated`` in
   ``make top-small``).
@@ -250,15 +255,10 @@ Other limits
 - The line data path's read side assumes that the GHASH read port takes a line in exactly
   four beats on the small build and one on the large build. The assertion
   ``check_leaves_as_told`` fires if that changes.
-- The bench's performance monitor counts ``l1_probes_refused_on_chip`` from the raw level-1
-  probe rather than the registered one that is answered, so that diagnostic figure
-  overcounts. No check uses it.
 - Mutant row 7 (the AES dispatch loop bound) is killed by the small build's AES bench only.
   The large build's four pipelines tolerate the extra window entry.
 - The 12 response ports of ``ime_aes`` cost about 1,700 buffer cells, because the flow puts
   a buffer on each extra output port that one net drives.
-- ``ime_reenc.sv`` has about 610 lines of logic outside its assertions, a little above the
-  size at which a module is split. Its lock scan is the part to move out.
 - A test binary left in the build folder from an earlier run was once reused by
   ``make test`` after its sources had changed, while ``make lint`` ran beside it. The cause
   was not found. A clean build folder, as CI uses, always builds the benches.

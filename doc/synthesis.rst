@@ -381,8 +381,7 @@ gates of the S-box network to cut it.
 flow's own ``synth.tcl`` and, when the area script is chosen, hands ``abc`` our
 ``syn/abc_area.script`` inline in its place. Our script has the flow's steps with
 ``map {D} -B 0.9``, so ABC maps to the clock period and recovers area within it. The flow's
-files are not changed. The whole builds use the same setting, but no whole build has been
-run with it yet.
+files are not changed. The whole builds use the same setting.
 
 .. list-table::
    :header-rows: 1
@@ -419,6 +418,31 @@ the same in all 14 rounds. The rounds' S-boxes take 56,910 cells with the flow's
 29,260 with ours. The flat unit gains less than the unit with its hierarchy kept. We have
 not looked into why. The same four runs without the clock gates of the section above were
 measured on the same sources, one after the other.
+
+In a whole build the delay target has a cost at unit boundaries. ABC maps each unit as its
+own job and takes the unit's inputs to arrive at the clock edge and its outputs to be
+needed at the next one, so a path that starts in one unit and ends in another can get the
+relaxed mapping twice. The two small builds below were run on the same sources, once with
+our script and once with the flow's (``SYNTH_SCRIPT`` unset in a copy of ``syn/config.mk``).
+Our script saves about 59,000 cells, and its one failing path runs from the register block
+through ``ime_recover`` and ``ime_aes``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 14 38
+
+   * - ``make synth-small``, same sources
+     - Cells
+     - Slack WC (ps)
+     - Failing endpoints
+   * - our area script
+     - 451,125
+     - -51.1
+     - 3, in ``u_recover`` (from ``u_csr/region_q``)
+   * - the flow's area script
+     - 510,578
+     - +237.4
+     - none
 
 Results
 -------
@@ -1613,6 +1637,58 @@ Run to run
 The flow maps every unit with ABC, whose result moves with the order of the netlist it
 reads. The third run and the parallel run of the same sources differ by 3,505 cells
 (0.3 percent), and the worst slack by 73 ps. A figure here is that of one run.
+
+Runs of the closure round
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These whole builds were run while the memory master's answer path, the level-1 pin
+count, the drain-cost counter and the clock gates went in. Each row names what its sources
+had that the row before did not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 11 13 14 32
+
+   * - Run and sources
+     - Build
+     - Cells
+     - Slack WC (ps)
+     - Failing endpoints by unit
+   * - Fifth large run: read answers steered by memory ID, read-slot RAM gone
+     - large
+     - 1,294,329
+     - -220.2, 37 levels
+     - 31: tree level 1 (29, -220.2), level 2 (1, -41.6), level 3 (1, -1.1)
+   * - Sixth large run: level-1 pin count, drain-cost counter, clock gates, our ABC
+       script, registered tag sets in the level's tags
+     - large
+     - 1,452,414
+     - -694.2, 62 levels
+     - 15,549: tree level 1 (14,401, -694.2, the pin counts), and 1,148 in the counter
+       cache, ``u_recover``, ``u_line_dp`` and every other level from the memory master's
+       registered answer ID
+   * - The same sources
+     - small
+     - 448,447
+     - -578.0, 57 levels
+     - 1,508: tree level 1 (1,295, pin counts), ``u_ctr_cache`` (151, -262.4, the cost
+       admission), ``u_recover`` and levels 2, 3, 4 and 7 (from the answer ID)
+   * - Pin count changes applied a cycle late, registered cost room, registered answer
+       valids and a tag register for each metadata port
+     - small
+     - 451,125
+     - -51.1, 47 levels
+     - 3, in ``u_recover``, from the register block's region size through the AES request
+       port
+
+In the fifth run every path that had started at the read-slot RAM was gone. Its worst path
+ran from the speculative buffer's head pointer through the set decode of the tag flops to
+the victim's node register, through one NAND2 that drove 39 loads across the store's
+boundary (731 ps). The sixth run's level-1 flops were the new pin counts, updated for every
+line from the lookup of the intake's node, and the answer paths came from one register bit
+of the memory master that drove the tags of every port. The fixes named in the next row
+followed, and the small build's last path was then cut by a copy of the region size in
+``ime_recover``. The final runs are given in the section below.
 
 Layout
 ------

@@ -1268,6 +1268,83 @@ phase in every case. The longest drain of ``top_shutdown_pf_worst`` falls a quar
 way through the write-backs and spends all of its time waiting for metadata write B
 responses. 429 metadata writes were issued in that drain (see the known issues).
 
+The table above was measured before the drain-cost counter, the cut to 8 miss credits on
+the large build, the level-1 pin counts and the stop of the flush sweeps at ``pf_warn_ni``.
+On the sources with all of them, ``make test`` gives the following (cycles):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 10 12 10 10 8 12
+
+   * - Case
+     - Build
+     - Level-1 reads
+     - Chains (hash queueing)
+     - Memory B
+     - Commit
+     - Drain
+     - Premise or load
+   * - ``top_drain_l1_miss_worst``
+     - large
+     - 182
+     - 1,676 (81)
+     - 0
+     - 12
+     - 1,870
+     - premise met
+   * - ``top_drain_worst_large``
+     - large
+     - 49
+     - 2,791 (391)
+     - 125
+     - 7
+     - 2,972
+     - premise met
+   * - ``top_drain_worst_reenc``
+     - large
+     - 0
+     - 2,463 (452)
+     - 125
+     - 9
+     - 2,597
+     - no premise checked
+   * - ``top_drain_full_credits``
+     - large
+     - 103
+     - 1,327 (88)
+     - 123
+     - 7
+     - 1,560
+     - load not reached
+   * - ``top_shutdown_pf_worst``
+     - large
+     - 114
+     - 1,727 (80)
+     - 136
+     - 7
+     - 1,984
+     - load not reached
+   * - ``top_drain_l1_miss_worst``
+     - small
+     - 165
+     - 957 (29)
+     - 0
+     - 10
+     - 1,132
+     - premise met
+   * - ``top_drain_worst_reenc``
+     - small
+     - 0
+     - 1,932 (188)
+     - 0
+     - 8
+     - 1,940
+     - no premise checked
+
+With one round of level-1 misses the level-1 phase is about two memory latencies, and the
+chains take the rest. The shutdown's drain no longer waits for write-backs, because the
+levels stop their sweeps when ``pf_warn_ni`` falls.
+
 The random-write cases also print the bench's performance counters over the same window,
 one ``MEASURED`` line each, named after the case and the window (for example
 ``test-top-large.random_write_64MiB.l9_busy``). They are read through hierarchical

@@ -59,13 +59,17 @@ The engine formats a region, recovers from a CLOSED record by trial decryption, 
 a CLEAN record, re-encrypts a page on minor overflow while other pages keep flowing, and
 drains on `pf_warn_n`, waiting for the B of every accepted write burst.
 
-The metadata, crypto and sweep units have been rebuilt so that wide values live in RAMs
-and are referred to by row, and the counter cache and the host slave have been reworked a
-second time, as has the line data path. Each unit misses its cell budget. The last whole
-small build has 485,206 cells against the target of under 200,000 and meets 480 MHz at the
-slow corner before placement, and the last whole large build misses 480 MHz by 826.5 ps.
-SymbiYosys proofs run in `make formal`, one of them bounded over the metadata path from
-level 0 to the root, and `make coverage` measures line and branch coverage on both builds.
+Work reaches the counter cache through update credits, miss credits and one drain-cost
+counter in AES passes, so the drain is bounded by construction, and every drain case of the
+top-level bench stays under 3,000 cycles on the large build. Level-1 nodes are pinned by a
+count beside their cache tags. Read answers are steered by memory ID, so no RAM output
+decides an answer valid. Round keys and the powers of H sit behind clock gates, and every
+synthesis run maps with an ABC area script of ours that takes the clock as its delay
+target.
+
+The small build misses its cell target (see below), and the whole builds are listed with
+their last timing in `doc/known_issues.rst` and `doc/synthesis.rst`. SymbiYosys proofs run
+in `make formal`, and `make coverage` measures line and branch coverage on both builds.
 `make pnr` lays out single units, and `make gate-reset` checks the small build's netlist
 from unknown state. Everything that is not finished or fails is listed in
 `doc/known_issues.rst`.
@@ -80,14 +84,15 @@ Measured by the top-level testbench with a 100-cycle memory model, `make top-lar
 | Sequential 64-byte reads, warm counter cache (lines a cycle) | at least 0.75, large | 0.800 | 0.200 | top_perf_seq_read |
 | Last memory beat to first host beat, counter hit (cycles) | at most 16 | 13 | 16 | top_read_latency |
 | The same with the AES pipelines saturated (cycles) | at most 16 | 13 | 16 | top_read_latency_saturated |
-| Random full-line writes, 512 GiB region, window whose nodes fit every level's cache (lines a cycle) | at least 0.07, large | 0.0518, missed | 0.0164 | top_perf_random_write |
-| Mean counter-miss hold at that load (cycles) | at most 230 mean | 214.3 | 209.3 | top_perf_random_write |
-| Random writes over a 16 MiB window (lines a cycle) | none | 0.0620 | 0.0069 | top_perf_random_write_16mib |
+| Random full-line writes, 512 GiB region, window whose nodes fit every level's cache (lines a cycle) | at least 0.07, large | 0.0663, missed | 0.0187 | top_perf_random_write |
+| Mean counter-miss hold at that load (cycles) | at most 230 mean | 214.1 | 208.7 | top_perf_random_write |
+| Random writes over a 16 MiB window (lines a cycle) | none | 0.0797 | 0.0069 | top_perf_random_write_16mib |
 | Uniform random writes over the whole region (lines a cycle) | none | 0.0096 | 0.0033 | top_perf_random_write_uniform |
 | Read and write lines in flight, host always ready and with RREADY and BREADY held low | 128 and 64 large, 32 and 8 small | 128, 64 | 32, 8 | top_limit_reads, top_limit_writes, top_limit_host_backpressure |
 | Addresses accepted beyond the line limits, each direction | exactly 4 | 4 | 4 | top_limit_read_release, top_limit_write_release |
-| Longest drain in the worst-case drain cases (cycles) | at most 4,096 | 3,981 | 1,940 | top_drain_worst, top_drain_worst_reenc, top_drain_worst_large, top_drain_l1_miss_worst, top_drain_full_credits |
-| Drain of a power failure during an orderly shutdown (cycles) | at most 4,096 | 2,917 | 1,770 | top_shutdown_pf |
+| Longest drain in the worst-case drain cases that reach their load (cycles) | at most 4,096, and under 3,900 large by the architecture's margin | 2,972 | 1,940 | top_drain_worst, top_drain_worst_reenc, top_drain_worst_large, top_drain_l1_miss_worst |
+| Drain with the full-credit load, which the cases do not reach (cycles) | at most 4,096 | 1,560 and 1,984, load not reached | 1,115 and 1,194, load not reached | top_drain_full_credits, top_shutdown_pf_worst |
+| Drain of a power failure during an orderly shutdown (cycles) | at most 4,096 | 179 | 163 | top_shutdown_pf |
 | Reads of other pages during a re-encryption, share of the undisturbed rate | at least three quarters | 0.910 | 0.882 | top_reenc_throughput |
 | Format of a 256 KiB region (lines a cycle) | none | 0.244 | 0.075 | top_sweep_speed |
 | Recovery of a 256 KiB region, N = 4, key load included (lines a cycle) | none | 0.189 | 0.187 | top_sweep_speed |
@@ -103,21 +108,21 @@ Coverage of `rtl/` from every unit and top-level run of `make test`, measured by
 
 | Build | Lines | Branches |
 |---|---|---|
-| Large | 98.3% (4,788 of 4,871) | 96.2% (32,170 of 33,441) |
-| Small | 98.3% (4,801 of 4,886) | 96.1% (28,594 of 29,762) |
+| Large | 98.1% (4,935 of 5,030) | 96.0% (32,211 of 33,570) |
+| Small | 98.0% (4,946 of 5,045) | 95.7% (28,432 of 29,703) |
 
 Units of the small build, through `make synth-block BLOCK=<unit> CFG=small`, timed at the
 slow corner at 480 MHz (2,083 ps) before placement:
 
 | Unit | Standard cells | Budget | Setup slack (ps) |
 |---|---|---|---|
-| `ime_tree_lvl`, level 1 | 35,424 | 10,000 | +387.0 |
+| `ime_tree_lvl`, level 1 | 53,853 | 10,000 | +449.8 |
 | `ime_tree_lvl`, level 4 | 24,228 | 50,000 for seven levels | +567.7 |
-| `ime_aes` | 72,336 | 56,000 | +714.7 |
-| `ime_mem_mst` | 32,324 | 5,000 | +503.8 |
-| `ime_ctr_cache` (hierarchy kept) | 39,304 | 10,000 | +185.4 |
+| `ime_aes` | 62,692 | 56,000 | +657.9 |
+| `ime_mem_mst` | 38,049 | 5,000 | +549.8 |
+| `ime_ctr_cache` | 36,639 | 10,000 | +250.1 |
 | `ime_axi_slv` (hierarchy kept) | 33,865 | 9,000 | +541.1 |
-| `ime_ghash` | 33,613 | 30,000 | +689.4 |
+| `ime_ghash` | 29,361 | 30,000 | +671.9 |
 | `ime_recover` | 16,800 | 7,000 | +194.5 |
 | `ime_pverify` | 10,550 | 4,000 | +1,104.0 |
 | `ime_root` | 6,247 | 3,000 | +866.0 |
