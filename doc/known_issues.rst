@@ -9,7 +9,7 @@ Features not built
 ------------------
 
 - Layout is built for single units only (``make pnr``). No whole build has been placed or
-  routed, because the small build alone has 485,206 cells, and only ``ime_root`` of the
+  routed, because the small build alone has 451,270 cells, and only ``ime_root`` of the
   small build has been taken through the flow, where it meets every check (see the
   synthesis document, Layout). The port clock's stand-in latency of 50 ps is less than the
   unit's own clock tree (64 to 132 ps), and the flow added 1,968 hold buffers. The layout of
@@ -20,7 +20,7 @@ Features not built
   Verilator took about 30 minutes and 12.8 GB to write from the last small netlist, but the
   compile of those 320 MB of C++ has not finished on this machine. ``make gate-root`` runs
   the same flow on the ``ime_root`` netlist with its unit bench and passes, and ``make
-  gate-reset`` passed on the netlist of the last whole small build.
+  gate-reset`` passes on the netlist of the last whole small build.
 - The level-1 pin counts beside the cache tags are kept in flip-flops, 1,280 on the small
   build's level 1 (256 lines of 5 bits) and 14,336 on the large build's (2,048 lines of 7
   bits), with a write multiplexer for each line and six read multiplexers over all lines.
@@ -74,9 +74,12 @@ Failing cases and missed targets
 --------------------------------
 
 - The small build's cell target of under 200,000 is missed. The last whole small build has
-  485,206 standard cells (``make synth-small``). Its largest units are ``u_aes`` 95,002,
-  ``u_ctr_cache`` 39,052, tree level 1 38,609, ``u_ghash`` 34,114, ``u_axi_slv`` 33,358 and
-  ``u_mem_mst`` 31,632, and the seven tree levels take 181,956 together against 50,000.
+  451,270 standard cells and meets 480 MHz by 11.6 ps (``make synth-small``). Its largest
+  units are ``u_aes`` 62,718, tree level 1 56,565, ``u_mem_mst`` 36,813, ``u_ctr_cache``
+  36,739, ``u_axi_slv`` 30,935 and ``u_ghash`` 28,919, and the seven tree levels take
+  189,630 together against 50,000. What holds the units above their budgets is mostly the
+  whole-line ports of the small build (a node, counter block, line or CMAC message moves as
+  one 512-bit value between units), which the four-beat transfer would remove.
   Through ``make synth-block`` on the small build the units stand at: ``ime_tree_lvl`` level 1 35,554 against 10,000 and a middle level 24,799
   (before its registered store ports); ``ime_ctr_cache`` 39,304 against 10,000 (hierarchy
   kept); ``ime_axi_slv`` 33,865 against 9,000; ``ime_aes`` 62,692 against 56,000;
@@ -84,8 +87,8 @@ Failing cases and missed targets
   ``ime_recover`` 16,800 against 7,000; ``ime_pverify`` 10,550 against 4,000; ``ime_root``
   6,247 against 3,000; ``ime_line_dp`` 19,107 against 7,000; ``ime_reenc`` 7,338 against
   4,000.
-- ``ime_csr``, ``ime_mode`` and the top's glue take 5,229 cells together in the last whole
-  small build (2,646, 360 and 2,223), against 5,000.
+- ``ime_csr``, ``ime_mode`` and the top's glue take 5,009 cells together in the last whole
+  small build (2,492, 304 and 2,213), against 5,000.
 - Two modules still have more than 600 lines of logic, not counting comments and blank
   lines: ``ime_reenc`` 655 and ``ime_tree_lvl`` 623. ``ime_top`` has about 880, nearly all
   of them instance connections.
@@ -129,8 +132,9 @@ Failing cases and missed targets
   the cycle the key arrives, and ``ime_csr`` decodes the key's valid in that same cycle, so
   a clock gate with its enable from a flop would need a cycle and a 256-bit staging
   register.
-- No netlist with clock gates has been through ``make gate-reset``, ``make gate-test`` or
-  layout. Clock-tree synthesis must balance the eight gated branches of the two units.
+- The netlist with clock gates has been through ``make gate-reset`` (it passes on the last
+  small build), but not through ``make gate-test`` or layout. Clock-tree synthesis must
+  balance the eight gated branches of the two units.
 - ``test-line-dp`` case ``test_close_pair`` fails on the small build. Two lines that finish
   one cycle apart share the single multiplier, and the second takes 13 cycles against the
   unit bench's budget of 10. At the top level this happens only when the beats of two lines

@@ -1680,6 +1680,12 @@ had that the row before did not.
      - -51.1, 47 levels
      - 3, in ``u_recover``, from the register block's region size through the AES request
        port
+   * - A copy of the region size in ``ime_recover``
+     - small
+     - 451,270
+     - +11.6, 49 levels
+     - none. The worst path runs from the level-1 pin event registers through the counter
+       cache's probe answer to its metadata descriptor count
 
 In the fifth run every path that had started at the read-slot RAM was gone. Its worst path
 ran from the speculative buffer's head pointer through the set decode of the tag flops to
@@ -1688,7 +1694,12 @@ boundary (731 ps). The sixth run's level-1 flops were the new pin counts, update
 line from the lookup of the intake's node, and the answer paths came from one register bit
 of the memory master that drove the tags of every port. The fixes named in the next row
 followed, and the small build's last path was then cut by a copy of the region size in
-``ime_recover``. The final runs are given in the section below.
+``ime_recover``. The last small run meets 480 MHz with 451,270 cells, against 485,206 in
+the run before this round. By unit it has ``u_aes`` 62,718, tree level 1 56,565,
+``u_mem_mst`` 36,813, ``u_ctr_cache`` 36,739, ``u_axi_slv`` 30,935, ``u_ghash`` 28,919,
+levels 2 to 7 together 133,065, ``u_recover`` 18,892, ``u_line_dp`` 18,708, ``u_pverify``
+10,246, ``u_reenc`` 7,352, ``u_root`` 5,304, and ``u_csr``, ``u_mode`` and the top's glue
+5,009 together.
 
 Layout
 ------
@@ -1767,7 +1778,10 @@ cycles and checks the handshake bits of the host, memory, APB and record ports,
 ``key_ready_o``, ``drain_done_o`` and ``irq_o`` in reset and for 64 cycles after it. On the
 netlist of the tenth whole small build (537,684 cells) it passed, after 326 s of
 compilation and 112 s of simulation at 6.6 GB of memory. On the run before, it passed after
-1,229 s and 776 s at 7.0 GB, on a machine loaded by other work.
+1,229 s and 776 s at 7.0 GB, on a machine loaded by other work. On the netlist of the last small
+build (451,270 cells, with the clock gates of ``ime_aes`` and ``ime_ghash`` and the model
+of the ASAP7 clock-gating cell) it passed after 134 s of compilation and 54 s of
+simulation.
 
 ``make gate-test`` runs one top-level case (``GATE_TEST``, ``top_smoke`` by default) on the
 netlist in Verilator. Verilator takes no UDP tables, so Yosys turns each combinational cell
