@@ -140,7 +140,14 @@ Failing cases and missed targets
   unit bench's budget of 10. At the top level this happens only when the beats of two lines
   interleave, and no top-level case measures that latency.
 - The whole large build misses 480 MHz at the slow corner before placement (``make
-  synth-large``). See the synthesis document for the runs and their worst paths.
+  synth-large``). Its best run of this round missed by 220.2 ps on 31 endpoints, all in
+  tree levels 1 to 3 (the set decode of the tag flops on the victim's path), before the
+  level-1 pin counts. The last finished run missed by 694.2 ps on 15,549 endpoints, at the
+  pin counts of level 1 and on the memory master's answer ID. Both were fixed for the small
+  build after it, and the run on those sources did not finish its level-1 job in 45
+  minutes, so the large build's clock on the final sources is not known. The level-1 pin
+  counts of the large build are 2,048 lines of 7 bits in flip-flops, with read multiplexers
+  over all of them, which also makes that job slow.
 - Every run maps with our ABC area script, which takes the clock period as its delay
   target. ABC then maps each unit of a whole build as if its inputs arrived at the clock
   edge, so a path through two units can be mapped loosely in both. On the same sources the

@@ -1680,6 +1680,11 @@ had that the row before did not.
      - -51.1, 47 levels
      - 3, in ``u_recover``, from the register block's region size through the AES request
        port
+   * - The same sources as the next row
+     - large
+     - no result
+     - no result
+     - The tree level-1 job had not finished after 45 minutes, so the run was stopped
    * - A copy of the region size in ``ime_recover``
      - small
      - 451,270

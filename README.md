@@ -130,13 +130,19 @@ slow corner at 480 MHz (2,083 ps) before placement:
 | `ime_reenc` | 7,338 | 4,000 | +346.9 |
 
 The last whole builds, through `make synth-small` and `make synth-large` (the two halves of
-`make synth`), on the sources after the third rework of the units:
+`make synth`):
 
 | Figure | Target | Small | Large |
 |---|---|---|---|
-| Standard cells, SRAM macros excluded | under 200,000, small | 485,206, missed | 1,292,900 |
-| Worst setup slack, slow corner, before placement | at least 0 | +156.4 ps | -826.5 ps, missed |
-| Worst hold slack, fast corner, before clock tree synthesis | none before layout | -2.3 ps | -8.9 ps |
+| Standard cells, SRAM macros excluded | under 200,000, small | 451,270, missed | 1,452,414 |
+| Worst setup slack, slow corner, before placement | at least 0 | +11.6 ps | -694.2 ps, missed |
+| Worst hold slack, fast corner, before clock tree synthesis | none before layout | -2.3 ps | -2.3 ps |
+
+The large build's figures are from its last finished run, on sources before the pin counts
+were applied a cycle late, the counter cache's cost room was registered and the memory
+master's answers were registered per port. Its run on the final sources had not finished
+its level-1 job after 45 minutes and has no result. The best large figure of this round,
+-220.2 ps, came before the pin counts.
 
 Layout of single units through `make pnr` and the gate-level checks are described in
 `doc/synthesis.rst`, with their results.
@@ -156,7 +162,7 @@ make model                    # Murphi protocol models (needs Debian's rumur pac
 make synth-block BLOCK=ime_aes CFG=small    # ASAP7 synthesis of one unit
 make synth                    # ASAP7 synthesis of both whole builds
 make pnr-block BLOCK=ime_root CFG=small     # ASAP7 layout of one unit
-make gate-reset               # the small build's netlist from unknown state, in Icarus (about 8 minutes, 6.6 GB)
+make gate-reset               # the small build's netlist from unknown state, in Icarus (about 3 minutes)
 make gate-root                # the ime_root unit bench on its netlist (about 2 minutes)
 make gate-test                # one top-level case on the small netlist (has not finished here)
 ```
