@@ -323,8 +323,10 @@ last run of its target at seed 1, and every failing case is in the known issues 
        and the answer valids and tag come from registered ID bits. The slot RAM is gone
      - - ``top_read_latency`` and ``top_read_latency_saturated`` give 16 cycles on the small
          build and 13 on the large one (``make test-top-small`` and ``make test-top-large``).
-         ``make synth-block BLOCK=ime_mem_mst`` meets 480 MHz on both builds. The whole
-         large build has not been synthesized since, which is a known issue
+         ``make synth-block BLOCK=ime_mem_mst`` meets 480 MHz on both builds. In the next
+         ``make synth-large`` no failing path started in the memory master. The answers
+         are now registered per port, and the small build meets 480 MHz
+         (``make synth-small``). The large build still misses, which is a known issue
    * - R7
      - A small-build hash job reads its node row over four cycles. A trusted update lands
        in the row between the job's first and last read, no second job follows, and the
