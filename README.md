@@ -60,8 +60,9 @@ a CLEAN record, re-encrypts a page on minor overflow while other pages keep flow
 drains on `pf_warn_n`, waiting for the B of every accepted write burst.
 
 Work reaches the counter cache through update credits, miss credits and one drain-cost
-counter in AES passes, so the drain is bounded by construction, and every drain case of the
-top-level bench stays under 3,000 cycles on the large build. Level-1 nodes are pinned by a
+counter in AES passes, so the drain is bounded by construction. On the large build every
+drain case whose host does not hold W beats or BREADY stays under 3,000 cycles, and the
+two full-credit cases, which do not reach their load, are listed. Level-1 nodes are pinned by a
 count beside their cache tags. Read answers are steered by memory ID, so no RAM output
 decides an answer valid. Round keys and the powers of H sit behind clock gates, and every
 synthesis run maps with an ABC area script of ours that takes the clock as its delay
