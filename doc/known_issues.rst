@@ -273,5 +273,3 @@ Other limits
 - A test binary left in the build folder from an earlier run was once reused by
   ``make test`` after its sources had changed, while ``make lint`` ran beside it. The cause
   was not found. A clean build folder, as CI uses, always builds the benches.
-- ``.ci/run`` took 2,272 s in its last full run here, against the half hour aimed at.
-  ``make test`` takes 1,351 s of it and ``make mutants`` 887 s.

@@ -220,13 +220,12 @@ targets with 4 compile jobs each, 5 processes a top-level build and 4 mutant row
 builds go through ccache where it is installed, with the cache in the build folder, so a
 mutant's copy recompiles only the C++ files that its change touches.
 
-The last full run of ``.ci/run`` on an 8-core machine took 2,551 s. Every step passed but
-``make mutants``, whose only failure was row 38's proof, then run with eqy and stopped by
-hand after 18 minutes. The row's proof now uses Yosys's equivalence passes and takes about
-six minutes, and ``make mutants`` alone on the final sources then passed (28 passed, 2
-skipped, 0 failed). The last change, the failed-check drain's wait for issued metadata
-writes, was checked with ``fv_drain_bound`` and the tamper and memory-error cases of both
-builds, not with a full run.
+The last full run of ``.ci/run`` on an 8-core machine, in a fresh clone, took 1,597 s and
+passed every step. It ran on the sources before the last three formal proofs of the
+minor-once split, the copy of the region size in ``ime_recover`` and some documents. On
+the final sources ``make formal`` (24 runs), ``make lint``, ``make elab``,
+``test-recover`` and ``make top-small`` and ``make top-large`` without coverage were run
+again and passed, but not the whole ``.ci/run``.
 
 .. list-table::
    :header-rows: 1
@@ -235,21 +234,20 @@ builds, not with a full run.
    * - Step
      - Wall time (s)
    * - ``make lint``, beside ``make test``
-     - 299
+     - 197
    * - ``make elab``, beside ``make test``
-     - 137
+     - 109
    * - ``make formal``, beside ``make test``
-     - 303
+     - 565
    * - ``make test``
-     - 1,423
+     - 916
    * - ``make coverage``, after ``make test``
-     - 35
+     - 21
    * - ``make mutants``, after ``make coverage``
-     - 1,093, with row 38's proof stopped
+     - 660 (28 passed, 2 waived)
 
-Inside ``make test`` the two top-level builds took longest (``top-large`` 1,350 s, of
-which its cases took 737 s in five processes, and ``top-small`` 595 s). The half-hour aim
-is not met.
+Inside ``make test`` the two top-level builds took longest (``top-large`` 916 s and
+``top-small`` 541 s).
 
 Features and their top-level cases
 ----------------------------------
