@@ -12,12 +12,6 @@ This document specifies what is visible at those ports, fully enough to verify t
 without reading its RTL. Where requests can meet on one line, counter block, tree node,
 metadata address or the root, it gives the outcome or says that the order is free.
 
-.. note::
-
-   Status. The power-fail drain and the orderly shutdown are built in part (see
-   Power-fail drain). Everything is specified here in
-   full, and the known issues list tracks what is missing.
-
 Builds
 ------
 
@@ -300,7 +294,9 @@ as described under Host port, so WREADY rises for a burst once its AW has been a
 
 A reset in mid-traffic abandons every AXI transaction in flight on both ports. The host and
 memory interconnects must be reset together with the engine, because AXI4 has no way to
-cancel a transaction. A memory write that had not received its B before the reset may or may
+cancel a transaction. The record port's capture logic (not its slots) must be reset with
+the engine too, because the engine drives ``nv_req_o`` from flops that ``rst_ni`` clears
+asynchronously, so a request withdrawn by reset is never taken. A memory write that had not received its B before the reset may or may
 not have reached memory, in whole or in part. The engine never accepts such a state
 silently (see Record states).
 
@@ -412,8 +408,11 @@ waits in the engine until the host takes it. A long stall of RREADY or BREADY ho
 and slows the port but never loses or reorders data.
 
 On a counter hit, the first R beat of a line is offered at most 16 cycles after the last
-memory R beat of that line, provided RREADY is high and no earlier burst of the same ID is
-still waiting.
+memory R beat of that line, not counting cycles in which the port offers R beats of other
+lines. This holds provided RREADY is high, no earlier burst of the same ID is still
+waiting, and memory's first R beat of the line comes at least 16 cycles after its AR
+handshake. The engine starts a line's pads together with its memory read, so a memory that
+answers sooner waits for the pads.
 
 Memory port
 -----------
@@ -779,6 +778,10 @@ allowed is ignored and sets CMD_REFUSED.
 The configuration check refuses START (CONFIG_ERR and CMD_REFUSED) when ``meta_base`` is
 below 2^region_log2. FORMAT runs the same check.
 
+A write that sets several bits is judged bit by bit against the table, and each command
+that is not allowed sets CMD_REFUSED. START and FORMAT are both allowed only in STOPPED
+without LOCKED. START is then taken and FORMAT is dropped without setting CMD_REFUSED.
+
 Key port
 --------
 
@@ -789,8 +792,9 @@ IRQ_STATUS.KEY_REFUSED. ``key_ready_o`` is low in reset and may be low for some 
 while a key is being expanded. A key loaded again while STOPPED replaces the earlier one.
 STATUS.KEYS_READY reads 1 at most 256 cycles after the handshake of the key that
 completes the pair. A replacing key clears KEYS_READY from its handshake until it has
-been expanded, within the same bound, so START waits for it.
-DATA_KEY_LOADED and TREE_KEY_LOADED show which keys have been taken since reset.
+been expanded, within the same bound, so a START before KEYS_READY is refused.
+DATA_KEY_LOADED and TREE_KEY_LOADED each read 1 once that key has been expanded, within
+the same 256-cycle bound, and a replacing key clears its bit until it has been expanded.
 
 The engine cannot tell a wrong key from tampering. Started with a key other than the one
 the region was written with, a clean boot locks on its first read and a recovery locks on
@@ -864,13 +868,14 @@ Record states
        or a lock whose chains all passed
      - Counters in memory lag by less than N. Recover
    * - OPEN
-     - Before the first increment after any commit
+     - Before the first increment while the newest record is not OPEN
      - Writes may have been in flight when power went. Lock
    * - FORMATTING
      - At the start of a format
      - The format did not finish. Format again
 
-Before the first increment that follows any commit, the engine commits an OPEN record,
+Before the first increment while the newest record is not OPEN, the engine commits an
+OPEN record,
 and that increment and every later one waits until the OPEN record is durable. An
 increment that arrives while a CLOSED commit is in progress waits for it and then for
 the OPEN commit. Write-backs of verified dirty counter blocks and nodes need no OPEN
@@ -969,9 +974,10 @@ The start sequence after reset is:
 A boot on a CLEAN record commits nothing. The record stays CLEAN until the first
 increment, which commits OPEN as described under Record states.
 
-A fall of ``pf_warn_ni`` during BOOTING stops the boot. Nothing is committed, no recovery
-or format starts, and the engine enters HALTED with ``drain_done_o`` high, as in STOPPED.
-The next START after reset boots the same record again.
+During BOOTING a fall of ``pf_warn_ni`` does not stop the boot. The boot runs to its
+end, and the row of the state it enters applies (see Power-fail drain). A boot that ends
+in STOPPED therefore commits nothing, and the next START after reset boots the same
+record again.
 
 Format
 ~~~~~~
@@ -1294,50 +1300,6 @@ configuration the misses would take two rounds and the bound would be 5,448, whi
 the large build has 8. The specification's limit of 4,096 cycles stands for the small
 build, and its derived bound is 3,476.
 
-The cases ``top_drain_worst`` and ``top_drain_worst_reenc`` let ``pf_warn_ni`` fall at four
-points of the traffic, once a quarter, a half, three quarters and all of the update
-credits' worth of lines are in memory, and ``top_drain_l1_miss_worst`` once every miss
-credit is held by a chain that missed level 1. ``top_drain_full_credits`` holds every miss
-credit with its level-1 read unanswered beside the update credits of the writes before
-them. The longest drains measured are these (``make test-top-large`` and ``make
-test-top-small``, seed 1):
-
-.. list-table:: Measured drains, in cycles
-   :header-rows: 1
-   :widths: 50 25 25
-
-   * - Case
-     - Large
-     - Small
-   * - ``top_drain_worst``
-     - 1,633
-     - 1,295
-   * - ``top_drain_worst_reenc``
-     - 2,174
-     - 1,940
-   * - ``top_drain_l1_miss_worst``
-     - 1,870
-     - 1,132
-   * - ``top_drain_worst_large``
-     - 1,947
-     - (large only)
-   * - ``top_drain_full_credits``
-     - 2,421
-     - (large only)
-   * - ``top_shutdown_pf``
-     - 2,917
-     - 1,770
-   * - ``top_shutdown_pf_worst``
-     - 3,702
-     - (large only)
-
-``top_shutdown_pf_worst`` lets ``pf_warn_ni`` fall during the write-backs of a shutdown and
-exceeds the derived bound, which assumes that those write-backs stop at once. The counter
-cache and ime_aes stop or give way at once, while the tree levels still finish the flush
-they were given (see the known issues list). In ``top_drain_full_credits`` the later writes
-do not reach memory while the level-1 reads are held, so every update credit in use beside
-every miss credit held has not been shown.
-
 In the other states a falling ``pf_warn_ni`` ends as follows, within the same bound:
 
 .. list-table::
@@ -1346,8 +1308,10 @@ In the other states a falling ``pf_warn_ni`` ends as follows, within the same bo
 
    * - State
      - Outcome
-   * - STOPPED, BOOTING
-     - Stop, commit nothing, HALTED
+   * - STOPPED
+     - Commit nothing, HALTED once the host has taken the B of every accepted write burst
+   * - BOOTING
+     - The boot runs to its end, and the row of the state it enters applies
    * - FORMATTING, RECOVERING
      - Stop the sweep, wait for outstanding writes, commit nothing, HALTED. The next boot
        formats or recovers again
@@ -1363,32 +1327,27 @@ In the other states a falling ``pf_warn_ni`` ends as follows, within the same bo
 Once the drain has started it does not depend on ``pf_warn_ni`` any more. The engine
 stays in HALTED until reset, even if ``pf_warn_ni`` rises again.
 
-The present RTL builds the drain in part. While ``pf_warn_ni`` is low the host port
-takes no AW or AR in any state, as in step 1. The host port answers SLVERR for write lines
-that wait for W data or a line hazard, and from the first cycle of DRAINING the counter
-cache refuses every write line that waits for a credit, a counter fill or a page
-overflow, as in step 2. Such a line takes no increment and starts no chain. A read whose
-counter block is not cached, or is still being fetched, is refused too, which step 3
-allows. A re-encryption in progress completes and is committed as in step 4, and no page
-starts one once ``pf_warn_ni`` has fallen. From the cycle ``pf_warn_ni`` is first sampled
-low, chain hashes and re-encryption win the AES arbiter ahead of every other class, and the
-counter cache drops a sweep in progress, so a shutdown's counter-block write-backs stop.
-The engine then waits until every write that
-has its increment has received its memory B, every chain has ended and the host has taken
-the B of every accepted write burst. It commits CLOSED,
-unless a counter-block, node or root check has failed, in which case it commits nothing.
-After such a failure nothing is released any more, so a chain waiting for a buffer entry
-never ends, and the drain waits only for the memory B of every write that has its
-increment and of every metadata write already issued, and for the host's B responses.
-Either way it raises ``drain_done_o`` and stays HALTED until reset. The bound is not yet
-shown in every case (see the known issues list).
-In STOPPED a falling ``pf_warn_ni`` goes to HALTED with ``drain_done_o`` set and commits
-nothing, as soon as the host has taken the B of every accepted write burst. A boot in progress runs to its end and is followed by a drain only if it
-enters RUNNING or RECOVERING. In FORMATTING and RECOVERING the sweep issues no new
-request after the first clock edge at which ``pf_warn_ni`` is sampled low. The halt is
-registered, so a request may still be issued in the cycle that this edge ends. The engine waits until the sweep's outstanding requests are answered, no
-memory write is outstanding and the host has taken the B of every accepted write burst,
-then enters HALTED without a commit. A FORMATTING or CLOSED
+While ``pf_warn_ni`` is low the host port takes no AW or AR in any state. From the first
+cycle of DRAINING the counter cache refuses every write line that waits for a credit, a
+counter fill or a page overflow, and such a line takes no increment and starts no chain.
+A read whose counter block is not cached, or is still being fetched, gets SLVERR, which
+step 3 allows. No page starts a re-encryption once ``pf_warn_ni`` has fallen. From the
+cycle ``pf_warn_ni`` is first sampled low, chain hashes and re-encryption win the AES
+arbiter ahead of every other class, and the counter cache's sweep and the flush sweep of
+every tree level stop, so a shutdown's write-backs stop. A write-back already issued
+still lands.
+
+After a failed counter-block, node or root check nothing is released any more, so a chain
+waiting for a buffer entry never ends. The drain then waits only for the memory B of every
+write that has its increment and of every metadata write already issued, and for the
+host's B responses. It commits nothing, raises ``drain_done_o`` and stays HALTED until
+reset.
+
+In FORMATTING and RECOVERING the sweep issues no new request after the first clock edge
+at which ``pf_warn_ni`` is sampled low. The halt is registered, so a request may still be
+issued in the cycle that this edge ends. The engine waits until the sweep's outstanding
+requests are answered, no memory write is outstanding and the host has taken the B of
+every accepted write burst, then enters HALTED without a commit. A FORMATTING or CLOSED
 commit that has already been offered to the record port is completed first, which leaves
 the newest record FORMATTING after an interrupted format and CLOSED after a finished one.
 
@@ -1666,8 +1625,8 @@ requests meet.
        ROOT_HI show the trusted register
    * - Record port
      - Commits and increments
-     - Commits are serialized. The first increment after a commit waits for an OPEN
-       commit, and an increment during a CLOSED commit waits for both
+     - Commits are serialized. The first increment while the newest record is not OPEN
+       waits for an OPEN commit, and an increment during a CLOSED commit waits for both
 
 Metadata chains
 ---------------
@@ -1880,7 +1839,8 @@ Performance
        power of two whose tree nodes fit every level's cache), after one warming pass
      - Large
      - At least 0.07 lines a cycle. The counter cache is not warmed beyond the one pass
-   * - Last memory R beat of a line to its first host R beat, counter hit
+   * - Last memory R beat of a line to its first host R beat, counter hit, with the
+       premises of Limits and flow control
      - Both
      - At most 16 cycles
    * - Power-fail drain, ``pf_warn_ni`` low to ``drain_done_o`` high
