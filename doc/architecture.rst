@@ -502,7 +502,8 @@ The record state tells the next boot what memory can be trusted to hold:
   boot runs at once with empty caches that fill on demand against the root.
 - CLOSED when no write is live: after a drain, an idle commit, the end of a recovery or a
   format, and after a lock whose chains all passed. The next boot recovers.
-- OPEN before the first increment after any commit. The next boot locks the region.
+- OPEN before the first increment while the newest record is not OPEN. The next boot
+  locks the region.
 - FORMATTING at the start of a format. The next boot asks for a format.
 
 The OPEN record is what makes an unwarned power loss safe. Without it, memory written
