@@ -227,6 +227,7 @@ module tb_tree;
   int              known_failed_tests;
   // Comma-separated cases that fail today and are listed as known issues
   string           known_tests;
+  bit              ended_tests[string];
   int              errors;
   bit              abort;
   longint unsigned cycle;
@@ -1296,17 +1297,42 @@ module tb_tree;
     return 1'b0;
   endfunction
 
+  // A listed case counts as a known failure only when its own checks failed. A stall, or a
+  // pass, fails the run, so an entry cannot outlive its reason.
   task automatic end_test(string name);
-    if (errors == 0 && !abort) begin
+    bit listed;
+    listed = is_known(name);
+    ended_tests[name] = 1'b1;
+    if (errors == 0 && !abort && listed) begin
+      failed_tests++;
+      $display("[%0d] FAIL %s: passes but is listed as a known failure", cycle, name);
+    end else if (errors == 0 && !abort) begin
       passed_tests++;
-      $display("[%0d] PASS %s: %0d chains, %0d early releases%s", cycle, name, next_id,
-               early_count, is_known(name) ? " (known failure, now passes)" : "");
-    end else if (is_known(name)) begin
+      $display("[%0d] PASS %s: %0d chains, %0d early releases", cycle, name, next_id,
+               early_count);
+    end else if (listed && !abort) begin
       known_failed_tests++;
       $display("[%0d] KNOWN FAIL %s: %0d errors", cycle, name, errors);
     end else begin
       failed_tests++;
-      $display("[%0d] FAIL %s: %0d errors", cycle, name, errors);
+      $display("[%0d] FAIL %s: %0d errors%s", cycle, name, errors, abort ? ", stalled" : "");
+    end
+  endtask
+
+  // Every listed case that this run asked for must have ended
+  task automatic check_known_ran();
+    string item;
+    item = "";
+    for (int i = 0; i <= known_tests.len(); i++) begin
+      if (i < known_tests.len() && known_tests[i] != ",") begin
+        item = {item, string'(known_tests[i])};
+        continue;
+      end
+      if (item != "" && wanted(item) && !ended_tests.exists(item)) begin
+        failed_tests++;
+        $display("[%0d] FAIL %s: listed as a known failure but did not run", cycle, item);
+      end
+      item = "";
     end
   endtask
 
@@ -2572,6 +2598,7 @@ module tb_tree;
     $display("coverage: update into a filling row %0d", cover_fill_mask);
     $display("coverage: release past a counted line %0d, cached probe answered off chip %0d",
              cover_count_skip, cover_cached_refused);
+    check_known_ran();
     if (skipped_tests != 0) $display("%0d skipped", skipped_tests);
     if (known_failed_tests != 0) $display("%0d known failures", known_failed_tests);
     $display("%0d passed, %0d failed", passed_tests, failed_tests);
