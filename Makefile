@@ -51,11 +51,14 @@ TESTS       :=
 include $(sort $(wildcard dv/*/unit.mk))
 include $(wildcard model/model.mk)
 
-# Top-level cases that fail today, each listed in doc/known_issues.rst. They still run in
-# top-small and top-large and are reported, but do not fail the run.
-TOP_KNOWN_COMMON := top_drain_full_credits top_shutdown_pf_worst
+# Known misses of the top-level cases as case:check, one named check each, and each with
+# its line in the known issues list. The bench prints a listed check that fails as a MISS
+# line. Any other check of the case still fails the run, and so does a listed miss that is
+# not reported. The two drain cases do not reach their load, and random writes on the large
+# build miss their rate.
+TOP_KNOWN_COMMON := top_drain_full_credits:drain_load top_shutdown_pf_worst:drain_load
 TOP_KNOWN_small  := $(TOP_KNOWN_COMMON)
-TOP_KNOWN_large  := $(TOP_KNOWN_COMMON) top_perf_random_write
+TOP_KNOWN_large  := $(TOP_KNOWN_COMMON) top_perf_random_write:write_rate
 TOP_CASES        := $(shell sed -n '/string all\[\$$\] = /,/};/p' dv/tb/ime_tb_tests.svh | \
                       grep -o 'top_[a-z0-9_]*')
 # The worst-case drain is specified for the large build
@@ -68,12 +71,11 @@ TOP_SEED_CASES   := top_registers top_smoke top_burst_types top_partial_narrow t
 comma := ,
 empty :=
 space := $(empty) $(empty)
-top_seeded      = $(foreach seed,$(TOP_SEEDS),$(addsuffix @$(seed),$(filter-out \
-                    $(TOP_KNOWN_$(1)),$(TOP_SEED_CASES))))
-top_pass_cases  = $(subst $(space),$(comma),$(strip $(filter-out $(TOP_KNOWN_$(1)) \
+top_seeded      = $(foreach seed,$(TOP_SEEDS),$(addsuffix @$(seed),$(TOP_SEED_CASES)))
+top_cases       = $(subst $(space),$(comma),$(strip $(filter-out \
                     $(if $(filter small,$(1)),$(TOP_LARGE_ONLY)),$(TOP_CASES)) \
                     $(call top_seeded,$(1))))
-top_known_cases = $(subst $(space),$(comma),$(strip $(TOP_KNOWN_$(1))))
+top_known_misses = $(subst $(space),$(comma),$(strip $(TOP_KNOWN_$(1))))
 include $(wildcard syn/syn.mk)
 include $(wildcard syn/pnr.mk)
 
@@ -157,8 +159,8 @@ $(ELAB_TOPS): elab-%: $(TOP_LIST)
 	  check -assert"
 
 # The top-level cases of a build run as parallel processes of its one bench binary, the
-# slow ones (TOP_SLOW) first. Known failures run beside them and are reported without
-# failing the run.
+# slow ones (TOP_SLOW) first. Every case must pass, and the known misses are listed after
+# the results.
 TOP_PROCESSES ?= 3
 TOP_SLOW := top_perf_random_write top_perf_random_write_16mib top_perf_random_write_uniform \
             top_same_line_long top_pf_during_recovery top_pf_cut_recover \
@@ -176,10 +178,10 @@ TESTS := $(filter $(TESTS),$(TEST_SLOW)) $(filter-out $(TEST_SLOW),$(TESTS))
 top-small top-large: top-%: $(TB_TOP_OUT)/%/tb
 	@TOP_FIRST="$(TOP_SLOW)" TOP_COVERAGE="$(if $(filter 1,$(COVERAGE)),$(COV_DIR)/top_$*)" \
 	  dv/tb/run_top.sh $< $(TB_TOP_OUT)/$*/cases $(TOP_PROCESSES) \
-	  "$(call top_pass_cases,$*)" "$(call top_known_cases,$*)" $(TB_TOP_PLUSARGS)
+	  "$(call top_cases,$*)" "$(call top_known_misses,$*)" $(TB_TOP_PLUSARGS)
 
-# Unit and top-level tests run side by side, and each target's wall time is printed. Known
-# failures are reported inside top-small and top-large, where they do not fail the run
+# Unit and top-level tests run side by side, and each target's wall time is printed, with
+# the known misses of top-small and top-large
 TEST_JOBS ?= 4
 test:
 	@rm -rf $(BUILD)/logs $(COV_DIR); mkdir -p $(BUILD)/logs $(COV_DIR); date +%s > $(BUILD)/logs/start
@@ -192,7 +194,7 @@ test:
 	  echo "test: $$t ($$(cat $(BUILD)/logs/$$t.time 2>/dev/null || echo '?') s)"; \
 	  if [ "$$rc" = 0 ]; then \
 	    pass=$$((pass+1)); \
-	    grep -E "passed, [0-9]+ failed|MEASURED|^known failures|^  (PASS|FAIL) |^wall time" \
+	    grep -E "passed, [0-9]+ failed|known failures|MEASURED|^known misses|^  (PASS|FAIL|MISS) |^wall time" \
 	      $(BUILD)/logs/$$t.log | sed 's/^/  /'; \
 	  else \
 	    fail=$$((fail+1)); failed="$$failed $$t"; tail -n 30 $(BUILD)/logs/$$t.log; \

@@ -70,6 +70,38 @@ package ime_tb_base_pkg;
     test_abort = 1'b1;
   endfunction
 
+  // Known misses of the run as case:check (+misses=), and those the running case reported
+  bit listed_misses[string];
+  bit reported_misses[string];
+
+  // A named check that failed. Only a check listed for the running case is a known miss,
+  // printed as a MISS line without counting an error. Any other is an error.
+  function automatic void tb_miss(string check, string figure);
+    string entry = {current_test, ":", check};
+    if (!listed_misses.exists(entry)) begin
+      tb_error($sformatf("%s: %s", check, figure));
+      return;
+    end
+    reported_misses[entry] = 1'b1;
+    $display("MISS %s %s: %s", current_test, check, figure);
+  endfunction
+
+  // Every listed miss of the case must have been reported, so an entry cannot outlive its
+  // reason. Returns how many were.
+  function automatic int unsigned tb_check_misses();
+    string prefix = {current_test, ":"};
+    int unsigned count = reported_misses.size();
+    foreach (listed_misses[entry]) begin
+      if (entry.len() <= prefix.len() || entry.substr(0, prefix.len() - 1) != prefix) continue;
+      if (!reported_misses.exists(entry)) begin
+        tb_error($sformatf("listed miss %s was not reported",
+                           entry.substr(prefix.len(), entry.len() - 1)));
+      end
+    end
+    reported_misses.delete();
+    return count;
+  endfunction
+
   // Spelled out here because enum name() is not reliable for every package enum
   function automatic string burst_name(ime_pkg::axi_burst_e burst);
     case (burst)

@@ -499,19 +499,20 @@ class ime_tb_tests;
     tb_info($sformatf("drain took %0d cycles (bound %0d)", cycles, Cfg.drain_bound));
     ime_tb_cover::hit("drain_done");
     if (cycles > Cfg.drain_bound + allowance) begin
-      tb_error($sformatf("drain took %0d cycles, more than %0d", cycles,
-                         Cfg.drain_bound + allowance));
+      tb_miss("drain_bound", $sformatf("drain took %0d cycles, more than %0d", cycles,
+                                       Cfg.drain_bound + allowance));
     end
     check_drain_margin(cycles, allowance);
     if (env.mem.worst_response > 128) begin
-      tb_error($sformatf(
-               "memory took %0d cycles to answer during the drain, more than the 128 the bound assumes",
-               env.mem.worst_response
-               ));
+      tb_miss("drain_memory", $sformatf(
+              "memory took %0d cycles to answer during the drain, more than the 128 the bound assumes",
+              env.mem.worst_response
+              ));
     end
     env.read_reg(RegStatus, status);
     if (status[3:0] != StateHalted || !status[StatusDrainDone]) begin
-      tb_error($sformatf("after the drain STATUS is %h, expected HALTED with DRAIN_DONE", status));
+      tb_miss("drain_status", $sformatf("after the drain STATUS is %h, expected HALTED with DRAIN_DONE",
+                                        status));
     end
   endtask
 
@@ -522,8 +523,8 @@ class ime_tb_tests;
     logic [63:0] expected = env.model.fold();
     void'(env.nv_store.newest(newest));
     if (newest.state != ime_pkg::RecClosed || newest.root != expected) begin
-      tb_error($sformatf(
-               "record after the drain: %s, model root %h", ime_tb_nv::describe(newest), expected));
+      tb_miss("drain_record", $sformatf(
+              "record after the drain: %s, model root %h", ime_tb_nv::describe(newest), expected));
     end
     env.read_root(root);
     if (root != expected)
@@ -1390,8 +1391,8 @@ class ime_tb_tests;
         BuildName, label, rate, env.host.lines_written - start_lines, limit > 0.0 ? $sformatf
         ("%0.2f", limit) : "none");
     if (limit > 0.0 && rate < limit) begin
-      tb_error($sformatf(
-               "random writes (%s) at %0.4f lines per cycle, limit %0.2f", label, rate, limit));
+      tb_miss("write_rate", $sformatf(
+              "random writes (%s) at %0.4f lines per cycle, limit %0.2f", label, rate, limit));
     end
     env.wait_idle(400000, ok);
     env.check_invariants();

@@ -40,8 +40,8 @@
           current_test.substr(0, 5) == "top_pf"))
       return;
     if (cycles >= DrainMargin + allowance) begin
-      tb_error($sformatf("drain took %0d cycles, not under the margin of %0d", cycles,
-                         DrainMargin + allowance));
+      tb_miss("drain_margin", $sformatf("drain took %0d cycles, not under the margin of %0d",
+                                        cycles, DrainMargin + allowance));
     end
   endfunction
 

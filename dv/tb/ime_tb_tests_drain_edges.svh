@@ -125,13 +125,12 @@
   // the first hot writes, held fewer update credits.
   task full_credit_load(block_idx_t targets[$], block_idx_t hot[$], block_idx_t cold[$],
                         ref ime_tb_txn writes[$], ref ime_tb_txn open[$],
-                        ref bit l1_target[int unsigned], output bit met);
+                        ref bit l1_target[int unsigned], output bit met, output string load);
     longint unsigned start;
     int unsigned written;
     int unsigned l1_open;
     int unsigned l1_fetching;
     int unsigned first_hot = Cfg.upd_credits - Cfg.miss_credits;
-    string load;
     int unsigned order[4] = '{1, 0, 2, 3};
     string best = "";
     int unsigned best_upd = 0;
@@ -201,10 +200,11 @@
     int unsigned okay;
     int unsigned refused;
     longint unsigned cycles;
+    string load;
     full_credit_pages(targets, hot, cold, none, ok);
     if (!ok) return;
-    full_credit_load(targets, hot, cold, writes, open, l1_target, met);
-    if (!met) tb_error("the full-credit load was not reached");
+    full_credit_load(targets, hot, cold, writes, open, l1_target, met, load);
+    if (!met) tb_miss("drain_load", $sformatf("the full-credit load was not reached: %s", load));
     drain(cycles, ok);
     if (!ok) return;
     env.wait_accepted(20000, ok);
@@ -224,6 +224,7 @@
     longint unsigned longest = 0;
     longint unsigned worst_point = 0;
     int unsigned missed = 0;
+    string missed_load = "";
     for (int unsigned trial = 0; trial < 5; trial++) begin
       bit ok;
       bit met;
@@ -240,6 +241,7 @@
       longint unsigned cycles;
       logic [31:0] status;
       int unsigned commits;
+      string load;
       if (trial != 0) env.reset_engine();
       env.begin_test(seed);
       env.stop_loss = 8;
@@ -254,8 +256,11 @@
       end
       env.wait_idle(100_000, ok);
       if (!ok) return;
-      full_credit_load(targets, hot, cold, writes, open, l1_target, met);
-      if (!met) missed++;
+      full_credit_load(targets, hot, cold, writes, open, l1_target, met, load);
+      if (!met) begin
+        if (missed == 0) missed_load = $sformatf("trial %0d: %s", trial, load);
+        missed++;
+      end
 
       commits = env.nv_store.history.size();
       meta_before = env.mem.meta_writes;
@@ -313,7 +318,10 @@
     end
     $display("MEASURED shutdown_pf_worst on test-top-%s: longest drain %0d cycles with pf_warn_n at %0d of %0d metadata writes (bound %0d)",
              BuildName, longest, worst_point, total, Cfg.drain_bound);
-    if (missed != 0) tb_error($sformatf("the full-credit load was not reached in %0d of 5 trials", missed));
+    if (missed != 0) begin
+      tb_miss("drain_load", $sformatf("the full-credit load was not reached in %0d of 5 trials, first %s",
+                                      missed, missed_load));
+    end
   endtask
 
   // Host holds

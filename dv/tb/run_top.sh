@@ -1,18 +1,20 @@
 #!/usr/bin/env bash
 # Runs top-level cases as parallel processes of one bench binary and sums up their results
-#   run_top.sh <bench> <log dir> <processes> <passing cases> <known failures> [plusargs...]
-# Case lists are comma separated. A known failure is reported and never fails the run.
-# Cases named in TOP_FIRST start first, whichever list they are in. A case written as
-# name@seed runs at that seed instead of the one in the plusargs.
+#   run_top.sh <bench> <log dir> <processes> <cases> <known misses> [plusargs...]
+# Both lists are comma separated, and a known miss is written case:check. Every case must
+# pass. The bench gets the known misses, prints a listed check that fails as a MISS line,
+# and fails the case on any other check or when a listed miss is not reported. A known
+# miss whose case is not in the run fails the run. Cases named in TOP_FIRST start first.
+# A case written as name@seed runs at that seed instead of the one in the plusargs.
 set -uo pipefail
 
 bench=$1
 logs=$2
 processes=$3
-passing=${4//,/ }
-known=${5//,/ }
+cases=${4//,/ }
+misses=$5
 shift 5
-export TOP_BENCH=$bench TOP_LOGS=$logs TOP_ARGS="$*" TOP_COVERAGE=${TOP_COVERAGE:-}
+export TOP_BENCH=$bench TOP_LOGS=$logs TOP_ARGS="+misses=$misses $*" TOP_COVERAGE=${TOP_COVERAGE:-}
 
 rm -rf "$logs"
 mkdir -p "$logs"
@@ -36,9 +38,9 @@ export -f run_case
 # Every case gets its own process, so a hung case holds one slot until its budget ends
 order=""
 for name in ${TOP_FIRST:-}; do
-  case " $passing $known " in *" $name "*) order="$order $name" ;; esac
+  case " $cases " in *" $name "*) order="$order $name" ;; esac
 done
-for name in $passing $known; do
+for name in $cases; do
   case " $order " in *" $name "*) ;; *) order="$order $name" ;; esac
 done
 start=$(date +%s)
@@ -60,7 +62,7 @@ result() {
 pass=0
 fail=0
 failed=""
-for name in $passing; do
+for name in $cases; do
   line=$(result "$name")
   echo "$line"
   if [[ $line == PASS* ]]; then
@@ -71,26 +73,46 @@ for name in $passing; do
     grep -E "^ERROR|^\[.*\] cycle" "$logs/$name.log" | tail -n 12 | sed 's/^/  /'
   fi
 done
-for name in $passing $known; do
+for name in $cases; do
   grep -h "^MEASURED" "$logs/$name.log" 2>/dev/null
 done
 
-# Cover points summed over the passing cases' processes
-for name in $passing; do cat "$logs/$name.log" 2>/dev/null; done |
+# Cover points summed over the cases' processes
+for name in $cases; do cat "$logs/$name.log" 2>/dev/null; done |
   awk '/^cover [^ ]+ +[0-9]+$/ { hits[$2] += $3 }
        END { for (name in hits) printf "cover %-40s %d\n", name, hits[name] }' |
   sort > "$logs/cover.txt"
 cat "$logs/cover.txt"
 echo "cover points: $(wc -l < "$logs/cover.txt"), not hit: $(awk '$3 == 0' "$logs/cover.txt" | wc -l)"
 
-if [ -n "$known" ]; then
-  echo "known failures, listed in doc/known_issues.rst:"
-  for name in $known; do
-    line=$(result "$name")
-    if [[ $line == PASS* ]]; then line="$line (now passes)"; fi
-    echo "  $line"
-  done
-fi
+# Known misses as the bench printed them. The bench counts an error for a check that is
+# not listed, and a MISS line that names one anyway fails here too.
+names=" "
+for name in $cases; do names="$names${name%@*} "; done
+[ -z "$misses" ] || echo "known misses, each in the known issues list:"
+for entry in ${misses//,/ }; do
+  case $names in
+    *" ${entry%%:*} "*) ;;
+    *)
+      echo "  FAIL $entry (listed, but its case is not in the run)"
+      fail=$((fail + 1))
+      failed="$failed $entry"
+      ;;
+  esac
+done
+for name in $cases; do
+  while read -r line; do
+    read -r _ case check _ <<< "$line"
+    check=${check%:}
+    if [[ ",$misses," == *",$case:$check,"* ]]; then
+      echo "  ${line/ $case / $name }"
+    else
+      echo "  FAIL $name ($check printed as a miss but not listed)"
+      fail=$((fail + 1))
+      failed="$failed $name"
+    fi
+  done < <(grep "^MISS " "$logs/$name.log" 2>/dev/null)
+done
 [ -z "$failed" ] || echo "failed:$failed"
 echo "wall time $wall s with $processes processes"
 echo "$pass passed, $fail failed"

@@ -64,6 +64,8 @@ module tb_top;
   initial begin
     string list[$];
     string selected;
+    string misses;
+    string entries[$];
     logic [63:0] seed;
 
     seed   = 64'h1e5b_3e60;
@@ -76,10 +78,13 @@ module tb_top;
     end else begin
       ime_tb_tests::names(list);
     end
+    if ($value$plusargs("misses=%s", misses)) split_list(misses, entries);
+    foreach (entries[i]) listed_misses[entries[i]] = 1'b1;
     #1;
 
     foreach (list[i]) begin
       bit known;
+      int unsigned missed;
       longint unsigned start;
       longint unsigned limit;
       current_test = list[i];
@@ -101,6 +106,7 @@ module tb_top;
       join_any
       disable fork;
       if (!known) tb_error("no such test");
+      missed = tb_check_misses();
       tests.report_measured(list[i]);
       tb_info($sformatf(
               "%0d line writes and %0d re-encrypted lines matched, %0d read runs checked, %0d commits",
@@ -110,8 +116,12 @@ module tb_top;
               env.nv.writes
               ));
       if (test_errors == 0) begin
+        string note;
+        note = "";
+        if (missed == 1) note = ", 1 known miss";
+        if (missed > 1) note = $sformatf(", %0d known misses", missed);
         passed++;
-        $display("PASS %s (%0d cycles)", list[i], cycle - start);
+        $display("PASS %s (%0d cycles%s)", list[i], cycle - start, note);
       end else begin
         failed++;
         $display("FAIL %s (%0d errors, %0d cycles)", list[i], test_errors, cycle - start);

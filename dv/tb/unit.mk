@@ -44,11 +44,12 @@ $(TB_TOP_OUT)/%/tb: $(TOP_LIST) $(TB_TOP_RTL) $(TB_TOP_SOURCES)
 	  $(TB_TOP_BENCH) $(TB_TOP_PROPS) dv/tb/ime_tb_perf.sv dv/tb/tb_top.sv --top-module tb_top -Mdir $(TB_TOP_OUT)/$* -o tb \
 	  > $(TB_TOP_OUT)/build_$*.log 2>&1 || { tail -n 40 $(TB_TOP_OUT)/build_$*.log; exit 1; }
 
+# The known misses of the build (TOP_KNOWN_large or _small) hold here too
 test-top-large: $(TB_TOP_OUT)/large/tb
-	$< $(TB_TOP_RUN) $(call cov_run,top_large_single)
+	$< $(TB_TOP_RUN) +misses=$(call top_known_misses,large) $(call cov_run,top_large_single)
 
 test-top-small: $(TB_TOP_OUT)/small/tb
-	$< $(TB_TOP_RUN) $(call cov_run,top_small_single)
+	$< $(TB_TOP_RUN) +misses=$(call top_known_misses,small) $(call cov_run,top_small_single)
 
 # The model's AES, GCM, GHASH and CMAC against the Python reference, and the image
 # builder's tree entries recomputed by the reference

@@ -16,9 +16,9 @@ TREE_BENCH   := dv/tree/tb_tree_pkg.sv dv/tree/tb_tree.sv dv/formal/ime_tree_lvl
                 dv/formal/bind_pverify.sv
 TREE_CONFIGS ?= formal small formal_ram small_ram
 TREE_SEEDS   ?= 1 2 3
-# Cases of the large configuration that fail today, each with its line in
-# doc/known_issues.rst. A listed case whose own checks fail is reported as a known failure.
-# It fails the target when it passes, stalls or does not run, until its entry is removed.
+# Cases of the large configuration that fail today, each with its line in the known issues
+# list. A listed case whose own checks fail is reported as a known failure. It fails the
+# target when it passes, stalls or does not run, until its entry is removed.
 TREE_KNOWN_large :=
 
 # The large build has nine level variants and the longest C++ build. Without optimization
