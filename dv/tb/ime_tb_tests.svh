@@ -511,8 +511,8 @@ class ime_tb_tests;
     end
     env.read_reg(RegStatus, status);
     if (status[3:0] != StateHalted || !status[StatusDrainDone]) begin
-      tb_miss("drain_status", $sformatf("after the drain STATUS is %h, expected HALTED with DRAIN_DONE",
-                                        status));
+      tb_miss("drain_status", $sformatf(
+              "after the drain STATUS is %h, expected HALTED with DRAIN_DONE", status));
     end
   endtask
 

@@ -319,8 +319,9 @@
     $display("MEASURED shutdown_pf_worst on test-top-%s: longest drain %0d cycles with pf_warn_n at %0d of %0d metadata writes (bound %0d)",
              BuildName, longest, worst_point, total, Cfg.drain_bound);
     if (missed != 0) begin
-      tb_miss("drain_load", $sformatf("the full-credit load was not reached in %0d of 5 trials, first %s",
-                                      missed, missed_load));
+      tb_miss("drain_load", $sformatf(
+              "the full-credit load was not reached in %0d of 5 trials, first %s", missed,
+              missed_load));
     end
   endtask
 

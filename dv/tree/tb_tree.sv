@@ -1315,7 +1315,7 @@ module tb_tree;
       $display("[%0d] KNOWN FAIL %s: %0d errors", cycle, name, errors);
     end else begin
       failed_tests++;
-      $display("[%0d] FAIL %s: %0d errors%s", cycle, name, errors, abort ? ", stalled" : "");
+      $display("[%0d] FAIL %s: %0d errors", cycle, name, errors);
     end
   endtask
 
