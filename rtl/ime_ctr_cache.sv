@@ -21,6 +21,8 @@ module ime_ctr_cache
     input  logic                           rst_ni,
     input  ctl_t                           ctl_i,
     input  logic                           lock_i,
+    // A verifier fault not yet in the fault log
+    input  logic                           fault_pending_i,
     input  logic                           drain_i,
     input  logic                           writes_open_i,
     output logic                           inc_pending_o,
@@ -582,6 +584,7 @@ module ime_ctr_cache
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .lock_i(lock_i),
+      .fault_pending_i(fault_pending_i),
       .drain_i(drain_i),
       .lookup_block_i(block_of(s2_q.req.line)),
       .lookup_hit_o(mshr_hit),

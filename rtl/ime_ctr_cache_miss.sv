@@ -23,6 +23,7 @@ module ime_ctr_cache_miss
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
     input  logic                                              lock_i,
+    input  logic                                              fault_pending_i,
     input  logic                                              drain_i,
     // Lookup and allocation in the second stage
     input  logic      [  BlockIdxWidth-1:0]                   lookup_block_i,
@@ -162,6 +163,7 @@ module ime_ctr_cache_miss
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .lock_i            (lock_i),
+      .fault_pending_i   (fault_pending_i),
       .drain_i           (drain_i),
       .overflow_pending_i(overflow_pending_i),
       .list_empty_i      (list_empty),

@@ -2,7 +2,9 @@
 
 // A list replays once its block has been filled, the overflow list once no page waits for
 // re-encryption, and every list at once under lock or in a drain, where its requests are
-// refused. Each
+// refused. Under a lock from the verifier the block lists wait until its fault has been
+// reported, because the refused request may be the one whose check failed and the fault
+// log must show that fault before its SLVERR. Each
 // MSHR counts its replays between their pop and the end of the pipeline, and it is freed
 // only when its list is empty, none of its replays is still on the way and no request is
 // about to join it.
@@ -16,6 +18,7 @@ module ime_ctr_cache_replay #(
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
     input  logic                                      lock_i,
+    input  logic                                      fault_pending_i,
     input  logic                                      overflow_pending_i,
     input  logic                                      drain_i,
     // Lists and MSHRs
@@ -63,7 +66,7 @@ module ime_ctr_cache_replay #(
     for (int l = 0; l < Lists; l++) begin
       if (l < Mshrs) begin
         replayable[l] = !list_empty_i[l] && mshr_valid_i[l] &&
-                        (mshr_filled_i[l] || lock_i || drain_i);
+                        (mshr_filled_i[l] || (lock_i && !fault_pending_i) || drain_i);
       end else begin
         replayable[l] = !list_empty_i[l] && (lock_i || drain_i || !overflow_pending_i);
       end

@@ -33,6 +33,8 @@ module ime_pverify
     output logic                                     fail_o,
     output logic                                     fault_valid_o,
     output fault_t                                   fault_o,
+    // Locked by a failed chain whose fault has not been reported yet
+    output logic                                     fault_pending_o,
     output logic                                     lock_o
 );
 
@@ -278,28 +280,61 @@ module ime_pverify
     oldest_has_index = oldest_pick.has_index;
   end
 
-  // The fault is the first bad record. Its check row is read back for the index, which
-  // costs three cycles after the lock but keeps the indices out of flops.
+  // The fault belongs to the chain of the first bad record, at its lowest failing level. A
+  // lower pair of that chain may still be open and fail later, so the level is taken down
+  // by its bad records and settles once no pair below it is open. A failing pair stays
+  // open, so it is never passed over. The check row is then read back for the index, which
+  // keeps the indices out of flops.
   logic                     fault_read_q;
+  logic                     fault_wait_q;
   logic [LevelIdxWidth-1:0] fault_level_q;
   logic                     fault_has_index_q;
   logic                     first_bad;
+  logic                     lower_bad;
+  logic [LevelIdxWidth-1:0] lower_bad_level;
+  logic                     lower_bad_has_index;
+  logic [LevelIdxWidth-1:0] wait_level;
+  logic [       Levels-1:0] open_below;
+  logic                     fault_settled;
   logic [   IndexWidth-1:0] read_index;
 
   assign first_bad = (bad_valid != '0) && !failed_q;
 
+  always_comb begin
+    lower_bad           = 1'b0;
+    lower_bad_level     = fault_level_q;
+    lower_bad_has_index = fault_has_index_q;
+    for (int j = int'(Levels) - 1; j >= 0; j--) begin
+      if (bad_valid[j] && bad_slot[j] == fault_slot_q && LevelIdxWidth'(j) < fault_level_q) begin
+        lower_bad           = 1'b1;
+        lower_bad_level     = LevelIdxWidth'(j);
+        lower_bad_has_index = bad_has_index[j];
+      end
+    end
+    wait_level = lower_bad ? lower_bad_level : fault_level_q;
+    for (int unsigned j = 0; j < Levels; j++) begin
+      open_below[j] = open_q[fault_slot_q][j] && (LevelIdxWidth'(j) < wait_level);
+    end
+    fault_settled = fault_wait_q && (open_below == '0);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_read_q      <= 1'b0;
+      fault_wait_q      <= 1'b0;
       fault_level_q     <= '0;
       fault_slot_q      <= '0;
       fault_has_index_q <= 1'b0;
     end else begin
-      fault_read_q <= first_bad;
+      fault_read_q <= fault_settled;
+      fault_wait_q <= first_bad || (fault_wait_q && !fault_settled);
       if (first_bad) begin
         fault_level_q     <= bad_level;
         fault_slot_q      <= oldest_slot;
         fault_has_index_q <= oldest_has_index;
+      end else if (fault_wait_q && lower_bad) begin
+        fault_level_q     <= lower_bad_level;
+        fault_has_index_q <= lower_bad_has_index;
       end
     end
   end
@@ -311,6 +346,17 @@ module ime_pverify
     read_index = '0;
     for (int unsigned j = 0; j < Levels; j++) begin
       read_index |= fault_index_valid[j] ? fault_index[j] : '0;
+    end
+  end
+
+  // The fault goes out once, in the cycle after its row is read
+  logic fault_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_sent_q <= 1'b0;
+    end else if (fault_index_valid != '0) begin
+      fault_sent_q <= 1'b1;
     end
   end
 
@@ -337,8 +383,9 @@ module ime_pverify
     end
   end
 
-  assign head_seq_o = head_q;
-  assign lock_o     = failed_q;
+  assign head_seq_o      = head_q;
+  assign lock_o          = failed_q;
+  assign fault_pending_o = failed_q && !fault_sent_q;
 
 `ifndef SYNTHESIS
   function automatic logic in_window(seq_t seq);
@@ -446,6 +493,20 @@ module ime_pverify
   lock_stays :
   assert property (@(posedge clk_i) disable iff (!rst_ni) failed_q |=> failed_q)
   else $error("ime_pverify lock dropped");
+
+  fault_waits_locked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fault_wait_q |-> failed_q)
+  else $error("ime_pverify fault level awaited without a lock");
+
+  fault_sent_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fault_sent_q |-> !fault_valid_o ||
+                   $rose(fault_sent_q))
+  else $error("ime_pverify second fault report");
+
+  // Once the level has settled, no pair of the failed chain below it reports bad
+  fault_level_lowest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) failed_q && !fault_wait_q |-> !lower_bad)
+  else $error("ime_pverify failed chain reported a lower level after its fault settled");
 `endif
 
 endmodule

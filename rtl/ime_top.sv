@@ -203,6 +203,7 @@ module ime_top
   logic                                             verify_fail;
   logic                                             verify_fault_valid;
   fault_t                                           verify_fault;
+  logic                                             verify_fault_pending;
   logic                                             verify_lock;
   logic                                             meta_error_q;
   logic                                             meta_fail;
@@ -500,6 +501,7 @@ module ime_top
       .rst_ni              (rst_n),
       .ctl_i               (ctl),
       .lock_i              (lock),
+      .fault_pending_i     (verify_fault_pending),
       .drain_i             (mode_state == StateDraining),
       .writes_open_i       (writes_open),
       .inc_pending_o       (inc_pending),
@@ -706,6 +708,7 @@ module ime_top
       .fail_o         (verify_fail),
       .fault_valid_o  (verify_fault_valid),
       .fault_o        (verify_fault),
+      .fault_pending_o(verify_fault_pending),
       .lock_o         (verify_lock)
   );
 

@@ -49,6 +49,7 @@ module tb_ime_ctr_cache;
   logic rst_n;
   ctl_t ctl;
   logic lock;
+  logic fault_pending;
   logic drain;
   logic writes_open;
   logic inc_pending;
@@ -112,6 +113,7 @@ module tb_ime_ctr_cache;
       .rst_ni           (rst_n),
       .ctl_i            (ctl),
       .lock_i           (lock),
+      .fault_pending_i  (fault_pending),
       .drain_i          (drain),
       .writes_open_i    (writes_open),
       .inc_pending_o    (inc_pending),
@@ -826,6 +828,7 @@ module tb_ime_ctr_cache;
     rst_n = 1'b0;
     req_valid = 1'b0;
     lock = 1'b0;
+    fault_pending = 1'b0;
     drain = 1'b0;
     refuse_writes = 1'b0;
     flush = 1'b0;
@@ -1470,6 +1473,45 @@ module tb_ime_ctr_cache;
     finish_test("lock_refuses", e0, m0);
   endtask
 
+  // A lock from the verifier whose fault is not yet logged holds the waiting lists, so that
+  // the request whose check failed is refused only after the fault log shows it
+  task automatic test_lock_fault_pending();
+    int unsigned e0;
+    int unsigned m0;
+    int unsigned answers0;
+    int unsigned refused0;
+    block_t      blocks[$];
+    e0 = errors;
+    m0 = u_mem.errors;
+    pick_blocks(blocks, 3, block_t'(32'h18_0000), 1'b0);
+    foreach (blocks[i]) preload(blocks[i], 1'b0);
+    hold_releases = 1'b1;
+    refuse_writes = 1'b1;
+    refused0 = refused_answers;
+    foreach (blocks[i]) begin
+      issue(LineRead, line_of(blocks[i], 1));
+      issue(LineWrite, line_of(blocks[i], 2));
+      issue(LineRead, line_of(blocks[i], 3));
+    end
+    repeat (600) @(negedge clk);
+    if (rd_pending.size() + wr_pending.size() != 9) fail("requests answered before their fill");
+    foreach (rd_pending[s]) rd_pending[s].may_refuse = 1'b1;
+    foreach (wr_pending[s]) wr_pending[s].may_refuse = 1'b1;
+    pins_may_leak = 1'b1;
+    answers0 = answered_reads + answered_writes;
+    lock = 1'b1;
+    fault_pending = 1'b1;
+    repeat (300) @(negedge clk);
+    if (answered_reads + answered_writes != answers0) begin
+      fail("a waiting request was answered before the verifier's fault was reported");
+    end
+    fault_pending = 1'b0;
+    wait_answers(5000, "once the fault was reported");
+    if (refused_answers - refused0 != 9) fail("waiting requests were not refused under lock");
+    hold_releases = 1'b0;
+    finish_test("lock_waits_for_fault_report", e0, m0);
+  endtask
+
   // Wait until every outstanding request has its answer
   task automatic wait_answers(int unsigned limit, string what);
     int unsigned n;
@@ -1695,6 +1737,9 @@ module tb_ime_ctr_cache;
     test_sweep();
     test_overflow();
     test_lock();
+    reset_dut();
+    set_defaults();
+    test_lock_fault_pending();
     reset_dut();
     set_defaults();
     test_drain();

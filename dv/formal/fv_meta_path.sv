@@ -97,6 +97,7 @@ module fv_meta_path
   logic                        verify_fail;
   logic                        verify_fault_valid;
   fault_t                      verify_fault;
+  logic                        verify_fault_pending;
   logic                        verify_lock;
   logic        [   Levels-1:0] level_fault_valid;
   fault_t      [   Levels-1:0] level_fault;
@@ -156,6 +157,7 @@ module fv_meta_path
         .rst_ni              (rst_ni),
         .ctl_i               (ctl),
         .lock_i              (lock),
+        .fault_pending_i     (verify_fault_pending),
         .drain_i             (drain_i),
         .writes_open_i       (1'b1),
         .inc_pending_o       (inc_pending),
@@ -451,6 +453,7 @@ module fv_meta_path
       .fail_o         (verify_fail),
       .fault_valid_o  (verify_fault_valid),
       .fault_o        (verify_fault),
+      .fault_pending_o(verify_fault_pending),
       .lock_o         (verify_lock)
   );
 

@@ -88,6 +88,7 @@ module fv_release_checked
       .fail_o         (fail),
       .fault_valid_o  (fault_valid),
       .fault_o        (fault),
+      .fault_pending_o(),
       .lock_o         (lock)
   );
 

@@ -28,6 +28,7 @@ class ime_tb_tests;
         "top_tamper_tag",
         "top_tamper_counter",
         "top_tamper_node",
+        "top_fault_irq_before_slverr",
         "top_splice",
         "top_replay",
         "top_reset_first_cycle",
@@ -171,6 +172,7 @@ class ime_tb_tests;
       "top_registers", "top_decerr", "top_reset_first_cycle", "top_upd_then_veri_same_node",
       "top_upd_miss_only_l1", "top_replay", "top_replay_after_reboot", "top_splice",
       "top_tamper_counter", "top_tamper_node", "top_read_then_write_slow_read",
+      "top_fault_irq_before_slverr",
       "top_merge_fetched_node_checked", "top_merge_fetched_node_tampered",
       "top_merge_aba_release", "top_smoke", "top_before_start":
       return 20_000;
@@ -249,6 +251,7 @@ class ime_tb_tests;
       "top_tamper_tag": top_tamper_data(1'b1);
       "top_tamper_counter": top_tamper_counter();
       "top_tamper_node": top_tamper_node();
+      "top_fault_irq_before_slverr": top_fault_irq_before_slverr();
       "top_splice": top_splice();
       "top_replay": top_replay();
       "top_reset_first_cycle": top_reset_first_cycle();
@@ -1129,6 +1132,42 @@ class ime_tb_tests;
     env.expect_fault(ime_pkg::FaultNode, level, 40'(64'(block) >> (3 * level)));
     env.expect_locked_traffic(512, 256, 20);
     check_lock_record(1'b0);
+  endtask
+
+  // At every level in turn, the path entry of an uncached node is flipped, so the node and
+  // its child on the path both fail, and the child's check may finish after the lock. The
+  // read gets SLVERR, irq_o is already high at its first R beat, and the log names the
+  // child.
+  task top_fault_irq_before_slverr();
+    bit ok;
+    ime_tb_txn txn;
+    block_idx_t block = 9;
+    line_idx_t line = line_idx_t'(64 * block + 1);
+    for (int unsigned level = 1; level <= TreeLevels; level++) begin
+      logic [63:0] child = 64'(block) >> (3 * (level - 1));
+      bit beat_seen = 1'b0;
+      boot_pages(8, 4, ok);
+      if (!ok) return;
+      env.store.flip_data_bit(node_addr(level, child >> 3),
+                              64 * int'(child & 7) + int'(env.rng.below(64)));
+      env.write_reg(RegIrqStatus, 32'hf);
+      env.model.line_expect[line] = ime_pkg::AxiSlverr;
+      txn = env.line_txn(1'b0, line);
+      env.host.read(txn);
+      while (!txn.done && !beat_seen) begin
+        @(negedge env.vif.clk);
+        if (env.vif.host_rsp.r_valid && env.vif.host_req.r_ready) begin
+          beat_seen = 1'b1;
+          if (!env.vif.irq) begin
+            tb_error($sformatf("level %0d: first R beat of the failed read before irq_o", level));
+          end
+        end
+      end
+      wait_txn(txn, 20000, ok);
+      if (!ok) return;
+      if (level == 1) env.expect_fault(ime_pkg::FaultCounter, 0, 40'(block));
+      else env.expect_fault(ime_pkg::FaultNode, level - 1, 40'(child));
+    end
   endtask
 
   // Two lines swapped together with their tags

@@ -57,6 +57,7 @@ module ime_tree_lint
     output logic                            fail_o,
     output logic                            fault_valid_o,
     output fault_t                          fault_o,
+    output logic                            fault_pending_o,
     output logic                            lock_o
 );
 
@@ -173,6 +174,7 @@ module ime_tree_lint
       .fail_o         (fail_o),
       .fault_valid_o  (fault_valid_o),
       .fault_o        (fault_o),
+      .fault_pending_o(fault_pending_o),
       .lock_o         (lock_o)
   );
 

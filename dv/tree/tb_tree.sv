@@ -96,6 +96,7 @@ module tb_tree;
   logic                            pv_fail;
   logic                            pv_fault_valid;
   fault_t                          pv_fault;
+  logic                            pv_fault_pending;
   logic                            pv_lock;
 
   for (genvar k = 1; k <= H; k++) begin : g_lvl
@@ -196,6 +197,7 @@ module tb_tree;
       .fail_o         (pv_fail),
       .fault_valid_o  (pv_fault_valid),
       .fault_o        (pv_fault),
+      .fault_pending_o(pv_fault_pending),
       .lock_o         (pv_lock)
   );
 
@@ -241,6 +243,9 @@ module tb_tree;
   int unsigned     hash_ready_pct;
   bit              hash_serial;
   bit              hash_reverse;
+  // Hash results of one level held back by extra cycles, 0 for no level
+  int unsigned     hash_slow_level;
+  int unsigned     hash_slow_cycles;
   int unsigned     root_ready_pct;
   // Root expects held back, the first one with a flipped bit, until a test lets one go
   bit              root_expect_hold;
@@ -483,6 +488,7 @@ module tb_tree;
         job.tag   = request.tag;
         job.block = stand_in_mac(request.msg);
         job.at    = cycle + longint'($urandom_range(hash_lat_max, hash_lat_min));
+        if (accepted[i] == int'(hash_slow_level)) job.at += longint'(hash_slow_cycles);
         hash_jobs[accepted[i]].push_back(job);
       end
       for (int k = 1; k <= H; k++) begin
@@ -1084,6 +1090,8 @@ module tb_tree;
     hash_ready_pct  = 70;
     hash_serial     = 1'b0;
     hash_reverse    = 1'b0;
+    hash_slow_level = 0;
+    hash_slow_cycles = 0;
     root_ready_pct  = 80;
     root_expect_hold    = 1'b0;
     root_expect_release = 1'b0;
@@ -1639,6 +1647,81 @@ module tb_tree;
     // Restore the block so that later tests start from a clean image
     mem_store[key(0, block)] = counters[block];
     end_test("tamper_counter");
+  endtask
+
+  // The path entry of an uncached level-k node is flipped, so the child fails against it at
+  // level k-1 and the node fails against its parent at level k. The child's check is held
+  // back until the node's mismatch has locked. The fault must still name the child, which
+  // is the counter block itself for k = 1.
+  task automatic test_tamper_path_entry(int unsigned level);
+    string           name;
+    longint unsigned w;
+    longint unsigned block;
+    longint unsigned child;
+    longint unsigned locked_at;
+    longint unsigned lower_at;
+    longint          lower_pair;
+    bit              lower_pending;
+    name = $sformatf("tamper_path_entry_l%0d", level);
+    begin_test(name);
+    w     = 1;
+    block = block_at(w, 5);
+    child = block >> (3 * (level - 1));
+    tamper_on   = 1'b1;
+    tamper_key  = key(level, child >> 3);
+    tamper_data = mem_store[tamper_key];
+    tamper_data[child%8][11] = ~tamper_data[child%8][11];
+    if (level == 1) begin
+      check_delay_min = 1500;
+      check_delay_max = 1500;
+    end else begin
+      hash_slow_level  = level - 1;
+      hash_slow_cycles = 1500;
+    end
+    lower_pair = longint'(next_id) * 16 + longint'(level - 1);
+    veri(block);
+    last_progress = cycle;
+    while (!abort && !pv_lock) begin
+      if (stalled()) begin
+        $display("ERROR: the flipped path entry never failed a check");
+        errors++;
+        abort = 1'b1;
+      end
+      step();
+    end
+    locked_at     = cycle;
+    lower_pending = !seen_check.exists(lower_pair);
+    if (!abort && !pv_fault_pending) begin
+      $display("ERROR: the lock does not show its fault as pending");
+      errors++;
+    end
+    while (!abort && !seen_check.exists(lower_pair)) begin
+      if (stalled()) begin
+        $display("ERROR: the level-%0d check never arrived", level - 1);
+        errors++;
+        abort = 1'b1;
+      end
+      step();
+    end
+    lower_at = cycle;
+    step(50);
+    if (!abort && !lower_pending) begin
+      $display("ERROR: the level-%0d check arrived before the lock", level - 1);
+      errors++;
+    end
+    if (!abort && pv_fault_pending) begin
+      $display("ERROR: the fault is still pending after it was reported");
+      errors++;
+    end
+    if (!abort && level == 1) expect_one_fault(FaultCounter, 0, block);
+    if (!abort && level > 1) expect_one_fault(FaultNode, level - 1, child);
+    if (!abort && released_count != 0) begin
+      $display("ERROR: %0d chains released after the failed one", released_count);
+      errors++;
+    end
+    $display("%s: level-%0d check %0d cycles after the lock", name, level - 1,
+             lower_at - locked_at);
+    end_test(name);
   endtask
 
   // Two updates to one counter block that merge at level 1, cold and then warm
@@ -2533,6 +2616,9 @@ module tb_tree;
     if (wanted("early_release")) test_early_release();
     if (wanted("tamper_node")) test_tamper_node();
     if (wanted("tamper_counter")) test_tamper_counter();
+    for (int unsigned k = 1; k <= 2; k++) begin
+      if (wanted($sformatf("tamper_path_entry_l%0d", k))) test_tamper_path_entry(k);
+    end
     if (wanted("memory_errors")) test_memory_errors();
     if (wanted("reset_mid_traffic")) test_reset_mid_traffic();
     if (wanted("emit_order_two_writes")) test_emit_order_two_writes();

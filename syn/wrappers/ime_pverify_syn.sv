@@ -25,6 +25,7 @@ module ime_pverify_syn
     output logic                                     fail_o,
     output logic                                     fault_valid_o,
     output fault_t                                   fault_o,
+    output logic                                     fault_pending_o,
     output logic                                     lock_o
 );
 
@@ -48,6 +49,7 @@ module ime_pverify_syn
       .fail_o         (fail_o),
       .fault_valid_o  (fault_valid_o),
       .fault_o        (fault_o),
+      .fault_pending_o(fault_pending_o),
       .lock_o         (lock_o)
   );
 
