@@ -148,6 +148,18 @@ module ime_csr #(
   assign running = (state_i == StateRunning);
   assign locked = fault_lock_q || lock_i;
 
+  // Key port. The key flags of ime_aes fall a cycle after the handshake, so KEYS_READY is
+  // taken low here already in the handshake cycle, for STATUS and for the commands alike.
+  logic key_take;
+  logic key_refused;
+  logic keys_ready;
+
+  assign key_ready_o = active_q;
+  assign key_take = key_req_i.valid && key_ready_o;
+  assign key_refused = key_take && !stopped;
+  assign aes_key_o = '{valid: key_take && stopped, sel: key_req_i.sel, key: key_req_i.key};
+  assign keys_ready = keys_ready_i && !aes_key_o.valid;
+
   assign status = {
     19'd0,
     cmd_refused_q,
@@ -156,7 +168,7 @@ module ime_csr #(
     need_format_i,
     drain_done_i,
     locked,
-    keys_ready_i,
+    keys_ready,
     tree_key_loaded_i,
     data_key_loaded_i,
     state_i
@@ -201,7 +213,8 @@ module ime_csr #(
           pslverr: access && !mapped
       };
 
-  // Commands and STOPPED-only writes
+  // Commands and STOPPED-only writes. Each command is judged here alone, and the engine
+  // acts on every one passed on, so CONFIG_ERR and CMD_REFUSED follow this judgement.
   logic [2:0] command;
   logic       config_ok;
   logic       start_ok;
@@ -214,8 +227,8 @@ module ime_csr #(
 
   assign command = (write && (word == AddrCtrl)) ? wdata[2:0] : 3'b000;
   assign config_ok = ({meta_base_q, 12'd0} >> region_q) != '0;
-  assign start_ok = stopped && !locked;
-  assign format_ok = (stopped && keys_ready_i) || (locked && (stopped || running));
+  assign start_ok = stopped && !locked && keys_ready;
+  assign format_ok = (stopped && keys_ready) || (locked && (stopped || running));
   assign shutdown_ok = running && !locked;
   assign config_refused = (command[0] && start_ok && !config_ok) ||
       (command[1] && format_ok && !config_ok);
@@ -225,15 +238,6 @@ module ime_csr #(
   assign cmd_refused = (command[0] && !(start_ok && config_ok)) ||
       (command[1] && !(format_ok && config_ok)) || (command[2] && !shutdown_ok) ||
       write_refused || config_err_i || cmd_refused_i;
-
-  // Key port
-  logic key_take;
-  logic key_refused;
-
-  assign key_ready_o = active_q;
-  assign key_take = key_req_i.valid && key_ready_o;
-  assign key_refused = key_take && !stopped;
-  assign aes_key_o = '{valid: key_take && stopped, sel: key_req_i.sel, key: key_req_i.key};
 
   // Faults this cycle, the lowest source first
   logic [NumFaults-1:0] fault_valid;
@@ -384,6 +388,11 @@ module ime_csr #(
   stop_loss_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stop_loss_q >= 4'd1 && stop_loss_q <= 4'd8)
   else $error("STOP_LOSS out of range");
+
+  // ime_mode boots on the pulse without a check of its own
+  start_with_keys :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_o |-> keys_ready_i)
+  else $error("START passed on while KEYS_READY is low");
 
   start_when_allowed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -15,11 +15,10 @@ module ime_mode
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
-    // Register commands
+    // Register commands as ime_csr allowed them
     input  logic                             start_i,
     input  logic                             format_i,
     input  logic                             shutdown_i,
-    input  logic                             keys_ready_i,
     output logic                             cmd_refused_o,
     // Boot outcome from ime_root
     output logic                             boot_start_o,
@@ -167,7 +166,7 @@ module ime_mode
               mode_q       <= ModeHalted;
               drain_done_q <= 1'b1;
             end
-          end else if (start_i && keys_ready_i) begin
+          end else if (start_i) begin
             mode_q        <= ModeBooting;
             need_format_q <= 1'b0;
             config_err_q  <= 1'b0;
@@ -337,7 +336,7 @@ module ime_mode
     end
   end
 
-  assign boot_start_o = (mode_q == ModeStopped) && start_i && keys_ready_i;
+  assign boot_start_o = (mode_q == ModeStopped) && start_i;
   assign read_slots_o = (mode_q == ModeFormatting) && (step_q == StepRead);
   assign flush_o = (mode_q == ModeShutdown) && (step_q == StepFlush) && !flush_sent_q;
   assign commit_valid_o = ((mode_q == ModeDraining || mode_q == ModeShutdown ||

@@ -271,7 +271,9 @@ module ime_top
   logic                                             root_fault_valid;
   fault_t                                           root_fault;
 
-  assign keys_ready = aes_keys_ready && powers_ready;
+  // A new H comes with its data key's loaded flag, a cycle before the old powers of H are
+  // dropped, so that cycle does not count as ready
+  assign keys_ready = aes_keys_ready && powers_ready && !h_valid;
 
   // Register block
   ime_csr #(
@@ -340,7 +342,6 @@ module ime_top
       .start_i           (cmd_start),
       .format_i          (cmd_format),
       .shutdown_i        (cmd_shutdown),
-      .keys_ready_i      (keys_ready),
       .cmd_refused_o     (mode_refused),
       .boot_start_o      (boot_start),
       .boot_done_i       (boot_done),
@@ -985,6 +986,11 @@ module ime_top
   recovery_ghash_while_busy :
   assert property (@(posedge clk_i) disable iff (!rst_n) rec_ghash_valid |-> sweep_busy)
   else $error("recovery asked for GHASH while not busy");
+
+  // KEYS_READY falls only after a key handshake, so a command judged on it finds the keys
+  keys_ready_falls_on_load :
+  assert property (@(posedge clk_i) disable iff (!rst_n) keys_ready && !aes_key.valid |=> keys_ready)
+  else $error("KEYS_READY fell without a key load");
 `endif
 
 endmodule

@@ -369,6 +369,73 @@ module tb_csr_bench #(
     expect_bits(RegStatus, StCmdRefused, 1'b1, "STATUS.CMD_REFUSED sticky after the clear");
   endtask
 
+  // CTRL = START with its access phase the given number of cycles after the handshake of a
+  // replacing data key. KEYS_READY falls a cycle after the handshake, as ime_aes drives it,
+  // and stays low until the bench raises it again.
+  task automatic start_near_key(int unsigned offset);
+    for (int unsigned i = 0; i <= offset + 2 || i <= 2; i++) begin
+      @(negedge clk);
+      key_req = (i == 1) ? '{valid: 1'b1, sel: ime_pkg::KeyData, key: {8{32'h0f1e_2d3c}}} : '0;
+      if (i == 2) keys_ready = 1'b0;
+      if (i == offset) begin
+        apb_req.paddr = RegCtrl;
+        apb_req.pwrite = 1'b1;
+        apb_req.pwdata = 32'h1;
+        apb_req.pstrb = 4'hf;
+        apb_req.psel = 1'b1;
+        apb_req.penable = 1'b0;
+      end
+      if (i == offset + 1) apb_req.penable = 1'b1;
+      if (i == offset + 2) begin
+        apb_req.psel = 1'b0;
+        apb_req.penable = 1'b0;
+      end
+    end
+  endtask
+
+  // A START is allowed only in STOPPED, not LOCKED, with KEYS_READY. One that is not allowed
+  // sets CMD_REFUSED alone and leaves CONFIG_ERR as it was.
+  task automatic test_start_keys();
+    int starts;
+    starts = start_pulses;
+    keys_ready = 1'b0;
+    apb_write(RegRegion, 32'd20);
+    apb_write(RegMetaBaseLo, 32'h0000_1000);
+    apb_write(RegMetaBaseHi, 32'h0);
+    apb_write(RegCtrl, 32'h1);
+    repeat (2) @(negedge clk);
+    check(start_pulses == starts, "START refused without KEYS_READY");
+    expect_bits(RegStatus, StCmdRefused, 1'b1, "CMD_REFUSED after START without KEYS_READY");
+    expect_bits(RegStatus, StConfigErr, 1'b0, "START without KEYS_READY leaves CONFIG_ERR clear");
+
+    keys_ready = 1'b1;
+    apb_write(RegIrqStatus, 32'hf);
+    apb_write(RegCtrl, 32'h1);
+    repeat (2) @(negedge clk);
+    check(start_pulses == starts, "START refused for META_BASE below the region");
+    expect_bits(RegStatus, StConfigErr, 1'b1, "CONFIG_ERR after START with META_BASE below the region");
+    expect_bits(RegIrqStatus, IrqCmdRefused, 1'b1, "IRQ CMD_REFUSED after the configuration check");
+
+    apb_write(RegMetaBaseLo, 32'h0010_0000);
+    for (int unsigned offset = 0; offset <= 4; offset++) begin
+      apb_write(RegIrqStatus, 32'hf);
+      start_near_key(offset);
+      repeat (2) @(negedge clk);
+      check(start_pulses == starts, $sformatf(
+            "START %0d cycles after a replacing key refused", offset));
+      expect_bits(RegIrqStatus, IrqCmdRefused, 1'b1, $sformatf(
+                  "IRQ CMD_REFUSED for START %0d cycles after a replacing key", offset));
+      expect_bits(RegStatus, StConfigErr, 1'b1, $sformatf(
+                  "CONFIG_ERR kept by START %0d cycles after a replacing key", offset));
+      keys_ready = 1'b1;
+    end
+
+    apb_write(RegCtrl, 32'h1);
+    repeat (2) @(negedge clk);
+    check(start_pulses == starts + 1, "START accepted with KEYS_READY and a good configuration");
+    expect_bits(RegStatus, StConfigErr, 1'b0, "CONFIG_ERR cleared by the accepted START");
+  endtask
+
   task automatic test_commands();
     int starts;
     int formats;
@@ -377,6 +444,7 @@ module tb_csr_bench #(
     locked_states = '{Booting, Draining, ShuttingDown, Halted};
 
     // START with a bad configuration, then a good one
+    keys_ready = 1'b1;
     apb_write(RegRegion, 32'd30);
     apb_write(RegMetaBaseLo, 32'h3fff_f000);
     apb_write(RegMetaBaseHi, 32'h0);
@@ -431,6 +499,7 @@ module tb_csr_bench #(
     expect_bits(RegIrqStatus, IrqCmdRefused, 1'b1, "IRQ CMD_REFUSED for SHUTDOWN while STOPPED");
 
     // FORMAT: STOPPED with keys ready, or locked
+    keys_ready = 1'b0;
     formats = format_pulses;
     apb_write(RegCtrl, 32'h2);
     repeat (2) @(negedge clk);
@@ -506,13 +575,14 @@ module tb_csr_bench #(
     // A fault lock refuses the same way as the engine's lock
     lock_in = 1'b0;
     state = Stopped;
-    keys_ready = 1'b0;
+    keys_ready = 1'b1;
     formats = format_pulses;
     starts = start_pulses;
     report_faults(make_fault(ime_pkg::FaultNode, 4'd1, 40'd5), '0, '0);
     apb_write(RegCtrl, 32'h1);
     repeat (2) @(negedge clk);
     check(start_pulses == starts, "START refused after a locking fault");
+    keys_ready = 1'b0;
     apb_write(RegCtrl, 32'h2);
     repeat (2) @(negedge clk);
     check(format_pulses == formats + 1, "FORMAT accepted after a locking fault without KEYS_READY");
@@ -770,6 +840,9 @@ module tb_csr_bench #(
 
     test_reset_values();
     test_registers();
+    do_reset(2);
+    test_start_keys();
+    do_reset(2);
     test_commands();
     do_reset(2);
     test_key_port();
