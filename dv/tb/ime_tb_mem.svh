@@ -24,6 +24,8 @@ class ime_tb_mem;
   int unsigned jitter;
   int unsigned extra_latency[mem_line_t];
   bit flip_tag_once[mem_line_t];
+  // A data bit flipped on the bus for one read, memory keeps the good line
+  int unsigned flip_data_once[mem_line_t];
   int unsigned aw_stall;
   int unsigned w_stall;
   int unsigned ar_stall;
@@ -59,6 +61,8 @@ class ime_tb_mem;
   ime_pkg::axi_resp_e error_lines[mem_line_t];
   ime_pkg::axi_resp_e read_error_lines[mem_line_t];
   ime_pkg::axi_resp_e write_error_lines[mem_line_t];
+  // Cycle of the last B with an error response, by address
+  longint unsigned write_error_done[mem_line_t];
 
   longint unsigned data_reads;
   longint unsigned data_writes;
@@ -421,6 +425,7 @@ class ime_tb_mem;
   function void commit_write(ime_tb_mem_rsp entry);
     mem_line_t addr = mem_line_t'(entry.addr >> 6);
     if (entry.resp == ime_pkg::AxiOkay) store.write(addr, entry.data, entry.user);
+    else write_error_done[addr] = cycle;
     if (is_meta(entry.addr)) begin
       if (meta_write_id.exists(addr)) begin
         void'(meta_write_id[addr].pop_front());
@@ -468,6 +473,10 @@ class ime_tb_mem;
     if (flip_tag_once.exists(addr)) begin
       entry.user[0] = ~entry.user[0];
       flip_tag_once.delete(addr);
+    end
+    if (flip_data_once.exists(addr)) begin
+      entry.data[flip_data_once[addr]] = ~entry.data[flip_data_once[addr]];
+      flip_data_once.delete(addr);
     end
     r_list.push_back(entry);
   endfunction

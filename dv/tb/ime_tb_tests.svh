@@ -144,7 +144,13 @@ class ime_tb_tests;
         "top_keys_ready",
         "top_format_locked_running",
         "top_pf_stopped",
-        "top_stress_crash_mix"
+        "top_stress_crash_mix",
+        "top_idle_commit_reads",
+        "top_lock_record_prompt",
+        "top_shutdown_meta_error",
+        "top_shutdown_tag_lock",
+        "top_fault_lowest_level",
+        "top_config_err_keys"
     };
     // The worst-case drain is specified for the large build
     foreach (all[i])
@@ -165,6 +171,7 @@ class ime_tb_tests;
     if (limit_rules_budget(name) != 0) return limit_rules_budget(name);
     if (drain_edges_budget(name) != 0) return drain_edges_budget(name);
     if (features_budget(name) != 0) return features_budget(name);
+    if (records_budget(name) != 0) return records_budget(name);
     case (name)
       "top_sweep_speed": return 600_000;
       "top_registers_header": return 60_000;
@@ -354,6 +361,12 @@ class ime_tb_tests;
       "top_format_locked_running": top_format_locked_running();
       "top_pf_stopped": top_pf_stopped();
       "top_stress_crash_mix": top_stress_crash_mix();
+      "top_idle_commit_reads": top_idle_commit_reads();
+      "top_lock_record_prompt": top_lock_record_prompt();
+      "top_shutdown_meta_error": top_shutdown_meta_error();
+      "top_shutdown_tag_lock": top_shutdown_tag_lock();
+      "top_fault_lowest_level": top_fault_lowest_level();
+      "top_config_err_keys": top_config_err_keys();
       default: known = 1'b0;
     endcase
   endtask
@@ -2161,4 +2174,5 @@ class ime_tb_tests;
   `include "ime_tb_tests_regs.svh"
   `include "ime_tb_tests_drain_edges.svh"
   `include "ime_tb_tests_features.svh"
+  `include "ime_tb_tests_records.svh"
 endclass
