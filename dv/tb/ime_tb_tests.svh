@@ -1148,9 +1148,11 @@ class ime_tb_tests;
   endtask
 
   // At every level in turn, the path entry of an uncached node is flipped, so the node and
-  // its child on the path both fail, and the child's check may finish after the lock. The
-  // read gets SLVERR, irq_o is already high at its first R beat, and the log names the
-  // child.
+  // its child on the path both fail. The child's fetch is answered late, so its check
+  // finishes well after the lock. The read gets SLVERR, irq_o is already high at its first
+  // R beat, and the log names the child.
+  localparam int unsigned ChildDelay = 300;
+
   task top_fault_irq_before_slverr();
     bit ok;
     ime_tb_txn txn;
@@ -1163,6 +1165,7 @@ class ime_tb_tests;
       if (!ok) return;
       env.store.flip_data_bit(node_addr(level, child >> 3),
                               64 * int'(child & 7) + int'(env.rng.below(64)));
+      env.mem.extra_latency[node_addr(level - 1, child)] = ChildDelay;
       env.write_reg(RegIrqStatus, 32'hf);
       env.model.line_expect[line] = ime_pkg::AxiSlverr;
       txn = env.line_txn(1'b0, line);
@@ -1177,6 +1180,7 @@ class ime_tb_tests;
         end
       end
       wait_txn(txn, 20000, ok);
+      env.mem.extra_latency.delete();
       if (!ok) return;
       if (level == 1) env.expect_fault(ime_pkg::FaultCounter, 0, 40'(block));
       else env.expect_fault(ime_pkg::FaultNode, level - 1, 40'(child));
