@@ -3,8 +3,8 @@
 // Chains from level H end here. A trusted UPD with nothing buffered becomes the root at once,
 // any other waits in the root buffer until its chain is released. Records go alternately to
 // the two non-volatile slots: OPEN before the first increment after a commit, CLOSED after an
-// idle time, and whatever format, recovery, drain or shutdown ask for. At start both slots are
-// read and the newest valid record decides the boot.
+// idle time or once a lock's live chains have ended, and whatever format, recovery, drain or
+// shutdown ask for. At start both slots are read and the newest valid record decides the boot.
 module ime_root
   import ime_pkg::*;
 #(
@@ -321,12 +321,18 @@ module ime_root
     else outcome = BootRecover;
   end
 
-  // A quiet engine for IDLE_CYCLES in a row, with nothing buffered here
+  // Nothing live here or elsewhere, and for IDLE_CYCLES in a row
+  logic settled;
+
+  assign settled = quiet_i && !inc_pending_i && (count_q == '0) && !chain_valid_i &&
+                   !expect_valid_o && !end_valid_o && (state_q == StIdle);
   assign idle_long = (idle_count_q >= ctl_i.idle_cycles);
 
+  // Under lock no write starts again, so the CLOSED record goes out as soon as the live
+  // chains and writes have ended instead of after the idle time
   assign want_external = commit_valid_i;
   assign want_open = running_i && !lock_i && inc_pending_i && (newest_state != RecOpen);
-  assign want_idle     = running_i && !meta_fail_i && idle_long && quiet_i && !inc_pending_i &&
+  assign want_idle     = running_i && !meta_fail_i && settled && (idle_long || lock_i) &&
                          ((newest_state == RecOpen) || root_changed_q);
   assign commit_start  = (state_q == StIdle) && slots_read_q &&
                          (want_external || want_open || want_idle);
@@ -494,12 +500,11 @@ module ime_root
 
   assign commit_ready_o = (state_q == StCommit) && commit_external_q && nv_sent;
 
-  // Idle time, counted while nothing is live here or elsewhere
+  // Idle time
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       idle_count_q <= '0;
-    end else if (!quiet_i || inc_pending_i || count_q != '0 || chain_valid_i ||
-                 expect_valid_o || end_valid_o || state_q != StIdle) begin
+    end else if (!settled) begin
       idle_count_q <= '0;
     end else if (!idle_long) begin
       idle_count_q <= idle_count_q + 1'b1;

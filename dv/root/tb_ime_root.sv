@@ -431,6 +431,134 @@ module tb_ime_root;
     finish_test("idle_commit", e0);
   endtask
 
+  // Under lock the CLOSED record waits for the buffered root and the live work, not for the
+  // idle time, which is set to its largest useful value here
+  task automatic test_lock_commit();
+    int unsigned e0;
+    int unsigned writes0;
+    int unsigned cycles;
+    int unsigned wait_cycles;
+    e0 = errors;
+    slot_q[0] = make_record(RecClosed, 32'd20, RecordMagic, Region);
+    slot_q[1] = make_record(RecClosed, 32'd19, RecordMagic, Region);
+    reset_dut();
+    ctl.idle_cycles = 32'h7FFF_FFFF;
+    nv_ready_pct = 100;
+    boot(cycles);
+    running = 1'b1;
+
+    // OPEN for a write, whose chain waits in the root buffer for its release
+    inc_pending = 1'b1;
+    while (!writes_open) @(negedge clk);
+    inc_pending = 1'b0;
+    chain_valid = 1'b1;
+    chain = '{op: ChainUpd, spec: 1'b1, child_fetched: 1'b0, seq: 10'd5, index: '0,
+              entry: 64'h5151};
+    @(negedge clk);
+    chain_valid = 1'b0;
+    writes0 = nv_writes;
+    lock = 1'b1;
+    repeat (50) @(negedge clk);
+    if (nv_writes != writes0) fail("lock commit with the live work not ended");
+    quiet = 1'b1;
+    repeat (50) @(negedge clk);
+    if (nv_writes != writes0) fail("lock commit with a chain still buffered");
+
+    // The release ends the last chain, and the record follows within a few cycles
+    release_valid = 1'b1;
+    release_rec = '{seq: 10'd5, early: 1'b0};
+    @(negedge clk);
+    release_valid = 1'b0;
+    wait_cycles = 0;
+    while (nv_writes == writes0 && wait_cycles < 20) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    if (nv_writes != writes0 + 1 || last_write.state != RecClosed || last_write.root != 64'h5151 ||
+        last_write.seq != 22) begin
+      fail("lock commit missing or wrong after the last chain ended");
+    end
+    repeat (100) @(negedge clk);
+    if (nv_writes != writes0 + 1) fail("lock commit repeated with nothing changed");
+    running = 1'b0;
+    lock = 1'b0;
+    quiet = 1'b0;
+
+    // After a failed metadata check nothing is committed, even once everything is quiet
+    slot_q[0] = make_record(RecClosed, 32'd30, RecordMagic, Region);
+    slot_q[1] = make_record(RecClosed, 32'd29, RecordMagic, Region);
+    reset_dut();
+    nv_ready_pct = 100;
+    boot(cycles);
+    running = 1'b1;
+    inc_pending = 1'b1;
+    while (!writes_open) @(negedge clk);
+    inc_pending = 1'b0;
+    chain_valid = 1'b1;
+    chain = '{op: ChainUpd, spec: 1'b0, child_fetched: 1'b0, seq: '0, index: '0, entry: 64'h7777};
+    @(negedge clk);
+    chain_valid = 1'b0;
+    writes0 = nv_writes;
+    lock = 1'b1;
+    meta_fail = 1'b1;
+    quiet = 1'b1;
+    repeat (200) @(negedge clk);
+    if (nv_writes != writes0) fail("lock commit despite a failed metadata check");
+    running = 1'b0;
+    lock = 1'b0;
+    meta_fail = 1'b0;
+    quiet = 1'b0;
+    ctl.idle_cycles = IdleCycles;
+    finish_test("lock_commit_without_idle_time", e0);
+  endtask
+
+  // Reads are not inputs here. Idle time counts only while quiet_i is high and nothing is
+  // buffered or arriving, and a VERI chain at the root is live work that restarts it.
+  task automatic test_idle_restart();
+    int unsigned e0;
+    int unsigned writes0;
+    int unsigned cycles;
+    int unsigned gap;
+    e0 = errors;
+    slot_q[0] = make_record(RecClosed, 32'd60, RecordMagic, Region);
+    slot_q[1] = '0;
+    reset_dut();
+    nv_ready_pct = 100;
+    boot(cycles);
+    running = 1'b1;
+    inc_pending = 1'b1;
+    while (!writes_open) @(negedge clk);
+    inc_pending = 1'b0;
+    writes0 = nv_writes;
+    quiet = 1'b1;
+
+    // A VERI chain every IdleCycles/2 holds the commit back, however long it goes on
+    for (int i = 0; i < 8; i++) begin
+      repeat (IdleCycles / 2) @(negedge clk);
+      chain_valid = 1'b1;
+      chain = '{op: ChainVeri, spec: 1'b0, child_fetched: 1'b1, seq: 10'(100 + i), index: '0,
+                entry: '0};
+      @(negedge clk);
+      chain_valid = 1'b0;
+    end
+    if (nv_writes != writes0) fail("idle commit while VERI chains kept arriving");
+
+    // Then the commit comes IdleCycles after the last one
+    gap = 0;
+    while (nv_writes == writes0 && gap < 4 * IdleCycles) begin
+      @(negedge clk);
+      gap++;
+    end
+    if (nv_writes != writes0 + 1 || last_write.state != RecClosed) fail("no idle commit after the chains");
+    if (gap < IdleCycles || gap > IdleCycles + 8) begin
+      fail($sformatf("idle commit %0d cycles after the last chain, expected about %0d", gap,
+                     IdleCycles));
+    end
+    running = 1'b0;
+    quiet = 1'b0;
+    finish_test("idle_time_restarts_on_live_work", e0);
+  endtask
+
   // Commits asked for by other units, a format first reads the slots and takes a new generation
   task automatic test_requested_commits();
     int unsigned e0;
@@ -650,6 +778,8 @@ module tb_ime_root;
     test_record_choice();
     test_open_before_write();
     test_idle_commit();
+    test_lock_commit();
+    test_idle_restart();
     test_requested_commits();
     test_root_buffer();
     test_reset();
