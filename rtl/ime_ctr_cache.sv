@@ -84,6 +84,7 @@ module ime_ctr_cache
     output logic                           flush_done_o,
     // Status
     output logic                           chains_live_o,
+    output logic                           meta_idle_o,
     output logic                           idle_o,
     output logic                           fault_valid_o,
     output fault_t                         fault_o
@@ -381,7 +382,7 @@ module ime_ctr_cache
       .room_miss_i       (room_miss && cost_room_miss),
       .fill_valid_i      (mshr_fill_valid),
       .commit_valid_i    (commit_valid),
-      .sweep_want_i      (sweep_want && !drain_i),
+      .sweep_want_i      (sweep_want && !closed),
       .sweep_turn_i      (sweep_turn),
       .busy_valid_i      (busy_valid),
       .busy_set_i        (busy_set),
@@ -779,7 +780,7 @@ module ime_ctr_cache
       .init_i      (init),
       .stop_loss_i (ctl_i.stop_loss),
       .flush_i     (flush_i),
-      .stop_i      (drain_i),
+      .stop_i      (closed),
       .take_i      (take_sweep),
       .in_flight_i (sweep_in_flight),
       .n_o         (n_use),
@@ -810,6 +811,10 @@ module ime_ctr_cache
     fault_o.index <= meta_rsp_i.write ? LineIdxWidth'(meta_rsp_i.data[BlockIdxWidth-1:0]) :
                                         LineIdxWidth'(fetch_block);
   end
+
+  // No sweep step left to take or in the pipeline, and no metadata request queued or held.
+  // This does not wait for chains, so it ends after a failed check as well.
+  assign meta_idle_o = !sweep_active && !sweep_in_flight && meta_idle;
 
   // A page still offered when a drain begins is never taken, because no page starts in a
   // drain, so the drain does not wait for it. Nor does it wait for a sweep, which stops in a

@@ -79,7 +79,8 @@ module ime_ctr_cache_sweep #(
         ptr_q    <= '0;
         if (flush_i) flush_q <= 1'b1;
       end
-      // A drain drops the sweep for good, recovery makes up for the lines it has not reached
+      // A drain or a lock drops the sweep for good, recovery makes up for the lines it has not
+      // reached
       if (stop_i) begin
         active_q <= 1'b0;
         flush_q  <= 1'b0;

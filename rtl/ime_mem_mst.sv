@@ -50,9 +50,10 @@ module ime_mem_mst
     // Memory
     output mem_req_t                        mem_req_o,
     input  mem_rsp_t                        mem_rsp_i,
-    // Nothing queued or outstanding, and no write outstanding
+    // Nothing queued or outstanding, no write outstanding, and no metadata write outstanding
     output logic                            idle_o,
-    output logic                            writes_idle_o
+    output logic                            writes_idle_o,
+    output logic                            meta_writes_idle_o
 );
 
   // Tags of the ports before a port, and the most tags of one port
@@ -614,6 +615,8 @@ module ime_mem_mst
   // ---------------------------------------------------------------------------------------
 
   assign writes_idle_o = intake_idle && table_idle && wr_idle && !w_stage_valid_q && !w_bus_busy;
+  // A metadata write holds its table row from intake to its answer
+  assign meta_writes_idle_o = table_idle;
   assign idle_o        = writes_idle_o && (rd_busy_q == '0) && !ar_stage_valid_q && !ar_bus_busy &&
                          b_idle;
 

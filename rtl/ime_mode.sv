@@ -4,9 +4,11 @@
 // the host port, waits until every write that has its counter is in memory, every chain
 // has ended and every accepted write burst has had its B taken, and then asks ime_root for a
 // CLOSED record, unless a metadata check failed.
-// Shutdown lets every chain end, flushes the caches and asks for a CLEAN one. Format commits a
-// FORMATTING record, runs the sweep and commits CLOSED, and recovery runs the sweep and commits
-// CLOSED. A power-fail warning during either halts the sweep and commits nothing.
+// Shutdown lets every chain end, flushes the caches and asks for a CLEAN one. A lock ends a
+// shutdown as it ends a drain: the write-backs stop, and the CLOSED record is asked for unless
+// a metadata check failed. Format commits a FORMATTING record, runs the sweep and commits
+// CLOSED, and recovery runs the sweep and commits CLOSED. A power-fail warning during either
+// halts the sweep and commits nothing.
 module ime_mode
   import ime_pkg::*;
 #(
@@ -46,11 +48,13 @@ module ime_mode
     input  logic                             pf_warn_ni,
     input  logic                             write_ctr_i,
     input  logic                             write_done_i,
+    output logic                             writes_live_o,
     input  logic                             quiet_i,
     input  logic                             host_writes_open_i,
     // Commit and flush requests
     output logic                             flush_o,
     input  logic                             ctr_flush_done_i,
+    input  logic                             ctr_meta_idle_i,
     input  logic                             level_flush_busy_i,
     output logic                             commit_valid_o,
     output rec_state_e                       commit_state_o,
@@ -93,6 +97,8 @@ module ime_mode
   logic                  refused_q;
   logic  [LiveWidth-1:0] live_writes_q;
   logic                  writes_settled;
+  logic                  writes_landed;
+  logic                  write_backs_stopped;
   logic                  host_done;
   logic                  pf_warn;
   logic                  flush_sent_q;
@@ -130,6 +136,11 @@ module ime_mode
 
   assign flushed = flush_seen_q && ctr_flushed_q && !level_flush_busy_i;
   assign writes_settled = (live_writes_q == '0) && quiet_i;
+
+  // After a lock the write-backs stop. A failed metadata check may leave chains that never
+  // end, so the shutdown then waits only for the writes already made.
+  assign write_backs_stopped = ctr_meta_idle_i && !level_flush_busy_i;
+  assign writes_landed = (live_writes_q == '0) && mem_writes_idle_i && write_backs_stopped;
 
   // Every write burst the host port accepted has had its B taken. A write line still in
   // the host slave is outside live_writes_q and quiet_i, and it would reach the counter
@@ -244,13 +255,22 @@ module ime_mode
             step_q <= StepWait;
           end else begin
             unique case (step_q)
-              StepWait: begin
-                if (writes_settled && host_done) step_q <= StepFlush;
+              StepWait, StepFlush: begin
+                if (meta_fail_i) begin
+                  if (writes_landed && host_done) begin
+                    mode_q       <= ModeHalted;
+                    drain_done_q <= 1'b1;
+                  end
+                end else if (lock_i) begin
+                  if (writes_settled && write_backs_stopped && host_done) step_q <= StepClose;
+                end else if (step_q == StepWait) begin
+                  if (writes_settled && host_done) step_q <= StepFlush;
+                end else if (writes_settled && flushed) begin
+                  step_q <= StepCommit;
+                end
               end
-              StepFlush: begin
-                if (writes_settled && flushed) step_q <= StepCommit;
-              end
-              StepCommit: begin
+              // A record already asked for is completed
+              StepCommit, StepClose: begin
                 if (commit_ready_i) begin
                   mode_q       <= ModeHalted;
                   drain_done_q <= 1'b1;
@@ -339,12 +359,13 @@ module ime_mode
 
   assign boot_start_o = (mode_q == ModeStopped) && start_i && keys_ready_i;
   assign read_slots_o = (mode_q == ModeFormatting) && (step_q == StepRead);
-  assign flush_o = (mode_q == ModeShutdown) && (step_q == StepFlush) && !flush_sent_q;
+  assign flush_o = (mode_q == ModeShutdown) && (step_q == StepFlush) && !flush_sent_q &&
+                   !lock_i && !meta_fail_i;
   assign commit_valid_o = ((mode_q == ModeDraining || mode_q == ModeShutdown ||
                             mode_q == ModeFormatting) && (step_q == StepCommit)) ||
-                          ((mode_q == ModeFormatting || mode_q == ModeRecovering) &&
-                           (step_q == StepClose));
-  assign commit_state_o = (mode_q == ModeShutdown) ? RecClean :
+                          ((mode_q == ModeFormatting || mode_q == ModeRecovering ||
+                            mode_q == ModeShutdown) && (step_q == StepClose));
+  assign commit_state_o = (mode_q == ModeShutdown && step_q == StepCommit) ? RecClean :
                           (mode_q == ModeFormatting && step_q == StepCommit) ? RecFormatting :
                           RecClosed;
 
@@ -373,6 +394,7 @@ module ime_mode
   assign need_format_o = need_format_q;
   assign config_err_o = config_err_q;
   assign drain_done_o = drain_done_q;
+  assign writes_live_o = (live_writes_q != '0);
   assign cmd_refused_o = refused_q;
 
 `ifndef SYNTHESIS
@@ -392,6 +414,12 @@ module ime_mode
                    $rose(commit_valid_o && commit_state_o == RecFormatting) |-> slots_read_i &&
                    format_allowed)
   else $error("ime_mode format commit at the last generation or before the slots were read");
+
+  clean_only_unlocked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   $rose(commit_valid_o && commit_state_o == RecClean) |->
+                   $past(!lock_i && !meta_fail_i))
+  else $error("ime_mode asked for a CLEAN record after a lock");
 
   sweep_start_in_sweep :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

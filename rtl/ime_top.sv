@@ -86,6 +86,9 @@ module ime_top
   logic                                             commit_ready;
   logic                                             flush;
   logic                                             quiet;
+  logic                                             nothing_live;
+  logic                                             writes_live;
+  logic                                             write_held;
   logic         [     EntryWidth-1:0]               root;
   logic         [GenerationWidth-1:0]               generation;
   logic         [               31:0]               record_seq;
@@ -181,6 +184,9 @@ module ime_top
   data_wr_rsp_t                                     data_wr_answer;
   logic                                             mem_idle;
   logic                                             mem_writes_idle;
+  logic                                             mem_meta_writes_idle;
+  logic         [           Levels:0]               meta_write_offered;
+  logic         [           Levels:0]               meta_answer_error;
 
   // Chains, index k is the message leaving level k (level 0 is the counter cache)
   logic         [           Levels:0]               chain_valid;
@@ -220,6 +226,7 @@ module ime_top
   logic                                             ctr_flush_done;
   logic                                             chains_live;
   logic                                             ctr_idle;
+  logic                                             ctr_meta_idle;
   logic                                             ctr_fault_valid;
   fault_t                                           ctr_fault;
   fault_t                                           line_fault;
@@ -308,11 +315,17 @@ module ime_top
   );
 
   // A memory error on a counter block or node counts as a failed check of it, so nothing is
-  // committed after it, as after a hash mismatch
+  // committed after it, as after a hash mismatch. It is taken from the memory master's answer,
+  // so it is set in the cycle the write table may first read idle, and no commit slips in.
+  for (genvar p = 0; p <= Levels; p++) begin : g_meta_answer
+    assign meta_answer_error[p]  = meta_rsp_valid[p] && meta_rsp[p].error;
+    assign meta_write_offered[p] = meta_valid[p] && meta_req[p].write;
+  end
+
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       meta_error_q <= 1'b0;
-    end else if (ctr_fault_valid || (|level_fault_valid)) begin
+    end else if (meta_answer_error != '0) begin
       meta_error_q <= 1'b1;
     end
   end
@@ -363,10 +376,12 @@ module ime_top
       .pf_warn_ni        (pf_warn_ni),
       .write_ctr_i       (write_ctr),
       .write_done_i      (write_done),
+      .writes_live_o     (writes_live),
       .quiet_i           (quiet && !root_busy),
       .host_writes_open_i(host_writes_open),
       .flush_o           (flush),
       .ctr_flush_done_i  (ctr_flush_done),
+      .ctr_meta_idle_i   (ctr_meta_idle),
       .level_flush_busy_i(level_flush_busy != '0),
       .commit_valid_o    (commit_valid),
       .commit_state_o    (commit_state),
@@ -382,6 +397,13 @@ module ime_top
   assign write_ctr  = line_ctr_valid && line_ctr_ready && (line_ctr.op == LineWrite);
   assign write_done = line_done_valid && line_done_ready && (line_done.op == LineWrite);
   assign quiet      = ctr_idle && !chains_live && (level_idle == '1) && mem_idle && !reenc_busy;
+
+  // Live work for the idle commit. A write is live from its increment until its memory B, and
+  // a chain until it ends. Reads are not live, so the idle flags of the counter cache and the
+  // memory master, which every read holds low, are left out.
+  assign write_held   = line_ctr_valid && (line_ctr.op == LineWrite);
+  assign nothing_live = !chains_live && (level_idle == '1) && !writes_live && !write_held &&
+                        mem_meta_writes_idle && (meta_write_offered == '0) && !reenc_busy;
 
   // Status kept for the drain bound and the chain window, not used by any unit yet, and
   // the probe's bits above the level-1 node index
@@ -549,6 +571,7 @@ module ime_top
       .flush_i             (flush),
       .flush_done_o        (ctr_flush_done),
       .chains_live_o       (chains_live),
+      .meta_idle_o         (ctr_meta_idle),
       .idle_o              (ctr_idle),
       .fault_valid_o       (ctr_fault_valid),
       .fault_o             (ctr_fault)
@@ -623,7 +646,7 @@ module ime_top
         .probe_valid_o   (level_probe_rsp_valid),
         .probe_on_chip_o (level_probe_on_chip),
         .flush_i         (flush),
-        .flush_stop_i    (pf_seen_q),
+        .flush_stop_i    (pf_seen_q || lock),
         .flush_busy_o    (level_flush_busy[k-1]),
         .idle_o          (level_idle[k-1]),
         .fault_valid_o   (level_fault_valid[k-1]),
@@ -671,7 +694,7 @@ module ime_top
       .meta_fail_i       (meta_fail),
       .inc_pending_i     (inc_pending),
       .writes_open_o     (writes_open),
-      .quiet_i           (quiet),
+      .quiet_i           (nothing_live),
       .stop_loss_bound_i (stop_loss_bound),
       .commit_valid_i    (commit_valid),
       .commit_state_i    (commit_state),
@@ -937,7 +960,8 @@ module ime_top
       .mem_req_o          (mem_req_o),
       .mem_rsp_i          (mem_rsp_i),
       .idle_o             (mem_idle),
-      .writes_idle_o      (mem_writes_idle)
+      .writes_idle_o      (mem_writes_idle),
+      .meta_writes_idle_o (mem_meta_writes_idle)
   );
 
   // One answer bus a class, each port qualified by its own valid

@@ -161,6 +161,7 @@ module tb_ime_ctr_cache;
       .flush_i          (flush),
       .flush_done_o     (flush_done),
       .chains_live_o    (chains_live),
+      .meta_idle_o      (),
       .idle_o           (idle),
       .fault_valid_o    (fault_valid),
       .fault_o          (fault)
@@ -195,7 +196,8 @@ module tb_ime_ctr_cache;
       .mem_req_o          (mem_req),
       .mem_rsp_i          (mem_rsp),
       .idle_o             (mem_idle),
-      .writes_idle_o      ()
+      .writes_idle_o      (),
+      .meta_writes_idle_o ()
   );
 
   ime_mem_model #(

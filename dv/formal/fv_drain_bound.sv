@@ -28,6 +28,7 @@ module fv_drain_bound
     input logic                       quiet_i,
     input logic                       host_writes_open_i,
     input logic                       ctr_flush_done_i,
+    input logic                       ctr_meta_idle_i,
     input logic                       level_flush_busy_i,
     input logic                       commit_ready_i
 );
@@ -87,10 +88,12 @@ module fv_drain_bound
       .pf_warn_ni        (pf_warn_ni),
       .write_ctr_i       (write_ctr_i),
       .write_done_i      (write_done_i),
+      .writes_live_o     (),
       .quiet_i           (quiet_i),
       .host_writes_open_i(host_writes_open_i),
       .flush_o           (flush),
       .ctr_flush_done_i  (ctr_flush_done_i),
+      .ctr_meta_idle_i   (ctr_meta_idle_i),
       .level_flush_busy_i(level_flush_busy_i),
       .commit_valid_o    (commit_valid),
       .commit_state_o    (commit_state),

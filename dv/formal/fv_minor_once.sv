@@ -162,6 +162,7 @@ module fv_minor_once
       .flush_i             (flush_i),
       .flush_done_o        (flush_done),
       .chains_live_o       (chains_live),
+      .meta_idle_o         (),
       .idle_o              (idle),
       .fault_valid_o       (fault_valid),
       .fault_o             (fault)

@@ -39,7 +39,8 @@ module ime_mem_mst_lint
     output `IME_LINT_MEM_REQ mem_req_o,
     input `IME_LINT_MEM_RSP mem_rsp_i,
     output logic idle_o,
-    output logic writes_idle_o
+    output logic writes_idle_o,
+    output logic meta_writes_idle_o
 );
 
   ime_mem_mst #(
@@ -72,7 +73,8 @@ module ime_mem_mst_lint
       .mem_req_o(mem_req_o),
       .mem_rsp_i(mem_rsp_i),
       .idle_o(idle_o),
-      .writes_idle_o(writes_idle_o)
+      .writes_idle_o(writes_idle_o),
+      .meta_writes_idle_o(meta_writes_idle_o)
   );
 
 endmodule

@@ -97,6 +97,7 @@ module tb_ime_mem_mst;
   mem_rsp_t                   mem_rsp;
   logic                       idle;
   logic                       writes_idle;
+  logic                       meta_writes_idle;
   data_rd_rsp_t               data_rd_answer;
   data_wr_rsp_t               data_wr_answer;
 
@@ -139,7 +140,8 @@ module tb_ime_mem_mst;
       .mem_req_o          (mem_req),
       .mem_rsp_i          (mem_rsp),
       .idle_o             (idle),
-      .writes_idle_o      (writes_idle)
+      .writes_idle_o      (writes_idle),
+      .meta_writes_idle_o (meta_writes_idle)
   );
 
   ime_mem_model #(
@@ -317,6 +319,24 @@ module tb_ime_mem_mst;
             meta_pending[p].delete(t);
           end
         end
+      end
+    end
+  end
+
+  // A metadata write is outstanding from its handshake to its answer, and the idle flag of
+  // metadata writes stays low all that time
+  int meta_writes_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      meta_writes_open = 0;
+    end else begin
+      if (meta_writes_open > 0 && meta_writes_idle) begin
+        fail($sformatf("metadata writes idle with %0d outstanding", meta_writes_open));
+      end
+      for (int p = 0; p < NumMeta; p++) begin
+        if (meta_valid[p] && meta_ready[p] && meta_req[p].write) meta_writes_open++;
+        if (meta_rsp_valid[p] && meta_rsp[p].write) meta_writes_open--;
       end
     end
   end
@@ -1070,6 +1090,7 @@ module tb_ime_mem_mst;
     test_reset();
 
     if (!idle) fail("not idle at the end");
+    if (!meta_writes_idle || meta_writes_open != 0) fail("metadata writes not idle at the end");
     end_bench("ime_mem_mst");
   end
 

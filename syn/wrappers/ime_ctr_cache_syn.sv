@@ -60,6 +60,7 @@ module ime_ctr_cache_syn
     input logic flush_i,
     output logic flush_done_o,
     output logic chains_live_o,
+    output logic meta_idle_o,
     output logic idle_o,
     output logic fault_valid_o,
     output fault_t fault_o
@@ -122,6 +123,7 @@ module ime_ctr_cache_syn
       .flush_i(flush_i),
       .flush_done_o(flush_done_o),
       .chains_live_o(chains_live_o),
+      .meta_idle_o(meta_idle_o),
       .idle_o(idle_o),
       .fault_valid_o(fault_valid_o),
       .fault_o(fault_o)

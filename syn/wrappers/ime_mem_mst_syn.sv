@@ -32,7 +32,8 @@ module ime_mem_mst_syn
     output logic         [ MemReqWidth-1:0] mem_req_o,
     input  logic         [ MemRspWidth-1:0] mem_rsp_i,
     output logic                            idle_o,
-    output logic                            writes_idle_o
+    output logic                            writes_idle_o,
+    output logic                            meta_writes_idle_o
 );
 
   // The memory port's struct follows the bus width, so it passes here as a vector
@@ -67,7 +68,8 @@ module ime_mem_mst_syn
         .mem_req_o          (mem_req_o),
         .mem_rsp_i          (mem_rsp_i),
         .idle_o             (idle_o),
-        .writes_idle_o      (writes_idle_o)
+        .writes_idle_o      (writes_idle_o),
+        .meta_writes_idle_o (meta_writes_idle_o)
     );
   end else begin : g_large
     ime_mem_mst #(
@@ -100,7 +102,8 @@ module ime_mem_mst_syn
         .mem_req_o          (mem_req_o),
         .mem_rsp_i          (mem_rsp_i),
         .idle_o             (idle_o),
-        .writes_idle_o      (writes_idle_o)
+        .writes_idle_o      (writes_idle_o),
+        .meta_writes_idle_o (meta_writes_idle_o)
     );
   end
 
