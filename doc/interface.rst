@@ -1087,8 +1087,11 @@ refused. A write that is probed once keeps its answer, and its pin, while it wai
 counter block or its page, so it is never probed twice.
 
 When no write or chain has been live for IDLE_CYCLES cycles and the newest record is OPEN
-or the root has changed since it was committed, the engine commits a CLOSED record. A
-reset or power loss at a quiet moment therefore recovers without a warning.
+or the root has changed since it was committed, the engine commits a CLOSED record. A write
+is live from its increment until its memory B, and a chain until it ends. The VERI chain of
+a counter-block miss is a chain, a metadata write is live until its B, and a re-encryption
+is live while it runs. Reads are not live, so a stream of reads does not hold the record
+back. A reset or power loss at a quiet moment therefore recovers without a warning.
 
 Re-encryption
 ~~~~~~~~~~~~~
@@ -1353,10 +1356,11 @@ In the other states a falling ``pf_warn_ni`` ends as follows, within the same bo
        formats or recovers again
    * - RUNNING and LOCKED
      - Wait for outstanding memory writes. If no counter-block or node check has
-       failed, the live chains also end and the lock's CLOSED record is committed if it
-       was not already. Otherwise nothing is committed. HALTED
+       failed, the live chains also end and the drain commits CLOSED, which may follow
+       the lock's own CLOSED record. Otherwise nothing is committed. HALTED
    * - SHUTTING_DOWN
-     - The shutdown becomes a drain. Write-backs stop, and the drain commits CLOSED
+     - The shutdown becomes a drain. Write-backs stop, and the drain commits CLOSED, or
+       after a lock ends as in RUNNING and LOCKED
    * - DRAINING, HALTED
      - No change
 
@@ -1399,8 +1403,17 @@ SHUTDOWN stops the host port like a drain and lets every live write and chain fi
 lines of an accepted burst whose W beats arrive in the shutdown are still written, and the
 engine waits until the host has taken the B of every accepted write burst. It then writes
 back every dirty counter block and tree node, commits a CLEAN record, enters HALTED and
-raises ``drain_done_o``. The shutdown has no cycle bound. A lock during a shutdown
-ends it as a lock does. The engine then enters HALTED and raises ``drain_done_o``.
+raises ``drain_done_o``. The shutdown has no cycle bound.
+
+A lock during a shutdown ends it as a lock does, and the write-backs stop. After a failed
+counter-block or node check, or a memory error on a counter block or node, nothing is
+committed. The engine enters HALTED and raises ``drain_done_o`` once every write that has
+its increment and every metadata write already issued has its memory B and the host has
+taken the B of every accepted write burst. After any other lock the engine commits the
+lock's CLOSED record instead of CLEAN once the live chains and writes have ended, and then
+enters HALTED and raises ``drain_done_o``. A CLEAN record that has already been asked for
+is completed. A falling ``pf_warn_ni`` during the shutdown, before or after the lock, turns
+it into a drain (see Power-fail drain).
 
 Lock
 ~~~~
@@ -1412,11 +1425,12 @@ A failed check locks the region (see Faults). From the lock on:
   gets SLVERR, and a write that gets SLVERR never reaches memory.
 - The chains of writes that were already incremented run to their end, and their writes
   receive their B.
-- If every chain passed, a CLOSED record is committed. If a counter-block or node
-  check failed, the chains behind it cannot pass and nothing is committed. The newest
-  record then stays as it was, which is OPEN if any write was incremented since the last
-  commit, and the next boot locks again. A CLOSED record left in place leads to a
-  recovery, which rebuilds the tree from the counters and the lines.
+- If every chain passed, a CLOSED record is committed once the live chains and writes have
+  ended, whatever IDLE_CYCLES holds. If a counter-block or node check failed, the chains
+  behind it cannot pass and nothing is committed. The newest record then stays as it was,
+  which is OPEN if any write was incremented since the last commit, and the next boot
+  locks again. A CLOSED record left in place leads to a recovery, which rebuilds the tree
+  from the counters and the lines.
 
 The lock holds until reset. After a lock caused by a data tag, the CLOSED record leads the
 next boot into recovery, which reads every line. A line that is still bad in memory then
