@@ -125,7 +125,10 @@ module fv_drain_bound
       .write_done_i      (write_done_i),
       .quiet_i           (quiet_i),
       .host_writes_open_i(host_writes_open_i),
+      .lock_i            (lock_i),
+      .meta_fail_i       (meta_fail_i),
       .commit_valid_o    (commit_valid),
+      .commit_state_o    (commit_state),
       .commit_ready_i    (commit_ready_i),
       .state_o           (state),
       .drain_done_o      (drain_done)

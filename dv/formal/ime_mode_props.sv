@@ -1,5 +1,5 @@
-// Drain properties of ime_mode, seen at its ports, bound into the top-level bench and proved
-// by fv_drain_bound
+// Drain and shutdown properties of ime_mode, seen at its ports, bound into the top-level
+// bench and proved by fv_drain_bound
 
 // The drain's own share of the bound starts once the drain has nothing left to wait for: no
 // write holds a counter without its memory B, quiet_i reports every chain ended, and the host
@@ -19,7 +19,10 @@ module ime_mode_props
     input logic       write_done_i,
     input logic       quiet_i,
     input logic       host_writes_open_i,
+    input logic       lock_i,
+    input logic       meta_fail_i,
     input logic       commit_valid_o,
+    input rec_state_e commit_state_o,
     input logic       commit_ready_i,
     input logic [3:0] state_o,
     input logic       drain_done_o
@@ -94,6 +97,27 @@ module ime_mode_props
     end
   end
 
+  // A lock or a metadata failure seen in a shutdown before any record was asked for. The
+  // shutdown then asks for no CLEAN record, and after a metadata failure for none at all.
+  logic shutdown_locked;
+  logic shutdown_meta_failed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shutdown_locked      <= 1'b0;
+      shutdown_meta_failed <= 1'b0;
+    end else if (state_o == ModeShutdown && !commit_valid_o) begin
+      if (lock_i || meta_fail_i) shutdown_locked <= 1'b1;
+      if (meta_fail_i) shutdown_meta_failed <= 1'b1;
+    end
+  end
+
+  logic clean_ok;
+  logic record_ok;
+
+  assign clean_ok  = !(shutdown_locked && commit_valid_o && commit_state_o == RecClean);
+  assign record_ok = !(shutdown_meta_failed && commit_valid_o);
+
   logic counter_ok;
   logic commit_answered;
 
@@ -134,6 +158,32 @@ module ime_mode_props
       drain_reached : cover (settled_last && drain_done_o);
     end
   end
+
+  // The top latches both flags until reset
+  logic lock_seen;
+  logic meta_fail_seen;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_seen      <= 1'b0;
+      meta_fail_seen <= 1'b0;
+    end else begin
+      if (lock_i) lock_seen <= 1'b1;
+      if (meta_fail_i) meta_fail_seen <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (!lock_seen || lock_i);
+      assume (!meta_fail_seen || meta_fail_i);
+      shutdown_no_clean_after_lock : assert (clean_ok);
+      shutdown_no_record_after_meta_failure : assert (record_ok);
+      shutdown_meta_failure_halts : cover (shutdown_meta_failed && drain_done_o);
+      shutdown_lock_closes : cover (shutdown_locked && !shutdown_meta_failed && drain_done_o &&
+                                    !draining);
+    end
+  end
 `else
   no_counter_after_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) counter_ok)
@@ -157,6 +207,14 @@ module ime_mode_props
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    halted_seen |-> drain_done_o && state_o == ModeHalted)
   else $error("ime_mode_props drain_done or HALTED dropped before reset");
+
+  shutdown_no_clean_after_lock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clean_ok)
+  else $error("ime_mode_props CLEAN record asked for after a lock in the shutdown");
+
+  shutdown_no_record_after_meta_failure :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) record_ok)
+  else $error("ime_mode_props record asked for after a metadata failure in the shutdown");
 `endif
 
 endmodule
