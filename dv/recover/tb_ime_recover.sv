@@ -219,7 +219,8 @@ module tb_ime_recover;
       .mem_req_o          (mem_req),
       .mem_rsp_i          (mem_rsp),
       .idle_o             (),
-      .writes_idle_o      ()
+      .writes_idle_o      (),
+      .meta_writes_idle_o ()
   );
 
   ime_mem_model #(
