@@ -1088,10 +1088,10 @@ counter block or its page, so it is never probed twice.
 
 When no write or chain has been live for IDLE_CYCLES cycles and the newest record is OPEN
 or the root has changed since it was committed, the engine commits a CLOSED record. A write
-is live from its increment until its memory B, and a chain until it ends. The VERI chain of
-a counter-block miss is a chain, a metadata write is live until its B, and a re-encryption
-is live while it runs. Reads are not live, so a stream of reads does not hold the record
-back. A reset or power loss at a quiet moment therefore recovers without a warning.
+is live from its increment until its memory B, and a chain until it ends. This includes the
+VERI chain that a counter-block miss starts. Metadata writes are live until their B, and a
+re-encryption while it runs. Reads are not live, so a stream of reads does not hold the
+record back. A reset or power loss at a quiet moment therefore recovers without a warning.
 
 Re-encryption
 ~~~~~~~~~~~~~
