@@ -1,1 +1,2 @@
+rtl/ime_reenc_scan.sv
 rtl/ime_reenc.sv
