@@ -6,9 +6,10 @@
 // probe answer, because an answer on chip pins the node at level 1 and only the chain of
 // that write gives the pin back. Reads from the host slave go straight to the pipeline. The
 // commit of a re-encrypted page needs the same credits as a write, and it is taken in a
-// drain too, because the page must complete there. An operation waits while an older one
-// that changes its set is still in the pipeline, and a write or commit waits while its set
-// has a queued UPD hash job, because that job reads the row later.
+// drain and under lock too, because the page's lines are in memory under its new major. An
+// operation waits while an older one that changes its set is still in the pipeline, and a
+// write or commit waits while its set has a queued UPD hash job, because that job reads the
+// row later.
 module ime_ctr_cache_issue
   import ime_pkg::*;
   import ime_ctr_cache_pkg::*;
@@ -306,7 +307,7 @@ module ime_ctr_cache_issue
                        !(fill_waits && rq_write);
   assign take_fill_o = open_turn && !take_replay && fill_go;
   assign take_commit_o = open_turn && !take_replay && !take_fill_o && !fill_waits &&
-                         commit_valid_i && !lock_i && room_req_i && room_write_i && room_miss_i &&
+                         commit_valid_i && room_req_i && room_write_i && room_miss_i &&
                          row_clear(
       commit_set_i
   );
@@ -389,10 +390,6 @@ module ime_ctr_cache_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    closed |-> !take_credit_o || take_commit_o)
   else $error("credit taken under lock or in a drain");
-
-  no_commit_under_lock :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lock_i |-> !take_commit_o)
-  else $error("page commit taken under lock");
 
   no_request_in_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_i |-> !req_ready_o)

@@ -130,10 +130,7 @@ module ime_ctr_cache_lookup
         end
         OpFill:  act = victim_ok ? ActFill : ActFillRetry;
         OpSweep: act = ActSweep;
-        OpCommit: begin
-          if (lock_i) act = ActRefuse;
-          else act = ActHit;
-        end
+        OpCommit: act = ActHit;
         default: act = ActNone;
       endcase
     end
@@ -186,7 +183,7 @@ module ime_ctr_cache_lookup
 
   commit_hits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   valid_i && op_i.kind == OpCommit && !lock_i |-> hit)
+                   valid_i && op_i.kind == OpCommit |-> hit)
   else $error("commit of a re-encrypted page missed its held line");
 `endif
 

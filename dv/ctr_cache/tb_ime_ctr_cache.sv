@@ -1434,6 +1434,67 @@ module tb_ime_ctr_cache;
     finish_test("overflow_commit", e0, m0);
   endtask
 
+  // A page that finished moving before the lock, or whose done comes under lock, is still
+  // committed: (major+1, all minors 0) persisted and hashed, the parked writes refused, and
+  // the cache idle afterwards
+  task automatic test_overflow_commit_locked(bit lock_before_done);
+    int unsigned e0;
+    int unsigned m0;
+    int unsigned writes0;
+    block_t      b;
+    logic [MajorWidth-1:0] major;
+    ctr_block_t  stored;
+    string       name;
+    name = lock_before_done ? "overflow_commit_lock_then_done" : "overflow_commit_done_then_lock";
+    e0 = errors;
+    m0 = u_mem.errors;
+    b  = block_t'(lock_before_done ? 32'h15_0000 : 32'h16_0000);
+    preload(b, 1'b0);
+    model_blk[b].minor[5] = MaxMinorWidth'(MinorMax);
+    u_mem.poke(block_addr(b), model_blk[b], '0);
+    l1_entry[b] = block_entry(b, model_blk[b]);
+    major = model_blk[b].major;
+    overflow_ready = 1'b0;
+    writes0 = answered_writes;
+    issue(LineWrite, line_of(b, 5));
+    issue(LineWrite, line_of(b, 6));
+    repeat (400) @(negedge clk);
+    if (!overflow_valid || overflow_block != b) fail("overflow hand-off not raised");
+    overflow_ready = 1'b1;
+    @(negedge clk);
+    overflow_ready = 1'b0;
+    repeat (200) @(negedge clk);
+
+    // The lock refuses the parked writes, the commit itself goes on
+    model_blk[b].major = major + 1'b1;
+    model_blk[b].minor = '0;
+    upd_expect[b].push_back(block_entry(b, model_blk[b]));
+    pins_may_leak = 1'b1;
+    if (lock_before_done) begin
+      lock = 1'b1;
+      foreach (wr_pending[s]) wr_pending[s].must_refuse = 1'b1;
+      repeat (20) @(negedge clk);
+    end
+    reenc_done_ok    = 1'b1;
+    reenc_done_valid = 1'b1;
+    while (!reenc_done_ready) @(negedge clk);
+    @(negedge clk);
+    reenc_done_valid = 1'b0;
+    if (!lock_before_done) begin
+      lock = 1'b1;
+      foreach (wr_pending[s]) wr_pending[s].must_refuse = 1'b1;
+    end
+    ovf_seen = 1'b0;
+    wait_quiet(60000);
+    if (answered_writes != writes0 + 2) fail("parked writes not answered under lock");
+    stored = ctr_block_t'(u_mem.peek(block_addr(b)));
+    if (stored != model_blk[b]) fail("page committed under lock not persisted as (major+1, 0)");
+    if (upd_expect[b].size() != 0) fail("commit under lock missing from the chains");
+    overflow_ready = 1'b1;
+    lock = 1'b0;
+    finish_test(name, e0, m0);
+  endtask
+
   // From the lock on every waiting and new request is refused
   task automatic test_lock();
     int unsigned e0;
@@ -1704,6 +1765,12 @@ module tb_ime_ctr_cache;
     reset_dut();
     set_defaults();
     test_overflow_commit();
+    reset_dut();
+    set_defaults();
+    test_overflow_commit_locked(1'b1);
+    reset_dut();
+    set_defaults();
+    test_overflow_commit_locked(1'b0);
 
     end_bench("ime_ctr_cache");
   end
