@@ -1129,27 +1129,43 @@ the normal rule.
    * - Event
      - Outcome
    * - A line fails its tag check, or memory answers its read with an error
-     - ``FaultDataTag`` with the line index and a lock. No further line is written, the
-       block is not committed, and the writes that wait for the page get SLVERR
+     - ``FaultDataTag`` with the line index and a lock. The line is read once more, and
+       if it passes it is moved and the page completes as under any other lock
+   * - A second line check of the page fails, of the same line or of another
+     - No further line is written, the block is not committed, and the writes that wait
+       for the page get SLVERR. The next boot is described below the table
    * - Memory answers the write of a line with an error
      - ``FaultMemError`` with the line index and no lock. The page completes
    * - The low 33 bits of the major are all set, so major+1 would change the format
        generation
      - ``FaultCounter`` with the block index and a lock. Nothing is read or written
    * - The region locks during re-encryption
-     - No further line is written (a write already offered to memory completes), and the
-       block is not committed. The next boot is described below the table
+     - The page completes and is committed, and the writes that wait for the page get
+       SLVERR
+   * - A page is handed over while the region is locked
+     - Nothing is read or written, the block is not committed, and the writes that wait
+       for the page get SLVERR
    * - ``pf_warn_ni`` falls
      - A page in progress completes and is committed. No page starts after it, and a
        write that waits for an overflowing page gets SLVERR
 
-Nothing of a page is committed while the region is locked. Lines already written under
-(major+1, 0) stay in memory, while the counter block in memory and every record keep the
-old major, so a lock's CLOSED record does not cover those lines. The next boot that
-recovers from it tries the old major only, finds no matching trial for the first moved
-line, raises ``FaultRecovery`` with that line's index and locks again. If the newest record
-is OPEN instead, the boot locks with ``FaultOpenRecord``. Either way the region must be
-formatted. ``test-recover`` runs such a recovery (``recover_after_reenc_lock``).
+A page in progress is committed under lock too, because the lines it has moved are in
+memory under (major+1, 0) and only the new block covers them. The commit persists the
+block (major+1, all minors 0) and hashes it into the tree, and the lock's CLOSED record
+waits until that chain has ended and every write of the page has its B. The next boot
+recovers the page under its new major like any other block, so a lock during
+re-encryption, for example after one flipped bit on the bus, loses no acknowledged write.
+Reading a failed line once more costs at most one memory read of latency, which the page's
+share of the drain bound covers.
+
+A page is given up only after a second failed check, as when memory itself holds a bad
+line. Lines already moved then stay in memory under (major+1, 0), while the counter block
+in memory and every record keep the old major. The next boot that recovers from the
+lock's CLOSED record finds no matching trial for the first moved line or for the bad line,
+raises ``FaultRecovery`` with that line's index and locks again. If the newest record is
+OPEN instead, the boot locks with ``FaultOpenRecord``. Either way the region must be
+formatted, as after any line that is bad in memory. ``test-recover`` runs such a recovery
+(``recover_after_reenc_lock``).
 
 With the AES pipelines to itself and a memory latency of 100 cycles, a page takes about 530
 cycles in the large build and 850 in the small build from the hand-off to the end of its
@@ -1353,8 +1369,9 @@ In the other states a falling ``pf_warn_ni`` ends as follows, within the same bo
        formats or recovers again
    * - RUNNING and LOCKED
      - Wait for outstanding memory writes. If no counter-block or node check has
-       failed, the live chains also end and the lock's CLOSED record is committed if it
-       was not already. Otherwise nothing is committed. HALTED
+       failed, a page in re-encryption completes and is committed, the live chains also
+       end and the lock's CLOSED record is committed if it was not already. Otherwise
+       nothing is committed. HALTED
    * - SHUTTING_DOWN
      - The shutdown becomes a drain. Write-backs stop, and the drain commits CLOSED
    * - DRAINING, HALTED
@@ -1412,6 +1429,7 @@ A failed check locks the region (see Faults). From the lock on:
   gets SLVERR, and a write that gets SLVERR never reaches memory.
 - The chains of writes that were already incremented run to their end, and their writes
   receive their B.
+- A page in re-encryption completes and is committed (see Re-encryption).
 - If every chain passed, a CLOSED record is committed. If a counter-block or node
   check failed, the chains behind it cannot pass and nothing is committed. The newest
   record then stays as it was, which is OPEN if any write was incremented since the last

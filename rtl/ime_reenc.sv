@@ -6,7 +6,9 @@
 // pads' grant. Lines and pads wait in the line store. A line whose data and pads are in is
 // read from the store once for its old tag check, once more for its new tag and a third
 // time for its write, and its B marks it moved and releases its lock. The page goes back to
-// the counter cache once all 64 lines have moved.
+// the counter cache once all 64 lines have moved. A lock does not stop a page in progress,
+// because its moved lines are covered by no block until the page is committed. A line that
+// fails its check is read once more, and only a second failure gives the page up.
 module ime_reenc #(
     parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge,
     parameter type aes_req_t = ime_pkg::aes_req_t,
@@ -126,7 +128,7 @@ module ime_reenc #(
   logic [MajorWidth-1:0] new_major;
 
   assign new_major = old_major_q + 1'b1;
-  assign abort = failed_q || lock_i;
+  assign abort = failed_q;
   assign start = start_valid_i && start_ready_o;
   assign start_bad = (start_ctr_i.major[CountBits-1:0] == '1);
 
@@ -188,10 +190,20 @@ module ime_reenc #(
       .count_o    (unused_issue_count)
   );
 
+  // A line that failed its check is read again, and its pads are still in the store
+  logic    retry_valid_q;
+  logic    retry_used_q;
+  offset_t retry_line_q;
+  offset_t fail_line;
+  logic    retry_take;
+  logic    retry_push;
+  logic    read_first;
+
   // Old pads first, with the memory read following their grant, then the new pads. A line
   // whose old pads were granted always gets its new pads, so an abort never strands it, and
-  // a request already offered stays offered.
-  assign aes_req_valid_o = issue_valid && (issue_second_q || aes_hold_q || (!abort && read_space));
+  // a request already offered stays offered. A waiting retry holds back the next old pads.
+  assign aes_req_valid_o = issue_valid && (issue_second_q || aes_hold_q ||
+                                           (!abort && read_space && !retry_valid_q));
   assign aes_grant = aes_req_valid_o && aes_req_ready_i;
   assign issue_pop = aes_grant && issue_second_q;
 
@@ -211,7 +223,26 @@ module ime_reenc #(
 
   logic [1:0] unused_read_count;
 
-  assign read_push = aes_grant && !issue_second_q;
+  assign read_first = aes_grant && !issue_second_q;
+  assign retry_push = retry_valid_q && read_space && !(aes_req_valid_o && !issue_second_q);
+  assign read_push  = read_first || retry_push;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_valid_q <= 1'b0;
+      retry_used_q  <= 1'b0;
+      retry_line_q  <= '0;
+    end else if (start) begin
+      retry_valid_q <= 1'b0;
+      retry_used_q  <= 1'b0;
+    end else if (retry_take) begin
+      retry_valid_q <= 1'b1;
+      retry_used_q  <= 1'b1;
+      retry_line_q  <= fail_line;
+    end else if (retry_push) begin
+      retry_valid_q <= 1'b0;
+    end
+  end
 
   ime_fifo #(
       .T    (offset_t),
@@ -222,7 +253,7 @@ module ime_reenc #(
       .flush_i    (1'b0),
       .in_valid_i (read_push),
       .in_ready_o (read_space),
-      .in_data_i  (issue_head.line),
+      .in_data_i  (retry_push ? retry_line_q : issue_head.line),
       .out_valid_o(rd_req_valid_o),
       .out_ready_i(rd_req_ready_i),
       .out_data_o (read_line),
@@ -289,7 +320,8 @@ module ime_reenc #(
       .pad_o         (pad_stored)
   );
 
-  // A line is ready once its data and both pad jobs are in
+  // A line is ready once its data and both pad jobs are in. The pads stay marked until the
+  // page is done, so a line read again is ready with its data.
   lines_t data_in_q;
   lines_t old_pads_q;
   lines_t new_pads_q;
@@ -298,6 +330,9 @@ module ime_reenc #(
   offset_t ready_line;
   logic   check_take;
 
+  lines_t page_clear;
+
+  assign page_clear = {Lines{state_q == StateDone}};
   assign ready = data_in_q & old_pads_q & new_pads_q;
   assign ready_any = (ready != '0);
 
@@ -316,10 +351,8 @@ module ime_reenc #(
     end else begin
       data_in_q  <= (data_in_q | line_bit(rd_rsp_valid_i, offset_t'(rd_rsp_i.tag))) &
                     ~line_bit(check_take, ready_line);
-      old_pads_q <= (old_pads_q | line_bit(pads_done[0], pads_done_line[0])) &
-                    ~line_bit(check_take, ready_line);
-      new_pads_q <= (new_pads_q | line_bit(pads_done[1], pads_done_line[1])) &
-                    ~line_bit(check_take, ready_line);
+      old_pads_q <= (old_pads_q | line_bit(pads_done[0], pads_done_line[0])) & ~page_clear;
+      new_pads_q <= (new_pads_q | line_bit(pads_done[1], pads_done_line[1])) & ~page_clear;
     end
   end
 
@@ -520,10 +553,13 @@ module ime_reenc #(
   line_count_t finished_add;
 
   assign line_fail      = out_fail || answer_fail;
+  assign fail_line      = out_fail ? out_line_q : offset_t'(ghash_rsp_i.tag);
+  assign retry_take     = line_fail && !(out_fail && answer_fail) && !retry_used_q && !abort;
   assign finished_add   = line_count_t'(wr_rsp_valid_i) + line_count_t'(check_drop) +
                           line_count_t'(write_drop) + line_count_t'(out_fail) +
                           line_count_t'(out_drop && !out_write_q) +
-                          line_count_t'(out_drop && out_write_q) + line_count_t'(answer_fail);
+                          line_count_t'(out_drop && out_write_q) + line_count_t'(answer_fail) -
+                          line_count_t'(retry_take);
   assign page_finished  = (finished_q == line_count_t'(Lines));
   assign abort_finished = abort && (finished_q == started_q) && !issue_second_q && !aes_hold_q;
 
@@ -545,6 +581,7 @@ module ime_reenc #(
     end else begin
       aes_hold_q <= aes_req_valid_o && !aes_req_ready_i;
       unique case (state_q)
+        // A page handed over under lock is given up at once, its waiting writes are refused
         StateIdle: begin
           if (start) begin
             page_q        <= start_block_i;
@@ -557,7 +594,7 @@ module ime_reenc #(
             ok_q          <= 1'b0;
             started_q     <= '0;
             finished_q    <= '0;
-            state_q       <= start_bad ? StateDone : StateActive;
+            state_q       <= (start_bad || lock_i) ? StateDone : StateActive;
           end
         end
         StateActive: begin
@@ -565,9 +602,9 @@ module ime_reenc #(
           finished_q <= finished_q + finished_add;
           want_q     <= want_q & ~line_bit(lock_grant, scan_q);
           moved_q    <= moved_q | line_bit(wr_rsp_valid_i, offset_t'(wr_rsp_i.tag));
-          if (read_push) started_q <= started_q + 1'b1;
+          if (read_first) started_q <= started_q + 1'b1;
           if (aes_grant) issue_second_q <= !issue_second_q;
-          if (line_fail) failed_q <= 1'b1;
+          if (line_fail && !retry_take) failed_q <= 1'b1;
           if (page_finished && !failed_q) begin
             ok_q    <= 1'b1;
             state_q <= StateDone;
@@ -618,9 +655,9 @@ module ime_reenc #(
       if (start && start_bad) begin
         fault_kind_q <= FaultCounter;
         fault_page_q <= 1'b1;
-      end else if (line_fail && !failed_q) begin
+      end else if (line_fail && !retry_used_q && !failed_q) begin
         fault_kind_q <= FaultDataTag;
-        fault_line_q <= out_fail ? out_line_q : offset_t'(ghash_rsp_i.tag);
+        fault_line_q <= fail_line;
       end else if (wr_rsp_valid_i && wr_rsp_i.error) begin
         fault_kind_q <= FaultMemError;
         fault_line_q <= offset_t'(wr_rsp_i.tag);

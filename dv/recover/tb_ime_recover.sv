@@ -567,9 +567,10 @@ module tb_ime_recover;
     finish("recover_root_mismatch", errors_at_start);
   endtask
 
-  // A lock in the middle of a re-encryption commits nothing, so the record's root and the
-  // stored block still name the old major while some lines of the page were already written
-  // under (major+1, 0). Recovery finds no trial for the first moved line and fails.
+  // A re-encryption given up after a second failed check commits nothing, so the record's
+  // root and the stored block still name the old major while some lines of the page were
+  // already written under (major+1, 0). Recovery finds no trial for the first moved line and
+  // fails.
   task automatic test_recover_after_reenc_lock();
     int unsigned errors_at_start = errors;
     longint unsigned cycles;

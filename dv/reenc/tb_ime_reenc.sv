@@ -145,6 +145,10 @@ module tb_ime_reenc;
   tag_t mem_user[Lines];
   bit mem_read_error[Lines];
   bit mem_write_error[Lines];
+  // Faults of one read only, as on the bus, while memory keeps the good line
+  bit bus_flip_once[Lines];
+  bit bus_error_once[Lines];
+  int reads_of[Lines];
   int writes_to[Lines];
   int lock_grants[Lines];
   bit busy_line[Lines];
@@ -286,11 +290,15 @@ module tb_ime_reenc;
     wr_rsp_valid <= 1'b0;
     r = pick_due(read_jobs);
     if (r >= 0) begin
+      int j;
+      j = read_jobs[r].line;
       rd_rsp_valid <= 1'b1;
       rd_rsp.tag   <= read_jobs[r].tag;
-      rd_rsp.data  <= mem_data[read_jobs[r].line];
-      rd_rsp.user  <= mem_user[read_jobs[r].line];
-      rd_rsp.error <= mem_read_error[read_jobs[r].line];
+      rd_rsp.data  <= mem_data[j];
+      rd_rsp.user  <= mem_user[j] ^ tag_t'(bus_flip_once[j]);
+      rd_rsp.error <= mem_read_error[j] || bus_error_once[j];
+      bus_flip_once[j]  = 1'b0;
+      bus_error_once[j] = 1'b0;
       read_jobs.delete(r);
     end
     w = pick_due(write_jobs);
@@ -304,6 +312,7 @@ module tb_ime_reenc;
       check(rd_req.line[LineIdxWidth-1:6] == cur_page, "read inside the page");
       read_jobs.push_back('{due: cycle + $urandom_range(mem_latency_max, mem_latency_min),
                           tag: rd_req.tag, line: int'(rd_req.line[5:0])});
+      reads_of[int'(rd_req.line[5:0])]++;
       mem_reads++;
     end
     if (rst_n && wr_req_valid && wr_req_ready) begin
@@ -392,6 +401,9 @@ module tb_ime_reenc;
       crypto.encrypt_line(plain[j], iv, mem_data[j], mem_user[j]);
       mem_read_error[j] = 1'b0;
       mem_write_error[j] = 1'b0;
+      bus_flip_once[j] = 1'b0;
+      bus_error_once[j] = 1'b0;
+      reads_of[j] = 0;
       writes_to[j] = 0;
       lock_grants[j] = 0;
     end
@@ -575,6 +587,8 @@ module tb_ime_reenc;
     wait_done(t1, ok);
     check(!ok, {name, ": page not committed"});
     check(writes_to[bad] == 0, {name, ": failing line not written"});
+    check(reads_of[bad] == 2, $sformatf("%s: failing line read %0d times, once more after its failure",
+                                        name, reads_of[bad]));
     check(
         faults.size() == 1 && faults[0].kind == FaultDataTag &&
           faults[0].index == {cur_page, 6'(bad)},
@@ -609,28 +623,111 @@ module tb_ime_reenc;
     check(t1 - t0 < 8, "counter end: refused at once");
   endtask
 
-  // The region locks from elsewhere in mid-page
-  task automatic test_lock_midway();
+  // A page handed over under lock is given up with nothing read or written
+  task automatic test_lock_at_hand_off();
     int t0, t1;
-    int writes_at_lock;
     bit ok;
+    set_knobs(100, 100, 100, 100, 100, 100, 100);
+    done_percent = 100;
+    build_page(34'h6_0006, random_major());
+    clear_counts();
+    @(negedge clk);
+    lock = 1'b1;
+    hand_off(t0);
+    wait_done(t1, ok);
+    repeat (4) @(posedge clk);
+    check(!ok, "lock at hand-off: not committed");
+    check(aes_jobs == 0 && mem_reads == 0 && mem_writes == 0 && lock_grants.sum() == 0,
+          "lock at hand-off: no lock, pad, read or write");
+    check(faults.size() == 0, "lock at hand-off: no fault of its own");
+    check(t1 - t0 < 8, "lock at hand-off: given up at once");
+    @(negedge clk);
+    lock = 1'b0;
+  endtask
+
+  // The region locks from elsewhere at a point of the page. The page goes on, moves every
+  // line once under (major+1, 0) and is committed, so recovery finds one major for the page.
+  // Points: 0 before any write, 1 with writes in flight, 2 at the last move write, 3 once the
+  // page waits for its completion to be taken.
+  task automatic test_lock_point(int point);
+    int t0, t1;
+    bit ok;
+    string name;
+    name = $sformatf("lock at point %0d", point);
+    set_knobs(60, 80, 80, 80, 80, 60, 120);
+    done_percent = (point == 3) ? 0 : 100;
+    build_page(34'h6_0060 + 34'(point), random_major());
+    clear_counts();
+    hand_off(t0);
+    case (point)
+      0: repeat (2) @(posedge clk);
+      1: while (!(mem_writes >= 20 && write_jobs.size() != 0)) @(posedge clk);
+      2: while (mem_writes < Lines) @(posedge clk);
+      default: while (!done_valid) @(posedge clk);
+    endcase
+    @(negedge clk);
+    lock = 1'b1;
+    if (point == 0) check(mem_writes == 0, {name, ": no write before the lock"});
+    if (point == 3) begin
+      repeat (20) @(posedge clk);
+      check(done_valid && done_ok, {name, ": completion kept under lock"});
+      done_percent = 100;
+    end
+    wait_done(t1, ok);
+    check(ok, {name, ": page committed"});
+    check_moved_page(name);
+    check(read_jobs.size() == 0 && write_jobs.size() == 0, {name, ": nothing left in memory"});
+    check_ivs(name);
+    @(negedge clk);
+    lock = 1'b0;
+  endtask
+
+  // A line whose read fails once on the bus, by a flipped tag bit or an error response, is
+  // read again and moved. The lock that the fault raises does not stop the page.
+  task automatic test_bus_fault(bit read_error);
+    int t0, t1;
+    int bad;
+    bit ok;
+    string name;
+    name = read_error ? "bus error" : "bus flip";
+    // The error hits the last line at the drain's AES share, the worst case for the allowance
+    if (read_error) set_knobs(AllowanceAesPercent, 100, 100, 100, 100, 128, 128);
+    else set_knobs(100, 100, 100, 100, 100, 100, 128);
+    done_percent = 100;
+    build_page(34'h6_1000 + 34'(read_error), random_major());
+    bad = (read_error ? Lines - 1 : $urandom_range(Lines - 1));
+    if (read_error) bus_error_once[bad] = 1'b1;
+    else bus_flip_once[bad] = 1'b1;
+    clear_counts();
+    hand_off(t0);
+    wait_done(t1, ok);
+    check(ok, {name, ": page committed"});
+    check(
+        faults.size() == 1 && faults[0].kind == FaultDataTag &&
+          faults[0].index == {cur_page, 6'(bad)},
+        {name, ": one data-tag fault naming the line"});
+    faults.delete();
+    // The failed read and, for a tag that failed its check, its two GHASH passes
+    mem_reads--;
+    if (!read_error) ghash_jobs -= 2;
+    check(reads_of[bad] == 2, {name, ": failing line read once more"});
+    check_moved_page(name);
+    check_allowance(name, t1 - t0);
+    check_ivs(name);
+    $display("MEASURED %s re-encryption with a %s on line %0d read once more: %0d cycles",
+             BuildName, name, bad, t1 - t0);
+  endtask
+
+  // Reset in mid-page clears the page, its locks and its moved lines
+  task automatic test_reset_midway();
+    int t0;
     set_knobs(60, 80, 80, 80, 80, 60, 120);
     done_percent = 100;
-    build_page(34'h6_0060, random_major());
+    build_page(34'h6_2000, random_major());
     clear_counts();
     hand_off(t0);
     repeat (150) @(posedge clk);
     @(negedge clk);
-    lock = 1'b1;
-    writes_at_lock = mem_writes;
-    wait_done(t1, ok);
-    check(!ok, "lock: page not committed");
-    check(read_jobs.size() == 0 && write_jobs.size() == 0, "lock: nothing left in memory");
-    check(faults.size() == 0, "lock: no fault of its own");
-    check(mem_writes <= writes_at_lock + 1, "lock: at most the write already offered follows");
-    for (int j = 0; j < Lines; j++) if (writes_to[j] == 1 || moved[j]) check_line(j, "lock");
-    @(negedge clk);
-    lock  = 1'b0;
     rst_n = 1'b0;
     @(posedge clk);
     @(negedge clk);
@@ -642,6 +739,12 @@ module tb_ime_reenc;
           done_valid,
           lock_valid
           ));
+    read_jobs.delete();
+    write_jobs.delete();
+    ghash_queue.delete();
+    for (int c = 0; c < SchedWindow; c++) begin
+      for (int p = 0; p < Pipes; p++) aes_sched[c][p].valid = 1'b0;
+    end
     repeat (2) @(posedge clk);
     #0.3 rst_n = 1'b1;
     repeat (2) @(posedge clk);
@@ -737,7 +840,11 @@ module tb_ime_reenc;
     test_tag_fault(1'b0);
     test_tag_fault(1'b1);
     test_counter_end();
-    test_lock_midway();
+    test_lock_at_hand_off();
+    for (int point = 0; point < 4; point++) test_lock_point(point);
+    test_bus_fault(1'b0);
+    test_bus_fault(1'b1);
+    test_reset_midway();
     test_write_error();
     test_stop_then_two();
 
