@@ -24,6 +24,7 @@ class ime_tb_mem;
   int unsigned jitter;
   int unsigned extra_latency[mem_line_t];
   bit flip_tag_once[mem_line_t];
+  int unsigned flip_data_once[mem_line_t];
   int unsigned aw_stall;
   int unsigned w_stall;
   int unsigned ar_stall;
@@ -468,6 +469,11 @@ class ime_tb_mem;
     if (flip_tag_once.exists(addr)) begin
       entry.user[0] = ~entry.user[0];
       flip_tag_once.delete(addr);
+    end
+    // A data bit corrupted on the bus only, for one read
+    if (flip_data_once.exists(addr)) begin
+      entry.data[flip_data_once[addr]] = ~entry.data[flip_data_once[addr]];
+      flip_data_once.delete(addr);
     end
     r_list.push_back(entry);
   endfunction

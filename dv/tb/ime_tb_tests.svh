@@ -144,7 +144,9 @@ class ime_tb_tests;
         "top_keys_ready",
         "top_format_locked_running",
         "top_pf_stopped",
-        "top_stress_crash_mix"
+        "top_stress_crash_mix",
+        "top_lock_reenc_inflight",
+        "top_lock_reenc_reboot"
     };
     // The worst-case drain is specified for the large build
     foreach (all[i])
@@ -165,6 +167,7 @@ class ime_tb_tests;
     if (limit_rules_budget(name) != 0) return limit_rules_budget(name);
     if (drain_edges_budget(name) != 0) return drain_edges_budget(name);
     if (features_budget(name) != 0) return features_budget(name);
+    if (backlog_budget(name) != 0) return backlog_budget(name);
     case (name)
       "top_sweep_speed": return 600_000;
       "top_registers_header": return 60_000;
@@ -354,6 +357,8 @@ class ime_tb_tests;
       "top_format_locked_running": top_format_locked_running();
       "top_pf_stopped": top_pf_stopped();
       "top_stress_crash_mix": top_stress_crash_mix();
+      "top_lock_reenc_inflight": top_lock_reenc_inflight();
+      "top_lock_reenc_reboot": top_lock_reenc_reboot();
       default: known = 1'b0;
     endcase
   endtask
@@ -2161,4 +2166,5 @@ class ime_tb_tests;
   `include "ime_tb_tests_regs.svh"
   `include "ime_tb_tests_drain_edges.svh"
   `include "ime_tb_tests_features.svh"
+  `include "ime_tb_tests_backlog.svh"
 endclass

@@ -1,0 +1,386 @@
+  // Locks during a page move, included in ime_tb_tests
+
+  function longint unsigned backlog_budget(string name);
+    case (name)
+      "top_lock_reenc_inflight": return 300_000;
+      "top_lock_reenc_reboot": return 400_000;
+      default: return 0;
+    endcase
+  endfunction
+
+  // A lock during a page move
+
+  localparam block_idx_t MovePage = 3;
+  localparam line_idx_t LockLine = 'h283;
+  int unsigned move_idle_cycles = 256;
+
+  // Progress of the page's move as the ports show it: lines read from memory, lines whose
+  // re-encrypted write reached memory, and those whose write has its B
+  function void move_progress(output int unsigned read, output int unsigned written,
+                              output int unsigned answered, output longint unsigned first);
+    read = 0;
+    written = 0;
+    answered = 0;
+    first = 0;
+    for (int unsigned l = 0; l < 64; l++) begin
+      line_idx_t line = {MovePage, 6'(l)};
+      mem_line_t addr = mem_line_t'(line);
+      if (env.mem.first_read.exists(addr)) begin
+        read++;
+        if (first == 0 || env.mem.first_read[addr] < first) first = env.mem.first_read[addr];
+      end
+      if (!env.model.lines.exists(line)) continue;
+      foreach (env.model.lines[line].versions[v]) begin
+        if (!env.model.lines[line].versions[v].reencrypted) continue;
+        written++;
+        if (env.model.lines[line].versions[v].durable) answered++;
+        break;
+      end
+    end
+  endfunction
+
+  // Cycles at which the page's re-encrypted lines reached memory, in order
+  function void move_write_cycles(ref longint unsigned cycles[$]);
+    cycles.delete();
+    for (int unsigned l = 0; l < 64; l++) begin
+      line_idx_t line = {MovePage, 6'(l)};
+      if (!env.model.lines.exists(line)) continue;
+      foreach (env.model.lines[line].versions[v]) begin
+        if (env.model.lines[line].versions[v].reencrypted) begin
+          cycles.push_back(env.model.lines[line].versions[v].cycle_commit);
+          break;
+        end
+      end
+    end
+    cycles.sort();
+  endfunction
+
+  // A 64 KiB region whose page 3 holds line 0 at the top minor, memory answering reads in
+  // 80 to 120 cycles, and the write to line 0 that overflows. The write may end either way,
+  // because a lock can cut it before its increment.
+  task move_setup(output ime_tb_txn overflow, output bit ok);
+    block_idx_t pages[$];
+    longint unsigned start;
+    env.region_log2 = 16;
+    for (int unsigned b = 0; b < 16; b++) pages.push_back(block_idx_t'(b));
+    void'(env.build_image(pages));
+    env.image.first_ctr[MovePage].minor[0] = 7'(MinorMax);
+    env.finish_image();
+    env.idle_cycles = move_idle_cycles;
+    env.boot_clean(ok);
+    if (!ok) return;
+    quiet_knobs();
+    env.mem.reorder = 1'b1;
+    env.mem.latency = 80;
+    env.mem.jitter = 40;
+    env.mem.track_reads = 1'b1;
+    env.id_range = 8;
+    env.model.mode = ExpectEither;
+    overflow = env.line_txn(1'b1, {MovePage, 6'd0});
+    env.host.write(overflow);
+    start = cycle;
+    while (!overflow.addr_done && cycle - start < 2000) @(posedge env.vif.clk);
+    env.model.mode = ExpectOkay;
+    if (!overflow.addr_done) begin
+      tb_abort("the write to line 0 of the page was not accepted");
+      ok = 1'b0;
+    end
+  endtask
+
+  // Wait for the page's first line read at the memory port
+  task wait_move_start(output longint unsigned first, output bit ok);
+    int unsigned read;
+    int unsigned written;
+    int unsigned answered;
+    longint unsigned start = cycle;
+    ok = 1'b1;
+    forever begin
+      move_progress(read, written, answered, first);
+      if (read != 0) return;
+      if (cycle - start > 20000) begin
+        tb_abort("the page that overflowed was not read for re-encryption within 20,000 cycles");
+        ok = 1'b0;
+        return;
+      end
+      @(posedge env.vif.clk);
+    end
+  endtask
+
+  // A page moved without a fault, with the read of line 0x283 made when the page's first
+  // line is read. Gives the cycles, from that first read, at which the page's lines reached
+  // memory, and the cycles the read took to its first R beat.
+  task move_calibrate(logic [63:0] seed, ref longint unsigned cycles[$],
+                      output longint unsigned read_time, output bit ok);
+    ime_tb_txn overflow;
+    ime_tb_txn probe;
+    longint unsigned first;
+    longint unsigned start;
+    env.begin_test(seed);
+    move_setup(overflow, ok);
+    if (!ok) return;
+    wait_move_start(first, ok);
+    if (!ok) return;
+    probe = env.line_txn(1'b0, LockLine);
+    env.host.read(probe);
+    start = cycle;
+    while ((env.model.reenc_pages == 0 || !overflow.done) && cycle - start < 20000)
+      @(posedge env.vif.clk);
+    if (env.model.reenc_pages == 0 || !overflow.done || !probe.done) begin
+      tb_abort($sformatf("without a fault the page was not moved within 20,000 cycles (%0d pages moved, write %s)",
+                         env.model.reenc_pages, overflow.done ? "answered" : "open"));
+      ok = 1'b0;
+      return;
+    end
+    move_write_cycles(cycles);
+    foreach (cycles[i]) cycles[i] -= first;
+    read_time = probe.rcycle[0] - start;
+    tb_info($sformatf("page moved without a fault: lines in memory from %0d to %0d cycles after its first read, read of line %0h answered in %0d",
+                      cycles[0], cycles[$], LockLine, read_time));
+    env.wait_idle(20000, ok);
+  endtask
+
+  // The lock: line 0x283 read with one data bit flipped on the bus, the given number of
+  // cycles after the page's first line read. Checks SLVERR on the read, FaultDataTag, the
+  // lock, SLVERR on the write that overflowed, and the lock's CLOSED record with the
+  // model's root. A lock leaves only the work already admitted, which the drain bound
+  // covers, so the record must follow within that bound, IDLE_CYCLES and the commit.
+  task move_lock(logic [63:0] seed, longint unsigned delay, string moment, bit in_flight_goal,
+                 output longint unsigned lock_delay, output bit record_ok, output bit ok);
+    ime_tb_txn overflow;
+    ime_tb_txn bad;
+    longint unsigned first;
+    longint unsigned trigger;
+    longint unsigned lock_at;
+    longint unsigned bound;
+    int unsigned read;
+    int unsigned written;
+    int unsigned answered;
+    longint unsigned unused;
+    int unsigned commits;
+    ime_pkg::root_record_t record;
+    record_ok = 1'b0;
+    lock_delay = 0;
+    env.begin_test(seed);
+    move_setup(overflow, ok);
+    if (!ok) return;
+    bound = Cfg.drain_bound + env.idle_cycles + 20;
+    wait_move_start(first, ok);
+    if (!ok) return;
+    while (cycle < first + delay) @(posedge env.vif.clk);
+    env.mem.flip_data_once[mem_line_t'(LockLine)] = 32'(env.rng.below(512));
+    env.model.line_expect[LockLine] = ime_pkg::AxiSlverr;
+    bad = env.line_txn(1'b0, LockLine);
+    env.host.read(bad);
+    trigger = cycle;
+    while (!env.vif.irq && cycle - trigger < 20000) @(posedge env.vif.clk);
+    lock_at = cycle;
+    lock_delay = lock_at - trigger;
+    move_progress(read, written, answered, unused);
+    commits = env.nv_store.history.size();
+    $display("MEASURED lock_during_move %s on test-top-%s: read of line %0h %0d cycles after the page's first line read, lock %0d cycles later, page then %0d of 64 lines read, %0d written, %0d with their B (%s)",
+             current_test, BuildName, LockLine, trigger - first, lock_at - trigger, read,
+             written, answered, moment);
+    if (!env.vif.irq) begin
+      tb_abort($sformatf("%s: no lock within 20,000 cycles of the read with a flipped bit", moment));
+      ok = 1'b0;
+      return;
+    end
+    if (in_flight_goal && (read != 64 || answered == 64)) begin
+      tb_error($sformatf("%s: premise not met, the lock came with %0d of 64 lines read and %0d with their B, not with the last lines in flight",
+                         moment, read, answered));
+    end
+
+    wait_txn(bad, 20000, ok);
+    if (!ok) return;
+    if (bad.rresp[0] != ime_pkg::AxiSlverr) begin
+      tb_error($sformatf("%s: read of line %0h with a flipped bit got %s", moment, LockLine,
+                         resp_name(bad.rresp[0])));
+    end
+    env.model.line_expect.delete();
+    env.expect_fault(ime_pkg::FaultDataTag, 0, 40'(LockLine));
+    wait_txn(overflow, 20000, ok);
+    if (!ok) return;
+    if (overflow.bresp != ime_pkg::AxiSlverr || overflow.run_write[0].matched) begin
+      tb_error($sformatf("%s: the write that overflowed got %s and %s memory, expected SLVERR and not written",
+                         moment, resp_name(overflow.bresp),
+                         overflow.run_write[0].matched ? "reached" : "did not reach"));
+    end
+
+    forever begin
+      for (int i = commits; i < env.nv_store.history.size(); i++) begin
+        if (env.nv_store.history[i].state == ime_pkg::RecClosed) begin
+          record = env.nv_store.history[i];
+          record_ok = 1'b1;
+        end
+      end
+      if (record_ok || cycle - lock_at > bound) break;
+      env.wait_cycles(8);
+    end
+    move_progress(read, written, answered, unused);
+    if (!record_ok) begin
+      void'(env.nv_store.newest(record));
+      tb_error($sformatf("%s: no CLOSED record within %0d cycles of the lock (drain bound, IDLE_CYCLES %0d and the commit), %0d commits since, newest %s; page %0d of 64 lines written, %0d with their B, %0d pages moved",
+                         moment, bound, env.idle_cycles, env.nv_store.history.size() - commits,
+                         ime_tb_nv::describe(record), written, answered, env.model.reenc_pages));
+    end else begin
+      tb_info($sformatf("%s: CLOSED record %0d cycles after the lock, page %0d of 64 lines written, %0d pages moved",
+                        moment, env.nv_store.history_cycle[$] - lock_at, written,
+                        env.model.reenc_pages));
+      if (record.root != env.model.fold()) begin
+        tb_error($sformatf("%s: the lock's record %s, model root %h", moment,
+                           ime_tb_nv::describe(record), env.model.fold()));
+      end
+    end
+  endtask
+
+  // The lock's moments: at the page's first line read, which is the input of the case, and
+  // so that the lock comes as the page's 62nd line reaches memory in a move without a fault.
+  // The second read is made that long before, less the time from the read to the lock at
+  // the first moment, which is the longer one because the page's reads go ahead of it.
+  task move_moments(output logic [63:0] seed, ref longint unsigned cycles[$], output bit ok);
+    longint unsigned read_time;
+    seed = env.rng.next64();
+    move_calibrate(seed, cycles, read_time, ok);
+  endtask
+
+  function longint unsigned late_delay(longint unsigned cycles[$], longint unsigned lock_delay);
+    longint unsigned target = cycles.size() >= 62 ? cycles[61] : cycles[$];
+    return target > lock_delay ? target - lock_delay : 0;
+  endfunction
+
+  // pf_warn_n after a lock: drain_done within the bound, HALTED, and the lock's record kept.
+  // A drain that does not end is reported without ending the case, so that the next moment
+  // still runs.
+  task locked_drain(string moment, output bit done);
+    longint unsigned start;
+    logic [31:0] status;
+    ime_pkg::root_record_t newest;
+    pf_start();
+    start = cycle;
+    while (!env.vif.drain_done && cycle - start < Cfg.drain_bound + 2000) @(negedge env.vif.clk);
+    done = env.vif.drain_done;
+    env.read_reg(RegStatus, status);
+    if (!done) begin
+      tb_error($sformatf("%s: drain_done_o still low %0d cycles after pf_warn_n fell (bound %0d), STATUS %h",
+                         moment, cycle - start, Cfg.drain_bound, status));
+      return;
+    end
+    note_drain(cycle - start);
+    tb_info($sformatf("%s: drain took %0d cycles (bound %0d)", moment, cycle - start,
+                      Cfg.drain_bound));
+    ime_tb_cover::hit("drain_done");
+    if (cycle - start > Cfg.drain_bound) begin
+      tb_error($sformatf("%s: drain took %0d cycles, more than %0d", moment, cycle - start,
+                         Cfg.drain_bound));
+    end
+    if (env.mem.worst_response > 128) begin
+      tb_error($sformatf("memory took %0d cycles to answer during the drain, more than the 128 the bound assumes",
+                         env.mem.worst_response));
+    end
+    if (status[3:0] != StateHalted || !status[StatusDrainDone] || !status[StatusLocked]) begin
+      tb_error($sformatf("%s: after the drain STATUS is %h, expected HALTED, DRAIN_DONE and LOCKED",
+                         moment, status));
+    end
+    void'(env.nv_store.newest(newest));
+    if (newest.state != ime_pkg::RecClosed || newest.root != env.model.fold()) begin
+      tb_error($sformatf("%s: record after the drain %s, model root %h", moment,
+                         ime_tb_nv::describe(newest), env.model.fold()));
+    end
+  endtask
+
+  // The record after a lock during a move, then pf_warn_n: drain_done within the bound
+  task top_lock_reenc_inflight();
+    bit ok;
+    bit record_ok;
+    bit done;
+    logic [63:0] seed;
+    longint unsigned cycles[$];
+    longint unsigned delay = 0;
+    longint unsigned lock_delay;
+    string moments[2] = '{"lock at the page's first read", "lock with the page's last lines in flight"};
+    move_idle_cycles = 256;
+    move_moments(seed, cycles, ok);
+    if (!ok) return;
+    foreach (moments[m]) begin
+      move_lock(seed, delay, moments[m], m == 1, lock_delay, record_ok, ok);
+      if (!ok) return;
+      delay = late_delay(cycles, lock_delay);
+      locked_drain(moments[m], done);
+      if (!done) continue;
+      env.wait_accepted(20000, ok);
+      if (!ok) return;
+    end
+  endtask
+
+  // Reset and START after the lock: recovery must bring the region back unlocked, commit
+  // CLOSED with the same root, and leave the found counters and the rebuilt tree in memory
+  task reboot_after_lock(string moment, output bit ok);
+    engine_state_e state;
+    logic [31:0] status;
+    logic [31:0] info;
+    logic [31:0] low;
+    logic [31:0] high;
+    ime_pkg::root_record_t earlier;
+    ime_pkg::root_record_t later;
+    void'(env.nv_store.newest(earlier));
+    env.reset_engine();
+    env.start_engine(state, status, ok, recovery_cycles());
+    if (!ok) return;
+    if (state != StateRunning || status[StatusLocked]) begin
+      env.read_reg(RegFaultInfo, info);
+      env.read_reg(RegFaultAddrLo, low);
+      env.read_reg(RegFaultAddrHi, high);
+      tb_error($sformatf("%s: the boot on %s ended in %s with STATUS %h, %s at level %0d address %h",
+                         moment, ime_tb_nv::describe(earlier), state_name(state), status,
+                         fault_name(ime_pkg::fault_kind_e'(info[3:0])), info[7:4],
+                         {high[7:0], low}));
+      ok = 1'b0;
+      return;
+    end
+    void'(env.nv_store.newest(later));
+    if (later.state != ime_pkg::RecClosed || later.seq != earlier.seq + 1 ||
+        later.root != earlier.root) begin
+      tb_error($sformatf("%s: record after recovery is %s, expected CLOSED seq %0d root %h", moment,
+                         ime_tb_nv::describe(later), earlier.seq + 1, earlier.root));
+    end
+    env.wait_idle(20000, ok);
+    if (!ok) return;
+    env.model.check_memory_counters(env.store, 1'b1);
+    env.model.check_memory_nodes(env.store);
+  endtask
+
+  // The record after a lock during a move, reset, START: recovery brings the region back
+  // and every line reads back as its last acknowledged plaintext, line 0 of the page as it
+  // was before the write that got SLVERR
+  task top_lock_reenc_reboot();
+    bit ok;
+    bit record_ok;
+    logic [63:0] seed;
+    longint unsigned cycles[$];
+    longint unsigned delay = 0;
+    longint unsigned lock_delay;
+    string moments[2] = '{"lock at the page's first read", "lock with the page's last lines in flight"};
+    move_idle_cycles = 64;
+    move_moments(seed, cycles, ok);
+    if (!ok) return;
+    foreach (moments[m]) begin
+      move_lock(seed, delay, moments[m], m == 1, lock_delay, record_ok, ok);
+      if (!ok) return;
+      delay = late_delay(cycles, lock_delay);
+      env.wait_idle(20000, ok);
+      if (!ok) return;
+
+      // Without the record the boot locks on the OPEN one, which the case shows as well
+      reboot_after_lock(moments[m], ok);
+      if (!ok) continue;
+
+      // Every line of the region
+      for (longint unsigned index = 0; index < 64'd1 << (env.region_log2 - 6); index++) begin
+        void'(env.model.line_state(line_idx_t'(index)));
+      end
+      env.readback_all(ok);
+      if (!ok) return;
+      env.model.check_reenc_settled();
+      recovered_traffic();
+    end
+  endtask
