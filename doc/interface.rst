@@ -1142,6 +1142,9 @@ the normal rule.
    * - The region locks during re-encryption
      - The page completes and is committed, and the writes that wait for the page get
        SLVERR
+   * - A counter-block or node check fails during re-encryption
+     - No further line is written (a write already offered to memory completes), and the
+       block is not committed, because nothing is committed after such a failure
    * - A page is handed over while the region is locked
      - Nothing is read or written, the block is not committed, and the writes that wait
        for the page get SLVERR
@@ -1158,13 +1161,14 @@ re-encryption, for example after one flipped bit on the bus, loses no acknowledg
 Reading a failed line once more costs at most one memory read of latency, which the page's
 share of the drain bound covers.
 
-A page is given up only after a second failed check, as when memory itself holds a bad
-line. Lines already moved then stay in memory under (major+1, 0), while the counter block
-in memory and every record keep the old major. The next boot that recovers from the
-lock's CLOSED record finds no matching trial for the first moved line or for the bad line,
-raises ``FaultRecovery`` with that line's index and locks again. If the newest record is
-OPEN instead, the boot locks with ``FaultOpenRecord``. Either way the region must be
-formatted, as after any line that is bad in memory. ``test-recover`` runs such a recovery
+A page is given up after a second failed line check, as when memory itself holds a bad
+line, and after a failed counter-block or node check. Lines already moved then stay in
+memory under (major+1, 0), while the counter block in memory and every record keep the old
+major. After a line check, the next boot that recovers from the lock's CLOSED record finds
+no matching trial for the first moved line or for the bad line, raises ``FaultRecovery``
+with that line's index and locks again. After a counter-block or node check the newest
+record stays OPEN (see Lock), and the boot locks with ``FaultOpenRecord``. Either way the
+region must be formatted. ``test-recover`` runs such a recovery after a line check
 (``recover_after_reenc_lock``).
 
 With the AES pipelines to itself and a memory latency of 100 cycles, a page takes about 530
@@ -1429,7 +1433,8 @@ A failed check locks the region (see Faults). From the lock on:
   gets SLVERR, and a write that gets SLVERR never reaches memory.
 - The chains of writes that were already incremented run to their end, and their writes
   receive their B.
-- A page in re-encryption completes and is committed (see Re-encryption).
+- A page in re-encryption completes and is committed, unless a counter-block or node
+  check failed (see Re-encryption).
 - If every chain passed, a CLOSED record is committed. If a counter-block or node
   check failed, the chains behind it cannot pass and nothing is committed. The newest
   record then stays as it was, which is OPEN if any write was incremented since the last

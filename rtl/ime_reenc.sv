@@ -8,7 +8,8 @@
 // time for its write, and its B marks it moved and releases its lock. The page goes back to
 // the counter cache once all 64 lines have moved. A lock does not stop a page in progress,
 // because its moved lines are covered by no block until the page is committed. A line that
-// fails its check is read once more, and only a second failure gives the page up.
+// fails its check is read once more, and only a second failure gives the page up, as does a
+// failed counter-block or node check, after which nothing is committed any more.
 module ime_reenc #(
     parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge,
     parameter type aes_req_t = ime_pkg::aes_req_t,
@@ -26,8 +27,9 @@ module ime_reenc #(
 ) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
-    // Region locked, and no new page during a drain
+    // Region locked, a counter-block or node check failed, and no new page during a drain
     input  logic                                             lock_i,
+    input  logic                                             meta_fail_i,
     input  logic                                             stop_i,
     // Hand-off from the counter cache, whose block stays as handed over until the page is done
     input  logic                                             start_valid_i,
@@ -128,7 +130,7 @@ module ime_reenc #(
   logic [MajorWidth-1:0] new_major;
 
   assign new_major = old_major_q + 1'b1;
-  assign abort = failed_q;
+  assign abort = failed_q || meta_fail_i;
   assign start = start_valid_i && start_ready_o;
   assign start_bad = (start_ctr_i.major[CountBits-1:0] == '1);
 

@@ -716,6 +716,7 @@ module ime_top
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .lock_i           (lock),
+      .meta_fail_i      (meta_fail),
       .stop_i           (pf_seen_q),
       .start_valid_i    (overflow_valid),
       .start_ready_o    (overflow_ready),

@@ -35,6 +35,7 @@ module tb_ime_reenc;
 
   // DUT ports
   logic                               lock;
+  logic                               meta_fail;
   logic                               stop;
   logic                               start_valid;
   logic                               start_ready;
@@ -84,6 +85,7 @@ module tb_ime_reenc;
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .lock_i           (lock),
+      .meta_fail_i      (meta_fail),
       .stop_i           (stop),
       .start_valid_i    (start_valid),
       .start_ready_o    (start_ready),
@@ -718,6 +720,33 @@ module tb_ime_reenc;
              BuildName, name, bad, t1 - t0);
   endtask
 
+  // A failed counter-block or node check in mid-page: nothing is committed any more, so the
+  // page stops at once and only a write already offered follows
+  task automatic test_meta_fail_midway();
+    int t0, t1;
+    int writes_at_fail;
+    bit ok;
+    set_knobs(60, 80, 80, 80, 80, 60, 120);
+    done_percent = 100;
+    build_page(34'h6_3000, random_major());
+    clear_counts();
+    hand_off(t0);
+    repeat (150) @(posedge clk);
+    @(negedge clk);
+    lock = 1'b1;
+    meta_fail = 1'b1;
+    writes_at_fail = mem_writes;
+    wait_done(t1, ok);
+    check(!ok, "meta fail: page not committed");
+    check(read_jobs.size() == 0 && write_jobs.size() == 0, "meta fail: nothing left in memory");
+    check(faults.size() == 0, "meta fail: no fault of its own");
+    check(mem_writes <= writes_at_fail + 1, "meta fail: at most the write already offered follows");
+    for (int j = 0; j < Lines; j++) if (writes_to[j] == 1 || moved[j]) check_line(j, "meta fail");
+    @(negedge clk);
+    lock = 1'b0;
+    meta_fail = 1'b0;
+  endtask
+
   // Reset in mid-page clears the page, its locks and its moved lines
   task automatic test_reset_midway();
     int t0;
@@ -819,6 +848,7 @@ module tb_ime_reenc;
     tree_key = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
     crypto = new(data_key, tree_key);
     lock = 1'b0;
+    meta_fail = 1'b0;
     stop = 1'b0;
     start_valid = 1'b0;
     start_block = '0;
@@ -844,6 +874,7 @@ module tb_ime_reenc;
     for (int point = 0; point < 4; point++) test_lock_point(point);
     test_bus_fault(1'b0);
     test_bus_fault(1'b1);
+    test_meta_fail_midway();
     test_reset_midway();
     test_write_error();
     test_stop_then_two();
