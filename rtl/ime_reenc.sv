@@ -6,7 +6,10 @@
 // pads' grant. Lines and pads wait in the line store. A line whose data and pads are in is
 // read from the store once for its old tag check, once more for its new tag and a third
 // time for its write, and its B marks it moved and releases its lock. The page goes back to
-// the counter cache once all 64 lines have moved.
+// the counter cache once all 64 lines have moved. A lock does not stop a page in progress,
+// because its moved lines are covered by no block until the page is committed. A line that
+// fails its check is read once more, and only a second failure gives the page up, as does a
+// failed counter-block or node check, after which nothing is committed any more.
 module ime_reenc #(
     parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge,
     parameter type aes_req_t = ime_pkg::aes_req_t,
@@ -24,8 +27,9 @@ module ime_reenc #(
 ) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
-    // Region locked, and no new page during a drain
+    // Region locked, a counter-block or node check failed, and no new page during a drain
     input  logic                                             lock_i,
+    input  logic                                             meta_fail_i,
     input  logic                                             stop_i,
     // Hand-off from the counter cache, whose block stays as handed over until the page is done
     input  logic                                             start_valid_i,
@@ -126,7 +130,7 @@ module ime_reenc #(
   logic [MajorWidth-1:0] new_major;
 
   assign new_major = old_major_q + 1'b1;
-  assign abort = failed_q || lock_i;
+  assign abort = failed_q || meta_fail_i;
   assign start = start_valid_i && start_ready_o;
   assign start_bad = (start_ctr_i.major[CountBits-1:0] == '1);
 
@@ -141,59 +145,15 @@ module ime_reenc #(
   assign lock_line_o  = scan_q;
   assign lock_grant   = lock_valid_o && lock_free_i;
 
-  // The scan steps to the next line still wanted above it, or else to the lowest one. A line
-  // that an earlier request still needs is then asked again within a few cycles rather than
-  // a page later, which kept the last locks of a page hundreds of cycles late. The search
-  // goes by groups of eight lines, which halves its logic.
-  localparam int unsigned GroupLines = 8;
-  localparam int unsigned Groups = Lines / GroupLines;
-  localparam int unsigned GroupSlotWidth = $clog2(GroupLines);
-  localparam int unsigned GroupWidth = $clog2(Groups);
+  offset_t scan_next;
 
-  typedef logic [GroupLines-1:0] group_want_t;
-  typedef logic [GroupSlotWidth-1:0] group_slot_t;
-  typedef logic [GroupWidth-1:0] group_t;
-
-  function automatic group_slot_t lowest_slot(group_want_t lines);
-    group_slot_t slot;
-    slot = '0;
-    for (int s = GroupLines - 1; s >= 0; s--) begin
-      if (lines[s]) slot = group_slot_t'(s);
-    end
-    return slot;
-  endfunction
-
-  logic        [Groups-1:0] group_wanted;
-  logic        [Groups-1:0] groups_above;
-  logic        [Groups-1:0] groups_next;
-  group_want_t              scan_group_want;
-  group_want_t              scan_group_above;
-  group_t                   scan_group;
-  group_t                   next_group;
-  offset_t                  scan_next;
-
-  always_comb begin
-    for (int g = 0; g < Groups; g++) group_wanted[g] = |want_q[g*GroupLines+:GroupLines];
-  end
-
-  assign scan_group = scan_q[OffsetWidth-1:GroupSlotWidth];
-  assign scan_group_want = want_q[scan_group*GroupLines+:GroupLines];
-  assign scan_group_above = scan_group_want &
-                            ({{(GroupLines - 1) {1'b1}}, 1'b0} << scan_q[GroupSlotWidth-1:0]);
-  assign groups_above = group_wanted & ({{(Groups - 1) {1'b1}}, 1'b0} << scan_group);
-  assign groups_next = (groups_above != '0) ? groups_above : group_wanted;
-
-  always_comb begin
-    next_group = '0;
-    for (int g = Groups - 1; g >= 0; g--) begin
-      if (groups_next[g]) next_group = group_t'(g);
-    end
-    if (scan_group_above != '0) begin
-      scan_next = {scan_group, lowest_slot(scan_group_above)};
-    end else begin
-      scan_next = {next_group, lowest_slot(want_q[next_group*GroupLines+:GroupLines])};
-    end
-  end
+  ime_reenc_scan #(
+      .Lines(Lines)
+  ) u_scan (
+      .want_i(want_q),
+      .scan_i(scan_q),
+      .next_o(scan_next)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Pads and reads
@@ -232,10 +192,20 @@ module ime_reenc #(
       .count_o    (unused_issue_count)
   );
 
+  // A line that failed its check is read again, and its pads are still in the store
+  logic    retry_valid_q;
+  logic    retry_used_q;
+  offset_t retry_line_q;
+  offset_t fail_line;
+  logic    retry_take;
+  logic    retry_push;
+  logic    read_first;
+
   // Old pads first, with the memory read following their grant, then the new pads. A line
   // whose old pads were granted always gets its new pads, so an abort never strands it, and
-  // a request already offered stays offered.
-  assign aes_req_valid_o = issue_valid && (issue_second_q || aes_hold_q || (!abort && read_space));
+  // a request already offered stays offered. A waiting retry holds back the next old pads.
+  assign aes_req_valid_o = issue_valid && (issue_second_q || aes_hold_q ||
+                                           (!abort && read_space && !retry_valid_q));
   assign aes_grant = aes_req_valid_o && aes_req_ready_i;
   assign issue_pop = aes_grant && issue_second_q;
 
@@ -255,7 +225,26 @@ module ime_reenc #(
 
   logic [1:0] unused_read_count;
 
-  assign read_push = aes_grant && !issue_second_q;
+  assign read_first = aes_grant && !issue_second_q;
+  assign retry_push = retry_valid_q && read_space && !(aes_req_valid_o && !issue_second_q);
+  assign read_push  = read_first || retry_push;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_valid_q <= 1'b0;
+      retry_used_q  <= 1'b0;
+      retry_line_q  <= '0;
+    end else if (start) begin
+      retry_valid_q <= 1'b0;
+      retry_used_q  <= 1'b0;
+    end else if (retry_take) begin
+      retry_valid_q <= 1'b1;
+      retry_used_q  <= 1'b1;
+      retry_line_q  <= fail_line;
+    end else if (retry_push) begin
+      retry_valid_q <= 1'b0;
+    end
+  end
 
   ime_fifo #(
       .T    (offset_t),
@@ -266,7 +255,7 @@ module ime_reenc #(
       .flush_i    (1'b0),
       .in_valid_i (read_push),
       .in_ready_o (read_space),
-      .in_data_i  (issue_head.line),
+      .in_data_i  (retry_push ? retry_line_q : issue_head.line),
       .out_valid_o(rd_req_valid_o),
       .out_ready_i(rd_req_ready_i),
       .out_data_o (read_line),
@@ -333,7 +322,8 @@ module ime_reenc #(
       .pad_o         (pad_stored)
   );
 
-  // A line is ready once its data and both pad jobs are in
+  // A line is ready once its data and both pad jobs are in. The pads stay marked until the
+  // page is done, so a line read again is ready with its data.
   lines_t data_in_q;
   lines_t old_pads_q;
   lines_t new_pads_q;
@@ -342,6 +332,9 @@ module ime_reenc #(
   offset_t ready_line;
   logic   check_take;
 
+  lines_t page_clear;
+
+  assign page_clear = {Lines{state_q == StateDone}};
   assign ready = data_in_q & old_pads_q & new_pads_q;
   assign ready_any = (ready != '0);
 
@@ -360,10 +353,8 @@ module ime_reenc #(
     end else begin
       data_in_q  <= (data_in_q | line_bit(rd_rsp_valid_i, offset_t'(rd_rsp_i.tag))) &
                     ~line_bit(check_take, ready_line);
-      old_pads_q <= (old_pads_q | line_bit(pads_done[0], pads_done_line[0])) &
-                    ~line_bit(check_take, ready_line);
-      new_pads_q <= (new_pads_q | line_bit(pads_done[1], pads_done_line[1])) &
-                    ~line_bit(check_take, ready_line);
+      old_pads_q <= (old_pads_q | line_bit(pads_done[0], pads_done_line[0])) & ~page_clear;
+      new_pads_q <= (new_pads_q | line_bit(pads_done[1], pads_done_line[1])) & ~page_clear;
     end
   end
 
@@ -564,10 +555,13 @@ module ime_reenc #(
   line_count_t finished_add;
 
   assign line_fail      = out_fail || answer_fail;
+  assign fail_line      = out_fail ? out_line_q : offset_t'(ghash_rsp_i.tag);
+  assign retry_take     = line_fail && !(out_fail && answer_fail) && !retry_used_q && !abort;
   assign finished_add   = line_count_t'(wr_rsp_valid_i) + line_count_t'(check_drop) +
                           line_count_t'(write_drop) + line_count_t'(out_fail) +
                           line_count_t'(out_drop && !out_write_q) +
-                          line_count_t'(out_drop && out_write_q) + line_count_t'(answer_fail);
+                          line_count_t'(out_drop && out_write_q) + line_count_t'(answer_fail) -
+                          line_count_t'(retry_take);
   assign page_finished  = (finished_q == line_count_t'(Lines));
   assign abort_finished = abort && (finished_q == started_q) && !issue_second_q && !aes_hold_q;
 
@@ -589,6 +583,7 @@ module ime_reenc #(
     end else begin
       aes_hold_q <= aes_req_valid_o && !aes_req_ready_i;
       unique case (state_q)
+        // A page handed over under lock is given up at once, its waiting writes are refused
         StateIdle: begin
           if (start) begin
             page_q        <= start_block_i;
@@ -601,7 +596,7 @@ module ime_reenc #(
             ok_q          <= 1'b0;
             started_q     <= '0;
             finished_q    <= '0;
-            state_q       <= start_bad ? StateDone : StateActive;
+            state_q       <= (start_bad || lock_i) ? StateDone : StateActive;
           end
         end
         StateActive: begin
@@ -609,9 +604,9 @@ module ime_reenc #(
           finished_q <= finished_q + finished_add;
           want_q     <= want_q & ~line_bit(lock_grant, scan_q);
           moved_q    <= moved_q | line_bit(wr_rsp_valid_i, offset_t'(wr_rsp_i.tag));
-          if (read_push) started_q <= started_q + 1'b1;
+          if (read_first) started_q <= started_q + 1'b1;
           if (aes_grant) issue_second_q <= !issue_second_q;
-          if (line_fail) failed_q <= 1'b1;
+          if (line_fail && !retry_take) failed_q <= 1'b1;
           if (page_finished && !failed_q) begin
             ok_q    <= 1'b1;
             state_q <= StateDone;
@@ -662,9 +657,9 @@ module ime_reenc #(
       if (start && start_bad) begin
         fault_kind_q <= FaultCounter;
         fault_page_q <= 1'b1;
-      end else if (line_fail && !failed_q) begin
+      end else if (line_fail && !retry_used_q && !failed_q) begin
         fault_kind_q <= FaultDataTag;
-        fault_line_q <= out_fail ? out_line_q : offset_t'(ghash_rsp_i.tag);
+        fault_line_q <= fail_line;
       end else if (wr_rsp_valid_i && wr_rsp_i.error) begin
         fault_kind_q <= FaultMemError;
         fault_line_q <= offset_t'(wr_rsp_i.tag);

@@ -151,7 +151,9 @@ class ime_tb_tests;
         "top_shutdown_meta_error",
         "top_shutdown_tag_lock",
         "top_fault_lowest_level",
-        "top_config_err_keys"
+        "top_config_err_keys",
+        "top_lock_reenc_inflight",
+        "top_lock_reenc_reboot"
     };
     // The worst-case drain is specified for the large build
     foreach (all[i])
@@ -173,6 +175,7 @@ class ime_tb_tests;
     if (drain_edges_budget(name) != 0) return drain_edges_budget(name);
     if (features_budget(name) != 0) return features_budget(name);
     if (records_budget(name) != 0) return records_budget(name);
+    if (backlog_budget(name) != 0) return backlog_budget(name);
     case (name)
       "top_sweep_speed": return 600_000;
       "top_registers_header": return 60_000;
@@ -370,6 +373,8 @@ class ime_tb_tests;
       "top_shutdown_tag_lock": top_shutdown_tag_lock();
       "top_fault_lowest_level": top_fault_lowest_level();
       "top_config_err_keys": top_config_err_keys();
+      "top_lock_reenc_inflight": top_lock_reenc_inflight();
+      "top_lock_reenc_reboot": top_lock_reenc_reboot();
       default: known = 1'b0;
     endcase
   endtask
@@ -2219,4 +2224,5 @@ class ime_tb_tests;
   `include "ime_tb_tests_drain_edges.svh"
   `include "ime_tb_tests_features.svh"
   `include "ime_tb_tests_records.svh"
+  `include "ime_tb_tests_backlog.svh"
 endclass
