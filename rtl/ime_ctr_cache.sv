@@ -86,6 +86,7 @@ module ime_ctr_cache
     output logic                           flush_done_o,
     // Status
     output logic                           chains_live_o,
+    output logic                           chain_pending_o,
     output logic                           meta_idle_o,
     output logic                           idle_o,
     output logic                           fault_valid_o,
@@ -818,6 +819,11 @@ module ime_ctr_cache
   // No sweep step left to take or in the pipeline, and no metadata request queued or held.
   // This does not wait for chains, so it ends after a failed check as well.
   assign meta_idle_o = !sweep_active && !sweep_in_flight && meta_idle;
+
+  // A page commit offered or a credited operation in the pipeline starts a chain within a few
+  // cycles, while chains_live_o is still low. Under lock the increment flag stays low, so this
+  // keeps the lock's record behind a page that completes there.
+  assign chain_pending_o = commit_valid || (inflight_credit != '0);
 
   // A page still offered when a drain begins is never taken, because no page starts in a
   // drain, so the drain does not wait for it. Nor does it wait for a sweep, which stops in a

@@ -228,6 +228,7 @@ module ime_top
   logic                                             chains_live;
   logic                                             ctr_idle;
   logic                                             ctr_meta_idle;
+  logic                                             ctr_chain_pending;
   logic                                             ctr_fault_valid;
   fault_t                                           ctr_fault;
   fault_t                                           line_fault;
@@ -402,9 +403,12 @@ module ime_top
 
   // Live work for the idle commit. A write is live from its increment until its memory B, and
   // a chain until it ends. Reads are not live, so the idle flags of the counter cache and the
-  // memory master, which every read holds low, are left out.
+  // memory master, which every read holds low, are left out. A counter fill belongs to its
+  // VERI chain, so the counter cache's metadata queue counts, and it also holds the persist
+  // write of a page commit before it is offered.
   assign write_held   = line_ctr_valid && (line_ctr.op == LineWrite);
-  assign nothing_live = !chains_live && (level_idle == '1) && !writes_live && !write_held &&
+  assign nothing_live = !chains_live && !ctr_chain_pending && ctr_meta_idle &&
+                        (level_idle == '1) && !writes_live && !write_held &&
                         mem_meta_writes_idle && (meta_write_offered == '0) && !reenc_busy;
 
   // Status kept for the drain bound and the chain window, not used by any unit yet, and
@@ -574,6 +578,7 @@ module ime_top
       .flush_i             (flush),
       .flush_done_o        (ctr_flush_done),
       .chains_live_o       (chains_live),
+      .chain_pending_o     (ctr_chain_pending),
       .meta_idle_o         (ctr_meta_idle),
       .idle_o              (ctr_idle),
       .fault_valid_o       (ctr_fault_valid),

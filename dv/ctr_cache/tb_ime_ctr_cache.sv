@@ -163,6 +163,7 @@ module tb_ime_ctr_cache;
       .flush_i          (flush),
       .flush_done_o     (flush_done),
       .chains_live_o    (chains_live),
+      .chain_pending_o  (),
       .meta_idle_o      (),
       .idle_o           (idle),
       .fault_valid_o    (fault_valid),

@@ -207,6 +207,7 @@ module fv_meta_path
         .flush_i             (1'b0),
         .flush_done_o        (flush_done),
         .chains_live_o       (chains_live),
+        .chain_pending_o     (),
         .meta_idle_o         (),
         .idle_o              (ctr_idle),
         .fault_valid_o       (ctr_fault_valid),

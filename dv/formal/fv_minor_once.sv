@@ -164,6 +164,7 @@ module fv_minor_once
       .flush_i             (flush_i),
       .flush_done_o        (flush_done),
       .chains_live_o       (chains_live),
+      .chain_pending_o     (),
       .meta_idle_o         (),
       .idle_o              (idle),
       .fault_valid_o       (fault_valid),
