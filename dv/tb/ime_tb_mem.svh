@@ -61,7 +61,7 @@ class ime_tb_mem;
   ime_pkg::axi_resp_e error_lines[mem_line_t];
   ime_pkg::axi_resp_e read_error_lines[mem_line_t];
   ime_pkg::axi_resp_e write_error_lines[mem_line_t];
-  // Cycle of the last B with an error response, by address
+  // Cycle of the first B with an error response, by address
   longint unsigned write_error_done[mem_line_t];
 
   longint unsigned data_reads;
@@ -425,7 +425,7 @@ class ime_tb_mem;
   function void commit_write(ime_tb_mem_rsp entry);
     mem_line_t addr = mem_line_t'(entry.addr >> 6);
     if (entry.resp == ime_pkg::AxiOkay) store.write(addr, entry.data, entry.user);
-    else write_error_done[addr] = cycle;
+    else if (!write_error_done.exists(addr)) write_error_done[addr] = cycle;
     if (is_meta(entry.addr)) begin
       if (meta_write_id.exists(addr)) begin
         void'(meta_write_id[addr].pop_front());

@@ -205,7 +205,8 @@
                Cfg.drain_bound, ime_tb_nv::describe(newest)));
       return;
     end
-    tb_info($sformatf("lock's record %0d cycles after the failed read", commit_at - locked_at));
+    tb_info($sformatf("lock's record %0d cycles after the failed read's last R beat",
+                      longint'(commit_at) - longint'(locked_at)));
     if (newest.state != ime_pkg::RecClosed || newest.root != env.model.fold()) begin
       tb_error($sformatf("record after the data-tag lock: %s, expected CLOSED with root %h",
                          ime_tb_nv::describe(newest), env.model.fold()));
@@ -278,9 +279,10 @@
 
   // A data tag fails during a shutdown. In the first round a partial write's AW is taken
   // before SHUTDOWN and its W beats after it, so its read, whose tag is flipped on the bus,
-  // locks while the shutdown waits for the host. In the second round a read taken before
-  // SHUTDOWN is answered, tag flipped, once the first write-back is issued. A read in flight
-  // may be refused without its check, and then the shutdown ends with CLEAN as usual.
+  // locks while the shutdown waits for the host. In the second round memory holds back a
+  // read taken before SHUTDOWN and answers it, tag flipped, once the first write-back is
+  // issued, or after a while if the shutdown waits for the read. A read in flight may be
+  // refused without its check, and then the shutdown ends with CLEAN as usual.
   task top_shutdown_tag_lock();
     for (int unsigned round = 0; round < 2; round++) begin
       bit ok;
@@ -289,11 +291,13 @@
         env.begin_test(env.rng.next64());
       end
       shutdown_tag_lock_round(round == 0, ok);
-      if (!ok || test_errors != 0) return;
+      if (test_abort) return;
     end
   endtask
 
+  // A round's outcome, so that the second round runs whatever the first showed
   task shutdown_tag_lock_round(bit hold_w, output bit ok);
+    int unsigned errors = test_errors;
     line_idx_t bad;
     ime_tb_txn txn;
     ime_pkg::root_record_t newest;
@@ -303,7 +307,7 @@
     logic [31:0] status;
     logic [31:0] info;
     bit locked;
-    string label = hold_w ? "partial write in the shutdown" : "read in the write-backs";
+    string label = hold_w ? "partial write in the shutdown" : "read in flight at the shutdown";
     env.region_log2 = 16;
     env.stop_loss = 8;
     boot_pages(0, 16, ok);
@@ -353,7 +357,7 @@
       txn.w_hold_at = 32'hffff_ffff;
     end else begin
       start = cycle;
-      while (env.mem.meta_writes == meta_before && cycle - start < 5000) @(posedge env.vif.clk);
+      while (env.mem.meta_writes == meta_before && cycle - start < 3000) @(posedge env.vif.clk);
       tb_info($sformatf("%s: %0d write-backs issued when the read is answered", label,
                         env.mem.meta_writes - meta_before));
       env.mem.answer_within(2);
@@ -387,7 +391,7 @@
       tb_error($sformatf("%s: record after the shutdown is %s, expected CLEAN with root %h", label,
                          ime_tb_nv::describe(newest), env.model.fold()));
     end
-    if (test_errors != 0) begin
+    if (test_errors != errors) begin
       ok = 1'b0;
       return;
     end
@@ -404,7 +408,7 @@
       if (!ok) return;
       env.check_invariants();
     end
-    ok = test_errors == 0;
+    ok = test_errors == errors;
   endtask
 
   // Lowest failing level
