@@ -3,32 +3,37 @@
 
   function longint unsigned records_budget(string name);
     case (name)
-      "top_idle_commit_reads": return 150_000;
-      "top_lock_record_prompt": return 150_000;
-      "top_shutdown_meta_error": return 120_000;
-      "top_shutdown_tag_lock": return 300_000;
-      "top_fault_lowest_level": return 200_000;
-      "top_config_err_keys": return 60_000;
+      "top_idle_commit_reads", "top_lock_record_prompt", "top_shutdown_meta_error",
+      "top_fault_lowest_level":
+      return 60_000;
+      "top_shutdown_tag_lock": return 120_000;
+      "top_config_err_keys": return 20_000;
       default: return 0;
     endcase
   endfunction
 
   // The bench sees the last chain end when ROOT reaches the model's root. The specification
   // counts 20 cycles for a commit in the drain bound (the record port takes a write within
-  // 16 cycles, and 4 for the step), and the counter cache counts an ended chain for two
-  // cycles more. Both fit in this slack.
+  // 16 cycles, and 4 for the step). The slack rounds that up for the registered cycles
+  // between a chain's end and the idle count.
   localparam longint unsigned IdleCommitSlack = 32;
 
   bit reads_on;
+  longint unsigned read_depth_sum;
+  longint unsigned read_depth_cycles;
 
   // Reads of the given lines, the given number outstanding, until reads_on falls
   task keep_reads(line_idx_t lines[$], int unsigned depth);
+    read_depth_sum = 0;
+    read_depth_cycles = 0;
     while (reads_on) begin
       while (reads_on && env.host.reads.size() + env.host.ar_queue.size() +
              int'(env.host.ar_current != null) < depth) begin
         env.host.read(env.line_txn(1'b0, lines[env.rng.below(lines.size())]));
       end
       @(posedge env.vif.clk);
+      read_depth_sum += env.host.reads.size();
+      read_depth_cycles++;
     end
   endtask
 
@@ -106,8 +111,10 @@
     end
     reads_on = 1'b0;
     quiet = chains_done > last_b ? chains_done : last_b;
-    tb_info($sformatf("IDLE_CYCLES %0d, last B at %0d, root settled at %0d, first commit at %0d",
-                      env.idle_cycles, last_b, chains_done, commit_at));
+    tb_info($sformatf(
+            "IDLE_CYCLES %0d, last B at %0d, root settled at %0d, first commit at %0d, %0.1f reads taken by the engine on average",
+            env.idle_cycles, last_b, chains_done, commit_at,
+            read_depth_cycles == 0 ? 0.0 : real'(read_depth_sum) / real'(read_depth_cycles)));
     if (chains_done == 0) begin
       tb_error($sformatf("ROOT never reached the model's root %h after the four writes", expected));
       return;
