@@ -465,6 +465,7 @@
     logic [31:0] low;
     logic [31:0] high;
     logic [31:0] status;
+    string late = slow_child ? ", child late" : "";
     env.model.line_expect.delete();
     env.model.mode = ExpectOkay;
     env.boot_clean(ok);
@@ -482,13 +483,13 @@
     env.read_reg(RegFaultAddrHi, high);
     env.read_reg(RegStatus, status);
     tb_info($sformatf("region 2^%0d, level-%0d node %h entry %0d flipped%s: FAULT_INFO %h FAULT_ADDR %h",
-                      env.region_log2, level, index, child & 7, slow_child ? ", child late" : "",
+                      env.region_log2, level, index, child & 7, late,
                       info, {high[7:0], low}));
     if (info[3:0] != kind || info[7:4] != 4'(level - 1) || {high[7:0], low} != 40'(child) ||
         info[31:16] != 16'd1 || !status[StatusLocked]) begin
       tb_error($sformatf(
                "region 2^%0d, level-%0d entry over child %h flipped%s: %s at level %0d index %h, %0d faults counted, LOCKED %0d; expected %s at level %0d index %h, one fault, LOCKED",
-               env.region_log2, level, child, slow_child ? ", child late" : "",
+               env.region_log2, level, child, late,
                fault_name(ime_pkg::fault_kind_e'(info[3:0])), info[7:4], {high[7:0], low},
                info[31:16], status[StatusLocked],
                fault_name(kind), level - 1, child));
