@@ -3,11 +3,10 @@
 
   function longint unsigned records_budget(string name);
     case (name)
-      "top_idle_commit_reads", "top_lock_record_prompt", "top_shutdown_meta_error",
-      "top_fault_lowest_level":
-      return 60_000;
-      "top_shutdown_tag_lock": return 120_000;
-      "top_config_err_keys": return 20_000;
+      "top_idle_commit_reads", "top_lock_record_prompt": return 40_000;
+      "top_shutdown_meta_error": return 30_000;
+      "top_shutdown_tag_lock", "top_fault_lowest_level": return 80_000;
+      "top_config_err_keys": return 10_000;
       default: return 0;
     endcase
   endfunction
