@@ -3,32 +3,36 @@
 
   function longint unsigned records_budget(string name);
     case (name)
-      "top_idle_commit_reads": return 150_000;
-      "top_lock_record_prompt": return 150_000;
-      "top_shutdown_meta_error": return 120_000;
-      "top_shutdown_tag_lock": return 300_000;
-      "top_fault_lowest_level": return 200_000;
-      "top_config_err_keys": return 60_000;
+      "top_idle_commit_reads", "top_lock_record_prompt": return 40_000;
+      "top_shutdown_meta_error": return 30_000;
+      "top_shutdown_tag_lock", "top_fault_lowest_level": return 80_000;
+      "top_config_err_keys": return 10_000;
       default: return 0;
     endcase
   endfunction
 
   // The bench sees the last chain end when ROOT reaches the model's root. The specification
   // counts 20 cycles for a commit in the drain bound (the record port takes a write within
-  // 16 cycles, and 4 for the step), and the counter cache counts an ended chain for two
-  // cycles more. Both fit in this slack.
+  // 16 cycles, and 4 for the step). The slack rounds that up for the registered cycles
+  // between a chain's end and the idle count.
   localparam longint unsigned IdleCommitSlack = 32;
 
   bit reads_on;
+  longint unsigned read_depth_sum;
+  longint unsigned read_depth_cycles;
 
   // Reads of the given lines, the given number outstanding, until reads_on falls
   task keep_reads(line_idx_t lines[$], int unsigned depth);
+    read_depth_sum = 0;
+    read_depth_cycles = 0;
     while (reads_on) begin
       while (reads_on && env.host.reads.size() + env.host.ar_queue.size() +
              int'(env.host.ar_current != null) < depth) begin
         env.host.read(env.line_txn(1'b0, lines[env.rng.below(lines.size())]));
       end
       @(posedge env.vif.clk);
+      read_depth_sum += env.host.reads.size();
+      read_depth_cycles++;
     end
   endtask
 
@@ -106,8 +110,10 @@
     end
     reads_on = 1'b0;
     quiet = chains_done > last_b ? chains_done : last_b;
-    tb_info($sformatf("IDLE_CYCLES %0d, last B at %0d, root settled at %0d, first commit at %0d",
-                      env.idle_cycles, last_b, chains_done, commit_at));
+    tb_info($sformatf(
+            "IDLE_CYCLES %0d, last B at %0d, root settled at %0d, first commit at %0d, %0.1f reads taken by the engine on average",
+            env.idle_cycles, last_b, chains_done, commit_at,
+            read_depth_cycles == 0 ? 0.0 : real'(read_depth_sum) / real'(read_depth_cycles)));
     if (chains_done == 0) begin
       tb_error($sformatf("ROOT never reached the model's root %h after the four writes", expected));
       return;
@@ -205,7 +211,8 @@
                Cfg.drain_bound, ime_tb_nv::describe(newest)));
       return;
     end
-    tb_info($sformatf("lock's record %0d cycles after the failed read", commit_at - locked_at));
+    tb_info($sformatf("lock's record %0d cycles after the failed read's last R beat",
+                      longint'(commit_at) - longint'(locked_at)));
     if (newest.state != ime_pkg::RecClosed || newest.root != env.model.fold()) begin
       tb_error($sformatf("record after the data-tag lock: %s, expected CLOSED with root %h",
                          ime_tb_nv::describe(newest), env.model.fold()));
@@ -278,9 +285,10 @@
 
   // A data tag fails during a shutdown. In the first round a partial write's AW is taken
   // before SHUTDOWN and its W beats after it, so its read, whose tag is flipped on the bus,
-  // locks while the shutdown waits for the host. In the second round a read taken before
-  // SHUTDOWN is answered, tag flipped, once the first write-back is issued. A read in flight
-  // may be refused without its check, and then the shutdown ends with CLEAN as usual.
+  // locks while the shutdown waits for the host. In the second round memory holds back a
+  // read taken before SHUTDOWN and answers it, tag flipped, once the first write-back is
+  // issued, or after a while if the shutdown waits for the read. A read in flight may be
+  // refused without its check, and then the shutdown ends with CLEAN as usual.
   task top_shutdown_tag_lock();
     for (int unsigned round = 0; round < 2; round++) begin
       bit ok;
@@ -289,11 +297,13 @@
         env.begin_test(env.rng.next64());
       end
       shutdown_tag_lock_round(round == 0, ok);
-      if (!ok || test_errors != 0) return;
+      if (test_abort) return;
     end
   endtask
 
+  // A round's outcome, so that the second round runs whatever the first showed
   task shutdown_tag_lock_round(bit hold_w, output bit ok);
+    int unsigned errors = test_errors;
     line_idx_t bad;
     ime_tb_txn txn;
     ime_pkg::root_record_t newest;
@@ -303,7 +313,7 @@
     logic [31:0] status;
     logic [31:0] info;
     bit locked;
-    string label = hold_w ? "partial write in the shutdown" : "read in the write-backs";
+    string label = hold_w ? "partial write in the shutdown" : "read in flight at the shutdown";
     env.region_log2 = 16;
     env.stop_loss = 8;
     boot_pages(0, 16, ok);
@@ -353,7 +363,7 @@
       txn.w_hold_at = 32'hffff_ffff;
     end else begin
       start = cycle;
-      while (env.mem.meta_writes == meta_before && cycle - start < 5000) @(posedge env.vif.clk);
+      while (env.mem.meta_writes == meta_before && cycle - start < 3000) @(posedge env.vif.clk);
       tb_info($sformatf("%s: %0d write-backs issued when the read is answered", label,
                         env.mem.meta_writes - meta_before));
       env.mem.answer_within(2);
@@ -387,7 +397,7 @@
       tb_error($sformatf("%s: record after the shutdown is %s, expected CLEAN with root %h", label,
                          ime_tb_nv::describe(newest), env.model.fold()));
     end
-    if (test_errors != 0) begin
+    if (test_errors != errors) begin
       ok = 1'b0;
       return;
     end
@@ -404,7 +414,7 @@
       if (!ok) return;
       env.check_invariants();
     end
-    ok = test_errors == 0;
+    ok = test_errors == errors;
   endtask
 
   // Lowest failing level
@@ -454,6 +464,7 @@
     logic [31:0] low;
     logic [31:0] high;
     logic [31:0] status;
+    string late = slow_child ? ", child late" : "";
     env.model.line_expect.delete();
     env.model.mode = ExpectOkay;
     env.boot_clean(ok);
@@ -471,13 +482,13 @@
     env.read_reg(RegFaultAddrHi, high);
     env.read_reg(RegStatus, status);
     tb_info($sformatf("region 2^%0d, level-%0d node %h entry %0d flipped%s: FAULT_INFO %h FAULT_ADDR %h",
-                      env.region_log2, level, index, child & 7, slow_child ? ", child late" : "",
+                      env.region_log2, level, index, child & 7, late,
                       info, {high[7:0], low}));
     if (info[3:0] != kind || info[7:4] != 4'(level - 1) || {high[7:0], low} != 40'(child) ||
         info[31:16] != 16'd1 || !status[StatusLocked]) begin
       tb_error($sformatf(
                "region 2^%0d, level-%0d entry over child %h flipped%s: %s at level %0d index %h, %0d faults counted, LOCKED %0d; expected %s at level %0d index %h, one fault, LOCKED",
-               env.region_log2, level, child, slow_child ? ", child late" : "",
+               env.region_log2, level, child, late,
                fault_name(ime_pkg::fault_kind_e'(info[3:0])), info[7:4], {high[7:0], low},
                info[31:16], status[StatusLocked],
                fault_name(kind), level - 1, child));
