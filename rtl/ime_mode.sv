@@ -169,6 +169,7 @@ module ime_mode
       pf_seen_q       <= 1'b0;
     end else begin
       refused_q     <= 1'b0;
+      config_err_q  <= 1'b0;
       sweep_start_q <= 1'b0;
       unique case (mode_q)
         ModeStopped: begin
@@ -180,7 +181,6 @@ module ime_mode
           end else if (start_i) begin
             mode_q        <= ModeBooting;
             need_format_q <= 1'b0;
-            config_err_q  <= 1'b0;
           end else if (format_i && format_allowed) begin
             // The generation is known only once the slots are read, so a format right after
             // reset reads them first and checks the generation again

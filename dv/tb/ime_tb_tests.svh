@@ -152,6 +152,7 @@ class ime_tb_tests;
         "top_shutdown_tag_lock",
         "top_fault_lowest_level",
         "top_config_err_keys",
+        "top_config_err_boot_region",
         "top_lock_reenc_inflight",
         "top_lock_reenc_reboot"
     };
@@ -373,6 +374,7 @@ class ime_tb_tests;
       "top_shutdown_tag_lock": top_shutdown_tag_lock();
       "top_fault_lowest_level": top_fault_lowest_level();
       "top_config_err_keys": top_config_err_keys();
+      "top_config_err_boot_region": top_config_err_boot_region();
       "top_lock_reenc_inflight": top_lock_reenc_inflight();
       "top_lock_reenc_reboot": top_lock_reenc_reboot();
       default: known = 1'b0;

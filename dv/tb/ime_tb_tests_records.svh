@@ -7,6 +7,7 @@
       "top_shutdown_meta_error": return 30_000;
       "top_shutdown_tag_lock", "top_fault_lowest_level": return 80_000;
       "top_config_err_keys": return 10_000;
+      "top_config_err_boot_region": return 20_000;
       default: return 0;
     endcase
   endfunction
@@ -602,3 +603,50 @@
     if (!ok) return;
     env.check_invariants();
   endtask
+
+  // A boot refused for the record's region sets CONFIG_ERR and CMD_REFUSED once. The refusal
+  // can be cleared from IRQ_STATUS, and the next accepted START clears CONFIG_ERR.
+  task top_config_err_boot_region();
+    bit ok;
+    engine_state_e state;
+    logic [31:0] status;
+    logic [31:0] irq;
+    ime_pkg::root_record_t record;
+    env.build_pages(0, 4);
+    record = env.image.record(32'h40, ime_pkg::RecClean);
+    record.region_log2 = 8'(env.region_log2 + 1);
+    env.nv_store.slot[0] = record;
+    env.nv_store.slot[1] = '0;
+    env.reset_engine();
+    env.write_reg(RegIrqEnable, env.irq_enable);
+    env.start_engine(state, status, ok);
+    if (!ok) return;
+    if (state != StateStopped || !status[StatusConfigErr] || !status[StatusCmdRefused]) begin
+      tb_error($sformatf("boot of a record of another region: %s with STATUS %h, expected STOPPED with CONFIG_ERR and CMD_REFUSED",
+                         state_name(state), status));
+      return;
+    end
+    env.write_reg(RegIrqStatus, IrqCmdRefused);
+    repeat (8) @(posedge env.vif.clk);
+    env.read_reg(RegIrqStatus, irq);
+    if (irq & IrqCmdRefused) begin
+      tb_error($sformatf("IRQ_STATUS.CMD_REFUSED set again after it was cleared, IRQ_STATUS %h", irq));
+    end
+
+    record.region_log2 = 8'(env.region_log2);
+    env.nv_store.slot[0] = record;
+    env.write_reg(RegCtrl, CtrlStart);
+    env.wait_settled(20000, state, status);
+    if (state != StateRunning || status[StatusLocked] || status[StatusConfigErr]) begin
+      tb_error($sformatf("accepted START: %s with STATUS %h, expected RUNNING with CONFIG_ERR clear",
+                         state_name(state), status));
+      return;
+    end
+    env.mem.require_open = 1'b1;
+    env.read_reg(RegIrqStatus, irq);
+    if (irq & IrqCmdRefused) tb_error($sformatf("accepted START raised CMD_REFUSED, IRQ_STATUS %h", irq));
+    random_traffic(0, 256, 30, 60, 10, 16, ok);
+    if (!ok) return;
+    env.check_invariants();
+  endtask
+
