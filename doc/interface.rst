@@ -1381,9 +1381,11 @@ Orderly shutdown
 
 SHUTDOWN stops the host port like a drain and lets every live write and chain finish. The
 lines of an accepted burst whose W beats arrive in the shutdown are still written, and the
-engine waits until the host has taken the B of every accepted write burst. It then writes
-back every dirty counter block and tree node, commits a CLEAN record, enters HALTED and
-raises ``drain_done_o``. The shutdown has no cycle bound.
+engine waits until the host has taken the B of every accepted write burst. Reads already
+accepted are answered as usual, and the write-backs start only once memory has answered
+every one of them. The engine then writes back every dirty counter block and tree node,
+commits a CLEAN record, enters HALTED and raises ``drain_done_o``. The shutdown has no
+cycle bound.
 
 A lock during a shutdown ends it as a lock does, and the write-backs stop. After a failed
 counter-block or node check, or a memory error on a counter block or node, nothing is
