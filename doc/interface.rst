@@ -1382,8 +1382,8 @@ Orderly shutdown
 SHUTDOWN stops the host port like a drain and lets every live write and chain finish. The
 lines of an accepted burst whose W beats arrive in the shutdown are still written, and the
 engine waits until the host has taken the B of every accepted write burst. Reads already
-accepted are answered as usual, and the write-backs start only once memory has answered
-every one of them. The engine then writes back every dirty counter block and tree node,
+accepted are answered as usual, and the write-backs wait while a read is outstanding at
+the memory port. The engine then writes back every dirty counter block and tree node,
 commits a CLEAN record, enters HALTED and raises ``drain_done_o``. The shutdown has no
 cycle bound.
 
