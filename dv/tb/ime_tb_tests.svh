@@ -145,6 +145,7 @@ class ime_tb_tests;
         "top_format_locked_running",
         "top_pf_stopped",
         "top_stress_crash_mix",
+        "top_drain_path_backlog",
         "top_lock_reenc_inflight",
         "top_lock_reenc_reboot"
     };
@@ -357,6 +358,7 @@ class ime_tb_tests;
       "top_format_locked_running": top_format_locked_running();
       "top_pf_stopped": top_pf_stopped();
       "top_stress_crash_mix": top_stress_crash_mix();
+      "top_drain_path_backlog": top_drain_path_backlog();
       "top_lock_reenc_inflight": top_lock_reenc_inflight();
       "top_lock_reenc_reboot": top_lock_reenc_reboot();
       default: known = 1'b0;

@@ -1,12 +1,183 @@
-  // Locks during a page move, included in ime_tb_tests
+  // Drains after update chains back up on one tree path, and locks during a page move,
+  // included in ime_tb_tests
 
   function longint unsigned backlog_budget(string name);
     case (name)
+      "top_drain_path_backlog": return 500_000;
       "top_lock_reenc_inflight": return 300_000;
       "top_lock_reenc_reboot": return 400_000;
       default: return 0;
     endcase
   endfunction
+
+  // Update chains backed up on one path
+
+  task wait_host_answered(longint unsigned timeout, output bit ok);
+    longint unsigned start = cycle;
+    ok = 1'b1;
+    while (!env.host.idle()) begin
+      if (cycle - start >= timeout) begin
+        tb_abort($sformatf("%0d host bursts unanswered after %0d cycles", env.host.outstanding(),
+                           timeout));
+        env.host.report_open(8);
+        ok = 1'b0;
+        return;
+      end
+      @(posedge env.vif.clk);
+    end
+  endtask
+
+  // Full-line writes to lines 0 to 7 of the given pages on IDs 0 to 7, at most 16 bursts
+  // outstanding, and then until the host has taken every B if asked. The lines are taken in
+  // a shuffled round, so that no write waits behind another to its line and the increments
+  // come as fast as the port takes them.
+  task path_writes(block_idx_t blocks[$], int unsigned count, bit answered, output bit ok);
+    line_idx_t round[$];
+    env.id_range = 8;
+    for (int unsigned i = 0; i < count; i++) begin
+      if (round.size() == 0) begin
+        foreach (blocks[b]) for (int unsigned l = 0; l < 8; l++) round.push_back({blocks[b], 6'(l)});
+        for (int k = round.size() - 1; k > 0; k--) begin
+          int j = int'(env.rng.below(k + 1));
+          line_idx_t swap = round[k];
+          round[k] = round[j];
+          round[j] = swap;
+        end
+      end
+      while (env.host.outstanding() >= 16) @(posedge env.vif.clk);
+      env.host.write(env.line_txn(1'b1, round.pop_front()));
+    end
+    ok = 1'b1;
+    if (answered) wait_host_answered(200_000, ok);
+  endtask
+
+  // Update credits and speculative entries of the path every 500 cycles, with +verbose
+  task watch_backlog();
+    string name = current_test;
+    fork
+      begin
+        while (!test_abort && current_test == name) begin
+          env.wait_cycles(500);
+`ifndef IME_TB_NO_PERF
+          tb_debug($sformatf("%0d update credits in use, speculative entries l1 %0d l2 %0d l3 %0d, %0d lines written",
+                             tb_top.u_perf.upd_now, tb_top.u_perf.lvl_buf[1],
+                             tb_top.u_perf.lvl_buf[2], tb_top.u_perf.lvl_buf[3],
+                             env.mem.data_writes));
+`endif
+        end
+      end
+    join_none
+  endtask
+
+  // Puts the path of the hot pages into the speculative buffers before their writes. A page
+  // under the other level-1 node is read first, so that every level above level 1 is cached.
+  // The counter-block read of a second such page is then held by memory, and its VERI chain,
+  // which ends at level 1, cannot pass for that long. Chains pass in order, so the chains of
+  // the first hot page's writes keep their speculative entries at every level, and once
+  // the buffers are full the later ones queue below level 1.
+  task seed_speculative(block_idx_t first, longint unsigned hold, int unsigned writes,
+                        output bit ok);
+    ime_tb_txn txn;
+    block_idx_t one[$];
+    read_line({block_idx_t'(9), 6'd1}, txn);
+    env.mem.extra_latency[node_addr(0, 64'd12)] = 32'(hold);
+    env.host.read(env.line_txn(1'b0, {block_idx_t'(12), 6'd1}));
+    env.wait_cycles(20);
+    one.push_back(first);
+    path_writes(one, writes, 1'b0, ok);
+  endtask
+
+  // Writes to three pages under one level-1 node of a 64 KiB region, N = 5, every B taken,
+  // N raised to 7, ten more writes to one of the pages, every B taken, and pf_warn_n falls
+  // in the next cycle. The first round is that traffic from a clean boot. The second seeds
+  // the path's speculative buffers first, so that the chains queue behind full buffers on
+  // the one path and hold every update credit, and the third does so with twice as many
+  // writes. Each drain within the bound, CLOSED with the model's root, and a recovery that
+  // reads every line back.
+  task top_drain_path_backlog();
+    int unsigned counts[3] = '{200, 200, 400};
+    bit seeded[3] = '{1'b0, 1'b1, 1'b1};
+    foreach (counts[round]) begin
+      bit ok;
+      bit used[block_idx_t];
+      block_idx_t pages[$];
+      block_idx_t hot[$];
+      block_idx_t last[$];
+      int unsigned upd = 0;
+      int unsigned spec_l1 = 0;
+      int unsigned spec_l2 = 0;
+      int unsigned chains = 0;
+      longint unsigned cycles;
+      longint unsigned start;
+      string kind = "clean boot";
+      if (seeded[round]) kind = "seeded";
+      if (round != 0) begin
+        env.reset_engine();
+        env.begin_test(env.rng.next64());
+      end
+      env.region_log2 = 16;
+      env.stop_loss = 5;
+      for (int unsigned b = 0; b < 16; b++) pages.push_back(block_idx_t'(b));
+      while (hot.size() < 3) begin
+        block_idx_t block = block_idx_t'(env.rng.below(8));
+        if (used.exists(block)) continue;
+        used[block] = 1'b1;
+        hot.push_back(block);
+      end
+      void'(env.build_image(pages));
+      foreach (hot[i]) env.image.first_ctr[hot[i]].minor = '0;
+      env.finish_image();
+      env.boot_clean(ok);
+      if (!ok) return;
+      quiet_knobs();
+      env.mem.reorder = 1'b1;
+      env.mem.latency = 90;
+      env.mem.jitter = 10;
+      watch_backlog();
+
+      start = cycle;
+      if (seeded[round]) begin
+        seed_speculative(hot[0], 3000, 150, ok);
+        if (!ok) return;
+      end
+      path_writes(hot, counts[round], 1'b1, ok);
+      if (!ok) return;
+      env.write_reg(RegStopLoss, 32'd7);
+      env.stop_loss = 7;
+      env.model.stop_loss = 7;
+      last.push_back(hot[0]);
+      path_writes(last, 10, 1'b1, ok);
+      if (!ok) return;
+
+`ifndef IME_TB_NO_PERF
+      upd = tb_top.u_perf.upd_now;
+      spec_l1 = tb_top.u_perf.lvl_buf[1];
+      spec_l2 = tb_top.u_perf.lvl_buf[2];
+`endif
+      $display("MEASURED drain_path_backlog_load on test-top-%s: round %0d (%s), pages %0h %0h %0h, %0d writes then 10, pf_warn_n %0d cycles after the first write, %0d of %0d update credits in use, speculative entries l1 %0d l2 %0d of %0d",
+               BuildName, round, kind, hot[0], hot[1], hot[2],
+               counts[round] + (seeded[round] ? 150 : 0), cycle - start, upd, Cfg.upd_credits,
+               spec_l1, spec_l2, Cfg.spec_entries);
+      drain(cycles, ok);
+      if (!ok) return;
+`ifndef IME_TB_NO_PERF
+      chains = tb_top.u_perf.drain_chains_at_start;
+`endif
+      $display("MEASURED drain_path_backlog on test-top-%s: round %0d, %0d chains live at pf_warn_n, drain %0d cycles (bound %0d)",
+               BuildName, round, chains, cycles, Cfg.drain_bound);
+      env.wait_accepted(20000, ok);
+      if (!ok) return;
+      check_drain_record();
+      if (test_errors != 0) return;
+
+      // A region this size recovers in a simulation, so every line is read back
+      power_cycle();
+      boot_recover($sformatf("recovery after the drain of round %0d", round), ok);
+      if (!ok) return;
+      recovered_traffic();
+      if (test_errors != 0) return;
+    end
+  endtask
 
   // A lock during a page move
 
