@@ -3,7 +3,7 @@
 
   function longint unsigned backlog_budget(string name);
     case (name)
-      "top_drain_path_backlog": return 500_000;
+      "top_drain_path_backlog": return 300_000;
       "top_lock_reenc_inflight": return 300_000;
       "top_lock_reenc_reboot": return 400_000;
       default: return 0;
@@ -109,6 +109,8 @@
       int unsigned chains = 0;
       longint unsigned cycles;
       longint unsigned start;
+      longint unsigned hold = 3000;
+      int unsigned seed_writes = 150;
       string kind = "clean boot";
       if (seeded[round]) kind = "seeded";
       if (round != 0) begin
@@ -137,7 +139,9 @@
 
       start = cycle;
       if (seeded[round]) begin
-        seed_speculative(hot[0], 3000, 150, ok);
+        void'($value$plusargs("backlog_hold=%d", hold));
+        void'($value$plusargs("backlog_seed_writes=%d", seed_writes));
+        seed_speculative(hot[0], hold, seed_writes, ok);
         if (!ok) return;
       end
       path_writes(hot, counts[round], 1'b1, ok);
@@ -156,9 +160,29 @@
 `endif
       $display("MEASURED drain_path_backlog_load on test-top-%s: round %0d (%s), pages %0h %0h %0h, %0d writes then 10, pf_warn_n %0d cycles after the first write, %0d of %0d update credits in use, speculative entries l1 %0d l2 %0d of %0d",
                BuildName, round, kind, hot[0], hot[1], hot[2],
-               counts[round] + (seeded[round] ? 150 : 0), cycle - start, upd, Cfg.upd_credits,
+               counts[round] + (seeded[round] ? seed_writes : 0), cycle - start, upd, Cfg.upd_credits,
                spec_l1, spec_l2, Cfg.spec_entries);
-      drain(cycles, ok);
+      // The bench's bound assertion ends the run one cycle past the bound, so the case names
+      // the overrun first
+      fork
+        drain(cycles, ok);
+        begin
+          longint unsigned fall;
+          wait (env.vif.pf_warn_n == 1'b0);
+          fall = cycle;
+          while (!env.vif.drain_done && cycle - fall < Cfg.drain_bound) @(negedge env.vif.clk);
+          if (!env.vif.drain_done) begin
+`ifndef IME_TB_NO_PERF
+            upd = tb_top.u_perf.upd_now;
+            chains = tb_top.u_perf.drain_chain_ends;
+`endif
+            tb_error($sformatf("round %0d (%s): drain_done_o still low %0d cycles after pf_warn_n fell, %0d update credits still in use, %0d chains ended since the fall",
+                               round, kind, cycle - fall, upd, chains));
+            $display("MEASURED drain_path_backlog on test-top-%s: round %0d, drain longer than %0d cycles, %0d update credits still in use and %0d chains ended then",
+                     BuildName, round, cycle - fall, upd, chains);
+          end
+        end
+      join
       if (!ok) return;
 `ifndef IME_TB_NO_PERF
       chains = tb_top.u_perf.drain_chains_at_start;
