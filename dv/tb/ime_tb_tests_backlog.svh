@@ -4,8 +4,8 @@
   function longint unsigned backlog_budget(string name);
     case (name)
       "top_drain_path_backlog": return 300_000;
-      "top_lock_reenc_inflight": return 300_000;
-      "top_lock_reenc_reboot": return 400_000;
+      "top_lock_reenc_inflight": return 100_000;
+      "top_lock_reenc_reboot": return 300_000;
       default: return 0;
     endcase
   endfunction
