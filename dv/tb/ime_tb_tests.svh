@@ -153,6 +153,7 @@ class ime_tb_tests;
         "top_fault_lowest_level",
         "top_config_err_keys",
         "top_config_err_boot_region",
+        "top_drain_path_backlog",
         "top_lock_reenc_inflight",
         "top_lock_reenc_reboot"
     };
@@ -375,6 +376,7 @@ class ime_tb_tests;
       "top_fault_lowest_level": top_fault_lowest_level();
       "top_config_err_keys": top_config_err_keys();
       "top_config_err_boot_region": top_config_err_boot_region();
+      "top_drain_path_backlog": top_drain_path_backlog();
       "top_lock_reenc_inflight": top_lock_reenc_inflight();
       "top_lock_reenc_reboot": top_lock_reenc_reboot();
       default: known = 1'b0;
