@@ -187,9 +187,23 @@ Running the tests
      - The crypto check above
    * - ``make top-large``, ``make top-small``
      - Every case of that build as in ``make test``, ``TOP_PROCESSES`` at a time (3 by
-       default), the known failures beside the others. The random cases named in
+       default), every case held to pass and the known misses listed after the results. The random cases named in
        ``TOP_SEED_CASES`` run again at each seed of ``TOP_SEEDS`` (2 and 6), each as a case
        of its own written ``case@seed``
+
+A check that fails today and stands in the known issues list is named in the Makefile's
+``TOP_KNOWN_large`` or ``TOP_KNOWN_small`` as ``case:check``
+(``top_perf_random_write:write_rate``). The list reaches the bench as ``+misses=`` from
+``make top-large``, ``make top-small`` and the ``test-top`` targets. A named check that
+fails and is listed for the running case prints ``MISS <case> <check>: <figure>`` and
+counts no error. Unlisted, the same check is an error, and a listed miss that its case
+does not report fails the case, so an entry goes once its check passes. Every other check,
+a missing result line, a crash, a time-out and the watchdog fail the run as for any case.
+``run_top.sh`` lists the MISS lines after the results, and it also fails a MISS line that
+is not listed and an entry whose case is not in the run. The tree bench lists whole cases
+for its large configuration (``TREE_KNOWN_large``, empty today). A listed case counts as a
+known failure only when its own checks fail, and one that passes, stalls or does not run
+fails the target.
 
 Each test case starts from a reset with fresh models, keys and memory, and has a cycle
 budget. A run ends with a cover report and the line ``N passed, N failed``, and calls
@@ -200,7 +214,7 @@ as a failure.
 that binary, the slowest cases first. A case's stimulus depends only on the seed and the
 case name, so a case run alone repeats its run in a longer list. The results, the
 ``MEASURED`` lines and the cover counts of all processes are summed up, each case's line
-gives its wall time, and the known failures are listed after the others. A case that
+gives its wall time, and the known misses are listed after them. A case that
 hangs ends at its cycle budget and holds only its own process. ``make test`` prints the
 wall time of every target and of the whole run.
 
@@ -283,12 +297,14 @@ root and the memory. Cases marked (large) run on the large build only.
      - Minor of every write, stored blocks lag by less than N, block exactly N-1 behind
    * - Overflow re-encryption while other pages flow
      - ``top_overflow_with_traffic``, ``top_overflow_partial_write``, ``top_reenc_*``,
-       ``top_same_line_overflow``, ``top_stress_crash_mix``
+       ``top_same_line_overflow``, ``top_stress_crash_mix``, ``top_lock_reenc_inflight``,
+       ``top_lock_reenc_reboot``
      - Every line under (major+1, 0), then the waiting write under minor 1, one page at a
        time, read share during the page
    * - Tree, update chains, merging, speculative buffers and root
      - ``top_counter_miss``, ``top_upd_then_veri_same_node``, ``top_upd_miss_only_l1``,
-       ``top_merge_*``, ``top_early_counter_fill``, ``top_shutdown_every_level``
+       ``top_merge_*``, ``top_early_counter_fill``, ``top_shutdown_every_level``,
+       ``top_drain_path_backlog``
      - ROOT, the newest record and every node written by a shutdown against the tree
        folded over the model's counters
    * - Tamper detection, splice and replay
@@ -299,26 +315,34 @@ root and the memory. Cases marked (large) run on the large build only.
      - SLVERR with poison on the line, nothing written under the lock
    * - Fault reporting (kind, level, address, count, interrupt)
      - Every tamper case, ``top_mem_error``, ``top_mem_error_counter``,
-       ``top_mem_error_node``, ``top_mem_error_write``, ``top_mem_error_persist``
+       ``top_mem_error_node``, ``top_mem_error_write``, ``top_mem_error_persist``,
+       ``top_fault_lowest_level``, ``top_fault_irq_before_slverr``,
+       ``top_shutdown_meta_error``
      - FAULT_INFO, FAULT_ADDR, IRQ_STATUS.FAULT and ``irq_o`` against the fault the
-       case planted
+       case planted, and a chain's lowest failing level with a count of one
    * - Lock until reset, and the lock's record
      - ``top_tamper_*``, ``top_locked_start_stopped``, ``top_locked_shutdown``,
        ``top_locked_format_halted``, ``top_lock_node_fault_stays_open``,
-       ``top_boot_after_locked_drain``, ``top_format_locked_running``
+       ``top_boot_after_locked_drain``, ``top_format_locked_running``,
+       ``top_lock_record_prompt``, ``top_shutdown_tag_lock``, ``top_lock_reenc_inflight``,
+       ``top_lock_reenc_reboot``
      - Later requests SLVERR, commands refused, CLOSED record with the model's root after a
-       data fault and no commit after a metadata fault
+       data fault within the drain bound whatever IDLE_CYCLES holds, and no commit after a
+       metadata fault
    * - Crash recovery by trial decryption
      - ``top_sweep_pf_traffic_*``, ``top_sweep_cut_drain_*``, ``top_recover_*``,
        ``top_pf_cut_recover``, ``top_lock_transient_tag_recovers``,
-       ``top_stress_crash_mix``
+       ``top_stress_crash_mix``, ``top_idle_commit_reads``, ``top_lock_record_prompt``,
+       ``top_shutdown_meta_error``, ``top_lock_reenc_reboot``
      - Recovered counters and rebuilt tree in memory exact, same root, and a write of every
        line written before the crash under the next counter
    * - Record slots, boot outcomes and idle commits
      - ``top_root_idle_commit``, ``top_unwarned_reset_restore_locks``,
-       ``top_reset_quiet_then_boot``, ``top_boot_records``
+       ``top_reset_quiet_then_boot``, ``top_boot_records``, ``top_idle_commit_reads``,
+       ``top_config_err_boot_region``
      - Slot, seq, state, root and N of every commit, the slot chosen in serial order, a
-       record of another region refused
+       record of another region refused, an idle commit IDLE_CYCLES after the last write
+       and chain while reads go on
    * - Format
      - ``top_format_twice_iv_unique``, ``top_reset_midtraffic_then_format``,
        ``top_reset_during_format``, ``top_pf_during_format``, ``top_format_locked_running``,
@@ -329,8 +353,11 @@ root and the memory. Cases marked (large) run on the large build only.
        repeated across formats, FORMAT at generation 0xFFFF refused with nothing written
    * - Orderly shutdown
      - ``top_shutdown_clean``, ``top_shutdown_every_level``, ``top_shutdown_pf``,
-       ``top_reset_during_shutdown``, ``top_shutdown_pf_worst``
-     - CLEAN record with the model's root, every block and node in memory exact
+       ``top_reset_during_shutdown``, ``top_shutdown_pf_worst``, ``top_shutdown_meta_error``,
+       ``top_shutdown_tag_lock``
+     - CLEAN record with the model's root, every block and node in memory exact, no record
+       after a failed write-back, and the lock's CLOSED record, not CLEAN, after a data-tag
+       lock
    * - Power-fail drain and its bound
      - ``top_drain_*``, ``top_sweep_*``, ``top_pf_*``, ``top_reenc_pf_points``,
        ``top_stress_crash_mix``, ``top_pf_stopped``
@@ -338,12 +365,12 @@ root and the memory. Cases marked (large) run on the large build only.
        against 4,096 cycles
    * - Registers and interrupts
      - ``top_registers``, ``top_registers_header``, ``top_key_refused``,
-       ``top_pf_stopped``
-     - Register map, reset values and fields typed from the specification, each
+       ``top_pf_stopped``, ``top_config_err_keys``, ``top_config_err_boot_region``
+     - CONFIG_ERR only for a START refused for its configuration. Register map, reset values and fields typed from the specification, each
        IRQ_STATUS bit and ``irq_o``
    * - Key load and KEYS_READY
      - Every case, ``top_key_refused``, ``top_reset_ports_first_cycle``, ``top_wrong_key``,
-       ``top_keys_ready``
+       ``top_keys_ready``, ``top_config_err_keys``
      - Keys taken only in STOPPED, KEYS_READY within 256 cycles and low while a replacing
        key is expanded, a wrong key locks on the first check
    * - Error responses
@@ -756,6 +783,69 @@ case ends with the invariants below.
        bus under traffic first, so the drain follows a lock and the boot still recovers.
        Each drain is checked as in ``top_reenc_pf_points``, and every written line is
        written again after the last recovery
+
+   * - ``top_idle_commit_reads``
+     - IDLE_CYCLES from 100 to 500, four full-line writes to four pages, every B taken,
+       then reads of those pages on counter hits with six outstanding and memory answering
+       within 60 cycles. The CLOSED record with the model's root comes no earlier than
+       IDLE_CYCLES after the last data write's memory B and no later than IDLE_CYCLES plus
+       32 cycles after ROOT reaches the model's root. Then a reset with reads in flight,
+       recovery, and every line of the four pages read back
+   * - ``top_lock_record_prompt``
+     - IDLE_CYCLES 0x7FFF_FFFF and 80 random bursts, every B taken. A read of a written line
+       with one data bit flipped on the bus gives SLVERR, ``FaultDataTag`` and LOCKED. The
+       lock's CLOSED record with the model's root comes within the drain bound. Then reset,
+       recovery, and every written line written again and read back
+   * - ``top_shutdown_meta_error``
+     - N = 8, three writes to each of six pages, every B taken, and an idle commit.
+       SHUTDOWN with memory answering SLVERR to one block's write-back. ``FaultCounter``
+       with its index, LOCKED, no record after that B and no CLEAN, HALTED and
+       ``drain_done_o``. Reset, and recovery with the block three updates behind
+   * - ``top_shutdown_tag_lock``
+     - A partial write whose W beats arrive in the shutdown, then a read taken before
+       SHUTDOWN and answered late, each with a tag flipped on the bus. After the lock no
+       CLEAN, the lock's CLOSED record with the model's root, HALTED and ``drain_done_o``,
+       then reset and recovery. A read refused without its check expects the CLEAN
+       shutdown instead
+   * - ``top_fault_lowest_level``
+     - Clean boots with empty caches over 64 KiB, a random middle size and 8 MiB. For every
+       level k a bit of the level-k entry over the path's child is flipped, with the
+       child's fetch on time and 400 cycles late. SLVERR, LOCKED, a count of one, and
+       ``FaultCounter`` with the block index for k = 1 or ``FaultNode`` at level k-1 with
+       the child's index. No invariants
+   * - ``top_fault_irq_before_slverr``
+     - A path entry flipped at every level with the child's fetch answered late. ``irq_o``
+       is high at the first R beat that carries the SLVERR, and the child's fault is
+       logged. No invariants
+   * - ``top_config_err_keys``
+     - START without keys, then with META_BASE below the region, then three cycles after a
+       replacing data key's handshake with KEYS_READY low. Each is refused with CMD_REFUSED
+       and no record read, and only the second sets CONFIG_ERR, which the third leaves
+       set. A START after KEYS_READY boots and clears it
+   * - ``top_config_err_boot_region``
+     - A boot of a record of another region sets CONFIG_ERR and CMD_REFUSED, and
+       IRQ_STATUS.CMD_REFUSED stays clear once cleared. With the record's region put right,
+       START boots to RUNNING with CONFIG_ERR clear, then random traffic
+   * - ``top_drain_path_backlog``
+     - N = 5, full-line writes to lines 0 to 7 of three pages under one level-1 node of a
+       64 KiB region, IDs 0 to 7, 16 bursts outstanding, every B taken, N raised to 7, ten
+       more writes, ``pf_warn_ni`` in the next cycle. Round 0 from a clean boot. Rounds 1
+       and 2 first hold one counter-block read of another level-1 node's page for 3,000
+       cycles while 150 writes go to one hot page, so that the path's speculative buffers
+       fill (200 and 400 writes after). The load at the fall is printed. Each drain within
+       the bound, CLOSED with the model's root, recovery and read back
+   * - ``top_lock_reenc_inflight``
+     - Line 0 of page 3 at minor 127, a write to 0x3000 overflows, and line 0x283 is read
+       with one data bit flipped on the bus at the page's first read and, in a second
+       trial, with the page's last lines in flight. SLVERR on the read and on the
+       overflowing write, ``FaultDataTag``, LOCKED, the lock's CLOSED record with the
+       model's root, then ``pf_warn_ni``, a drain within the bound and HALTED. No
+       invariants
+   * - ``top_lock_reenc_reboot``
+     - The same two locks with IDLE_CYCLES 64, then reset and START. Recovery brings the
+       region back unlocked with the same root, every line of the region reads back as its
+       last acknowledged plaintext, the page is whole, and every written line is written
+       again
 
 The engine has one reset input, ``rst_ni``, and one clock domain, so a reset of the
 engine alone is the only reset there is. Every case starts with one. It lands in
