@@ -783,7 +783,6 @@ case ends with the invariants below.
        bus under traffic first, so the drain follows a lock and the boot still recovers.
        Each drain is checked as in ``top_reenc_pf_points``, and every written line is
        written again after the last recovery
-
    * - ``top_idle_commit_reads``
      - IDLE_CYCLES from 100 to 500, four full-line writes to four pages, every B taken,
        then reads of those pages on counter hits with six outstanding and memory answering
