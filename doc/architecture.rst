@@ -428,8 +428,13 @@ When several levels report a mismatch in one cycle, the fault names the oldest c
 within that chain, the lowest level. Each level's slot is turned into its distance from the
 head, and a tree of two-way picks keeps the nearer record, or the lower level on a tie, so
 the choice takes a logarithmic number of compares rather than one for every pair of
-levels. The fault's node index is read back from the
-check row after the lock, which is why the fault report follows the lock by three cycles.
+levels. The region locks in the cycle of the first mismatch, but a lower pair of the same
+chain may still be open and fail later, so the verifier keeps the failed chain's slot and
+its lowest bad level and lowers the level when a later bad record of that chain is lower.
+The fault settles once no pair of the chain below that level is open, and its node index is
+then read back from the check row, four cycles after the lock when nothing below is open.
+Until the fault is reported the counter cache holds its waiting lists instead of refusing
+them, so the failed request's SLVERR never comes before the fault log.
 
 The early release looks for the oldest trusted candidate above the head slot and, if there
 is none, below it. Each half is a tree of two-way picks over the slots, so the search grows
