@@ -2,8 +2,10 @@ Known issues
 ============
 
 Each line is one open issue and its reason. A line is removed when its issue is closed.
-Top-level cases named here run in ``make test`` beside the passing cases and are reported
-there without failing the run, and so do the unit bench cases named here.
+A top-level check named here is listed in the Makefile as a known miss of its case
+(``case:check``) and reported as a ``MISS`` line, and every other check of that case still
+fails the run. A unit bench case named here runs and is reported without failing its
+target.
 
 Features not built
 ------------------
@@ -177,7 +179,7 @@ Failing cases and missed targets
   ``ime_reenc``'s line store write pins and the read-data lane RAMs of
   ``ime_mem_mst_rdata`` (from a per-slot beat count).
 - Random writes on the large build reach 0.0663 lines a cycle against the target of 0.07
-  (``top_perf_random_write`` in ``make top-large``), with a mean counter-miss fill latency
+  (``top_perf_random_write`` in ``make top-large``, known miss ``write_rate``), with a mean counter-miss fill latency
   of 214.1 cycles and a peak of 295 (``mshr_fill_latency_mean`` and ``_peak``). The drain
   bound takes the large build's miss credits from 16 to 8, one level-1 miss a speculative
   buffer entry, and the level-1 pin counts keep writes whose node is on chip from taking
@@ -185,17 +187,18 @@ Failing cases and missed targets
   the counter-miss path, whose largest parts are memory (about 106 cycles) and the counter
   block's CMAC (about 80 cycles). Starting the CMAC header pass when the miss is issued,
   and handing the filled row to the cache by pointer, are not built.
-- ``top_drain_full_credits`` and ``top_shutdown_pf_worst`` fail on both builds because
-  they do not reach their load (every update credit, miss credit, MSHR and write slot in
-  use when ``pf_warn_ni`` falls). The later hot writes never reach memory while the level-1
-  reads of the misses are held, and in a trial with the misses sent first only about 8
-  chains queued behind them before increments stopped, so the bench has not found a way to
-  hold every update credit. Each case prints the load it reached (``MEASURED drain_load``),
-  which on the large build is at best 8 of 64 update credits, all 8 miss credits, all 16
-  MSHRs and 24 of 64 write slots. The drain-cost limit of 4,400 passes is smaller than what
-  every credit, miss credit and MSHR would owe together (about 4,700), so the load that the
-  cases ask for cannot be reached as specified, and the specification does not yet say
-  which load bounds the drain.
+- ``top_drain_full_credits`` and ``top_shutdown_pf_worst`` miss their load premise on
+  both builds (known miss ``drain_load``). They do not reach every update credit, miss
+  credit, MSHR and write slot in use when ``pf_warn_ni`` falls. The later hot writes never
+  reach memory while the level-1 reads of the misses are held, and in a trial with the
+  misses sent first only about 8 chains queued behind them before increments stopped.
+  Each case prints the load it reached (``MEASURED drain_load``), which on the large build
+  is at best 8 of 64 update credits, all 8 miss credits, all 16 MSHRs and 24 of 64 write
+  slots. The drain-cost limit of 4,400 passes is smaller than what every credit, miss
+  credit and MSHR would owe together (about 4,700), so that load cannot be reached as
+  specified, and the specification does not say which load bounds the drain. Every other
+  check of the two cases (bound, margin, memory premise, status, record and data) fails the
+  run. ``top_drain_path_backlog`` reaches every update credit on one tree path.
 - When ``pf_warn_ni`` falls during a shutdown, the tree levels stop their flush sweeps and
   the counter cache its sweep, and a step already taken still lands. In
   ``top_shutdown_pf_worst`` the drain fell from 3,666 to 1,984 cycles on the large build.
