@@ -226,6 +226,47 @@ the engine does not meet are listed under Failing cases and missed targets.
 Other limits
 ------------
 
+- A page whose own line fails its check during a re-encryption reads that line once more.
+  A second failed check in the same page gives the page up, and the next boot's recovery
+  then stops with ``FaultRecovery`` at the page's first moved line, so two transient faults
+  on one page's reads during one move lose the region.
+- A ``pf_warn_ni`` within a few cycles of a lock during a shutdown's write-backs may let a
+  write-back already taken by a tree level reach memory after ``drain_done_o``, because
+  the drain after a metadata failure waits for the metadata writes already issued but not
+  for the write-backs to stop. No case reaches that cycle.
+- A ``pf_warn_ni`` while the shutdown's CLEAN or CLOSED commit is offered to the record
+  port withdraws the request, against the rule that a request is held until it is
+  transferred (the assertion ``commit_stable``). No case reaches that cycle.
+- The lock's CLOSED record may be committed after a chain has ended and before its check
+  has been judged in ``ime_pverify``. The record holds the trusted root, which never holds
+  an unverified update, and a check that then fails leaves a CLOSED record that leads the
+  next boot into recovery. No case shows this.
+- A START written in the cycle in which ``pf_warn_ni`` is first sampled low in STOPPED
+  sends the engine to HALTED, and ``ime_root`` still reads both record slots. Nothing is
+  committed.
+- A failed chain's fault is reported once no lower pair of that chain is open in
+  ``ime_pverify``, and the counter cache holds its waiting lists until then. That every
+  announced pair compares, under lock as well, is checked by simulation assertions and
+  not proved. If one never did, the fault would not be logged and those requests would
+  wait until reset.
+- ``top_drain_path_backlog`` fills the path's speculative buffers by holding one
+  counter-block read for 3,000 cycles while writes go to a hot page, which depends on
+  timing. On the small build at seed 2 its second round does not become speculative (7 of
+  16 credits) and its third does. Writes to three pages under one node from a clean boot,
+  without that step, merge at level 1 and hold 9 of 64 credits at the fall.
+- Once, in a variant of the backlog case's first step that is not in the bench (a hold of
+  1,500 cycles and 80 writes, large build), ``ime_root_props`` reported a released chain
+  that did not reach the root. It was not seen again and has not been analysed.
+- ``top_shutdown_pf_worst`` checks the record and memory after each drain, but not the
+  response of each write line in flight, which only ``top_drain_full_credits`` checks.
+- Other known lists do less than the top-level and tree lists. The line data path bench's
+  ``+known_close_pair`` masks only the close-pair budget, but a close pair that passes
+  prints a note and does not fail, so the entry can outlive its reason.
+  ``COVERAGE_KNOWN`` and ``dv/coverage/unhit_cover.tsv`` (both empty) do not fail when a
+  listed figure is met or a listed cover point is hit. A waived mutant row that survives
+  counts as skipped whatever the cause, so its waiver would also hide a time-out, a failed
+  build or a line that has gone.
+
 - ``top_drain_w_held_burst`` reaches a drain that waits for held W beats through the first
   three lines of a burst, whose increments are persisted before ``pf_warn_ni``. In every run
   the held line itself had not taken its increment and got SLVERR, so a line that takes its
