@@ -93,9 +93,10 @@ A tree level keeps its cache lines and its speculative versions in one node stor
 buffer rows, one for each buffer entry, followed by one shadow row for each buffer entry,
 and the speculative buffer itself is a table in flops of node, sequence number and state
 for each entry. Because the store is banked by entry, an update that merges into a
-buffered version or updates a cached line writes one entry of its row. A version made
-from a cached line or from a sealed buffer entry is a copy, read from the source row and
-written with the new entry in place once the read data is there. Hash jobs and the
+buffered version or updates a cached line writes one entry of its row, and so does a fold
+into a version whose job has been submitted. A version made from a cached line or from a
+sealed buffer entry is a copy, read from the source row and written with the new entry in
+place once the read data is there. Hash jobs and the
 expected entries of fetched children are taken from the store's read data when the
 operation that read them finishes, and an expected entry goes to ime_pverify at once
 instead of waiting in the chain queue.
@@ -447,9 +448,20 @@ ime_aes. An update that arrives while a job is out is applied to the newest vers
 node. A trusted update goes into the cache line. A speculative one goes into the newest
 buffer entry of that node if that entry's job has not been submitted yet, and the entry
 takes the newer chain's sequence number, so it pops only when that chain passes.
-Otherwise the update gets a new entry. When the job returns, the level forwards its hash
-and, if the node has changed since, submits one job on the newest version for the newest
-chain. The older chains merged into it end at this level, and their credits return.
+Otherwise the update gets a new entry while the buffer has a free one, and folds into the
+submitted version while the buffer is full. A fold writes its entry into the version's row
+and gives the version the newer sequence number, as a merge does, and the node's next job
+covers it. When the job returns, the level forwards its hash and, if the node has changed
+since, submits one job on the newest version for the newest chain. The older chains merged
+or folded into it end at this level, and their credits return.
+
+Copying while there is room lets each version pop as soon as its own chain passes. A
+folded version waits for the newest chain folded into it and holds every entry behind it
+in the ring, which under steady traffic to a hot node could be for long. Folding only when
+the buffer is full keeps chains on a shared path from queueing for entries, where each
+would then climb with a hash of its own, one after another. The fold waits for nothing in
+the store, because every store operation is central and the job's read of the row has
+finished before the next intake starts.
 
 A merged chain that fetched the node at the merge level is the exception. Ending it there
 would drop the fetched node's check, because the newer chain's record covers only its own

@@ -136,7 +136,11 @@ that they leave open.
 #. A speculative update merges into the newest buffer entry of its node when
    no update hash has been submitted for that entry. That includes an entry
    filled by a VERI fetch and an entry whose fetch has not returned. The entry
-   takes the newer sequence number and becomes an update (dirty) fill.
+   takes the newer sequence number and becomes an update (dirty) fill. When a
+   hash has been submitted, the update copies the version into a new entry
+   while the buffer has a free one, and folds into the version while the
+   buffer is full. A fold is written like a merge once the job's row reads
+   are done and leaves the version open, so a second job follows.
 #. While a fetch is pending, merged entry values are held beside the entry
    and laid over the data when memory returns. The check hashes the data as
    fetched, never the merged version.
@@ -318,9 +322,10 @@ The plan names these stalls and bypasses: one hash job per node (a later
 update merges or takes a new entry), a fetch in flight (the entry is
 allocated at intake and filled as its beats arrive), intake order, and the
 row rules of one node. With only the first three the pipeline loses updates
-and deadlocks. The model has ten rules, each a constant in
-``model/ime_level_pipe.m``. The last five are the row rules of the
-architecture, and the first five are the ones the model needed beyond them.
+and deadlocks. The model has eleven rules, each a constant in
+``model/ime_level_pipe.m``. The first five are the ones the model needed
+beyond the row rules of the architecture, the next five are those row rules,
+and the last is the fold into a full buffer.
 
 .. list-table::
    :header-rows: 1
@@ -365,6 +370,13 @@ architecture, and the first five are the ones the model needed beyond them.
        update of the line that the job is reading waits until the reads are
        done and then becomes the waiting chain of a second job, and a
        speculative update after the first read makes a new version by a copy
+   * - ``FOLD_WHEN_FULL``
+     - A speculative update of a version whose job has been submitted folds
+       into that version when the buffer is full, once the job's row reads
+       are done. The version takes the update's sequence number and stays
+       open, so the job that follows covers the fold. Without the rule such an
+       update waits for a free entry, which loses nothing but lets chains
+       queue behind a full buffer on a shared path
 
 A level that lets only one operation change its tables and rows in a cycle
 meets ``PIN_APPLY``, ``SUBMIT_YIELDS``, ``FILL_SEES_MERGE``,

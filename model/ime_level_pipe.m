@@ -24,6 +24,7 @@ const
   CHECK_ON_BEATS  : true;
   WRITE_PENDING   : true;
   JOB_FIRST_READ  : true;
+  FOLD_WHEN_FULL  : true;
 
 type
   Seq       : 0..NUM_CHAINS-1;
@@ -286,7 +287,7 @@ begin
   if m.op = VERI then
     return e < 0 & !LineHolds(o, n);
   elsif e >= 0 then
-    return o.buf[e].uhash != U_NONE;
+    return o.buf[e].uhash != U_NONE & !(FOLD_WHEN_FULL & o.buf_n = BUF_SLOTS);
   else
     return !(LineHolds(o, n) & !m.spec);
   endif;
@@ -306,6 +307,10 @@ begin
   if o.copy.busy & m.op = UPD & NeedsEntry(o, m) & e >= 0 then return true; endif;
   if o.copy.busy & m.op = UPD & e < 0 & LineHolds(o, n) & m.spec then return true; endif;
   if JOB_FIRST_READ & m.op = UPD & e < 0 & LineHolds(o, n) & !m.spec
+     & o.job[n].busy & o.job[n].kind = J_UPD & o.job[n].reads < BEATS then
+    return true;
+  endif;
+  if m.op = UPD & e >= 0 & o.buf[e].uhash != U_NONE & !NeedsEntry(o, m)
      & o.job[n].busy & o.job[n].kind = J_UPD & o.job[n].reads < BEATS then
     return true;
   endif;
@@ -456,6 +461,16 @@ begin
     S.buf[e].seq := s;
     S.buf[e].newest := s;
 
+  elsif e >= 0 & FOLD_WHEN_FULL & o.buf_n = BUF_SLOTS then
+    -- fold into the submitted version, which a second job then covers
+    cover "update folded into a version whose job was out" o.buf[e].uhash = U_HASHING;
+    cover "update folded into a version whose job had returned" o.buf[e].uhash = U_DONE;
+    S.rows[o.buf[e].row][sl] := m.value;
+    S.buf[e].upd := true;
+    S.buf[e].uhash := U_NONE;
+    S.buf[e].seq := s;
+    S.buf[e].newest := s;
+
   elsif e >= 0 then
     NewCopy(n, s, o.buf[e].row, sl, m.value);
 
@@ -578,7 +593,10 @@ begin
     assert S.chain[w].state = Q_WAIT "hash result for a chain not waiting";
     S.chain[w].state := Q_READY;
     S.chain[w].hash := S.job[n].data;
-    if S.job[n].entry >= 0 then S.buf[S.job[n].entry].uhash := U_DONE; endif;
+    -- A version folded into since its job read it stays open for the next job
+    if S.job[n].entry >= 0 then
+      if S.buf[S.job[n].entry].uhash = U_HASHING then S.buf[S.job[n].entry].uhash := U_DONE; endif;
+    endif;
   endif;
   undefine S.job[n];
   S.job[n].busy := false;

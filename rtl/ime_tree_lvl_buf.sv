@@ -250,11 +250,13 @@ module ime_tree_lvl_buf
                    pop_i |-> buf_valid_q[buf_head_q] && buf_q[buf_head_q].state == BufReady)
   else $error("ime_tree_lvl_buf popped an empty or unchecked head");
 
+  // A sealed entry is merged into only while the buffer is full
   merge_into_open_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   merge_i |-> buf_valid_q[source_idx_i] && !buf_q[source_idx_i].sealed &&
+                   merge_i |-> buf_valid_q[source_idx_i] &&
+                               (!buf_q[source_idx_i].sealed || full_o) &&
                                buf_q[source_idx_i].state != BufLoaded)
-  else $error("ime_tree_lvl_buf merge into a sealed entry or one waiting for its check");
+  else $error("ime_tree_lvl_buf merge into a sealed entry with room or an unchecked one");
 
   seal_live_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) seal_i |-> buf_valid_q[seal_idx_i])

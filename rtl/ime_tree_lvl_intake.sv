@@ -143,13 +143,21 @@ module ime_tree_lvl_intake
     // while the node is still on its way
     pending = buf_hit_i && (buf_entry_i.state != BufReady) &&
               !(buf_entry_i.state == BufFetch && update_o && !msg.child_fetched);
-    merge_o = update_o && buf_hit_i && !buf_entry_i.sealed;
-    copy_o = update_o && ((cache_hit && msg.spec) || (buf_hit_i && buf_entry_i.sealed));
+    // An update to a version that a job has read takes a new entry while the buffer has room,
+    // so that the version still pops when its own chain passes. With the buffer full it folds
+    // into that version's row instead, and the node's next job covers it, so chains never
+    // queue behind a full buffer for a node that is already buffered.
+    merge_o = update_o && buf_hit_i && (!buf_entry_i.sealed || buf_full_i);
+    copy_o = update_o && ((cache_hit && msg.spec) ||
+                          (buf_hit_i && buf_entry_i.sealed && !buf_full_i));
     trusted_update_o = update_o && cache_hit && !msg.spec;
     need_entry_o = miss_o || copy_o;
     need_slot_o = update_o || miss_o;
     read_o = !miss_o && (msg.child_fetched || copy_o);
-    stall_o           = chain_full_i || pending || (need_entry_o && buf_full_i) ||
+    // With the buffer full only a miss or a copy of a cached line waits for an entry. The
+    // sealed bit is left out of this term, which keeps its lookup off the stall path.
+    stall_o           = chain_full_i || pending ||
+                        ((miss_o || (update_o && cache_hit && msg.spec)) && buf_full_i) ||
                         (need_slot_o && !slot_hit_i && !slot_free_i);
   end
 
@@ -205,6 +213,12 @@ module ime_tree_lvl_intake
   no_ready_in_reset :
   assert property (@(posedge clk_i) !alive_i |-> !chain_ready_o)
   else $error("ime_tree_lvl ready before the first cycle after reset");
+
+  entry_stall_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   valid_o |-> (((miss_o || (update_o && cache_hit && msg.spec)) && buf_full_i) ==
+                                (need_entry_o && buf_full_i)))
+  else $error("ime_tree_lvl_intake full-buffer stall differs from the entry the intake needs");
 
   one_intake_action :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> $onehot0(

@@ -160,7 +160,7 @@ module fv_pop_in_order
     if (rst_ni) begin
       assume (!(alloc_i && !merge_i && full));
       assume (!merge_i || (alloc_i && source_hit_i && valid[source_idx_i] &&
-                           !entries[source_idx_i].sealed));
+                           (!entries[source_idx_i].sealed || full)));
       assume (!fetch_valid_i || (valid[fetch_idx_i] && entries[fetch_idx_i].state == BufFetch));
       assume (!result_valid_i || (valid[result_idx_i] &&
                                   entries[result_idx_i].state == BufReady));
