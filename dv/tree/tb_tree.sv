@@ -345,6 +345,7 @@ module tb_tree;
   int unsigned                    cover_refetch;
   int unsigned                    cover_probe_refused;
   int unsigned                    cover_fill_mask;
+  int unsigned                    cover_fold;
 
   // ---------------------------------------------------------------------------------------
   // Tree model, folded from the counters
@@ -771,6 +772,7 @@ module tb_tree;
     int unsigned     copy_entry;
     longint unsigned written_at;
     longint unsigned written_node;
+    bit              job_read     [Cfg.spec_entries];
 
     always @(posedge clk) begin
       if (!rst_n) begin
@@ -778,7 +780,19 @@ module tb_tree;
         fetch_at   = 0;
         copy_at    = 0;
         written_at = 0;
+        for (int e = 0; e < Cfg.spec_entries; e++) job_read[e] = 1'b0;
       end else begin
+        // Folds: an update merged into a buffered version that a job has already read
+        if (g_lvl[k].u_lvl.op == 3'd5 && g_lvl[k].u_lvl.in_merge &&
+            job_read[g_lvl[k].u_lvl.in_buf]) begin
+          cover_fold++;
+        end
+        if (g_lvl[k].u_lvl.op == 3'd5 && g_lvl[k].u_lvl.in_need_entry) begin
+          job_read[g_lvl[k].u_lvl.new_entry_idx] = 1'b0;
+        end
+        if (g_lvl[k].u_lvl.op == 3'd3 && g_lvl[k].u_lvl.submit_buf_hit) begin
+          job_read[g_lvl[k].u_lvl.submit_buf] = 1'b1;
+        end
         // Buffer rows: a merge into a row right behind the copy that made it, a release
         // whose line had a dirty victim, a write-back held by the memory, and a read of a
         // node whose write-back went out shortly before
@@ -1526,7 +1540,58 @@ module tb_tree;
     end_test("full_buffers");
   endtask
 
-  // Pinned sets: releases into a level-1 set whose ways are all pinned go to memory
+  // Design review row 7: updates to three blocks of one cold level-1 node that hold every
+  // update credit, with slow hash jobs, so that every level of the shared path takes new
+  // updates while the job on its node is out and its buffer fills with versions of that
+  // node. Each later update folds into the newest version, so no chain waits for an entry
+  // and the chains end a few job times after the last one starts rather than one hash after
+  // another. The root takes every update.
+  task automatic test_fold_path_backlog();
+    int unsigned     full_before;
+    int unsigned     fold_before;
+    longint unsigned last_start;
+    longint unsigned backlog;
+    longint unsigned limit;
+    begin_test("fold_path_backlog");
+    relax_credits();
+    full_before    = cover_buffer_full;
+    fold_before    = cover_fold;
+    mem_lat_min    = 100;
+    mem_lat_max    = 120;
+    hash_lat_min   = 80;
+    hash_lat_max   = 100;
+    hash_ready_pct = 100;
+    for (int o = 0; o < 3; o++) preload(block_at(5, o));
+    for (int i = 0; i < 4 * upd_credits && !abort; i++) upd(block_at(5, i % 3));
+    last_start = cycle;
+    quiesce();
+    backlog = cycle - last_start;
+    // One job and its level stages a level, two more for the job out when the last chain
+    // arrives and for its release
+    limit = longint'(H + 2) * (hash_lat_max + 20);
+    $display("[%0d] fold_path_backlog: %0d chains ended %0d cycles after the last started",
+             cycle, next_id, backlog);
+    $display("[%0d] fold_path_backlog: limit %0d cycles", cycle, limit);
+    if (backlog > limit) begin
+      $display("ERROR: chains on one path ended %0d cycles after the last started", backlog);
+      errors++;
+    end
+    if (cover_buffer_full != full_before) begin
+      $display("ERROR: a chain waited for a buffer entry on one path");
+      errors++;
+    end
+    if (cover_fold == fold_before) begin
+      $display("ERROR: no update folded into a version whose job was out");
+      errors++;
+    end
+    final_check();
+    end_test("fold_path_backlog");
+  endtask
+
+  // Pinned sets: releases into a level-1 set whose ways are all pinned go to memory. Nodes of
+  // a second set, twice as many as the buffer has entries, keep the buffer full, so that
+  // releases come while chains that probed the cached lines wait behind a chain that needs
+  // an entry. Updates to a buffered node fold once the buffer is full and wait for nothing.
   task automatic test_pinned_sets();
     int unsigned memory_before;
     longint unsigned nodes[$];
@@ -1538,6 +1603,7 @@ module tb_tree;
     hash_lat_min   = 80;
     hash_lat_max   = 160;
     for (int i = 0; i < Cfg.node_ways[0] + 3; i++) nodes.push_back(i * L1Sets);
+    for (int i = 0; L1Sets > 1 && i < 2 * Cfg.spec_entries; i++) nodes.push_back(1 + i * L1Sets);
     foreach (nodes[i]) begin
       for (int o = 0; o < 3; o++) preload(block_at(nodes[i], o));
     end
@@ -2325,6 +2391,7 @@ module tb_tree;
     mem_lat_min   = 60;
     mem_lat_max   = 150;
     for (int i = 0; i < Cfg.node_ways[0] + 3; i++) nodes.push_back(i * L1Sets);
+    for (int i = 0; L1Sets > 1 && i < 2 * Cfg.spec_entries; i++) nodes.push_back(1 + i * L1Sets);
     foreach (nodes[i]) begin
       for (int o = 1; o < 4; o++) preload(block_at(nodes[i], o));
     end
@@ -2377,11 +2444,14 @@ module tb_tree;
   endtask
 
   // Many probes of the cached nodes of one level-1 set, while fetches of other nodes of that
-  // set keep releasing into it. A pinned line is never the victim, and every chain passes.
-  // Probes that found their node on chip but got no pin are counted and printed.
+  // set keep releasing into it. Updates to nodes of a second set, twice as many as the
+  // buffer has entries, keep the buffer full, so that releases come while probes hold the
+  // lines. A pinned line is never the victim, and every chain passes. Probes that found
+  // their node on chip but got no pin are counted and printed.
   task automatic test_pins_many_probes();
     int unsigned memory_before;
     int unsigned refused_before;
+    int          crowd;
     begin_test("pins_many_probes");
     relax_credits();
     memory_before  = cover_pop_memory;
@@ -2390,16 +2460,19 @@ module tb_tree;
     hash_ready_pct = 30;
     hash_lat_min   = 80;
     hash_lat_max   = 140;
+    crowd = (L1Sets > 1) ? 2 * Cfg.spec_entries : 0;
     for (int n = 0; n < Cfg.node_ways[0]; n++) begin
       veri(block_at(n * L1Sets, 0));
       for (int o = 1; o < 8; o++) preload(block_at(n * L1Sets, o));
     end
+    for (int i = 0; i < crowd; i++) preload(block_at(1 + i * L1Sets, 0));
     quiesce();
     for (int round = 0; round < 12 && !abort; round++) begin
       for (int n = 0; n < Cfg.node_ways[0]; n++) begin
         upd(block_at(n * L1Sets, 1 + (round % 7)));
         upd(block_at(n * L1Sets, 1 + ((round + 3) % 7)));
       end
+      for (int i = 0; i < crowd; i++) upd(block_at(1 + i * L1Sets, 0));
       veri(block_at((Cfg.node_ways[0] + (round % 3)) * L1Sets, round % 8));
     end
     quiesce();
@@ -2418,13 +2491,16 @@ module tb_tree;
 
   // Level-1 pins as counts beside the tags: the cached nodes of one level-1 set are probed
   // more often than the level has pin slots while its chain queue is backed up, and nodes
-  // of other sets sharing that set are fetched and released into it. Every probe of a cached
-  // node is pinned, a counted line is never the victim, and the tree checks pass.
+  // of other sets sharing that set are fetched and released into it. Updates to nodes of a
+  // second set, twice as many as the buffer has entries, keep the buffer full. Every probe
+  // of a cached node is pinned, a counted line is never the victim, and the tree checks
+  // pass.
   task automatic test_pins_count_under_eviction();
     int unsigned skip_before;
     int unsigned refused_before;
     // The formal build's two ways need more probes each to hold more than its two slots
     int          per_node = (Cfg.spec_entries < 4) ? 5 : 3;
+    int          crowd = (L1Sets > 1) ? 2 * Cfg.spec_entries : 0;
     begin_test("pins_count_under_eviction");
     relax_credits();
     skip_before    = cover_count_skip;
@@ -2438,6 +2514,7 @@ module tb_tree;
       veri(block_at(n * L1Sets, 0));
       for (int o = 1; o < 8; o++) preload(block_at(n * L1Sets, o));
     end
+    for (int i = 0; i < crowd; i++) preload(block_at(1 + i * L1Sets, 0));
     quiesce();
     for (int round = 0; round < 8 && !abort; round++) begin
       veri(block_at((Cfg.node_ways[0] + (round % 3)) * L1Sets, round % 8));
@@ -2446,6 +2523,7 @@ module tb_tree;
           upd(block_at(n * L1Sets, 1 + ((round + n + 2 * i) % 7)));
         end
       end
+      for (int i = 0; i < crowd; i++) upd(block_at(1 + i * L1Sets, 0));
     end
     quiesce();
     for (int r = 0; r < 3; r++) begin
@@ -2528,6 +2606,7 @@ module tb_tree;
     if (wanted("case2_tampered")) test_case2_tampered();
     if (wanted("case3_aba")) test_case3_aba();
     if (wanted("full_buffers")) test_full_buffers();
+    if (wanted("fold_path_backlog")) test_fold_path_backlog();
     if (wanted("pinned_sets")) test_pinned_sets();
     if (wanted("two_updates_merge")) test_two_updates_merge();
     if (wanted("early_release")) test_early_release();
@@ -2569,7 +2648,8 @@ module tb_tree;
     $display(
         "coverage: merge behind copy %0d, release with dirty victim %0d, write held %0d, read behind write-back %0d, probe on chip without pin %0d",
         cover_copy_merge, cover_pop_victim, cover_write_held, cover_refetch, cover_probe_refused);
-    $display("coverage: update into a filling row %0d", cover_fill_mask);
+    $display("coverage: update into a filling row %0d, fold into a version a job has read %0d",
+             cover_fill_mask, cover_fold);
     $display("coverage: release past a counted line %0d, cached probe answered off chip %0d",
              cover_count_skip, cover_cached_refused);
     if (skipped_tests != 0) $display("%0d skipped", skipped_tests);
