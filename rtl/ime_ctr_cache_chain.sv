@@ -43,9 +43,11 @@ module ime_ctr_cache_chain
     output chain_msg_t                     chain_o,
     output logic       [PinCountWidth-1:0] chain_pins_o,
     input  logic                           chain_ready_i,
-    // Chain ends
+    // Chain ends, and releases of the verifier
     input  logic       [      NumEnds-1:0] end_valid_i,
     input  end_rec_t   [      NumEnds-1:0] end_i,
+    input  logic                           release_valid_i,
+    input  release_t                       release_i,
     // Credits in use
     output logic       [  CreditWidth-1:0] upd_used_o,
     output logic       [  CreditWidth-1:0] miss_used_o,
@@ -75,6 +77,7 @@ module ime_ctr_cache_chain
 
   // Slot state
   logic      [        Slots-1:0]                    live_q;
+  logic      [        Slots-1:0]                    unreleased_q;
   logic      [        Slots-1:0]                    upd_q;
   logic      [        Slots-1:0]                    miss_q;
   logic      [        Slots-1:0]                    l1_pin_q;
@@ -119,11 +122,24 @@ module ime_ctr_cache_chain
   assign emit_slot  = slot_of(emit_seq_q);
   assign next_seq_o = next_seq_q;
 
-  // One slot for each operation that can be in the cache pipeline, and one for the next
+  // One slot for each operation that can be in the cache pipeline, and one for the next. A
+  // chain that ends at a merge or fold level gives its credits back but waits in ime_pverify
+  // until every older chain has passed, so a slot is held until its chain is released, which
+  // keeps new chains inside the verifier's window of the same size. A live slot is always
+  // unreleased.
   always_comb begin
     room_o = 1'b1;
     for (int i = 0; i < Ahead; i++) begin
-      if (live_q[slot_of(next_seq_q+SeqWidth'(i))]) room_o = 1'b0;
+      if (unreleased_q[slot_of(next_seq_q+SeqWidth'(i))]) room_o = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unreleased_q <= '0;
+    end else begin
+      if (release_valid_i && !release_i.early) unreleased_q[slot_of(release_i.seq)] <= 1'b0;
+      if (start_i) unreleased_q[start_slot] <= 1'b1;
     end
   end
 
@@ -320,6 +336,10 @@ module ime_ctr_cache_chain
   start_slot_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !live_q[start_slot])
   else $error("chain started on a live slot");
+
+  live_is_unreleased :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (live_q & ~unreleased_q) == '0)
+  else $error("ime_ctr_cache_chain live slot already released");
 
   hash_for_live_upd :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
