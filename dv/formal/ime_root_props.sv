@@ -40,9 +40,10 @@ module ime_root_props
 
   assign take_watch = chain_valid_i && chain_ready_o && chain_update_i && watch_open;
 
-  // A chain taken in a cycle meets that cycle's release
+  // A chain taken in a cycle meets that cycle's release. In simulation the watch register
+  // takes the chain's seq only at the end of that cycle, so the take compares its own seq.
   assign release_watch = release_valid_i && !release_early_i && (taken || take_watch) &&
-                         seq_le(watch, release_seq_i);
+                         seq_le(taken ? watch : chain_seq_i, release_seq_i);
 
   // Tracking ends in the cycle after a release, or in the cycle after the take when the
   // root already holds the entry, which is a trusted update applied at once
