@@ -1067,8 +1067,8 @@ increment takes an update credit (64 large, 16 small, 2 formal). If the level-1 
 its counter block is not on chip when the increment is made, it also takes a miss credit
 (8 large, 4 small, 1 formal). The engine finds this out with a probe of level 1, which
 pins that node until the chain has passed level 1. A credit returns when its chain ends,
-at the root or where it merges into a newer chain. An increment waits while the credit it
-needs is not free, and the write waits with it.
+at the root or where a newer chain merges or folds into its version. An increment waits
+while the credit it needs is not free, and the write waits with it.
 
 Credits alone do not bound the AES work that a drain must finish, because a counter fill
 and the write that holds an increment owe AES passes too. The counter cache therefore
@@ -1233,7 +1233,16 @@ passes (about 80 cycles) and its level stages, 100 cycles a level in the large b
   every level). The hash work is at most the drain-cost limit, in passes, over the P
   pipelines that chains have ahead of every class but re-encryption. The limit is set to
   the work the pipelines finish within one longest chain, so the work never sets this
-  term. Updates merge at the single top node, which adds one hash behind the last chain.
+  term.
+- Chains queue only at the one hash job of a node, never for a buffer entry of a node that
+  is already buffered, because with the buffer full an update folds into the node's newest
+  version. A chain that reaches a node whose job is out waits for that job and rides the
+  next one, which covers every chain that reached the node meanwhile. However many chains
+  the credits let back up on one path, they therefore climb as a train of versions, one
+  job a level, and not one hash per chain. The job of the version ahead starts at the
+  level above when its job here returns, which is when the job of the next version starts
+  here. The last chain thus waits a whole level only where it first meets a job out, and
+  at each level above only for the spread of a level's time over its 80-cycle hash.
 - Level-1 misses are verified in chain order through the speculative buffers, so the
   misses that the miss credits allow pass in rounds of one buffer's entries. A round is a
   fetch and a check at every level up to the first cached one, in the worst case every
@@ -1264,10 +1273,10 @@ passes (about 80 cycles) and its level stages, 100 cycles a level in the large b
      -
      - 1,128
      - 1,008
-   * - Merged hash at the top node
-     - one level
-     - 100
-     - 110
+   * - Waits for the job out on a chain's node
+     - level + (L-1) x (level - 80)
+     - 260
+     - 290
    * - Level-1 misses
      - rounds x ((L-1) x (128 + level) + level)
      - 1,924
@@ -1286,13 +1295,13 @@ passes (about 80 cycles) and its level stages, 100 cycles a level in the large b
      - 20
    * - Bound
      -
-     - 3,524
-     - 3,476
+     - 3,684
+     - 3,656
 
 Both figures are under 3,900 cycles. With the 16 miss credits of the earlier large
-configuration the misses would take two rounds and the bound would be 5,448, which is why
+configuration the misses would take two rounds and the bound would be 5,608, which is why
 the large build has 8. The specification's limit of 4,096 cycles stands for the small
-build, and its derived bound is 3,476.
+build, and its derived bound is 3,656.
 
 The cases ``top_drain_worst`` and ``top_drain_worst_reenc`` let ``pf_warn_ni`` fall at four
 points of the traffic, once a quarter, a half, three quarters and all of the update
@@ -1679,6 +1688,10 @@ check. They are internal but fix every outcome above.
   bits that wraps (``ime_pkg::seq_le`` orders them). A counter miss starts a VERI chain
   and a write's increment starts an UPD chain. Chain messages carry (op, speculative,
   child fetched, index, entry) from level k to k+1, and ime_root is level H+1.
+- Level 0 starts a chain only while its seq stays within the verifier's window of live
+  chains (128 large, 32 small) above the oldest chain not yet released. A chain that ends
+  at a merge or fold level gives its credits back before it passes, so the credits alone
+  do not keep the started chains inside that window.
 - Each level takes messages, allocates buffer entries, issues fetches and emits upward in
   seq order. It looks for its node first in its speculative buffer (newest version), then
   in its cache, and otherwise fetches it.
@@ -1704,16 +1717,21 @@ check. They are internal but fix every outcome above.
   match, before older chains pass. Buffer pops stay in order.
 - Merging: at most one hash job per node is in flight. A speculative update merges into
   the newest buffer entry of that node if that entry's hash job has not been submitted,
-  and the entry takes the newer seq. When the job returns, the level forwards the hash
-  and, if the node has changed since, submits one job on the newest version for the
-  newest chain. A merged older chain ends at the merge level with an end record, except
+  and the entry takes the newer seq. If the job has been submitted, the update takes a new
+  entry, a copy of that version, while the buffer has a free entry. With the buffer full it
+  folds into that version instead: its entry is written into the version's row, the entry
+  takes the newer seq, and the chain takes the node's next job. No chain therefore waits
+  for an entry at a node that is already buffered. When the job returns, the level forwards
+  the hash and, if the node has changed since, submits one job on the newest version for
+  the newest chain. An older chain still waiting for its job when a newer one merges or
+  folds into its version ends at the merge level with an end record, except
   when it fetched the node at that level. Then it continues upward as VERI with child
   fetched set, ahead of the newer update, and ends where a VERI would, so the fetched
   node is still checked. A speculative update may also merge into a VERI fill entry and
   into an entry whose fetch is pending. Merged values then wait beside the pending entry
   and are laid over the fetched data, and the check hashes the data as fetched. A hash job
-  takes the newest version in the cycle the hash port grants it, and that version is
-  closed to merging from then on.
+  takes the newest version in the cycle the hash port grants it, and from then on that
+  version takes updates only as folds.
 - A cache line is pinned while a chain that updated its node has been taken in by the
   level and not yet emitted upward, and while the level's intake step works on that node.
 - A probe of level 1 that finds the node on chip pins it there. The UPD chain of the
