@@ -5,8 +5,10 @@ The architecture was reviewed before design work by working concrete cases throu
 requests that meet on the same state, full queues, errors and resets in mid-operation,
 and the budgets recomputed. Rows 1 to 13 are the faults found in the plan. Rows S1 to S6
 come from a second review of the fixed plan, rows R1 to R5 from the review of its
-revision on storage, widths and clock, and rows R6 to R9 from the review of its revision
-on small build widths, clock gates and the drain bound. Each row gives the fix as it is built and the
+revision on storage, widths and clock, rows R6 to R9 from the review of its revision
+on small build widths, clock gates and the drain bound, and rows V1 to V10 from the review
+of the fold into full speculative buffers, the page move that a lock cuts and the lock's
+record. Each row gives the fix as it is built and the
 tests and runs that check it. Where a fix is built only in part, or a check that it needs
 is missing or fails, the row says so, and the known issues list carries the item.
 
@@ -78,11 +80,11 @@ last run of its target at seed 1, and every failing case is in the known issues 
      - Credits held until the root cap random writes near 0.058 lines a cycle
      - high
      - A credit returns when its chain ends, at the root or at a merge
-     - - ``top_perf_random_write`` fails on the large build at 0.0557 lines a cycle
-         against 0.07 (``make top-large``), and it is a known failure there. The credits
-         are returned as the fix says, but the miss credits are exhausted behind the full
-         level-1 pin slots (Architecture, Where random-write time goes). The small build
-         has no limit and passes
+     - - ``top_perf_random_write`` misses 0.07 lines a cycle on the large build
+         (``make top-large``), and its rate is a known miss there (``write_rate``). The
+         credits are returned as the fix says, and the counter-miss path holds the figure
+         (Architecture, Where random-write time goes). The small build has no limit and
+         passes
    * - 6
      - A write waiting for its page's re-encryption holds the line lock that
        re-encryption needs
@@ -371,7 +373,113 @@ last run of its target at seed 1, and every failing case is in the known issues 
          pass stay under 3,900 cycles with the level-1 pin count in place (longest
          ``top_drain_worst_large`` at 2,972)
        - ``top_drain_full_credits`` and ``top_shutdown_pf_worst`` do not reach their full
-         load and fail on both builds, which is a known issue
+         load, which is a known miss of each case (``drain_load``). Every other check of
+         the two cases passes on both builds
+       - ``top_drain_path_backlog`` lets chains of writes to a few pages take every update
+         credit on one tree path, and drains within the bound on both builds
+
+Review of the fold, the lock-cut page move and the lock's record
+-----------------------------------------------------------------
+
+One reviewer who had no part in these revisions read the requirements, the architecture
+and a description of the four revisions, worked cases through them and recomputed the
+drain bound. The revisions are these. With a level's speculative buffer full, an update to
+a version whose job has been submitted folds into that version. A page that is moving when
+the region locks completes and is committed, and a failed line of its own is read once
+more. The lock's CLOSED record is committed once nothing is live, whatever IDLE_CYCLES
+holds, and host reads are not live for the idle commit. A shutdown that meets a lock
+commits the lock's record or nothing, never CLEAN. The reviewer reported ten cases, and
+each row gives what the design as built does with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 27 7 24 37
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Tests and state
+   * - V1
+     - A chain folds into a version whose job has already returned and whose chain has not
+       passed. No job is out, so "when the job returns" never comes, the chain never
+       emits, and a pop in the same cycle would hand the row to the cache with the fold's
+       unverified entry in it
+     - high
+     - None needed. The folding chain claims the node's job slot, and a slot that waits
+       with no job out is submitted by the next submit operation. Pop, intake and submit
+       are one central operation a cycle, a pop goes ahead of an intake, and a fold clears
+       the entry's releasable flag in its own cycle
+     - - ``test-tree`` case ``fold_path_backlog`` on every configuration, with the root
+         and memory against the model
+       - ``top_drain_path_backlog`` on both builds
+   * - V2
+     - An update folds into a version that holds only a fetch, whose check job counts as
+       submitted, and the version is released clean, so an eviction drops the update
+     - medium
+     - None needed. Only an update job seals a version. A fetched version takes updates by
+       the merge rule, and a merge marks the version dirty
+     - - ``test-tree`` cases of updates landing in a filling row (design review row R2)
+   * - V3
+     - With folds the head of a buffer carries a newer sequence number than the entries
+       behind it, so the entries behind it never match a later release
+     - medium
+     - None needed. An entry pops once its sequence number is at or below the last
+       released one, so the entries behind a folded head pop right after it
+     - - ``fv_pop_in_order``, ``test-tree`` case ``fold_path_backlog``
+   * - V4
+     - A page completes under lock and the writes that waited for it go on from minor 0,
+       so they either reach memory under the lock or take increments that no line holds
+     - medium
+     - None needed. Under lock the counter cache refuses every request that waits, so the
+       writes that wait for the page get SLVERR and take no increment
+     - - ``top_lock_reenc_inflight`` checks the overflowing write's SLVERR and that it is
+         not in memory, on both builds
+   * - V5
+     - A two-beat bus fault corrupts two lines of a moving page. The second failed check
+       gives the page up, and the next boot's recovery fails, so one short transient loses
+       the region
+     - medium
+     - Not built. Re-reading every failed line once and giving up only on a line that
+       fails twice would cover it
+     - - No case. The known issues list carries it
+   * - V6
+     - A power-fail drain after a data-tag lock commits nothing, so the next boot finds the
+       OPEN record and the region is lost
+     - medium
+     - None needed. A drain after a data-tag lock lets the chains and the page end and
+       commits CLOSED (interface specification, Power-fail drain)
+     - - ``top_stress_crash_mix`` drains after a tag flipped on the bus and recovers, and
+         ``top_lock_reenc_inflight`` drains after its lock, on both builds
+   * - V7
+     - A shutdown after a lock by a line that is bad in memory commits CLOSED, and the next
+       boot's recovery fails on that line, where a CLEAN record would have kept the region
+     - medium
+     - No change. The lock's record is CLOSED by the specification, so that the next boot
+       reads every line again and a line still bad in memory locks the region again
+     - - ``top_shutdown_tag_lock`` on both builds
+   * - V8
+     - A failed recovery trial locks the region, and the lock's record is committed in the
+       middle of the sweep from the root register
+     - low
+     - None needed. The lock's record and the idle commit are committed only in RUNNING
+     - - ``top_recover_no_trial`` and ``top_recover_root_differs`` commit nothing, on both
+         builds
+   * - V9
+     - A chain has ended at the root but not passed, its root waits in the root buffer, and
+       the lock's record or a short idle commit takes the root register without it
+     - low
+     - None needed. The commit also waits until the root buffer is empty and no end or
+       expect record is on its way
+     - - ``top_idle_commit_reads`` and ``top_lock_record_prompt`` check the record's root
+         against the model on both builds
+   * - V10
+     - Software that resets the engine soon after the fault interrupt cannot tell whether
+       the lock's record has been committed, and loses the region if it has not
+     - low
+     - Not built. A status bit that shows the lock's record committed, or that none will
+       come, would need a new register field
+     - - No case. The known issues list carries it
 
 Proofs
 ------
