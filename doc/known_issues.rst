@@ -226,10 +226,25 @@ the engine does not meet are listed under Failing cases and missed targets.
 Other limits
 ------------
 
+- The drain bound's term for chains that wait at a node whose job is out (260 cycles large,
+  290 small) follows from versions on one path climbing one job a level apart, so the last
+  chain waits a whole level only once. That is argued, not proved. Where chains from
+  different children meet a job out at every level, the term could reach one level a
+  level, which gives a bound of 4,324 cycles large and 4,136 small, above 4,096. No case
+  has shown such a drain, and the longest measured is under 3,000 cycles.
+- The counter cache holds each chain slot until the verifier releases its chain, which
+  keeps new chains inside the verifier's window on the shipped builds, where the chain
+  slots equal the window (128 large, 32 small). The formal configuration has 16 chain
+  slots against a window of 4, so the rule does not hold there.
+- Software that resets the engine soon after the fault interrupt cannot tell from the
+  registers whether the lock's CLOSED record has been committed or whether none will come
+  (after a metadata failure). Waiting for RECORD_SEQ to change covers the first case only.
+
 - A page whose own line fails its check during a re-encryption reads that line once more.
-  A second failed check in the same page gives the page up, and the next boot's recovery
-  then stops with ``FaultRecovery`` at the page's first moved line, so two transient faults
-  on one page's reads during one move lose the region.
+  A second failed check in the same page, of that line or another, gives the page up, and
+  the next boot's recovery then stops with ``FaultRecovery`` at the page's first moved
+  line. Two transient faults on one page's reads during one move, such as a two-beat bus
+  fault over two lines, therefore lose the region.
 - A ``pf_warn_ni`` within a few cycles of a lock during a shutdown's write-backs may let a
   write-back already taken by a tree level reach memory after ``drain_done_o``, because
   the drain after a metadata failure waits for the metadata writes already issued but not
