@@ -60,9 +60,13 @@ a CLEAN record, re-encrypts a page on minor overflow while other pages keep flow
 drains on `pf_warn_n`, waiting for the B of every accepted write burst.
 
 Work reaches the counter cache through update credits, miss credits and one drain-cost
-counter in AES passes, so the drain is bounded by construction. On the large build every
-drain case whose host does not hold W beats or BREADY stays under 3,000 cycles, and the
-two full-credit cases, which do not reach their load, are listed. Level-1 nodes are pinned by a
+counter in AES passes, and a tree level whose speculative buffer is full folds further
+updates into the newest version of their node, so chains on one tree path climb together
+instead of one after another. On the large build every drain case whose host does not hold
+W beats or BREADY stays under 3,000 cycles, and the two full-credit cases, which do not
+reach their load, report that as a known miss. A page that is moving when the region
+locks completes and is committed, the lock's CLOSED record follows as soon as nothing is
+live, and host reads do not hold back the idle commit. Level-1 nodes are pinned by a
 count beside their cache tags. Read answers are steered by memory ID, so no RAM output
 decides an answer valid. Round keys and the powers of H sit behind clock gates, and every
 synthesis run maps with an ABC area script of ours that takes the clock as its delay
@@ -85,21 +89,22 @@ Measured by the top-level testbench with a 100-cycle memory model, `make top-lar
 | Sequential 64-byte reads, warm counter cache (lines a cycle) | at least 0.75, large | 0.800 | 0.200 | top_perf_seq_read |
 | Last memory beat to first host beat, counter hit (cycles) | at most 16 | 13 | 16 | top_read_latency |
 | The same with the AES pipelines saturated (cycles) | at most 16 | 13 | 16 | top_read_latency_saturated |
-| Random full-line writes, 512 GiB region, window whose nodes fit every level's cache (lines a cycle) | at least 0.07, large | 0.0663, missed | 0.0187 | top_perf_random_write |
-| Mean counter-miss hold at that load (cycles) | at most 230 mean | 214.1 | 208.7 | top_perf_random_write |
-| Random writes over a 16 MiB window (lines a cycle) | none | 0.0797 | 0.0069 | top_perf_random_write_16mib |
+| Random full-line writes, 512 GiB region, window whose nodes fit every level's cache (lines a cycle) | at least 0.07, large | 0.0671, missed | 0.0187 | top_perf_random_write |
+| Mean counter-miss hold at that load (cycles) | at most 230 mean | 214.0 | 209.4 | top_perf_random_write |
+| Random writes over a 16 MiB window (lines a cycle) | none | 0.0794 | 0.0068 | top_perf_random_write_16mib |
 | Uniform random writes over the whole region (lines a cycle) | none | 0.0096 | 0.0033 | top_perf_random_write_uniform |
 | Read and write lines in flight, host always ready and with RREADY and BREADY held low | 128 and 64 large, 32 and 8 small | 128, 64 | 32, 8 | top_limit_reads, top_limit_writes, top_limit_host_backpressure |
 | Addresses accepted beyond the line limits, each direction | exactly 4 | 4 | 4 | top_limit_read_release, top_limit_write_release |
 | Longest drain in the worst-case drain cases that reach their load (cycles) | at most 4,096, and under 3,900 large by the architecture's margin | 2,972 | 1,940 | top_drain_worst, top_drain_worst_reenc, top_drain_worst_large, top_drain_l1_miss_worst |
 | Drain with the full-credit load, which the cases do not reach (cycles) | at most 4,096 | 1,560 and 1,984, load not reached | 1,115 and 1,194, load not reached | top_drain_full_credits, top_shutdown_pf_worst |
-| Drain of a power failure during an orderly shutdown (cycles) | at most 4,096 | 179 | 163 | top_shutdown_pf |
+| Drain after writes to a few pages on one tree path (cycles) | at most 4,096 | 814 | 628 | top_drain_path_backlog |
+| Drain of a power failure during an orderly shutdown (cycles) | at most 4,096 | 180 | 163 | top_shutdown_pf |
 | Reads of other pages during a re-encryption, share of the undisturbed rate | at least three quarters | 0.910 | 0.882 | top_reenc_throughput |
 | Format of a 256 KiB region (lines a cycle) | none | 0.244 | 0.075 | top_sweep_speed |
 | Recovery of a 256 KiB region, N = 4, key load included (lines a cycle) | none | 0.189 | 0.187 | top_sweep_speed |
 
 Re-encryption of one page takes 532 cycles on the large build and 853 on the small one with
-the AES pipelines to itself, and 708 and 1,275 cycles when it wins one AES grant in four
+the AES pipelines to itself, and 673 and 1,275 cycles when it wins one AES grant in four
 against a 128-cycle memory (`make test-reenc`). Every
 page of that bench run under those conditions, backpressure included, stays within the
 drain bound's allowance of 1,024 and 1,536 cycles.
@@ -113,25 +118,29 @@ Coverage of `rtl/` from every unit and top-level run of `make test`, measured by
 | Small | 98.0% (4,946 of 5,045) | 95.7% (28,432 of 29,703) |
 
 Units of the small build, through `make synth-block BLOCK=<unit> CFG=small`, timed at the
-slow corner at 480 MHz (2,083 ps) before placement:
+slow corner at 480 MHz (2,083 ps) before placement. The rows of `ime_tree_lvl`,
+`ime_ctr_cache`, `ime_pverify`, `ime_root` and `ime_reenc` come from runs on the current
+sources, and the others from earlier runs, whose sources differ from the current ones in
+`ime_mem_mst` by one status output:
 
 | Unit | Standard cells | Budget | Setup slack (ps) |
 |---|---|---|---|
-| `ime_tree_lvl`, level 1 | 53,853 | 10,000 | +449.8 |
-| `ime_tree_lvl`, level 4 | 24,228 | 50,000 for seven levels | +567.7 |
+| `ime_tree_lvl`, level 1 | 53,037 | 10,000 | +435.6 |
+| `ime_tree_lvl`, level 4 | 23,676 | 50,000 for seven levels | +562.0 |
 | `ime_aes` | 62,692 | 56,000 | +657.9 |
 | `ime_mem_mst` | 38,049 | 5,000 | +549.8 |
-| `ime_ctr_cache` | 36,639 | 10,000 | +250.1 |
+| `ime_ctr_cache` | 36,191 | 10,000 | +53.3 |
 | `ime_axi_slv` (hierarchy kept) | 33,865 | 9,000 | +541.1 |
 | `ime_ghash` | 29,361 | 30,000 | +671.9 |
 | `ime_recover` | 16,800 | 7,000 | +194.5 |
-| `ime_pverify` | 10,550 | 4,000 | +1,104.0 |
-| `ime_root` | 6,247 | 3,000 | +866.0 |
+| `ime_pverify` | 10,795 | 4,000 | +1,012.6 |
+| `ime_root` | 5,273 | 3,000 | +651.5 |
 | `ime_line_dp` | 19,107 | 7,000 | +531.4 |
-| `ime_reenc` | 7,338 | 4,000 | +346.9 |
+| `ime_reenc` | 7,389 | 4,000 | +357.4 |
 
 The last whole builds, through `make synth-small` and `make synth-large` (the two halves of
-`make synth`):
+`make synth`), on the sources before the fold into full speculative buffers and the changes
+to the lock, the records and the fault log, which have not been synthesized whole:
 
 | Figure | Target | Small | Large |
 |---|---|---|---|
