@@ -33,7 +33,7 @@ Features not built
   Keeping the counts in a RAM would remove most of it. On the formal configuration, whose
   2-bit counts the tree bench overruns by raising the update credits to 16, about 17 probes
   a seed of a cached node are still answered off chip.
-- ``rtl/ime_tree_lvl.sv`` still holds 623 lines of logic, above the house limit of about
+- ``rtl/ime_tree_lvl.sv`` still holds 625 lines of logic, above the house limit of about
   600, after its central operation choice moved into ``ime_tree_lvl_op``. Most of what is
   left is the wiring of its eight submodules and the types they share. The node store
   (``ime_tree_lvl_store``) is at 565 after its victim choice and flush sweep moved out.
@@ -82,18 +82,17 @@ Failing cases and missed targets
   189,630 together against 50,000. What holds the units above their budgets is mostly the
   whole-line ports of the small build (a node, counter block, line or CMAC message moves as
   one 512-bit value between units), which the four-beat transfer would remove.
-  Through ``make synth-block`` on the small build the units stand at: ``ime_tree_lvl`` level 1 35,554 against 10,000 and a middle level 24,799
-  (before its registered store ports); ``ime_ctr_cache`` 39,304 against 10,000 (hierarchy
-  kept); ``ime_axi_slv`` 33,865 against 9,000; ``ime_aes`` 62,692 against 56,000;
-  ``ime_mem_mst`` 38,049 against 5,000;
-  ``ime_recover`` 16,800 against 7,000; ``ime_pverify`` 10,550 against 4,000; ``ime_root``
-  6,247 against 3,000; ``ime_line_dp`` 19,107 against 7,000; ``ime_reenc`` 7,338 against
-  4,000.
+  Through ``make synth-block`` on the small build the units stand at: ``ime_tree_lvl``
+  level 1 53,037 against 10,000 and level 4 23,676; ``ime_ctr_cache`` 36,191 against
+  10,000; ``ime_axi_slv`` 33,865 against 9,000 (hierarchy kept); ``ime_aes`` 62,692
+  against 56,000; ``ime_mem_mst`` 38,049 against 5,000; ``ime_recover`` 16,800 against
+  7,000; ``ime_pverify`` 10,795 against 4,000; ``ime_root`` 5,273 against 3,000;
+  ``ime_line_dp`` 19,107 against 7,000; ``ime_reenc`` 7,389 against 4,000.
 - ``ime_csr``, ``ime_mode`` and the top's glue take 5,009 cells together in the last whole
   small build (2,492, 304 and 2,213), against 5,000.
-- Two modules still have more than 600 lines of logic, not counting comments and blank
-  lines: ``ime_reenc`` 655 and ``ime_tree_lvl`` 623. ``ime_top`` has about 880, nearly all
-  of them instance connections.
+- Four modules have more than 600 lines, not counting blank lines and lines that hold only
+  a comment: ``ime_ctr_cache`` 719, ``ime_reenc`` 650, ``ime_tree_lvl`` 625 and
+  ``ime_aes`` 605. ``ime_top`` has 909, nearly all of them instance connections.
 - The large builds of ``ime_recover`` and ``ime_reenc`` have not been synthesized on their
   own, so their clock is checked only in the whole large build.
 - ``ime_line_dp`` grew on the small build from 12,853 to 19,107 cells when its write side
@@ -199,6 +198,16 @@ Failing cases and missed targets
   specified, and the specification does not say which load bounds the drain. Every other
   check of the two cases (bound, margin, memory premise, status, record and data) fails the
   run. ``top_drain_path_backlog`` reaches every update credit on one tree path.
+- Random writes over a 16 MiB window at seed 1 are 0.0794 lines a cycle on the large build
+  and 0.0068 on the small one (``top_perf_random_write_16mib`` in ``make top-large`` and
+  ``make top-small``), against 0.0797 and 0.0069 before the fold into full buffers and the
+  counter cache's chain slots held until release. On the small build seeds 2 and 3 give
+  0.0071 and 0.0067, against 0.0070 and 0.0065 before, and the large build has not been run
+  at other seeds, so the change has not been told apart from the spread of the stimulus.
+- ``make synth-block BLOCK=ime_ctr_cache CFG=small`` meets 480 MHz by 53.3 ps (+250.1 ps
+  before). The worst path runs from the input ``lock_i`` to the output ``req_ready_o``
+  through 26 levels of the issue stage, which now takes a page commit under lock. Its
+  flop-to-flop slack is +728.7 ps.
 - When ``pf_warn_ni`` falls during a shutdown, the tree levels stop their flush sweeps and
   the counter cache its sweep, and a step already taken still lands. In
   ``top_shutdown_pf_worst`` the drain fell from 3,666 to 1,984 cycles on the large build.
