@@ -156,10 +156,6 @@ Failing cases and missed targets
   +237.4 ps with the flow's (``make synth-small``). The failing path ran from the register
   block's region size through ``ime_recover`` and ``ime_aes``, and ``ime_recover`` now keeps
   its own copy of the region size.
-- ``make synth-block BLOCK=ime_ctr_cache CFG=large`` misses 480 MHz by 112.9 ps on one path
-  from the input ``lock_i`` to the output ``req_ready_o``, through the issue stage's lock and
-  priority logic (-153.4 ps before the drain-cost room was registered). Its flop-to-flop
-  slack is +532.1 ps.
 - ``ime_ctr_cache`` keeps the 512-bit overflow block in flops, because ``ime_reenc`` reads
   the old minors from the block handed over without a clock. Its 512-bit hash request,
   metadata request, update data path and answer queue keep it far above its budget, and
@@ -204,10 +200,11 @@ Failing cases and missed targets
   counter cache's chain slots held until release. On the small build seeds 2 and 3 give
   0.0071 and 0.0067, against 0.0070 and 0.0065 before, and the large build has not been run
   at other seeds, so the change has not been told apart from the spread of the stimulus.
-- ``make synth-block BLOCK=ime_ctr_cache CFG=small`` meets 480 MHz by 53.3 ps (+250.1 ps
-  before). The worst path runs from the input ``lock_i`` to the output ``req_ready_o``
-  through 26 levels of the issue stage, which now takes a page commit under lock. Its
-  flop-to-flop slack is +728.7 ps.
+- ``make synth-block BLOCK=ime_ctr_cache`` meets 480 MHz by only 53.3 ps on the small build
+  and 28.7 ps on the large one. The worst path of both runs from the input ``lock_i`` to
+  the output ``req_ready_o`` through 26 and 29 levels of the issue stage, which takes a page
+  commit under lock, and it leaves the unit at the top's lock flop with a few gates to spare
+  at most. The flop-to-flop slack is +728.7 and +483.7 ps.
 - When ``pf_warn_ni`` falls during a shutdown, the tree levels stop their flush sweeps and
   the counter cache its sweep, and a step already taken still lands. In
   ``top_shutdown_pf_worst`` the drain fell from 3,666 to 1,984 cycles on the large build.
