@@ -203,8 +203,7 @@ Failing cases and missed targets
 - ``make synth-block BLOCK=ime_ctr_cache`` meets 480 MHz by only 53.3 ps on the small build
   and 28.7 ps on the large one. The worst path of both runs from the input ``lock_i`` to
   the output ``req_ready_o`` through 26 and 29 levels of the issue stage, which takes a page
-  commit under lock, and it leaves the unit at the top's lock flop with a few gates to spare
-  at most. The flop-to-flop slack is +728.7 and +483.7 ps.
+  commit under lock. The flop-to-flop slack is +728.7 and +483.7 ps.
 - When ``pf_warn_ni`` falls during a shutdown, the tree levels stop their flush sweeps and
   the counter cache its sweep, and a step already taken still lands. In
   ``top_shutdown_pf_worst`` the drain fell from 3,666 to 1,984 cycles on the large build.
