@@ -1706,6 +1706,62 @@ levels 2 to 7 together 133,065, ``u_recover`` 18,892, ``u_line_dp`` 18,708, ``u_
 10,246, ``u_reenc`` 7,352, ``u_root`` 5,304, and ``u_csr``, ``u_mode`` and the top's glue
 5,009 together.
 
+Unit runs of the fold, lock and record round
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+No whole build was run in this round. The units whose sources changed were run alone
+(``make synth-block ... CFG=small``, and the counter cache also ``CFG=large``), before and
+after, on the same machine. The before figures come from the sources at the start of the
+round, which for ``ime_pverify``, ``ime_root`` and tree level 4 were already smaller than
+the figures of the earlier rounds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 22 26
+
+   * - Unit
+     - Before, cells and slack (ps)
+     - After, cells and slack (ps)
+     - What changed
+   * - ``ime_tree_lvl`` level 1
+     - 53,853, +449.8
+     - 53,037, +435.6
+     - Fold into a full buffer
+   * - ``ime_tree_lvl`` level 4
+     - 23,362, +481.0
+     - 23,676, +562.0
+     - Fold into a full buffer
+   * - ``ime_ctr_cache``
+     - 36,639, +250.1
+     - 36,191, +53.3
+     - Chain slots held until release, page commit under lock, fault-report hold, new
+       status outputs
+   * - ``ime_ctr_cache``, large
+     - -112.9
+     - 100,026, +28.7
+     - The same
+   * - ``ime_pverify``
+     - 10,184, +1,020.8
+     - 10,795, +1,012.6
+     - Lowest failing level of a chain
+   * - ``ime_root``
+     - 5,341, +546.1
+     - 5,273, +651.5
+     - Lock record without the idle time
+   * - ``ime_reenc``
+     - 7,338, +346.9
+     - 7,389, +357.4
+     - Page completes under lock, one retry of a failed line
+   * - ``ime_mode``
+     - 298, +954.2
+     - 330, +948.8
+     - Shutdown under lock, one-cycle CONFIG_ERR report. The after run also connects the
+       slot-read handshake, which the wrapper had left open
+
+The counter cache's worst path on both builds runs from the input ``lock_i`` to the output
+``req_ready_o`` through the issue stage (26 levels small, 29 large). Its flop-to-flop
+slack is +728.7 ps small and +483.7 ps large.
+
 Layout
 ------
 
