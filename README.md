@@ -104,7 +104,7 @@ Measured by the top-level testbench with a 100-cycle memory model, `make top-lar
 | Recovery of a 256 KiB region, N = 4, key load included (lines a cycle) | none | 0.189 | 0.187 | top_sweep_speed |
 
 Re-encryption of one page takes 532 cycles on the large build and 853 on the small one with
-the AES pipelines to itself, and 673 and 1,275 cycles when it wins one AES grant in four
+the AES pipelines to itself, and 708 and 1,275 cycles when it wins one AES grant in four
 against a 128-cycle memory (`make test-reenc`). Every
 page of that bench run under those conditions, backpressure included, stays within the
 drain bound's allowance of 1,024 and 1,536 cycles.
@@ -114,8 +114,8 @@ Coverage of `rtl/` from every unit and top-level run of `make test`, measured by
 
 | Build | Lines | Branches |
 |---|---|---|
-| Large | 98.1% (4,935 of 5,030) | 96.0% (32,211 of 33,570) |
-| Small | 98.0% (4,946 of 5,045) | 95.7% (28,432 of 29,703) |
+| Large | 98.2% (4,988 of 5,082) | 96.0% (32,338 of 33,698) |
+| Small | 98.1% (4,999 of 5,097) | 95.8% (28,569 of 29,827) |
 
 Units of the small build, through `make synth-block BLOCK=<unit> CFG=small`, timed at the
 slow corner at 480 MHz (2,083 ps) before placement. The rows of `ime_tree_lvl`,
