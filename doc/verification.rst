@@ -1357,7 +1357,8 @@ responses. 429 metadata writes were issued in that drain (see the known issues).
 
 The table above was measured before the drain-cost counter, the cut to 8 miss credits on
 the large build, the level-1 pin counts and the stop of the flush sweeps at ``pf_warn_ni``.
-On the sources with all of them, ``make test`` gives the following (cycles):
+On the sources with all of them and the fold into full speculative buffers, ``make test``
+gives the following (cycles):
 
 .. list-table::
    :header-rows: 1
@@ -1390,11 +1391,19 @@ On the sources with all of them, ``make test`` gives the following (cycles):
    * - ``top_drain_worst_reenc``
      - large
      - 0
-     - 2,463 (452)
-     - 125
-     - 9
-     - 2,597
+     - 2,782 (452)
+     - 110
+     - 7
+     - 2,899
      - no premise checked
+   * - ``top_drain_path_backlog``
+     - large
+     - 0
+     - 807 (43)
+     - 0
+     - 7
+     - 814
+     - 10 of 64 credits live
    * - ``top_drain_full_credits``
      - large
      - 103
@@ -1427,9 +1436,20 @@ On the sources with all of them, ``make test`` gives the following (cycles):
      - 8
      - 1,940
      - no premise checked
+   * - ``top_drain_path_backlog``
+     - small
+     - 0
+     - 624 (28)
+     - 0
+     - 4
+     - 628
+     - 8 of 16 credits live
 
 With one round of level-1 misses the level-1 phase is about two memory latencies, and the
-chains take the rest. The shutdown's drain no longer waits for write-backs, because the
+chains take the rest. In ``top_drain_path_backlog`` the writes to a few pages fold at the
+full buffers of their path, so few chains are left live when ``pf_warn_ni`` falls. Before
+the fold the same traffic held all 64 credits on the large build and did not drain within
+4,096 cycles. The shutdown's drain no longer waits for write-backs, because the
 levels stop their sweeps when ``pf_warn_ni`` falls.
 
 The random-write cases also print the bench's performance counters over the same window,
