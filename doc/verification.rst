@@ -1403,7 +1403,7 @@ gives the following (cycles):
      - 0
      - 7
      - 814
-     - 10 of 64 credits live
+     - 10 chains live at the fall
    * - ``top_drain_full_credits``
      - large
      - 103
@@ -1443,7 +1443,7 @@ gives the following (cycles):
      - 0
      - 4
      - 628
-     - 8 of 16 credits live
+     - 8 chains live at the fall
 
 With one round of level-1 misses the level-1 phase is about two memory latencies, and the
 chains take the rest. In ``top_drain_path_backlog`` the writes to a few pages fold at the
