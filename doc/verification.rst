@@ -234,12 +234,10 @@ targets with 4 compile jobs each, 5 processes a top-level build and 4 mutant row
 builds go through ccache where it is installed, with the cache in the build folder, so a
 mutant's copy recompiles only the C++ files that its change touches.
 
-The last full run of ``.ci/run`` on an 8-core machine, in a fresh clone, took 1,597 s and
-passed every step. It ran on the sources before the last three formal proofs of the
-minor-once split, the copy of the region size in ``ime_recover`` and some documents. On
-the final sources ``make formal`` (24 runs), ``make lint``, ``make elab``,
-``test-recover`` and ``make top-small`` and ``make top-large`` without coverage were run
-again and passed, but not the whole ``.ci/run``.
+The last full run of ``.ci/run`` on an 8-core machine, in a fresh clone with an empty
+HOME, took 1,153 s and passed every step. It ran on the final sources except for documents
+(the README, the known issues, and the synthesis and verification documents), which
+``make doc`` checked afterwards.
 
 .. list-table::
    :header-rows: 1
@@ -248,20 +246,20 @@ again and passed, but not the whole ``.ci/run``.
    * - Step
      - Wall time (s)
    * - ``make lint``, beside ``make test``
-     - 197
+     - 94
    * - ``make elab``, beside ``make test``
-     - 109
+     - 68
    * - ``make formal``, beside ``make test``
-     - 565
+     - 528 (24 proved)
    * - ``make test``
-     - 916
+     - 673
    * - ``make coverage``, after ``make test``
-     - 21
+     - 24
    * - ``make mutants``, after ``make coverage``
-     - 660 (28 passed, 2 waived)
+     - 456 (28 passed, 2 waived)
 
-Inside ``make test`` the two top-level builds took longest (``top-large`` 916 s and
-``top-small`` 541 s).
+Inside ``make test`` the top-level large build took longest (``top-large`` 673 s, then
+``test-tree-large`` 582 s and ``top-small`` 374 s).
 
 Features and their top-level cases
 ----------------------------------
