@@ -276,6 +276,14 @@ module tb_ime_ctr_cache;
     touched[block] = 1'b1;
   endtask
 
+  // A block whose line 5 sits at the largest minor, so its next write overflows
+  task automatic preload_at_overflow(block_t block);
+    preload(block, 1'b0);
+    model_blk[block].minor[5] = MaxMinorWidth'(MinorMax);
+    u_mem.poke(block_addr(block), model_blk[block], '0);
+    l1_entry[block] = block_entry(block, model_blk[block]);
+  endtask
+
   // After a reset the engine starts from what memory holds
   task automatic model_from_memory();
     foreach (touched[b]) begin
@@ -1353,11 +1361,8 @@ module tb_ime_ctr_cache;
     m0 = u_mem.errors;
     b     = block_t'(32'h13_0000);
     other = block_t'(32'h13_0001);
-    preload(b, 1'b0);
+    preload_at_overflow(b);
     preload(other, 1'b0);
-    model_blk[b].minor[5] = MaxMinorWidth'(MinorMax);
-    u_mem.poke(block_addr(b), model_blk[b], '0);
-    l1_entry[b] = block_entry(b, model_blk[b]);
     major = model_blk[b].major;
     overflow_ready = 1'b0;
     writes0 = answered_writes;
@@ -1389,10 +1394,7 @@ module tb_ime_ctr_cache;
     e0 = errors;
     m0 = u_mem.errors;
     b  = block_t'(32'h14_0000);
-    preload(b, 1'b0);
-    model_blk[b].minor[5] = MaxMinorWidth'(MinorMax);
-    u_mem.poke(block_addr(b), model_blk[b], '0);
-    l1_entry[b] = block_entry(b, model_blk[b]);
+    preload_at_overflow(b);
     major = model_blk[b].major;
     overflow_ready = 1'b0;
     writes0 = answered_writes;
@@ -1455,10 +1457,7 @@ module tb_ime_ctr_cache;
     e0 = errors;
     m0 = u_mem.errors;
     b  = block_t'(lock_before_done ? 32'h15_0000 : 32'h16_0000);
-    preload(b, 1'b0);
-    model_blk[b].minor[5] = MaxMinorWidth'(MinorMax);
-    u_mem.poke(block_addr(b), model_blk[b], '0);
-    l1_entry[b] = block_entry(b, model_blk[b]);
+    preload_at_overflow(b);
     major = model_blk[b].major;
     overflow_ready = 1'b0;
     writes0 = answered_writes;
@@ -1671,10 +1670,7 @@ module tb_ime_ctr_cache;
     reset_dut();
     set_defaults();
     b = block_t'(32'h18_0000);
-    preload(b, 1'b0);
-    model_blk[b].minor[5] = MaxMinorWidth'(MinorMax);
-    u_mem.poke(block_addr(b), model_blk[b], '0);
-    l1_entry[b] = block_entry(b, model_blk[b]);
+    preload_at_overflow(b);
     pick_blocks(blocks, 40, block_t'(32'h19_0000), 1'b0);
     foreach (blocks[i]) preload(blocks[i], 1'b0);
     traffic(blocks, 400, 100);
