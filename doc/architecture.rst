@@ -900,11 +900,11 @@ Budgets
        with pads ready because the read is issued at the pad grant
      - At most 16 cycles
    * - Drain, large build
-     - Derived term by term in the interface specification, 3,524 cycles with 64 update
+     - Derived term by term in the interface specification, 3,684 cycles with 64 update
        credits, 8 miss credits and a drain-cost limit of 4,400 AES passes
      - At most 4,096 cycles, with credits chosen to stay under 3,900
    * - Drain, small build
-     - Derived the same way, 3,476 cycles with 16 update credits, 4 miss credits and a
+     - Derived the same way, 3,656 cycles with 16 update credits, 4 miss credits and a
        drain-cost limit of 960 AES passes
      - At most 4,096 cycles
    * - Small build area

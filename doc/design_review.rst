@@ -360,8 +360,8 @@ last run of its target at seed 1, and every failing case is in the known issues 
        cycles, and counter fills whose level-1 probe hits and writes holding increments
        also owe AES passes, which is why a pin-count version drained in 4,626 cycles
      - high
-     - The bound is derived term by term in the interface specification's drain section
-       (3,524 cycles large, 3,476 small). Work is admitted through one drain-cost counter
+     - The bound is derived term by term in the interface specification's drain section.
+       Work is admitted through one drain-cost counter
        in AES passes over update chains, counter fills and writes holding increments, with
        its limit in the configuration (4,400 large, 960 small). The large build's miss
        credits are 8, one a speculative buffer entry. During a drain, chain hashes and the
