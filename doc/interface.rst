@@ -410,9 +410,82 @@ and slows the port but never loses or reorders data.
 On a counter hit, the first R beat of a line is offered at most 16 cycles after the last
 memory R beat of that line, not counting cycles in which the port offers R beats of other
 lines. This holds provided RREADY is high, no earlier burst of the same ID is still
-waiting, and memory's first R beat of the line comes at least 16 cycles after its AR
-handshake. The engine starts a line's pads together with its memory read, so a memory that
-answers sooner waits for the pads.
+waiting, and memory's first R beat of the line comes at least 76 cycles after its AR
+handshake in the large build and at least 84 cycles in the small build. The engine starts
+a line's pads together with its memory read, so with a memory that answers sooner the
+line can wait for its pads.
+
+We derive the premise from the longest wait of the line's pad job, term by term from the
+configuration, with P AES pipelines. The memory read is queued in the cycle the AES
+arbiter takes the line's five-block job into its issue queue, and its AR handshake comes
+three cycles later at the earliest. From that cycle the job waits for the following.
+
+- CMAC passes in flight. A pass leaves its pipeline after 15 cycles and re-enters it at
+  once, ahead of any new block, until the hash has made its five passes. The 15 blocks in
+  a pipeline when the job is taken can therefore hold it for 4 x 15 = 60 cycles. The 16
+  CMAC slots of a pipeline do not raise this, because no more than 15 passes fit in it.
+- Jobs ahead in the issue queue, at most four in the large build and two in the small one,
+  each of at most five blocks or five passes. Jobs taken later never go ahead of a pad job,
+  because each pipeline goes to the oldest job that can use it and a pad job can use any.
+- On the large build the 60 cycles do not spread over the four pipelines. The queue holds
+  one job more than dispatch looks at, and a pad job in that last place waits, with other
+  pipelines free, while the four jobs ahead are hashes that wait for their own pipeline or
+  behind an older hash of the same port. The oldest job starts at the latest in the cycle
+  after the passes in flight are done. From then on the jobs ahead and the pad job share
+  the four pipelines, and at most three pipeline cycles stand idle before the pad job moves
+  up.
+- The last pad block leaves its pipeline 15 cycles after it enters. It is written into the
+  line store a cycle later, and the line can be read for its check in the cycle after.
+
+A line's data reaches the line store two cycles after its last memory beat. With its pads
+in by then, the line is offered 13 cycles after that beat in the large build and 16 in the
+small build, the offer time that ``top_read_latency`` measures in ``make top-large`` and
+``make top-small``. Each cycle the pads come in later delays the offer by a cycle, so they
+may come in up to 5 or 2 cycles after the last beat. A line of the small build ends three
+beats after its first. Key setup, recovery and format use the pipelines only in states
+where the port serves no read. During a drain, hashes and re-encryption go first at the
+arbiter, which delays the pad job and the memory read alike and changes no term.
+
+.. list-table:: Read pad wait and memory premise by term, in cycles
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Term
+     - Rule
+     - Large
+     - Small
+   * - CMAC passes in flight
+     - 4 x 15
+     - 60
+     - 60
+   * - Jobs ahead, the job's own blocks and idle pipeline cycles
+     - (5 x jobs ahead + 5 + P - 1) / P, rounded up
+     - 7
+     - 15
+   * - Pipeline, pad register and the line's pads flag
+     - 15 + 1 + 1
+     - 17
+     - 17
+   * - Pads in, from the job's grant
+     -
+     - 84
+     - 92
+   * - Earliest AR handshake, from the job's grant
+     -
+     - 3
+     - 3
+   * - Later beats of the line
+     - beats - 1
+     - 0
+     - 3
+   * - Pads in after the last memory beat
+     - 2 + 16 - offer time
+     - 5
+     - 2
+   * - Premise, first memory R beat after the AR handshake
+     - pads in - AR - later beats - pads after the last beat
+     - 76
+     - 84
 
 Memory port
 -----------
