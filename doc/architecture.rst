@@ -164,9 +164,10 @@ A host read burst becomes line requests. Each line gets a slot in the reorder bu
 checked against the hazard table, and looks up its counter. On a counter hit the counter
 is already trusted, and ime_line_dp asks ime_aes for the line's five blocks (the tag mask
 and four pads). The data read goes to memory at the moment those blocks win the AES
-arbiter, not before. Pads therefore finish long before a 100-cycle memory answers, even
-when the pipelines are the bottleneck, and a line never waits for its pads after its data
-lands.
+arbiter, not before. After that grant the job can still wait in the AES issue queue behind
+the CMAC passes in flight and the jobs ahead of it, so a line waits for its pads when
+memory answers sooner than the premise derived in the interface specification, Limits and
+flow control. The bench's 100-cycle memory is above it on both builds.
 
 The read side keeps its lines in the line store (ime_line_store), which the write side
 and ime_reenc use as well. A row holds one line as it came from memory, with
@@ -189,7 +190,8 @@ waiting bitmap and taken round robin. The plaintext waits for its answer in a RA
 registered as the line leaves the check stage and written a cycle later, still two cycles
 before the earliest GHASH answer, so the register costs no cycle.
 
-The budget from the last memory beat to the first host beat is 16 cycles in both builds.
+The budget from the last memory beat to the first host beat is 16 cycles in both builds,
+with memory that answers no sooner than that premise.
 The large build takes 13 and the small build 16, because its single multiplier needs four
 cycles for the products of a line. Two lines that arrive a cycle apart on the small build
 share the multiplier, so the second waits up to four cycles more. The small build's 128-bit
@@ -897,7 +899,8 @@ Budgets
      -
    * - Read check latency
      - Read register 1, GHASH 3, sum 1, compare 1, buffer 2, output 1, about 9 cycles,
-       with pads ready because the read is issued at the pad grant
+       with pads ready when memory answers no sooner than the premise of the interface
+       specification
      - At most 16 cycles
    * - Drain, large build
      - Derived term by term in the interface specification, 3,684 cycles with 64 update
