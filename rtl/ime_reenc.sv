@@ -7,9 +7,10 @@
 // read from the store once for its old tag check, once more for its new tag and a third
 // time for its write, and its B marks it moved and releases its lock. The page goes back to
 // the counter cache once all 64 lines have moved. A lock does not stop a page in progress,
-// because its moved lines are covered by no block until the page is committed. A line that
-// fails its check is read once more, and only a second failure gives the page up, as does a
-// failed counter-block or node check, after which nothing is committed any more.
+// because its moved lines are covered by no block until the page is committed. Every line
+// that fails its check is read once more, and only a second failure of the same line gives
+// the page up, as does a failed counter-block or node check, after which nothing is
+// committed any more.
 module ime_reenc #(
     parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge,
     parameter type aes_req_t = ime_pkg::aes_req_t,
@@ -193,19 +194,19 @@ module ime_reenc #(
   );
 
   // A line that failed its check is read again, and its pads are still in the store
-  logic    retry_valid_q;
-  logic    retry_used_q;
-  offset_t retry_line_q;
-  offset_t fail_line;
-  logic    retry_take;
-  logic    retry_push;
-  logic    read_first;
+  logic          retry_waiting;
+  offset_t       retry_line;
+  offset_t       fail_line;
+  logic          retry_push;
+  logic          read_first;
+  logic          fail_report;
+  logic    [1:0] given_up;
 
   // Old pads first, with the memory read following their grant, then the new pads. A line
   // whose old pads were granted always gets its new pads, so an abort never strands it, and
-  // a request already offered stays offered. A waiting retry holds back the next old pads.
+  // a request already offered stays offered. A waiting re-read holds back the next old pads.
   assign aes_req_valid_o = issue_valid && (issue_second_q || aes_hold_q ||
-                                           (!abort && read_space && !retry_valid_q));
+                                           (!abort && read_space && !retry_waiting));
   assign aes_grant = aes_req_valid_o && aes_req_ready_i;
   assign issue_pop = aes_grant && issue_second_q;
 
@@ -226,25 +227,8 @@ module ime_reenc #(
   logic [1:0] unused_read_count;
 
   assign read_first = aes_grant && !issue_second_q;
-  assign retry_push = retry_valid_q && read_space && !(aes_req_valid_o && !issue_second_q);
+  assign retry_push = retry_waiting && read_space && !(aes_req_valid_o && !issue_second_q);
   assign read_push  = read_first || retry_push;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retry_valid_q <= 1'b0;
-      retry_used_q  <= 1'b0;
-      retry_line_q  <= '0;
-    end else if (start) begin
-      retry_valid_q <= 1'b0;
-      retry_used_q  <= 1'b0;
-    end else if (retry_take) begin
-      retry_valid_q <= 1'b1;
-      retry_used_q  <= 1'b1;
-      retry_line_q  <= fail_line;
-    end else if (retry_push) begin
-      retry_valid_q <= 1'b0;
-    end
-  end
 
   ime_fifo #(
       .T    (offset_t),
@@ -255,7 +239,7 @@ module ime_reenc #(
       .flush_i    (1'b0),
       .in_valid_i (read_push),
       .in_ready_o (read_space),
-      .in_data_i  (retry_push ? retry_line_q : issue_head.line),
+      .in_data_i  (retry_push ? retry_line : issue_head.line),
       .out_valid_o(rd_req_valid_o),
       .out_ready_i(rd_req_ready_i),
       .out_data_o (read_line),
@@ -551,19 +535,33 @@ module ime_reenc #(
 
   logic        page_finished;
   logic        abort_finished;
-  logic        line_fail;
   line_count_t finished_add;
 
-  assign line_fail      = out_fail || answer_fail;
-  assign fail_line      = out_fail ? out_line_q : offset_t'(ghash_rsp_i.tag);
-  assign retry_take     = line_fail && !(out_fail && answer_fail) && !retry_used_q && !abort;
+  ime_reenc_retry #(
+      .Lines(Lines)
+  ) u_retry (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start),
+      .abort_i       (abort),
+      .out_fail_i    (out_fail),
+      .out_line_i    (out_line_q),
+      .answer_fail_i (answer_fail),
+      .answer_line_i (offset_t'(ghash_rsp_i.tag)),
+      .report_o      (fail_report),
+      .waiting_o     (retry_waiting),
+      .waiting_line_o(retry_line),
+      .push_i        (retry_push),
+      .given_up_o    (given_up)
+  );
+
+  // A failed check ends its line only when its re-read is refused, a cycle later
   assign finished_add   = line_count_t'(wr_rsp_valid_i) + line_count_t'(check_drop) +
-                          line_count_t'(write_drop) + line_count_t'(out_fail) +
-                          line_count_t'(out_drop && !out_write_q) +
-                          line_count_t'(out_drop && out_write_q) + line_count_t'(answer_fail) -
-                          line_count_t'(retry_take);
+                          line_count_t'(write_drop) + line_count_t'(out_drop && !out_write_q) +
+                          line_count_t'(out_drop && out_write_q) + line_count_t'(given_up);
   assign page_finished  = (finished_q == line_count_t'(Lines));
   assign abort_finished = abort && (finished_q == started_q) && !issue_second_q && !aes_hold_q;
+  assign fail_line      = out_fail ? out_line_q : offset_t'(ghash_rsp_i.tag);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -606,7 +604,7 @@ module ime_reenc #(
           moved_q    <= moved_q | line_bit(wr_rsp_valid_i, offset_t'(wr_rsp_i.tag));
           if (read_first) started_q <= started_q + 1'b1;
           if (aes_grant) issue_second_q <= !issue_second_q;
-          if (line_fail && !retry_take) failed_q <= 1'b1;
+          if (given_up != '0) failed_q <= 1'b1;
           if (page_finished && !failed_q) begin
             ok_q    <= 1'b1;
             state_q <= StateDone;
@@ -657,7 +655,7 @@ module ime_reenc #(
       if (start && start_bad) begin
         fault_kind_q <= FaultCounter;
         fault_page_q <= 1'b1;
-      end else if (line_fail && !retry_used_q && !failed_q) begin
+      end else if (fail_report) begin
         fault_kind_q <= FaultDataTag;
         fault_line_q <= fail_line;
       end else if (wr_rsp_valid_i && wr_rsp_i.error) begin
@@ -795,6 +793,10 @@ module ime_reenc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    wr_req_valid_o |-> tagged_valid && tagged_head == out_line_q)
   else $error("ime_reenc write without its tag");
+
+  waiting_empty_when_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o |-> !retry_waiting)
+  else $error("ime_reenc page done with a re-read still waiting");
 
   no_write_after_failure :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
