@@ -139,6 +139,7 @@ module tb_ime_reenc;
   int done_percent = 100;
   int mem_latency_min = 100;
   int mem_latency_max = 100;
+  int ghash_extra = 0;
 
   // Page image and the reference crypto
   ime_tb_crypto crypto;
@@ -150,6 +151,14 @@ module tb_ime_reenc;
   // Faults of one read only, as on the bus, while memory keeps the good line
   bit bus_flip_once[Lines];
   bit bus_error_once[Lines];
+  // Faults placed on the line of the page's n-th read, by read number, and the lines they hit
+  typedef enum {
+    OnReadFlip,
+    OnReadError,
+    OnReadBad
+  } on_read_e;
+  on_read_e on_read[int];
+  int on_read_line[int];
   int reads_of[Lines];
   int writes_to[Lines];
   int lock_grants[Lines];
@@ -256,7 +265,7 @@ module tb_ime_reenc;
       ghash_job_t job;
       logic [127:0] full;
       full = crypto.ghash(ghash_req.cipher) ^ ghash_req.mask;
-      job.due = cycle + int'(GhashLatency);
+      job.due = cycle + int'(GhashLatency) + ghash_extra;
       job.rsp.tag = ghash_req.tag;
       job.rsp.tag_value = mac_entry(full);
       job.rsp.match = ghash_req.check && (mac_entry(full) == ghash_req.expected);
@@ -314,6 +323,16 @@ module tb_ime_reenc;
       check(rd_req.line[LineIdxWidth-1:6] == cur_page, "read inside the page");
       read_jobs.push_back('{due: cycle + $urandom_range(mem_latency_max, mem_latency_min),
                           tag: rd_req.tag, line: int'(rd_req.line[5:0])});
+      if (on_read.exists(mem_reads)) begin
+        int j;
+        j = int'(rd_req.line[5:0]);
+        on_read_line[mem_reads] = j;
+        case (on_read[mem_reads])
+          OnReadFlip:  bus_flip_once[j] = 1'b1;
+          OnReadError: bus_error_once[j] = 1'b1;
+          default:     mem_user[j][5] = !mem_user[j][5];
+        endcase
+      end
       reads_of[int'(rd_req.line[5:0])]++;
       mem_reads++;
     end
@@ -363,6 +382,29 @@ module tb_ime_reenc;
     held_seen <= held;
   end
 
+  // Lines whose tag check failed at a GHASH answer and whose re-read has not gone to memory
+  bit reread_due[Lines];
+  int rereads_due_max;
+
+  always @(posedge clk) begin
+    int due;
+    if (rst_n && ghash_rsp_valid && !ghash_rsp.tag[PageOffsetWidth] && !ghash_rsp.match) begin
+      reread_due[int'(ghash_rsp.tag[PageOffsetWidth-1:0])] = 1'b1;
+    end
+    if (rst_n && rd_req_valid && rd_req_ready) reread_due[int'(rd_req.line[5:0])] = 1'b0;
+    due = 0;
+    for (int j = 0; j < Lines; j++) due += int'(reread_due[j]);
+    if (due > rereads_due_max) rereads_due_max = due;
+  end
+
+  // A line failing at the output stage with an error flag and another at its GHASH answer,
+  // both in one cycle
+  int fails_together;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.out_fail && u_dut.answer_fail) fails_together++;
+  end
+
   // Faults
   fault_t faults[$];
 
@@ -407,10 +449,15 @@ module tb_ime_reenc;
       bus_error_once[j] = 1'b0;
       reads_of[j] = 0;
       writes_to[j] = 0;
+      reread_due[j] = 1'b0;
       lock_grants[j] = 0;
     end
     faults.delete();
     ivs_used.delete();
+    on_read.delete();
+    on_read_line.delete();
+    rereads_due_max = 0;
+    fails_together = 0;
   endtask
 
   function automatic logic [MajorWidth-1:0] random_major();
@@ -720,6 +767,160 @@ module tb_ime_reenc;
              BuildName, name, bad, t1 - t0);
   endtask
 
+  // Lines whose reads fail once on the bus each get their own re-read, and the page is
+  // committed. Only the first failed check is reported.
+  task automatic check_rereads(string name, int bad[$], int flips, int t0, int t1, bit ok);
+    int first_bad;
+    check(ok, {name, ": page committed"});
+    first_bad = -1;
+    foreach (bad[i]) begin
+      check(reads_of[bad[i]] == 2, $sformatf("%s: line %0d read %0d times, once more after its failure",
+                                             name, bad[i], reads_of[bad[i]]));
+      if (faults.size() != 0 && faults[0].index == {cur_page, 6'(bad[i])}) first_bad = bad[i];
+    end
+    check(faults.size() == 1 && faults[0].kind == FaultDataTag && first_bad >= 0,
+          {name, ": one data-tag fault naming one of the failed lines"});
+    faults.delete();
+    mem_reads -= bad.size();
+    ghash_jobs -= 2 * flips;
+    check_moved_page(name);
+    check_ivs(name);
+    $display("MEASURED %s re-encryption with %s: %0d cycles", BuildName, name, t1 - t0);
+  endtask
+
+  // One bus event over two consecutive lines, by flipped tag bits or error responses
+  task automatic test_bus_fault_pair(bit read_error);
+    int t0, t1;
+    int bad[$];
+    bit ok;
+    string name;
+    name = read_error ? "bus errors on two lines" : "bus flips on two lines";
+    set_knobs(100, 100, 100, 100, 100, 80, 120);
+    done_percent = 100;
+    build_page(34'h6_1100 + 34'(read_error), random_major());
+    bad[0] = $urandom_range(8, 55);
+    bad[1] = bad[0] + 1;
+    foreach (bad[i]) begin
+      if (read_error) bus_error_once[bad[i]] = 1'b1;
+      else bus_flip_once[bad[i]] = 1'b1;
+    end
+    clear_counts();
+    hand_off(t0);
+    wait_done(t1, ok);
+    check_rereads(name, bad, read_error ? 0 : 2, t0, t1, ok);
+    check_allowance(name, t1 - t0);
+  endtask
+
+  // An error-flagged read fails at the output stage in the cycle that another line's tag
+  // fails at its GHASH answer. The distance between the two lines' reads and the GHASH delay
+  // are stepped until that cycle is seen, and every page must be committed.
+  task automatic test_two_fails_one_cycle();
+    int t0, t1;
+    int bad[$];
+    int runs;
+    bit ok;
+    string name;
+    runs = 0;
+    for (int extra = 0; extra < 16 && fails_together == 0; extra++) begin
+      for (int gap = 1; gap <= 4 && fails_together == 0; gap++) begin
+        name = $sformatf("tag and error failures %0d reads apart, GHASH %0d cycles later", gap,
+                         extra);
+        set_knobs(100, 100, 100, 100, 100, 100, 100);
+        ghash_extra = extra;
+        done_percent = 100;
+        build_page(34'h6_1200 + 34'(runs), random_major());
+        on_read[10] = OnReadFlip;
+        on_read[10+gap] = OnReadError;
+        clear_counts();
+        hand_off(t0);
+        wait_done(t1, ok);
+        bad.delete();
+        bad.push_back(on_read_line[10]);
+        bad.push_back(on_read_line[10+gap]);
+        check_rereads(name, bad, 1, t0, t1, ok);
+        runs++;
+      end
+    end
+    ghash_extra = 0;
+    check(fails_together != 0, $sformatf("two failures in one cycle reached in %0d pages", runs));
+    $display("NOTE %s two failures in one cycle reached after %0d pages", BuildName, runs);
+  endtask
+
+  // A line that memory holds bad fails its re-read as well and gives the page up, also after
+  // the first line read took its own re-read
+  task automatic test_bad_after_bus_fault();
+    int t0, t1;
+    int flip, bad;
+    bit ok;
+    string name;
+    name = "bad line after a bus fault";
+    set_knobs(100, 100, 100, 100, 100, 100, 100);
+    done_percent = 100;
+    build_page(34'h4_1000, random_major());
+    on_read[0] = OnReadFlip;
+    on_read[20] = OnReadBad;
+    clear_counts();
+    hand_off(t0);
+    wait_done(t1, ok);
+    flip = on_read_line[0];
+    bad = on_read_line[20];
+    check(!ok, {name, ": page not committed"});
+    check(writes_to[bad] == 0, {name, ": failing line not written"});
+    check(reads_of[flip] == 2, $sformatf("%s: line of the bus fault read %0d times", name,
+                                         reads_of[flip]));
+    check(reads_of[bad] == 2, $sformatf("%s: bad line read %0d times, once more after its failure",
+                                        name, reads_of[bad]));
+    check(
+        faults.size() == 1 && faults[0].kind == FaultDataTag &&
+          faults[0].index == {cur_page, 6'(flip)},
+        {name, ": one data-tag fault naming the first failed line"});
+    check(held == '0 && !page_valid, {name, ": locks released"});
+    check(read_jobs.size() == 0 && write_jobs.size() == 0, {name, ": nothing left in memory"});
+    for (int j = 0; j < Lines; j++) begin
+      if (j != bad) check_line(j, name);
+    end
+  endtask
+
+  // Many lines fail once while the read port stalls, so their re-reads wait together
+  task automatic test_rereads_stalled();
+    int t0, t1;
+    int bad[$];
+    int want;
+    bit ok;
+    string name;
+    name = "many bus flips with the read port stalled";
+    // Memory answers after every first read has gone out, on the small build too
+    set_knobs(100, 100, 100, 100, 100, 800, 900);
+    done_percent = 100;
+    build_page(34'h6_1300, random_major());
+    want = 16;
+    while (bad.size() < want) begin
+      int j;
+      j = $urandom_range(Lines - 1);
+      if (!bus_flip_once[j]) begin
+        bus_flip_once[j] = 1'b1;
+        bad.push_back(j);
+      end
+    end
+    bad.sort();
+    clear_counts();
+    fork
+      begin
+        while (faults.size() == 0) @(posedge clk);
+        rd_percent = 0;
+        repeat (1500) @(posedge clk);
+        rd_percent = 100;
+      end
+    join_none
+    hand_off(t0);
+    wait_done(t1, ok);
+    check_rereads(name, bad, want, t0, t1, ok);
+    check(rereads_due_max >= 4, $sformatf("%s: %0d re-reads waited at once", name,
+                                          rereads_due_max));
+    $display("NOTE %s %s: at most %0d failed lines waited for their re-read at once", BuildName,
+             name, rereads_due_max);
+  endtask
+
   // A failed counter-block or node check in mid-page: nothing is committed any more, so the
   // page stops at once and only a write already offered follows
   task automatic test_meta_fail_midway();
@@ -874,6 +1075,11 @@ module tb_ime_reenc;
     for (int point = 0; point < 4; point++) test_lock_point(point);
     test_bus_fault(1'b0);
     test_bus_fault(1'b1);
+    test_bus_fault_pair(1'b0);
+    test_bus_fault_pair(1'b1);
+    test_two_fails_one_cycle();
+    test_bad_after_bus_fault();
+    test_rereads_stalled();
     test_meta_fail_midway();
     test_reset_midway();
     test_write_error();
