@@ -811,6 +811,28 @@ module tb_ime_reenc;
     check_allowance(name, t1 - t0);
   endtask
 
+  // Every line of the page fails once at the drain's AES share, timed against the allowance
+  task automatic test_bus_fault_every_line(bit read_error);
+    int t0, t1;
+    int bad[$];
+    bit ok;
+    string name;
+    name = read_error ? "bus errors on every line" : "bus flips on every line";
+    set_knobs(AllowanceAesPercent, 100, 100, 100, 100, 128, 128);
+    done_percent = 100;
+    build_page(34'h6_1400 + 34'(read_error), random_major());
+    for (int j = 0; j < Lines; j++) begin
+      if (read_error) bus_error_once[j] = 1'b1;
+      else bus_flip_once[j] = 1'b1;
+      bad.push_back(j);
+    end
+    clear_counts();
+    hand_off(t0);
+    wait_done(t1, ok);
+    check_rereads(name, bad, read_error ? 0 : Lines, t0, t1, ok);
+    check_allowance(name, t1 - t0);
+  endtask
+
   // An error-flagged read fails at the output stage in the cycle that another line's tag
   // fails at its GHASH answer. The distance between the two lines' reads and the GHASH delay
   // are stepped until that cycle is seen, and every page must be committed.
@@ -1077,6 +1099,8 @@ module tb_ime_reenc;
     test_bus_fault(1'b1);
     test_bus_fault_pair(1'b0);
     test_bus_fault_pair(1'b1);
+    test_bus_fault_every_line(1'b0);
+    test_bus_fault_every_line(1'b1);
     test_two_fails_one_cycle();
     test_bad_after_bus_fault();
     test_rereads_stalled();
