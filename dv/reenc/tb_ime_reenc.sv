@@ -457,7 +457,7 @@ module tb_ime_reenc;
     on_read.delete();
     on_read_line.delete();
     rereads_due_max = 0;
-    fails_together = 0;
+    fails_together  = 0;
   endtask
 
   function automatic logic [MajorWidth-1:0] random_major();
@@ -769,23 +769,24 @@ module tb_ime_reenc;
 
   // Lines whose reads fail once on the bus each get their own re-read, and the page is
   // committed. Only the first failed check is reported.
-  task automatic check_rereads(string name, int bad[$], int flips, int t0, int t1, bit ok);
+  task automatic check_rereads(string name, int bad[$], int flips, bit ok);
     int first_bad;
     check(ok, {name, ": page committed"});
     first_bad = -1;
     foreach (bad[i]) begin
-      check(reads_of[bad[i]] == 2, $sformatf("%s: line %0d read %0d times, once more after its failure",
-                                             name, bad[i], reads_of[bad[i]]));
+      check(
+          reads_of[bad[i]] == 2, $sformatf(
+          "%s: line %0d read %0d times, once more after its failure", name, bad[i], reads_of[bad[i]]
+          ));
       if (faults.size() != 0 && faults[0].index == {cur_page, 6'(bad[i])}) first_bad = bad[i];
     end
-    check(faults.size() == 1 && faults[0].kind == FaultDataTag && first_bad >= 0,
-          {name, ": one data-tag fault naming one of the failed lines"});
+    check(faults.size() == 1 && faults[0].kind == FaultDataTag && first_bad >= 0, {
+          name, ": one data-tag fault naming one of the failed lines"});
     faults.delete();
     mem_reads -= bad.size();
     ghash_jobs -= 2 * flips;
     check_moved_page(name);
     check_ivs(name);
-    $display("MEASURED %s re-encryption with %s: %0d cycles", BuildName, name, t1 - t0);
   endtask
 
   // One bus event over two consecutive lines, by flipped tag bits or error responses
@@ -807,8 +808,9 @@ module tb_ime_reenc;
     clear_counts();
     hand_off(t0);
     wait_done(t1, ok);
-    check_rereads(name, bad, read_error ? 0 : 2, t0, t1, ok);
+    check_rereads(name, bad, read_error ? 0 : 2, ok);
     check_allowance(name, t1 - t0);
+    $display("MEASURED %s re-encryption with %s: %0d cycles", BuildName, name, t1 - t0);
   endtask
 
   // Every line of the page fails once at the drain's AES share, timed against the allowance
@@ -829,8 +831,9 @@ module tb_ime_reenc;
     clear_counts();
     hand_off(t0);
     wait_done(t1, ok);
-    check_rereads(name, bad, read_error ? 0 : Lines, t0, t1, ok);
+    check_rereads(name, bad, read_error ? 0 : Lines, ok);
     check_allowance(name, t1 - t0);
+    $display("MEASURED %s re-encryption with %s: %0d cycles", BuildName, name, t1 - t0);
   endtask
 
   // An error-flagged read fails at the output stage in the cycle that another line's tag
@@ -845,10 +848,10 @@ module tb_ime_reenc;
     runs = 0;
     for (int extra = 0; extra < 16 && fails_together == 0; extra++) begin
       for (int gap = 1; gap <= 4 && fails_together == 0; gap++) begin
-        name = $sformatf("tag and error failures %0d reads apart, GHASH %0d cycles later", gap,
-                         extra);
+        name =
+            $sformatf("tag and error failures %0d reads apart, GHASH %0d cycles later", gap, extra);
         set_knobs(100, 100, 100, 100, 100, 100, 100);
-        ghash_extra = extra;
+        ghash_extra  = extra;
         done_percent = 100;
         build_page(34'h6_1200 + 34'(runs), random_major());
         on_read[10] = OnReadFlip;
@@ -859,7 +862,7 @@ module tb_ime_reenc;
         bad.delete();
         bad.push_back(on_read_line[10]);
         bad.push_back(on_read_line[10+gap]);
-        check_rereads(name, bad, 1, t0, t1, ok);
+        check_rereads(name, bad, 1, ok);
         runs++;
       end
     end
@@ -879,19 +882,19 @@ module tb_ime_reenc;
     set_knobs(100, 100, 100, 100, 100, 100, 100);
     done_percent = 100;
     build_page(34'h4_1000, random_major());
-    on_read[0] = OnReadFlip;
+    on_read[0]  = OnReadFlip;
     on_read[20] = OnReadBad;
     clear_counts();
     hand_off(t0);
     wait_done(t1, ok);
     flip = on_read_line[0];
-    bad = on_read_line[20];
+    bad  = on_read_line[20];
     check(!ok, {name, ": page not committed"});
     check(writes_to[bad] == 0, {name, ": failing line not written"});
-    check(reads_of[flip] == 2, $sformatf("%s: line of the bus fault read %0d times", name,
-                                         reads_of[flip]));
-    check(reads_of[bad] == 2, $sformatf("%s: bad line read %0d times, once more after its failure",
-                                        name, reads_of[bad]));
+    check(reads_of[flip] == 2, $sformatf(
+          "%s: line of the bus fault read %0d times", name, reads_of[flip]));
+    check(reads_of[bad] == 2, $sformatf(
+          "%s: bad line read %0d times, once more after its failure", name, reads_of[bad]));
     check(
         faults.size() == 1 && faults[0].kind == FaultDataTag &&
           faults[0].index == {cur_page, 6'(flip)},
@@ -936,11 +939,11 @@ module tb_ime_reenc;
     join_none
     hand_off(t0);
     wait_done(t1, ok);
-    check_rereads(name, bad, want, t0, t1, ok);
-    check(rereads_due_max >= 4, $sformatf("%s: %0d re-reads waited at once", name,
-                                          rereads_due_max));
-    $display("NOTE %s %s: at most %0d failed lines waited for their re-read at once", BuildName,
-             name, rereads_due_max);
+    check_rereads(name, bad, want, ok);
+    check(rereads_due_max >= want / 2, $sformatf(
+          "%s: %0d re-reads waited at once", name, rereads_due_max));
+    $display("NOTE %s %s: %0d cycles, at most %0d failed lines waited for their re-read at once",
+             BuildName, name, t1 - t0, rereads_due_max);
   endtask
 
   // A failed counter-block or node check in mid-page: nothing is committed any more, so the
