@@ -137,6 +137,8 @@ class ime_tb_env;
     mem.track_reads = 1'b0;
     mem.first_read.delete();
     mem.reads_open.delete();
+    mem.reads_taken.delete();
+    mem.flipped_read.delete();
     mem.data_reads = 0;
     mem.data_writes = 0;
     mem.meta_reads = 0;

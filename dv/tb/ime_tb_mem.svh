@@ -71,11 +71,14 @@ class ime_tb_mem;
   longint unsigned last_r_cycle[line_idx_t];
   longint unsigned access_count[mem_line_t];
   bit count_accesses;
-  // Reads of each address once track_reads is set: the first one's AR cycle, and how many
-  // are still unanswered
+  // Reads of each address once track_reads is set: the first one's AR cycle, how many are
+  // still unanswered, how many were taken, and the AR cycle of the read whose data was
+  // flipped on the bus
   bit track_reads;
   longint unsigned first_read[mem_line_t];
   int unsigned reads_open[mem_line_t];
+  int unsigned reads_taken[mem_line_t];
+  longint unsigned flipped_read[mem_line_t];
   longint unsigned track_from;
   longint unsigned worst_response;
   longint unsigned untracked_done;
@@ -449,6 +452,7 @@ class ime_tb_mem;
     if (track_reads) begin
       if (!first_read.exists(addr)) first_read[addr] = cycle;
       reads_open[addr]++;
+      reads_taken[addr]++;
     end
     if (is_meta(ax.addr)) begin
       if (meta_write_id.exists(addr)) begin
@@ -477,6 +481,7 @@ class ime_tb_mem;
     if (flip_data_once.exists(addr)) begin
       entry.data[flip_data_once[addr]] = ~entry.data[flip_data_once[addr]];
       flip_data_once.delete(addr);
+      if (track_reads) flipped_read[addr] = cycle;
     end
     r_list.push_back(entry);
   endfunction

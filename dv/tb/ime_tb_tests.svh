@@ -155,7 +155,9 @@ class ime_tb_tests;
         "top_config_err_boot_region",
         "top_drain_path_backlog",
         "top_lock_reenc_inflight",
-        "top_lock_reenc_reboot"
+        "top_lock_reenc_reboot",
+        "top_reenc_bus_fault_lines",
+        "top_reenc_bus_fault_spread"
     };
     // The worst-case drain is specified for the large build
     foreach (all[i])
@@ -379,6 +381,8 @@ class ime_tb_tests;
       "top_drain_path_backlog": top_drain_path_backlog();
       "top_lock_reenc_inflight": top_lock_reenc_inflight();
       "top_lock_reenc_reboot": top_lock_reenc_reboot();
+      "top_reenc_bus_fault_lines": top_reenc_bus_fault_lines();
+      "top_reenc_bus_fault_spread": top_reenc_bus_fault_spread();
       default: known = 1'b0;
     endcase
   endtask

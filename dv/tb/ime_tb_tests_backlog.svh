@@ -6,6 +6,7 @@
       "top_drain_path_backlog": return 300_000;
       "top_lock_reenc_inflight": return 100_000;
       "top_lock_reenc_reboot": return 300_000;
+      "top_reenc_bus_fault_lines", "top_reenc_bus_fault_spread": return 150_000;
       default: return 0;
     endcase
   endfunction
@@ -252,8 +253,9 @@
 
   // A 64 KiB region whose page 3 holds line 0 at the top minor, memory answering reads in
   // 80 to 120 cycles, and the write to line 0 that overflows. The write may end either way,
-  // because a lock can cut it before its increment.
-  task move_setup(output ime_tb_txn overflow, output bit ok);
+  // because a lock can cut it before its increment. The flipped lines of the page get one
+  // data bit flipped on the bus on their first read, which is the page's own read of them.
+  task move_setup(line_idx_t flipped[$], output ime_tb_txn overflow, output bit ok);
     block_idx_t pages[$];
     longint unsigned start;
     env.region_log2 = 16;
@@ -269,6 +271,7 @@
     env.mem.latency = 80;
     env.mem.jitter = 40;
     env.mem.track_reads = 1'b1;
+    foreach (flipped[i]) env.mem.flip_data_once[mem_line_t'(flipped[i])] = 32'(env.rng.below(512));
     env.id_range = 8;
     env.model.mode = ExpectEither;
     overflow = env.line_txn(1'b1, {MovePage, 6'd0});
@@ -311,7 +314,7 @@
     longint unsigned first;
     longint unsigned start;
     env.begin_test(seed);
-    move_setup(overflow, ok);
+    move_setup('{}, overflow, ok);
     if (!ok) return;
     wait_move_start(first, ok);
     if (!ok) return;
@@ -335,10 +338,8 @@
   endtask
 
   // The lock: line 0x283 read with one data bit flipped on the bus, the given number of
-  // cycles after the page's first line read. Checks SLVERR on the read, FaultDataTag, the
-  // lock, SLVERR on the write that overflowed, and the lock's CLOSED record with the
-  // model's root. A lock leaves only the work already admitted, which the drain bound
-  // covers, so the record must follow within that bound, IDLE_CYCLES and the commit.
+  // cycles after the page's first line read. Checks SLVERR on the read, FaultDataTag and the
+  // lock, and then the lock's outcome.
   task move_lock(logic [63:0] seed, longint unsigned delay, string moment, bit in_flight_goal,
                  output longint unsigned lock_delay, output bit record_ok, output bit ok);
     ime_tb_txn overflow;
@@ -346,19 +347,16 @@
     longint unsigned first;
     longint unsigned trigger;
     longint unsigned lock_at;
-    longint unsigned bound;
     int unsigned read;
     int unsigned written;
     int unsigned answered;
     longint unsigned unused;
     int unsigned commits;
-    ime_pkg::root_record_t record;
     record_ok = 1'b0;
     lock_delay = 0;
     env.begin_test(seed);
-    move_setup(overflow, ok);
+    move_setup('{}, overflow, ok);
     if (!ok) return;
-    bound = Cfg.drain_bound + env.idle_cycles + 20;
     wait_move_start(first, ok);
     if (!ok) return;
     while (cycle < first + delay) @(posedge env.vif.clk);
@@ -393,6 +391,22 @@
     end
     env.model.line_expect.delete();
     env.expect_fault(ime_pkg::FaultDataTag, 0, 40'(LockLine));
+    lock_outcome(moment, overflow, lock_at, commits, record_ok, ok);
+  endtask
+
+  // After a data-tag lock during the move: SLVERR on the write that overflowed, and the
+  // lock's CLOSED record with the model's root. A lock leaves only the work already
+  // admitted, which the drain bound covers, so the record must follow within that bound,
+  // IDLE_CYCLES and the commit.
+  task lock_outcome(string moment, ime_tb_txn overflow, longint unsigned lock_at,
+                    int unsigned commits, output bit record_ok, output bit ok);
+    longint unsigned bound = Cfg.drain_bound + env.idle_cycles + 20;
+    int unsigned read;
+    int unsigned written;
+    int unsigned answered;
+    longint unsigned unused;
+    ime_pkg::root_record_t record;
+    record_ok = 1'b0;
     wait_txn(overflow, 20000, ok);
     if (!ok) return;
     if (overflow.bresp != ime_pkg::AxiSlverr || overflow.run_write[0].matched) begin
@@ -568,14 +582,112 @@
       // Without the record the boot locks on the OPEN one, which the case shows as well
       reboot_after_lock(moments[m], ok);
       if (!ok) continue;
-
-      // Every line of the region
-      for (longint unsigned index = 0; index < 64'd1 << (env.region_log2 - 6); index++) begin
-        void'(env.model.line_state(line_idx_t'(index)));
-      end
-      env.readback_all(ok);
+      readback_region(ok);
       if (!ok) return;
-      env.model.check_reenc_settled();
-      recovered_traffic();
     end
+  endtask
+
+  // Every line of the region read back, the page settled, and a write to every written line
+  task readback_region(output bit ok);
+    for (longint unsigned index = 0; index < 64'd1 << (env.region_log2 - 6); index++) begin
+      void'(env.model.line_state(line_idx_t'(index)));
+    end
+    env.readback_all(ok);
+    if (!ok) return;
+    env.model.check_reenc_settled();
+    recovered_traffic();
+  endtask
+
+  // Bus faults on the page's own reads
+
+  // A fault logged on one of the given lines. Which of them fails first depends on the order
+  // in which memory answers the page's reads.
+  task expect_fault_among(ime_pkg::fault_kind_e kind, line_idx_t lines[$]);
+    logic [31:0] low;
+    logic [31:0] high;
+    line_idx_t logged = lines[0];
+    env.read_reg(RegFaultAddrLo, low);
+    env.read_reg(RegFaultAddrHi, high);
+    foreach (lines[i]) if (40'(lines[i]) == {high[7:0], low}) logged = lines[i];
+    env.expect_fault(kind, 0, 40'(logged));
+  endtask
+
+  // Lines of the moving page read with one data bit flipped on the bus, each on its first
+  // read only, while memory keeps every line intact. A failed check is a data-tag fault on
+  // one of those lines and a lock, and the lock's outcome follows. Memory holds the whole
+  // page, so reset and START must recover the region with every line as last acknowledged.
+  task reenc_bus_fault(line_idx_t flipped[$], string moment);
+    bit ok;
+    bit record_ok;
+    ime_tb_txn overflow;
+    longint unsigned first;
+    longint unsigned lock_at;
+    int unsigned commits;
+    int unsigned read;
+    int unsigned written;
+    int unsigned answered;
+    longint unsigned unused;
+    string reads = "";
+    move_idle_cycles = 64;
+    move_setup(flipped, overflow, ok);
+    if (!ok) return;
+    commits = env.nv_store.history.size();
+    wait_move_start(first, ok);
+    if (!ok) return;
+    while (!env.vif.irq && cycle - first < 20000) @(posedge env.vif.clk);
+    lock_at = cycle;
+    if (!env.vif.irq) begin
+      tb_abort($sformatf("%s: no lock within 20,000 cycles of the page's first line read", moment));
+      return;
+    end
+    expect_fault_among(ime_pkg::FaultDataTag, flipped);
+    lock_outcome(moment, overflow, lock_at, commits, record_ok, ok);
+    if (!ok) return;
+    env.wait_idle(20000, ok);
+    if (!ok) return;
+
+    // Each flip must have met the line's first read, and a page that completes reads every
+    // line
+    foreach (flipped[i]) begin
+      mem_line_t addr = mem_line_t'(flipped[i]);
+      if (!env.mem.first_read.exists(addr)) begin
+        tb_error($sformatf("%s: line %0h of the page was never read", moment, flipped[i]));
+        reads = {reads, $sformatf(", line %0h not read", flipped[i])};
+        continue;
+      end
+      if (!env.mem.flipped_read.exists(addr) || env.mem.flipped_read[addr] != env.mem.first_read[addr]) begin
+        tb_error($sformatf("%s: premise not met, line %0h was not flipped on its first read",
+                           moment, flipped[i]));
+      end
+      reads = {reads, $sformatf(", line %0h read %0d times", flipped[i], env.mem.reads_taken[addr])};
+    end
+    move_progress(read, written, answered, unused);
+    $display("MEASURED reenc_bus_fault %s on test-top-%s: lock %0d cycles after the page's first line read%s, %0d of 64 lines moved (%s)",
+             current_test, BuildName, lock_at - first, reads, written, moment);
+    if (env.model.reenc_pages != 1) begin
+      tb_error($sformatf("%s: the page was not completed under the lock, %0d of 64 lines re-encrypted in memory",
+                         moment, written));
+    end
+
+    reboot_after_lock(moment, ok);
+    if (!ok) return;
+    readback_region(ok);
+  endtask
+
+  // Two consecutive lines, as one bus event over both would
+  task top_reenc_bus_fault_lines();
+    line_idx_t flipped[$];
+    line_idx_t line = {MovePage, 6'(8 + env.rng.below(48))};
+    flipped.push_back(line);
+    flipped.push_back(line + 1);
+    reenc_bus_fault(flipped, "two consecutive lines flipped");
+  endtask
+
+  // One line from each third of the page, line 0 aside
+  task top_reenc_bus_fault_spread();
+    line_idx_t flipped[$];
+    flipped.push_back({MovePage, 6'(1 + env.rng.below(20))});
+    flipped.push_back({MovePage, 6'(22 + env.rng.below(20))});
+    flipped.push_back({MovePage, 6'(43 + env.rng.below(21))});
+    reenc_bus_fault(flipped, "three lines apart flipped");
   endtask
