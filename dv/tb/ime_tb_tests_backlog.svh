@@ -6,7 +6,7 @@
       "top_drain_path_backlog": return 300_000;
       "top_lock_reenc_inflight": return 100_000;
       "top_lock_reenc_reboot": return 300_000;
-      "top_reenc_bus_fault_lines", "top_reenc_bus_fault_spread": return 150_000;
+      "top_reenc_bus_fault_lines", "top_reenc_bus_fault_spread": return 50_000;
       default: return 0;
     endcase
   endfunction
