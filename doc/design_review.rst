@@ -440,9 +440,13 @@ each row gives what the design as built does with it.
        gives the page up, and the next boot's recovery fails, so one short transient loses
        the region
      - medium
-     - Not built. Re-reading every failed line once and giving up only on a line that
-       fails twice would cover it
-     - - No case. The known issues list carries it
+     - Every line of a moving page is read once more after a failed check, and only a line
+       that fails on its second read too gives the page up
+     - - ``top_reenc_bus_fault_lines`` and ``top_reenc_bus_fault_spread`` recover every
+         line after reset on both builds
+       - ``test-reenc`` cases with bus faults on two lines and on every line, two failures
+         in one cycle, re-reads waiting behind a stalled read port, and a bad line after
+         another line's re-read
    * - V6
      - A power-fail drain after a data-tag lock commits nothing, so the next boot finds the
        OPEN record and the region is lost

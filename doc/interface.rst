@@ -1211,9 +1211,11 @@ the normal rule.
    * - Event
      - Outcome
    * - A line fails its tag check, or memory answers its read with an error
-     - ``FaultDataTag`` with the line index and a lock. The line is read once more, and
-       if it passes it is moved and the page completes as under any other lock
-   * - A second line check of the page fails, of the same line or of another
+     - ``FaultDataTag`` with the line index and a lock, for the page's first failed check
+       only. The line is read once more, as is every other line of the page that fails,
+       and a line that passes on its second read is moved. The page completes as under
+       any other lock
+   * - A line fails its check on its second read as well
      - No further line is written, the block is not committed, and the writes that wait
        for the page get SLVERR. The next boot is described below the table
    * - Memory answers the write of a line with an error
@@ -1239,18 +1241,18 @@ memory under (major+1, 0) and only the new block covers them. The commit persist
 block (major+1, all minors 0) and hashes it into the tree, and the lock's CLOSED record
 waits until that chain has ended and every write of the page has its B. The next boot
 recovers the page under its new major like any other block, so a lock during
-re-encryption, for example after one flipped bit on the bus, loses no acknowledged write.
-Reading a failed line once more costs at most one memory read of latency, which the page's
-share of the drain bound covers.
+re-encryption, for example after a bus fault that flips bits in the reads of one or
+several lines, loses no acknowledged write. Each failed line costs its page one more memory
+read. The re-reads go to memory ahead of the page's next lines and overlap with each other.
 
-A page is given up after a second failed line check, as when memory itself holds a bad
-line, and after a failed counter-block or node check. Lines already moved then stay in
-memory under (major+1, 0), while the counter block in memory and every record keep the old
-major. After a line check, the next boot that recovers from the lock's CLOSED record finds
-no matching trial for the first moved line or for the bad line, raises ``FaultRecovery``
-with that line's index and locks again. After a counter-block or node check the newest
-record stays OPEN (see Lock), and the boot locks with ``FaultOpenRecord``. Either way the
-region must be formatted. ``test-recover`` runs such a recovery after a line check
+A page is given up when a line fails its check on its second read too, as when memory
+itself holds a bad line, and after a failed counter-block or node check. Lines already
+moved then stay in memory under (major+1, 0), while the counter block in memory and every
+record keep the old major. After a line check, the next boot that recovers from the lock's
+CLOSED record finds no matching trial for the first moved line or for the bad line, raises
+``FaultRecovery`` with that line's index and locks again. After a counter-block or node
+check the newest record stays OPEN (see Lock), and the boot locks with
+``FaultOpenRecord``. Either way the region must be formatted. ``test-recover`` runs such a recovery after a line check
 (``recover_after_reenc_lock``).
 
 With the AES pipelines to itself and a memory latency of 100 cycles, a page takes about 530

@@ -87,14 +87,15 @@ Failing cases and missed targets
   10,000; ``ime_axi_slv`` 33,865 against 9,000 (hierarchy kept); ``ime_aes`` 62,692
   against 56,000; ``ime_mem_mst`` 38,049 against 5,000; ``ime_recover`` 16,800 against
   7,000; ``ime_pverify`` 10,795 against 4,000; ``ime_root`` 5,273 against 3,000;
-  ``ime_line_dp`` 19,107 against 7,000; ``ime_reenc`` 7,389 against 4,000.
+  ``ime_line_dp`` 19,107 against 7,000; ``ime_reenc`` 8,498 against 4,000, of which its
+  re-reads of failed lines take 1,132.
 - ``ime_csr``, ``ime_mode`` and the top's glue take 5,009 cells together in the last whole
   small build (2,492, 304 and 2,213), against 5,000.
 - Four modules have more than 600 lines, not counting blank lines and lines that hold only
-  a comment: ``ime_ctr_cache`` 719, ``ime_reenc`` 650, ``ime_tree_lvl`` 625 and
+  a comment: ``ime_ctr_cache`` 719, ``ime_reenc`` 649, ``ime_tree_lvl`` 625 and
   ``ime_aes`` 605. ``ime_top`` has 909, nearly all of them instance connections.
-- The large builds of ``ime_recover`` and ``ime_reenc`` have not been synthesized on their
-  own, so their clock is checked only in the whole large build.
+- The large build of ``ime_recover`` has not been synthesized on its own, so its clock is
+  checked only in the whole large build.
 - ``ime_line_dp`` grew on the small build from 12,853 to 19,107 cells when its write side
   became one design for both builds. The registers that now drive the plaintext RAM, the
   fault line RAM and the line store's write pins, and a one-line skid stage that lets the
@@ -245,11 +246,14 @@ Other limits
   registers whether the lock's CLOSED record has been committed or whether none will come
   (after a metadata failure). Waiting for RECORD_SEQ to change covers the first case only.
 
-- A page whose own line fails its check during a re-encryption reads that line once more.
-  A second failed check in the same page, of that line or another, gives the page up, and
-  the next boot's recovery then stops with ``FaultRecovery`` at the page's first moved
-  line. Two transient faults on one page's reads during one move, such as a two-beat bus
-  fault over two lines, therefore lose the region.
+- Every line of a moving page is read once more after a failed check, but only once. A
+  bus fault that hits both reads of one line is taken as a bad line in memory, so the page
+  is given up and the next boot's recovery stops with ``FaultRecovery`` at the page's first
+  moved line.
+- A page whose every line fails its check once ended within 8 cycles of its 1,024-cycle
+  share of the drain bound on the large build and within 12 of 1,536 on the small build
+  (``test-reenc``, one AES grant in four, memory at 128 cycles, seeds 1 to 12; make test
+  runs seed 5). That figure is measured, and no derivation covers it.
 - A ``pf_warn_ni`` within a few cycles of a lock during a shutdown's write-backs may let a
   write-back already taken by a tree level reach memory after ``drain_done_o``, because
   the drain after a metadata failure waits for the metadata writes already issued but not
@@ -337,3 +341,9 @@ Other limits
 - A test binary left in the build folder from an earlier run was once reused by
   ``make test`` after its sources had changed, while ``make lint`` ran beside it. The cause
   was not found. A clean build folder, as CI uses, always builds the benches.
+- ``make test-top-large`` and ``test-top-small`` read the bench's RTL list from
+  ``build/ime.f`` before they bring it up to date. After a checkout that removes an RTL
+  file named there, make finds no rule for the missing file, builds nothing and runs the
+  old bench binary. Deleting ``build/ime.f`` forces the rebuild.
+- ``top_reenc_bus_fault_spread`` drew the same first line at seeds 3, 4 and 5. How the
+  case seed reaches its draws was not looked into.
