@@ -1762,6 +1762,31 @@ The counter cache's worst path on both builds runs from the input ``lock_i`` to 
 ``req_ready_o`` through the issue stage (26 levels small, 29 large). Its flop-to-flop
 slack is +728.7 ps small and +483.7 ps large.
 
+Unit runs of the re-read of every failed line
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ime_reenc`` was run alone before and after its failed lines got a re-read each, through
+``make synth-block BLOCK=ime_reenc`` on both builds, flat. The new ``ime_reenc_retry``
+takes 1,132 cells on either build in runs that keep the hierarchy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Build
+     - Before, cells and slack (ps)
+     - After, cells and slack (ps)
+   * - Small
+     - 7,389, +357.4
+     - 8,498, +311.6
+   * - Large
+     - 16,356, +439.1
+     - 18,378, +328.9
+
+The worst path of every run goes from the major's increment to the ports ``aes_req_o`` and
+``done_major_o``, which the change does not touch. The re-read sets' own worst paths have
+about +1,030 ps of slack.
+
 Layout
 ------
 

@@ -323,7 +323,8 @@ root and the memory. Cases marked (large) run on the large build only.
        ``top_locked_format_halted``, ``top_lock_node_fault_stays_open``,
        ``top_boot_after_locked_drain``, ``top_format_locked_running``,
        ``top_lock_record_prompt``, ``top_shutdown_tag_lock``, ``top_lock_reenc_inflight``,
-       ``top_lock_reenc_reboot``
+       ``top_lock_reenc_reboot``, ``top_reenc_bus_fault_lines``,
+       ``top_reenc_bus_fault_spread``
      - Later requests SLVERR, commands refused, CLOSED record with the model's root after a
        data fault within the drain bound whatever IDLE_CYCLES holds, and no commit after a
        metadata fault
@@ -331,7 +332,8 @@ root and the memory. Cases marked (large) run on the large build only.
      - ``top_sweep_pf_traffic_*``, ``top_sweep_cut_drain_*``, ``top_recover_*``,
        ``top_pf_cut_recover``, ``top_lock_transient_tag_recovers``,
        ``top_stress_crash_mix``, ``top_idle_commit_reads``, ``top_lock_record_prompt``,
-       ``top_shutdown_meta_error``, ``top_lock_reenc_reboot``
+       ``top_shutdown_meta_error``, ``top_lock_reenc_reboot``, ``top_reenc_bus_fault_lines``,
+       ``top_reenc_bus_fault_spread``
      - Recovered counters and rebuilt tree in memory exact, same root, and a write of every
        line written before the crash under the next counter
    * - Record slots, boot outcomes and idle commits
@@ -843,6 +845,16 @@ case ends with the invariants below.
        region back unlocked with the same root, every line of the region reads back as its
        last acknowledged plaintext, the page is whole, and every written line is written
        again
+   * - ``top_reenc_bus_fault_lines``
+     - Line 0 of page 3 at minor 127 in a 64 KiB region, memory answering in 80 to 120
+       cycles, and a write to 0x3000 that overflows. The first memory read of lines j and
+       j+1 of the page (j from 8 to 55) each returns one data bit flipped on the bus, and
+       memory keeps every line intact. ``FaultDataTag`` on one of the two lines, LOCKED,
+       SLVERR on the overflowing write, the lock's CLOSED record with the model's root and
+       the page completed. Then reset and START, recovery to RUNNING with the same root,
+       and every line of the region read back as last acknowledged
+   * - ``top_reenc_bus_fault_spread``
+     - The same with one line in each third of the page flipped on its first read
 
 The engine has one reset input, ``rst_ni``, and one clock domain, so a reset of the
 engine alone is the only reset there is. Every case starts with one. It lands in

@@ -136,7 +136,7 @@ sources, and the others from earlier runs, whose sources differ from the current
 | `ime_pverify` | 10,795 | 4,000 | +1,012.6 |
 | `ime_root` | 5,273 | 3,000 | +651.5 |
 | `ime_line_dp` | 19,107 | 7,000 | +531.4 |
-| `ime_reenc` | 7,389 | 4,000 | +357.4 |
+| `ime_reenc` | 8,498 | 4,000 | +311.6 |
 
 The last whole builds, through `make synth-small` and `make synth-large` (the two halves of
 `make synth`), on the sources before the fold into full speculative buffers and the changes
