@@ -643,12 +643,18 @@ it. A granted line asks the AES re-encryption class for its old pads, with the m
 taken from the counter cache's block, which stays as handed over until the page is done.
 The data read follows that grant, and the new pads are asked for right after. Lines, pads
 and new tags wait in RAMs indexed by the line's offset: the line store (ime_line_store),
-with two sets of pad banks, one for each Ctr5 job, and a tag RAM beside it. Three bitmaps mark each line's
-data and its two pad jobs as in, and the lowest line with all three is next. It is read
+with two sets of pad banks, one for each Ctr5 job, and a tag RAM beside it. Three bitmaps
+mark each line's data and its two pad jobs as in, and the lowest line with all three is
+next. It is read
 from the store twice in a row, once for the old check (the stored ciphertext, old mask
 and stored tag to the GHASH recovery port) and once for the new tag (C xor P_old xor
-P_new with the new mask). The new tag goes to the tag RAM and the line to a short queue,
-and a third read forms the write. Its B marks the line moved and releases its lock.
+P_new with the new mask). Only a line whose old check passes gets its new tag into the tag
+RAM and its place in a short queue, from which a third read forms the write. Its B marks
+the line moved and releases its lock. A line that fails its check goes into a 64-bit set
+of waiting lines, which sends it to the read queue again, lowest line first and ahead of
+new lines, and its new data makes it ready once more. Its pads stay in the store, so a
+re-read needs no AES job. A second
+set marks the lines already read twice, and a line that fails again gives the page up.
 Lines therefore overlap freely, and the AES share and the memory latency set the page
 time. The store is read from registers and only into an empty output stage, so that the
 macro pins come from flops, which costs a cycle between reads and about five cycles a line.
@@ -740,9 +746,9 @@ All AES work goes through ime_aes. Single blocks (recovery trials), five-block c
 jobs (pads and tag masks) and CMAC jobs (counter blocks and nodes) are tagged requests
 from class ports. An 80-byte CMAC message is five whole blocks, and a hash is five chained
 passes with the subkey K1, which is derived at key load. The CMAC sequencer keeps the
-messages of its jobs in one RAM a pipeline. A pass returning from a pipeline re-enters it
-in the next cycle, before new work, so its chaining value travels with it and is never
-stored. Every pipeline has 16 job slots, one more than its 15 stages, so hashing can fill
+messages of its jobs in one RAM a pipeline. A pass leaving a pipeline re-enters it in the
+same cycle, before new work, so its chaining value travels with it and is never stored,
+and a hash loops through the 15 stages five times. Every pipeline has 16 job slots, one more than its 15 stages, so hashing can fill
 a pipeline (64 jobs in the large build, 16 in the small one). A weighted arbiter divides
 the pipelines between read pads, write pads, hashes, re-encryption and recovery, so that no
 class starves and a sequential read stream gets the pipelines it needs. During a power-fail
@@ -762,7 +768,8 @@ the next cycle.
 
 The taken job is picked from the ports by an AND-OR over the registered one-hot grant and
 goes into the issue queue, which holds the job being spread over the pipelines and at most
-one more on the small build (four more on the large build). A hash job's 64-byte child is
+two more on the small build (four more on the large build). Dispatch looks at the oldest
+two jobs on the small build and the oldest four on the large build. A hash job's 64-byte child is
 registered in the cycle it is taken and written into its slot in the next, so the message
 RAM's pins are driven from flops.
 

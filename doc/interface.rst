@@ -948,10 +948,11 @@ Record states
      - The format did not finish. Format again
 
 Before the first increment while the newest record is not OPEN, the engine commits an
-OPEN record,
-and that increment and every later one waits until the OPEN record is durable. An
-increment that arrives while a CLOSED commit is in progress waits for it and then for
-the OPEN commit. Write-backs of verified dirty counter blocks and nodes need no OPEN
+OPEN record, and that increment and every later one waits until the OPEN record is
+durable. An increment that arrives while a CLOSED commit is in progress waits for it and
+then for the OPEN commit. A page is handed to re-encryption only by an increment that
+finds its minor at the largest value, so the newest record is OPEN before a page's first
+line moves. Write-backs of verified dirty counter blocks and nodes need no OPEN
 record, because they carry the newest content, which recovery accepts.
 
 After an unwarned power loss or a reset at any time after a write since the last commit,
@@ -1279,7 +1280,9 @@ grants take at most 64 jobs of five pipeline cycles each while the page's 128 jo
 its AES work ends within 960 cycles plus at most 64 cycles of CMAC passes already under
 way. With the first read and the last write and its B at 128 cycles each, the page ends
 within about 1,340 cycles of its first grant, inside its 1,536. On the large build's four
-pipelines the same rule gives about 600 cycles against 1,024. ``test-aes`` runs one page
+pipelines the same rule gives about 600 cycles against 1,024. A failed line's re-read goes
+to memory ahead of the page's next lines, so a last line that fails once adds one memory
+read and one check, about 1,480 and 750 cycles. ``test-aes`` runs one page
 during a drain with every class asking and checks both the share and the AES time, and
 ``test-reenc`` checks the page times with memory answering within 128 cycles.
 

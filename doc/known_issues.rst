@@ -250,6 +250,18 @@ Other limits
   bus fault that hits both reads of one line is taken as a bad line in memory, so the page
   is given up and the next boot's recovery stops with ``FaultRecovery`` at the page's first
   moved line.
+- A page given up because a line failed both its reads is followed by the lock's CLOSED
+  record, whose root covers the page's old major. Lines already moved are in memory under
+  (major+1, 0). A memory that puts back the page's old lines before the next boot passes
+  recovery, and the page's next re-encryption writes (major+1, 0) again, so IVs repeat for
+  every moved line whose plaintext has changed. Committing no record after a give-up, or
+  committing (major+1, all minors 0) anyway, would close it. No case runs it.
+- The fault log reports only a page's first failed check. A line that fails its second read
+  and gives the page up is not reported, and no register shows that the page was given up.
+- After a failed counter-block or node check, ``drain_done_o`` may rise before a page write
+  already offered to memory has its B, because that drain waits for the writes that hold
+  increments and for metadata writes. This was found by reading the specification and was
+  not checked in the RTL or by a case.
 - A page whose every line fails its check once ended within 8 cycles of its 1,024-cycle
   share of the drain bound on the large build and within 12 of 1,536 on the small build
   (``test-reenc``, one AES grant in four, memory at 128 cycles, seeds 1 to 12; make test

@@ -99,7 +99,7 @@ two lines with their tags, and copy lines or the whole memory and put them back 
 
 The memory model also checks what the memory port promises: one-line INCR bursts of the
 bus size with every strobe set, 64-byte alignment, AxCACHE 0b0010, AxLOCK and AxPROT zero,
-AxQOS by class, ID bit 9 set exactly for metadata, the tag only on the first beat, zero
+AxQOS by class, ID bit 10 set exactly for metadata, the tag only on the first beat, zero
 WUSER on metadata, data addresses inside the region and metadata addresses inside the
 window and inside the region's part of each level, no access to a data line while a write
 of it is outstanding, no metadata read while a write to the address is outstanding, two
