@@ -408,12 +408,57 @@ waits in the engine until the host takes it. A long stall of RREADY or BREADY ho
 and slows the port but never loses or reorders data.
 
 On a counter hit, the first R beat of a line is offered at most 16 cycles after the last
-memory R beat of that line, not counting cycles in which the port offers R beats of other
-lines. This holds provided RREADY is high, no earlier burst of the same ID is still
-waiting, and memory's first R beat of the line comes at least 76 cycles after its AR
+memory R beat of that line, plus the allowance below, not counting cycles in which the
+port offers R beats of other lines. If the line before it on the same ID has its first R
+beat after that memory beat, the count starts at that R beat instead. This holds provided
+RREADY is high and memory's first R beat of the line comes at least 76 cycles after its AR
 handshake in the large build and at least 84 cycles in the small build. The engine starts
 a line's pads together with its memory read, so with a memory that answers sooner the
 line can wait for its pads.
+
+The allowance pays for other lines that take the check stage or the output of the line
+data path ahead of the line. It is the sum of the figures in the table below over every
+other line that is still open at the line's last memory R beat and reaches the engine, by
+the event in the table, before the line's first R beat. A read line is open until its
+first R beat and a line of a write until its burst's B. A refused line is one answered
+SLVERR without a memory access. The figure of a read line, refused or not, is reduced by
+the number of its R beats offered before the line's first R beat, but not below zero. A
+read line with a memory read that is offered after the line counts only if it was not at
+the head of its ID when its own last memory R beat came, that is, if an earlier line of
+its ID had no R beat yet.
+
+.. list-table:: Read allowance per other line, in cycles
+   :header-rows: 1
+   :widths: 35 35 15 15
+
+   * - Other line
+     - Reaches the engine with
+     - Large
+     - Small
+   * - Read line with a memory read
+     - Its last memory R beat
+     - 1
+     - 4
+   * - Line of a partial write
+     - The last memory R beat of its read
+     - 2
+     - 4
+   * - Line of a write
+     - Its memory B
+     - 1
+     - 0
+   * - Refused line
+     - Its AR or AW handshake
+     - 1
+     - 0
+
+On the large build the lines of the last two rows add together at most one cycle, and one
+more for every eight open lines of the first two rows that reach the engine before the
+line's first R beat, whatever their figure. With single-line reads, each at the head of
+its ID and of four beats on the small build, and no writes, the allowance is zero. For
+example, in the small build the beats of two reads on other IDs interleave, and the first
+waits on its ID behind a counter miss. The second gets an allowance of 4 cycles and is
+offered at most 20 cycles after its last memory beat.
 
 We derive the premise from the longest wait of the line's pad job, term by term from the
 configuration, with P AES pipelines. The memory read is queued in the cycle the AES
@@ -437,14 +482,15 @@ three cycles later at the earliest. From that cycle the job waits for the follow
 - The last pad block leaves its pipeline 15 cycles after it enters. It is written into the
   line store a cycle later, and the line can be read for its check in the cycle after.
 
-A line's data reaches the line store two cycles after its last memory beat. With its pads
-in by then, the line is offered 13 cycles after that beat in the large build and 16 in the
-small build, the offer time that ``top_read_latency`` measures in ``make top-large`` and
-``make top-small``. Each cycle the pads come in later delays the offer by a cycle, so they
-may come in up to 5 or 2 cycles after the last beat. A line of the small build ends three
-beats after its first. Key setup, recovery and format use the pipelines only in states
-where the port serves no read. During a drain, hashes and re-encryption go first at the
-arbiter, which delays the pad job and the memory read alike and changes no term.
+With its pads in when its data reaches the line store, a line is offered 13 cycles after
+its last memory beat in the large build and 16 in the small build, stage by stage as in
+the table Offer time by stage. These are the offer times that ``top_read_latency``
+measures in ``make top-large`` and ``make top-small``. Each cycle the pads come in later
+delays the offer by a cycle, so they may come in up to 5 or 2 cycles after the last beat.
+A line of the small build ends three beats after its first. Key setup, recovery and format
+use the pipelines only in states where the port serves no read. During a drain, hashes and
+re-encryption go first at the arbiter, which delays the pad job and the memory read alike
+and changes no term.
 
 .. list-table:: Read pad wait and memory premise by term, in cycles
    :header-rows: 1
@@ -486,6 +532,55 @@ arbiter, which delays the pad job and the memory read alike and changes no term.
      - pads in - AR - later beats - pads after the last beat
      - 76
      - 84
+
+.. list-table:: Offer time by stage, in cycles after the last memory R beat
+   :header-rows: 1
+   :widths: 70 15 15
+
+   * - Stage
+     - Large
+     - Small
+   * - Beat register and whole line out of the memory master, written to the line store
+     - 2
+     - 2
+   * - Store read, decided as the line arrives and issued from registers, into the check
+       stage
+     - 2
+     - 2
+   * - GHASH beats of the line after its first
+     - 0
+     - 3
+   * - Three multiplier stages and the answer register
+     - 4
+     - 4
+   * - Output register of the line data path
+     - 1
+     - 1
+   * - Reorder buffer's done flag and pick, picked segment register and beat register
+     - 3
+     - 3
+   * - R queue
+     - 1
+     - 1
+   * - Offer time
+     - 13
+     - 16
+
+The allowance follows from the two stages that lines share before the reorder buffer. The
+check stage takes a line every cycle on the large build and every four cycles on the small
+build, whose single multiplier needs four beats for a line. The GHASH read port wins every
+multiplier beat, so writes and recovery never hold it up. A line that arrives while
+another is checked, or whose pads come in after its data, waits in a bitmap that is served
+round robin by slot, so each other line goes ahead of it at most once. The output register
+takes one completion a cycle. It holds a passing read of a partial write for a second
+cycle while the write buffer merges it, and after eight reads in a row it gives one cycle
+to a waiting write completion or refused line. On the small build reads leave the
+multiplier four cycles apart, so neither costs a read a cycle there. A line that is
+checked ahead of the line and then offered ahead of it is paid for by its own R beats,
+which are not counted. The reorder buffer and the R queue send a beat every cycle while
+RREADY is high, so they delay a line only while they send beats of other lines. A read at
+the head of its ID that is checked ahead of the line but offered after it has been passed
+over in the reorder buffer for at least as many cycles of other lines' beats.
 
 Memory port
 -----------
