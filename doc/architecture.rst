@@ -191,12 +191,13 @@ registered as the line leaves the check stage and written a cycle later, still t
 before the earliest GHASH answer, so the register costs no cycle.
 
 The budget from the last memory beat to the first host beat is 16 cycles in both builds,
-with memory that answers no sooner than that premise.
-The large build takes 13 and the small build 16, because its single multiplier needs four
-cycles for the products of a line. Two lines that arrive a cycle apart on the small build
-share the multiplier, so the second waits up to four cycles more. The small build's 128-bit
-bus brings a line in four beats, so this only happens when the beats of two lines
-interleave.
+with memory that answers no sooner than that premise and an allowance for lines checked
+ahead. The large build takes 13 and the small build 16, because its single multiplier needs
+four cycles for the products of a line. A line that finds the small build's multiplier busy
+waits up to four cycles for each line checked ahead of it. Lines from memory come at least
+four cycles apart unless the beats of two lines interleave, but a line whose pads come in
+after its data, or the read of a partial write, can meet any other line. The interface
+specification gives the allowance under Limits and flow control.
 
 A read line counts against the read limit from the moment the splitter cuts it off its
 burst, and its slot is given back when the host takes the last R beat of its line, not

@@ -139,8 +139,19 @@ Failing cases and missed targets
   balance the eight gated branches of the two units.
 - ``test-line-dp`` case ``test_close_pair`` fails on the small build. Two lines that finish
   one cycle apart share the single multiplier, and the second takes 13 cycles against the
-  unit bench's budget of 10. At the top level this happens only when the beats of two lines
-  interleave, and no top-level case measures that latency.
+  unit bench's budget of 10. At the top level the second line is within the read
+  allowance of the interface specification, Limits and flow control (4 cycles), but no
+  top-level case measures a line with a nonzero allowance.
+- The requirements' 16 cycles from the last memory beat to the first host beat hold only
+  where the read allowance is zero. A counter-hit line can take 16 plus 4 cycles for each
+  other line checked ahead of it on the small build, and 1 (2 for the read of a partial
+  write, and 1 more after eight reads in a row while a write completion waits) on the
+  large build. The allowance is argued stage by stage from the RTL, not proved, and no
+  bench computes it. ``top_read_latency`` measures the raw latency of single-line reads,
+  each at the head of its ID, where the allowance is zero.
+- The memory premise of the read rule (76 cycles large, 84 small) is a derived worst case
+  that no case reaches. On the large build it is loose, because it lets every pipeline be
+  full of first passes at once, which one grant a cycle rules out.
 - The whole large build misses 480 MHz at the slow corner before placement (``make
   synth-large``). Its best run of this round missed by 220.2 ps on 31 endpoints, all in
   tree levels 1 to 3 (the set decode of the tag flops on the victim's path), before the
