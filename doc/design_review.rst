@@ -485,6 +485,98 @@ each row gives what the design as built does with it.
        come, would need a new register field
      - - No case. The known issues list carries it
 
+Review of the re-read of failed lines and the read premise
+-----------------------------------------------------------
+
+One reviewer who had no part in these revisions read the requirements, the architecture
+and the interface specification, without the RTL or the bench, and worked cases through
+two revisions: every failed line of a moving page is read once more, and the 16-cycle read
+rule has a derived memory premise. The reviewer recomputed the premise's terms and found
+76 and 84 cycles to follow. Rows W1 to W10 give what the design as built does with each
+case. The allowance of row W4 was derived after the review and has not been reviewed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 27 7 24 37
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Tests and state
+   * - W1
+     - A page is given up after a line fails both reads, and the lock's CLOSED record covers
+       the old major. A memory that puts the page's old lines back before the next boot
+       passes recovery, and the page's next re-encryption repeats the IVs of its moved
+       lines
+     - high
+     - Not built. Committing no record after a give-up, or committing (major+1, all
+       minors 0) anyway, would close it
+     - - No case. The known issues list carries it
+   * - W2
+     - Nothing stated makes a page's hand-off wait for an OPEN record, so a page could
+       move lines after a CLEAN boot and a reset would then repeat IVs
+     - high as written
+     - None needed in the design. A page is handed over only by an increment, which waits
+       for the OPEN record, and the interface specification now says so under Record
+       states
+     - - The memory model checks that no data write goes out unless the newest record is
+         OPEN, in every top-level case
+   * - W3
+     - The architecture did not say how a failed line is read again, so a write could be
+       formed from unchecked re-read data
+     - medium
+     - None needed in the design. Only a line whose old check passes gets its new tag and
+       its place in the write queue, and the architecture now describes the re-read
+     - - ``ime_reenc`` asserts that a write names the head of the tagged queue and that no
+         write follows a failed page
+       - ``test-reenc`` re-read cases compare every written line with the model
+   * - W4
+     - On the small build a line whose beats interleave with those of a line held behind
+       a counter miss on its own ID waits for the multiplier and is offered about 20
+       cycles after its last beat, and the large build can give 17
+     - medium
+     - The read rule now adds an allowance for other lines checked ahead of the line, and
+       the offer time is derived stage by stage. The requirements' 16 cycles hold only
+       where the allowance is zero, which the known issues list
+     - - No case measures a line with a nonzero allowance, and no bench computes it
+   * - W5
+     - The fault log never shows the failure that gave a page up
+     - low
+     - Not built
+     - - No case. The known issues list carries it
+   * - W6
+     - After a failed counter-block or node check, ``drain_done_o`` can rise before a page
+       write already offered has its B
+     - low
+     - Not built, and not checked in the RTL
+     - - No case. The known issues list carries it
+   * - W7
+     - The page time in the interface specification left out a failed line's re-read
+     - low
+     - The specification gives the page time with a last line that fails once. A page
+       whose every line fails once is measured only, which the known issues list
+     - - ``test-reenc`` times a page whose every line fails once against its share
+   * - W8
+     - The small build's issue queue was given as one job ahead in the architecture and two
+       in the interface specification
+     - low
+     - The architecture now gives two, as built
+     - - None, a document change
+   * - W9
+     - The architecture said a CMAC pass re-enters in the next cycle, which would make the
+       loop 16 cycles and the premise 80 and 88
+     - low
+     - The architecture now says the pass re-enters in the cycle it leaves, as built, so
+       the loop is 15 cycles
+     - - None, a document change
+   * - W10
+     - The verification document named ID bit 9 for metadata, while the interface
+       specification and the bench use bit 10
+     - low
+     - The verification document now names bit 10
+     - - None, a document change
+
 Proofs
 ------
 
