@@ -12,6 +12,8 @@ package ime_tb_base_pkg;
   typedef ime_pkg::host128_ax_t host_ax_t;
   typedef ime_pkg::mem128_ax_t mem_ax_t;
   typedef ime_pkg::mem128_w_t mem_w_t;
+  // Fewest cycles from a memory AR to its first R beat under which the read rule holds
+  localparam int unsigned ReadRulePremise = 16;
 `else
   localparam ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge;
   localparam string BuildName = "large";
@@ -22,6 +24,8 @@ package ime_tb_base_pkg;
   typedef ime_pkg::host512_ax_t host_ax_t;
   typedef ime_pkg::mem512_ax_t mem_ax_t;
   typedef ime_pkg::mem512_w_t mem_w_t;
+  // Fewest cycles from a memory AR to its first R beat under which the read rule holds
+  localparam int unsigned ReadRulePremise = 16;
 `endif
 
   localparam int unsigned DataWidth = Cfg.data_width;

@@ -30,6 +30,8 @@ class ime_tb_host;
   longint unsigned lines_read;
   longint unsigned lines_written;
   longint unsigned first_r_cycle[line_idx_t];
+  // Line of the R beat taken in each cycle, while record_first_r is set
+  line_idx_t r_beat_line[longint unsigned];
   ime_tb_txn last_r_txn;
   bit record_first_r;
   // Keep offering AW, W and AR while the engine is in reset, to check that none is taken
@@ -325,6 +327,8 @@ class ime_tb_host;
     end
 
     for (int unsigned r = 0; r < txn.runs(); r++) begin
+      if (record_first_r && beat >= txn.run_first[r] && beat <= txn.run_last[r])
+        r_beat_line[cycle] = txn.run_line[r];
       if (txn.run_first[r] == beat && record_first_r && !first_r_cycle.exists(txn.run_line[r]))
         first_r_cycle[txn.run_line[r]] = cycle;
       if (txn.run_last[r] == beat) begin

@@ -10,6 +10,8 @@ class ime_tb_mem_rsp;
   ime_pkg::axi_resp_e resp;
   int unsigned beat;
   longint unsigned issued;
+  longint unsigned first_beat;
+  longint unsigned last_beat;
   ime_tb_version version;
 endclass
 
@@ -22,6 +24,10 @@ class ime_tb_mem;
 
   int unsigned latency = 100;
   int unsigned jitter;
+  // Writes take their own latency range when write_range is set
+  bit write_range;
+  int unsigned write_latency;
+  int unsigned write_jitter;
   int unsigned extra_latency[mem_line_t];
   bit flip_tag_once[mem_line_t];
   // A data bit flipped on the bus for one read, memory keeps the good line
@@ -38,7 +44,7 @@ class ime_tb_mem;
   bit reorder = 1'b1;
   bit require_open;
   bit require_quiet;
-  bit record_last_r;
+  bit record_reads;
 
   mem_ax_t aw_pending[$];
   longint unsigned aw_cycle[$];
@@ -68,7 +74,9 @@ class ime_tb_mem;
   longint unsigned data_writes;
   longint unsigned meta_reads;
   longint unsigned meta_writes;
-  longint unsigned last_r_cycle[line_idx_t];
+  // Every data read and the AR cycles of counter-block reads, while record_reads is set
+  ime_tb_mem_rsp data_read_log[line_idx_t][$];
+  longint unsigned counter_read_log[block_idx_t][$];
   longint unsigned access_count[mem_line_t];
   bit count_accesses;
   // Reads of each address once track_reads is set: the first one's AR cycle, and how many
@@ -304,6 +312,7 @@ class ime_tb_mem;
     end
     if (rsp.r_valid && req.r_ready) begin
       r_offered = 1'b0;
+      if (r_current.beat == 0) r_current.first_beat = cycle;
       if (r_current.beat == BeatsPerLine - 1) begin
         mem_line_t addr = mem_line_t'(r_current.addr >> 6);
         note_response(r_current);
@@ -320,7 +329,10 @@ class ime_tb_mem;
           data_reads++;
           if (data_reads_out[addr] == 1) data_reads_out.delete(addr);
           else data_reads_out[addr]--;
-          if (record_last_r) last_r_cycle[line_idx_t'(addr)] = cycle;
+          if (record_reads) begin
+            r_current.last_beat = cycle;
+            data_read_log[line_idx_t'(addr)].push_back(r_current);
+          end
         end
         r_current = null;
       end else begin
@@ -404,8 +416,9 @@ class ime_tb_mem;
     entry.issued = issued;
     entry.id = ax.id;
     entry.addr = ax.addr;
-    entry.due = cycle + latency + rng.below(jitter + 1) +
-        (extra_latency.exists(addr) ? extra_latency[addr] : 0);
+    if (write_range) entry.due = cycle + write_latency + rng.below(write_jitter + 1);
+    else entry.due = cycle + latency + rng.below(jitter + 1);
+    if (extra_latency.exists(addr)) entry.due += extra_latency[addr];
     entry.data = data;
     entry.user = user;
     entry.resp = error_lines.exists(addr) ? error_lines[addr] : ime_pkg::AxiOkay;
@@ -445,6 +458,13 @@ class ime_tb_mem;
     ime_tb_mem_rsp entry = new();
     if (is_meta(ax.addr)) cover_meta(ax.addr, "read");
     else ime_tb_cover::hit("mem_data_read");
+    if (record_reads && is_meta(ax.addr)) begin
+      int unsigned level;
+      logic [63:0] index;
+      if (meta_decode(ax.addr, level, index) && level == 0) begin
+        counter_read_log[block_idx_t'(index)].push_back(cycle);
+      end
+    end
     if (count_accesses) access_count[addr]++;
     if (track_reads) begin
       if (!first_read.exists(addr)) first_read[addr] = cycle;

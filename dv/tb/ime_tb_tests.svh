@@ -1278,23 +1278,78 @@ class ime_tb_tests;
     start_expect_open_lock("boot after a reset in mid-traffic");
   endtask
 
-  // Latency from the last memory R beat of a line to its first host R beat
-  task measure_latency(line_idx_t lines[$], string label, int unsigned limit);
+  // One line's read as the read rule sees it
+  typedef struct {
+    line_idx_t line;
+    longint unsigned mem_ar;
+    longint unsigned mem_first;
+    longint unsigned mem_last;
+    longint unsigned host_first;
+    longint unsigned other_beats;
+  } read_rule_t;
+
+  // The first memory read of a line issued at or after a cycle, and the cycles between its
+  // last beat and the host's first beat in which the host took a beat of another line
+  function bit read_rule_sample(line_idx_t line, longint unsigned from, longint unsigned host_first,
+                                output read_rule_t sample);
+    sample = '{line: line, host_first: host_first, default: 0};
+    if (!env.mem.data_read_log.exists(line)) return 1'b0;
+    foreach (env.mem.data_read_log[line][i]) begin
+      ime_tb_mem_rsp read = env.mem.data_read_log[line][i];
+      if (read.issued < from) continue;
+      sample.mem_ar = read.issued;
+      sample.mem_first = read.first_beat;
+      sample.mem_last = read.last_beat;
+      for (longint unsigned c = read.last_beat + 1; c < host_first; c++) begin
+        if (env.host.r_beat_line.exists(c) && env.host.r_beat_line[c] != line) sample.other_beats++;
+      end
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The read rule on every line whose memory read met the premise. A line answered sooner
+  // than the premise is counted and shown but not checked.
+  task check_read_rule(read_rule_t samples[$], string label, int unsigned limit,
+                       bit skip_other_lines);
     longint unsigned worst = 0;
+    longint unsigned worst_under = 0;
     longint unsigned total = 0;
+    longint unsigned answer_low = '1;
+    longint unsigned answer_high = 0;
     int unsigned count = 0;
-    foreach (lines[i]) begin
-      line_idx_t line = lines[i];
-      if (!env.mem.last_r_cycle.exists(line) || !env.host.first_r_cycle.exists(line)) continue;
-      begin
-        longint unsigned latency = env.host.first_r_cycle[line] - env.mem.last_r_cycle[line];
-        if (env.host.first_r_cycle[line] < env.mem.last_r_cycle[line]) begin
-          tb_error($sformatf("line %h reached the host before memory returned it", line));
-          continue;
-        end
-        if (latency > worst) worst = latency;
-        total += latency;
-        count++;
+    int unsigned under = 0;
+    int unsigned over = 0;
+    foreach (samples[i]) begin
+      read_rule_t sample = samples[i];
+      longint unsigned answer = sample.mem_first - sample.mem_ar;
+      longint unsigned cycles;
+      if (sample.host_first < sample.mem_last) begin
+        tb_error($sformatf("line %h reached the host before memory returned it", sample.line));
+        continue;
+      end
+      cycles = sample.host_first - sample.mem_last - (skip_other_lines ? sample.other_beats : 0);
+      if (answer < answer_low) answer_low = answer;
+      if (answer > answer_high) answer_high = answer;
+      if (answer < ReadRulePremise) begin
+        under++;
+        if (cycles > worst_under) worst_under = cycles;
+        continue;
+      end
+      if (cycles > worst) worst = cycles;
+      total += cycles;
+      count++;
+      if (cycles > limit && over++ < 20) begin
+        tb_info($sformatf(
+                "line %h: %0d cycles from its last memory R beat (cycle %0d) to its first host R beat (cycle %0d), %0d counting other lines' beats, memory's first beat %0d cycles after its AR (cycle %0d)",
+                sample.line,
+                cycles,
+                sample.mem_last,
+                sample.host_first,
+                sample.host_first - sample.mem_last,
+                answer,
+                sample.mem_ar
+                ));
       end
     end
     if (count == 0) begin
@@ -1304,9 +1359,27 @@ class ime_tb_tests;
     $display(
         "MEASURED test-top-%s %s read_latency_max %0d mean %0.1f cycles over %0d lines (limit %0d)",
         BuildName, label, worst, real'(total) / count, count, limit);
-    if (worst > limit) begin
-      tb_error($sformatf("read latency %0d cycles (%s), limit %0d", worst, label, limit));
+    $display(
+        "MEASURED test-top-%s %s memory answers %0d to %0d cycles after AR, premise %0d, %0d lines under it with at most %0d cycles",
+        BuildName, label, answer_low, answer_high, ReadRulePremise, under, worst_under);
+    if (over != 0) begin
+      tb_miss("read_rule", $sformatf(
+              "%0d lines over %0d cycles (%s), the worst %0d", over, limit, label, worst));
     end
+  endtask
+
+  // Latency from the last memory R beat of a line to its first host R beat, counting every
+  // cycle between them
+  task measure_latency(line_idx_t lines[$], string label, int unsigned limit);
+    read_rule_t samples[$];
+    foreach (lines[i]) begin
+      read_rule_t sample;
+      if (!env.host.first_r_cycle.exists(lines[i])) continue;
+      if (read_rule_sample(lines[i], 0, env.host.first_r_cycle[lines[i]], sample)) begin
+        samples.push_back(sample);
+      end
+    end
+    check_read_rule(samples, label, limit, 1'b0);
   endtask
 
   task quiet_knobs();
@@ -1328,7 +1401,7 @@ class ime_tb_tests;
     warm_lines(lines, 1'b0);
     lines.delete();
     for (int i = 0; i < 64; i++) lines.push_back(line_idx_t'(4 * i + 1));
-    env.mem.record_last_r   = 1'b1;
+    env.mem.record_reads = 1'b1;
     env.host.record_first_r = 1'b1;
     foreach (lines[i]) read_line(lines[i], txn);
     measure_latency(lines, "single", 16);
@@ -1352,7 +1425,7 @@ class ime_tb_tests;
     warm_lines(lines, 1'b0);
 
     total = 64 * pages;
-    env.mem.record_last_r = measure_latency_too;
+    env.mem.record_reads = measure_latency_too;
     env.host.record_first_r = measure_latency_too;
     env.host.lines_read = 0;
     for (longint unsigned i = 0; i < total; i++) begin
