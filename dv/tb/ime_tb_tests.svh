@@ -34,6 +34,8 @@ class ime_tb_tests;
         "top_reset_first_cycle",
         "top_read_latency",
         "top_read_latency_saturated",
+        "top_read_latency_loaded",
+        "top_read_latency_loaded_16mib",
         "top_perf_seq_read",
         "top_perf_random_write",
         "top_perf_random_write_16mib",
@@ -180,6 +182,20 @@ class ime_tb_tests;
     if (backlog_budget(name) != 0) return backlog_budget(name);
     case (name)
       "top_sweep_speed": return 600_000;
+      "top_read_latency_loaded": begin
+        int unsigned read_low;
+        int unsigned read_high;
+        read_latency_range(read_low, read_high);
+        return 40_000 + 400 * read_high;
+      end
+      "top_read_latency_loaded_16mib": begin
+        int unsigned read_low;
+        int unsigned read_high;
+        int unsigned usual = Cfg.wr_outstanding / 4;
+        int unsigned spread = spread_in_flight();
+        read_latency_range(read_low, read_high);
+        return (70_000 + 400 * read_high) * (spread > usual ? (spread + usual - 1) / usual : 1);
+      end
       "top_registers_header": return 60_000;
       "top_registers", "top_decerr", "top_reset_first_cycle", "top_upd_then_veri_same_node",
       "top_upd_miss_only_l1", "top_replay", "top_replay_after_reboot", "top_splice",
@@ -269,6 +285,8 @@ class ime_tb_tests;
       "top_reset_first_cycle": top_reset_first_cycle();
       "top_read_latency": top_read_latency();
       "top_read_latency_saturated": top_read_latency_saturated();
+      "top_read_latency_loaded": read_latency_loaded(1'b0);
+      "top_read_latency_loaded_16mib": read_latency_loaded(1'b1);
       "top_perf_seq_read": top_perf_seq_read();
       "top_perf_random_write": top_perf_random_write();
       "top_perf_random_write_16mib": top_perf_random_write_other(1'b0);
@@ -1467,6 +1485,244 @@ class ime_tb_tests;
 
   task top_read_latency_saturated();
     seq_read_stream(BuildName == "large" ? 64 : 32, 1'b1);
+    env.check_invariants();
+  endtask
+
+  // Memory read latency of the loaded cases, from the premise or +read_latency=LOW[:HIGH]
+  function void read_latency_range(output int unsigned low, output int unsigned high);
+    string text;
+    low  = ReadRulePremise;
+    high = ReadRulePremise + 10;
+    if (!$value$plusargs("read_latency=%s", text)) return;
+    if ($sscanf(text, "%d:%d", low, high) < 2) high = low;
+    if (high < low) begin
+      tb_error($sformatf("+read_latency=%s has its high end below its low end", text));
+      high = low;
+    end
+  endfunction
+
+  // Writes the 16 MiB load keeps in flight outside the warm pages, or +spread_in_flight=
+  function int unsigned spread_in_flight();
+    int unsigned count = Cfg.wr_outstanding / 4;
+    void'($value$plusargs("spread_in_flight=%d", count));
+    return count;
+  endfunction
+
+  function line_idx_t page_line(ref block_idx_t pages[$]);
+    return line_idx_t'({pages[env.rng.below(pages.size())], 6'(env.rng.below(64))});
+  endfunction
+
+  function bit line_open(line_idx_t line, ref ime_tb_txn txns[$]);
+    foreach (txns[i]) if (!txns[i].done && txns[i].run_line[0] == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit id_open(logic [7:0] id);
+    if (env.host.ar_current != null && env.host.ar_current.id == id) return 1'b1;
+    foreach (env.host.ar_queue[i]) if (env.host.ar_queue[i].id == id) return 1'b1;
+    foreach (env.host.reads[i]) if (env.host.reads[i].id == id) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function void drop_done(ref ime_tb_txn txns[$]);
+    for (int i = txns.size() - 1; i >= 0; i--) if (txns[i].done) txns.delete(i);
+  endfunction
+
+  // A measured read counts only on a counter hit. Its counter block was cached at its AR if
+  // the block's last read from memory came before the warm-up ended, or before the AR or AW
+  // of another request to the page that was answered by then, because that request needed
+  // the block filled. An eviction since then would have read the block again before the
+  // measured read's data.
+  function void take_measured(ref ime_tb_txn measured[$], ref read_rule_t samples[$],
+                              ref ime_tb_txn page_requests[block_idx_t][$], ref int unsigned misses,
+                              input longint unsigned warm_end, input bit allow_misses);
+    for (int i = 0; i < measured.size(); i++) begin
+      ime_tb_txn txn = measured[i];
+      block_idx_t block;
+      longint unsigned fetched = 0;
+      read_rule_t sample;
+      bit hit;
+      if (!txn.done) continue;
+      measured.delete(i--);
+      if (!read_rule_sample(txn.run_line[0], txn.cycle_addr, txn.rcycle[0], sample)) begin
+        tb_error($sformatf("%s: no memory read of its line after its AR", txn.describe()));
+        continue;
+      end
+      block = block_idx_t'(txn.run_line[0] >> 6);
+      if (env.mem.counter_read_log.exists(block)) begin
+        foreach (env.mem.counter_read_log[block][k]) begin
+          if (env.mem.counter_read_log[block][k] <= sample.mem_last) begin
+            fetched = env.mem.counter_read_log[block][k];
+          end
+        end
+      end
+      hit = fetched < warm_end;
+      foreach (page_requests[block][k]) begin
+        ime_tb_txn other = page_requests[block][k];
+        if (other != txn && other.done && other.cycle_addr > fetched &&
+            other.cycle_done <= txn.cycle_addr) begin
+          hit = 1'b1;
+        end
+      end
+      if (hit) begin
+        samples.push_back(sample);
+        continue;
+      end
+      misses++;
+      if (!allow_misses) begin
+        tb_error($sformatf("%s: counter block %h was read from memory", txn.describe(), block));
+      end
+    end
+  endfunction
+
+  function int unsigned count_open(ref ime_tb_txn txns[$]);
+    int unsigned count = 0;
+    foreach (txns[i]) if (!txns[i].done) count++;
+    return count;
+  endfunction
+
+  // Reads on warm counters, each on its own ID with RREADY high, among writes and reads of
+  // the same pages on other IDs, at most six of these requests queued. Memory answers reads
+  // within the premise and ten cycles more, and writes in 20 to 60 cycles. With spread set
+  // the region is 16 MiB, and a second stream keeps a quarter of the write limit in
+  // full-line writes to the other pages, so that counter misses and update chains keep the
+  // CMAC work high. More of them in flight clog the write slots with fills and hash less.
+  task read_latency_loaded(bit spread);
+    localparam int unsigned Measured = 300;
+    localparam int unsigned Queued = 6;
+    int unsigned spread_limit = spread_in_flight();
+    bit ok;
+    bit stop = 1'b0;
+    string label = spread ? "loaded_16mib" : "loaded";
+    block_idx_t blocks[$];
+    block_idx_t pages[$];
+    bit chosen[block_idx_t];
+    line_idx_t warm[$];
+    ime_tb_txn measured[$];
+    ime_tb_txn others[$];
+    ime_tb_txn spread_open[$];
+    ime_tb_txn page_requests[block_idx_t][$];
+    read_rule_t samples[$];
+    int unsigned issued = 0;
+    int unsigned misses = 0;
+    int unsigned writes = 0;
+    int unsigned spread_writes = 0;
+    int unsigned read_low;
+    int unsigned read_high;
+    logic [7:0] next_id = 8'd128;
+    longint unsigned warm_end;
+    longint unsigned start_cycle;
+    longint unsigned meta_reads;
+
+    env.region_log2 = spread ? 24 : 16;
+    for (longint unsigned b = 0; b < (64'd1 << (env.region_log2 - 12)); b++) begin
+      blocks.push_back(block_idx_t'(b));
+    end
+    void'(env.build_image(blocks));
+    env.finish_image();
+    env.boot_clean(ok);
+    if (!ok) return;
+
+    // Memory and host knobs
+    quiet_knobs();
+    read_latency_range(read_low, read_high);
+    env.mem.latency = read_low;
+    env.mem.jitter = read_high - read_low;
+    env.mem.write_range = 1'b1;
+    env.mem.write_latency = 20;
+    env.mem.write_jitter = 40;
+    env.id_range = 128;
+
+    // Eight warm pages
+    while (pages.size() < 8) begin
+      block_idx_t page = block_idx_t'(env.rng.below(blocks.size()));
+      if (chosen.exists(page)) continue;
+      chosen[page] = 1'b1;
+      pages.push_back(page);
+      warm.push_back(line_idx_t'({page, 6'(env.rng.below(64))}));
+    end
+    warm_lines(warm, 1'b0);
+    warm_end = cycle;
+
+    env.mem.record_reads = 1'b1;
+    env.host.record_first_r = 1'b1;
+    start_cycle = cycle;
+    meta_reads = env.mem.meta_reads;
+    perf_label = $sformatf("test-top-%s.read_latency_%s", BuildName, label);
+    perf_on = 1'b1;
+    fork
+      // Measured reads, three other requests with each
+      begin
+        while (samples.size() < Measured && issued < 2 * Measured) begin
+          line_idx_t line;
+          ime_tb_txn txn;
+          while (count_open(measured) + count_open(others) >= Queued) @(posedge env.vif.clk);
+          take_measured(measured, samples, page_requests, misses, warm_end, spread);
+          drop_done(others);
+          if (samples.size() + measured.size() >= Measured) begin
+            @(posedge env.vif.clk);
+            continue;
+          end
+          line = page_line(pages);
+          while (line_open(line, measured) || line_open(line, others)) line = page_line(pages);
+          if (id_open(next_id)) tb_error($sformatf("a read on ID %0d is still open", next_id));
+          txn = env.line_txn(1'b0, line);
+          txn.id = next_id;
+          next_id = next_id == 8'd255 ? 8'd128 : next_id + 8'd1;
+          env.host.read(txn);
+          measured.push_back(txn);
+          page_requests[block_idx_t'(line>>6)].push_back(txn);
+          issued++;
+
+          repeat (3) begin
+            bit write = env.rng.chance(50);
+            while (count_open(measured) + count_open(others) >= Queued) @(posedge env.vif.clk);
+            line = page_line(pages);
+            while (line_open(line, measured)) line = page_line(pages);
+            txn = env.line_txn(write, line);
+            if (write) begin
+              writes++;
+              env.host.write(txn);
+            end else begin
+              env.host.read(txn);
+            end
+            others.push_back(txn);
+            page_requests[block_idx_t'(line>>6)].push_back(txn);
+          end
+        end
+        stop = 1'b1;
+      end
+
+      // Writes to the rest of the region
+      while (spread && !stop) begin
+        line_idx_t  line;
+        block_idx_t page;
+        drop_done(spread_open);
+        if (spread_open.size() >= spread_limit) begin
+          @(posedge env.vif.clk);
+          continue;
+        end
+        line = line_idx_t'(env.rng.below(64'd1 << (env.region_log2 - 6)));
+        page = block_idx_t'(line >> 6);
+        if (chosen.exists(page)) continue;
+        spread_open.push_back(env.line_txn(1'b1, line));
+        env.host.write(spread_open[$]);
+        spread_writes++;
+      end
+    join
+    env.wait_idle(200000, ok);
+    perf_on = 1'b0;
+    if (!ok) return;
+    take_measured(measured, samples, page_requests, misses, warm_end, spread);
+
+    $display(
+        "MEASURED test-top-%s %s load %0d measured reads of %0d issued (%0d counter misses), %0d writes to the warm pages, %0d to the others, %0d metadata reads, %0d cycles, reads answered in %0d to %0d cycles",
+        BuildName, label, samples.size(), issued, misses, writes, spread_writes,
+        env.mem.meta_reads - meta_reads, cycle - start_cycle, read_low, read_high);
+    if (samples.size() < Measured) begin
+      tb_error($sformatf("%0d of %0d measured reads were counter hits", samples.size(), Measured));
+    end
+    check_read_rule(samples, label, 16, 1'b1);
     env.check_invariants();
   endtask
 
