@@ -1326,6 +1326,19 @@ class ime_tb_tests;
     return 1'b0;
   endfunction
 
+  function string describe_read(read_rule_t sample, longint unsigned cycles);
+    return $sformatf(
+        "line %h: %0d cycles from its last memory R beat (cycle %0d) to its first host R beat (cycle %0d), %0d counting other lines' beats, memory's first beat %0d cycles after its AR (cycle %0d)",
+        sample.line,
+        cycles,
+        sample.mem_last,
+        sample.host_first,
+        sample.host_first - sample.mem_last,
+        sample.mem_first - sample.mem_ar,
+        sample.mem_ar
+    );
+  endfunction
+
   // The read rule on every line whose memory read met the premise. A line answered sooner
   // than the premise is counted and shown but not checked.
   task check_read_rule(read_rule_t samples[$], string label, int unsigned limit,
@@ -1338,6 +1351,7 @@ class ime_tb_tests;
     int unsigned count = 0;
     int unsigned under = 0;
     int unsigned over = 0;
+    read_rule_t worst_sample;
     foreach (samples[i]) begin
       read_rule_t sample = samples[i];
       longint unsigned answer = sample.mem_first - sample.mem_ar;
@@ -1354,21 +1368,13 @@ class ime_tb_tests;
         if (cycles > worst_under) worst_under = cycles;
         continue;
       end
-      if (cycles > worst) worst = cycles;
       total += cycles;
       count++;
-      if (cycles > limit && over++ < 20) begin
-        tb_info($sformatf(
-                "line %h: %0d cycles from its last memory R beat (cycle %0d) to its first host R beat (cycle %0d), %0d counting other lines' beats, memory's first beat %0d cycles after its AR (cycle %0d)",
-                sample.line,
-                cycles,
-                sample.mem_last,
-                sample.host_first,
-                sample.host_first - sample.mem_last,
-                answer,
-                sample.mem_ar
-                ));
+      if (cycles > worst) begin
+        worst = cycles;
+        worst_sample = sample;
       end
+      if (cycles > limit && over++ < 20) tb_info(describe_read(sample, cycles));
     end
     if (count == 0) begin
       tb_error($sformatf("no read latency measured (%s)", label));
@@ -1381,6 +1387,7 @@ class ime_tb_tests;
         "MEASURED test-top-%s %s memory answers %0d to %0d cycles after AR, premise %0d, %0d lines under it with at most %0d cycles",
         BuildName, label, answer_low, answer_high, ReadRulePremise, under, worst_under);
     if (over != 0) begin
+      tb_info({"worst ", describe_read(worst_sample, worst)});
       tb_miss("read_rule", $sformatf(
               "%0d lines over %0d cycles (%s), the worst %0d", over, limit, label, worst));
     end
