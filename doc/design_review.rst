@@ -169,8 +169,14 @@ last run of its target at seed 1, and every failing case is in the known issues 
      - With the AES pipelines saturated, pads are still queued when data lands and the
        16-cycle read budget fails
      - high
-     - Issue the data read at the pad grant, read products first on the small multiplier
-     - - ``top_read_latency_saturated`` passes on both builds, with a worst case of
+     - Issue the data read at the pad grant, read products first on the small multiplier.
+       A pad job can still wait behind CMAC passes and older jobs after the grant, so the
+       interface specification derives the memory latency under which the pads are in
+       time
+     - - ``top_read_latency_loaded`` and ``top_read_latency_loaded_16mib`` check every line
+         at that premise on both builds. With memory answering 16 to 26 cycles after the
+         AR they failed on the small build (35 and 55 cycles)
+       - ``top_read_latency_saturated`` passes on both builds, with a worst case of
          13 cycles on the large build (``make test-top-large``) and 16 on the small
          build (``make test-top-small``) against 16. ``top_read_latency`` gives the same
          figures without saturation, so the small build meets the budget with no margin

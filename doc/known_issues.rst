@@ -368,5 +368,15 @@ Other limits
   ``build/ime.f`` before they bring it up to date. After a checkout that removes an RTL
   file named there, make finds no rule for the missing file, builds nothing and runs the
   old bench binary. Deleting ``build/ime.f`` forces the rebuild.
+- A top-level case gives other figures when it runs after other cases in one process
+  than when it runs alone (35 against 38 cycles in ``top_read_latency_loaded`` at one
+  seed). The host, memory and record-port models draw random numbers in every cycle out of
+  reset, also between one case's set-up and its own reset, and the record port's stall
+  count is not reset between cases. ``make test`` runs every case in a process of its
+  own, so its runs repeat.
+- ``top_read_latency_loaded_16mib`` keeps about 12 percent of its writes on the other pages
+  on the small build and 43 percent on the large build, and the large build's pipelines
+  hash about a fifth of the time in it. No load was found that keeps the large build's
+  pipelines busier with hashes while reads are measured.
 - ``top_reenc_bus_fault_spread`` drew the same first line at seeds 3, 4 and 5. How the
   case seed reaches its draws was not looked into.

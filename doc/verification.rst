@@ -513,6 +513,17 @@ case ends with the invariants below.
      - 64 single reads on cached counters, one at a time. Measures latency
    * - ``top_read_latency_saturated``
      - A sequential read stream on warm counters. Measures latency under saturation
+   * - ``top_read_latency_loaded``
+     - 300 reads of random lines of eight warm pages of a 64 KiB region, each on an ID of
+       its own with RREADY high, each with three other requests to the same pages on other
+       IDs, about half of them full-line writes, and at most six queued. Memory answers
+       reads from the premise of Limits and flow control to ten cycles later, and writes in
+       20 to 60 cycles. Checks the read rule on every line, leaving out cycles in which the
+       host takes another line's beat
+   * - ``top_read_latency_loaded_16mib``
+     - The same in a 16 MiB region, with a quarter of the write limit kept in full-line
+       writes to the other pages, so that counter misses and update chains keep the CMAC
+       work high
    * - ``top_perf_seq_read``
      - Sequential 64-byte reads over 256 warm pages (64 small). Measures lines a cycle
    * - ``top_perf_random_write``
@@ -1274,7 +1285,10 @@ Each figure is printed on a line starting with ``MEASURED`` and the make target'
    * - Read latency
      - ``top_read_latency`` and ``top_read_latency_saturated``. For every line, cycles
        from the handshake of its last memory R beat to the handshake of its first host R
-       beat, with RREADY high and every read on its own ID. The worst case is compared
+       beat, with RREADY high and every read on its own ID. The worst case is compared.
+       ``top_read_latency_loaded`` and ``top_read_latency_loaded_16mib`` count only
+       cycles without another line's beat on the host R channel, with memory at the
+       premise, and check every line
      - 16 (both)
    * - Drain time
      - Every case that drains. Cycles from the first edge with ``pf_warn_ni`` low to

@@ -147,7 +147,8 @@ module tb_top;
     $fatal(1, "cycle watchdog expired after %0d cycles", limit);
   end
 
-  // A test's stream depends on its name, so a test run alone repeats its run in the full list
+  // A test's seed depends on its name. The models still draw in every cycle between tests,
+  // so a test repeats its run only in a process of its own, as run_top.sh runs each one
   function automatic logic [63:0] name_hash(string name);
     logic [63:0] hash = 64'hcbf2_9ce4_8422_2325;
     for (int i = 0; i < name.len(); i++) hash = (hash ^ 64'(name[i])) * 64'h0000_0100_0000_01b3;
