@@ -634,14 +634,19 @@ module tb_ime_reenc;
     clear_counts();
     hand_off(t0);
     wait_done(t1, ok);
+    check_given_up(name, ok, bad, bad);
+  endtask
+
+  // A page given up at its bad line, with the first failed line reported
+  task automatic check_given_up(string name, bit ok, int bad, int first);
     check(!ok, {name, ": page not committed"});
     check(writes_to[bad] == 0, {name, ": failing line not written"});
-    check(reads_of[bad] == 2, $sformatf("%s: failing line read %0d times, once more after its failure",
-                                        name, reads_of[bad]));
+    check(reads_of[bad] == 2, $sformatf(
+          "%s: bad line read %0d times, once more after its failure", name, reads_of[bad]));
     check(
         faults.size() == 1 && faults[0].kind == FaultDataTag &&
-          faults[0].index == {cur_page, 6'(bad)},
-        {name, ": one data-tag fault naming the line"});
+          faults[0].index == {cur_page, 6'(first)},
+        {name, ": one data-tag fault naming the first failed line"});
     check(held == '0 && !page_valid, {name, ": locks released"});
     check(read_jobs.size() == 0 && write_jobs.size() == 0, {name, ": nothing left in memory"});
     for (int j = 0; j < Lines; j++) begin
@@ -889,21 +894,9 @@ module tb_ime_reenc;
     wait_done(t1, ok);
     flip = on_read_line[0];
     bad  = on_read_line[20];
-    check(!ok, {name, ": page not committed"});
-    check(writes_to[bad] == 0, {name, ": failing line not written"});
     check(reads_of[flip] == 2, $sformatf(
           "%s: line of the bus fault read %0d times", name, reads_of[flip]));
-    check(reads_of[bad] == 2, $sformatf(
-          "%s: bad line read %0d times, once more after its failure", name, reads_of[bad]));
-    check(
-        faults.size() == 1 && faults[0].kind == FaultDataTag &&
-          faults[0].index == {cur_page, 6'(flip)},
-        {name, ": one data-tag fault naming the first failed line"});
-    check(held == '0 && !page_valid, {name, ": locks released"});
-    check(read_jobs.size() == 0 && write_jobs.size() == 0, {name, ": nothing left in memory"});
-    for (int j = 0; j < Lines; j++) begin
-      if (j != bad) check_line(j, name);
-    end
+    check_given_up(name, ok, bad, flip);
   endtask
 
   // Many lines fail once while the read port stalls, so their re-reads wait together
