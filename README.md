@@ -81,14 +81,16 @@ from unknown state. Everything that is not finished or fails is listed in
 
 ## Measured results
 
-Measured by the top-level testbench with a 100-cycle memory model, `make top-large` and
-`make top-small` (both run in `make test`), case names in parentheses.
+Measured by the top-level testbench with a 100-cycle memory model unless the row says
+otherwise, `make top-large` and `make top-small` (both run in `make test`), case names in
+the last column.
 
 | Figure | Target | Large | Small | Case |
 |---|---|---|---|---|
 | Sequential 64-byte reads, warm counter cache (lines a cycle) | at least 0.75, large | 0.800 | 0.200 | top_perf_seq_read |
 | Last memory beat to first host beat, counter hit (cycles) | at most 16 | 13 | 16 | top_read_latency |
 | The same with the AES pipelines saturated (cycles) | at most 16 | 13 | 16 | top_read_latency_saturated |
+| The same under mixed reads and writes, memory at the premise of the interface specification, other lines' beats not counted (cycles) | at most 16 | 13 | 16 | top_read_latency_loaded, top_read_latency_loaded_16mib |
 | Random full-line writes, 512 GiB region, window whose nodes fit every level's cache (lines a cycle) | at least 0.07, large | 0.0671, missed | 0.0187 | top_perf_random_write |
 | Mean counter-miss hold at that load (cycles) | at most 230 mean | 214.0 | 209.4 | top_perf_random_write |
 | Random writes over a 16 MiB window (lines a cycle) | none | 0.0794 | 0.0068 | top_perf_random_write_16mib |
@@ -104,10 +106,11 @@ Measured by the top-level testbench with a 100-cycle memory model, `make top-lar
 | Recovery of a 256 KiB region, N = 4, key load included (lines a cycle) | none | 0.189 | 0.187 | top_sweep_speed |
 
 Re-encryption of one page takes 532 cycles on the large build and 853 on the small one with
-the AES pipelines to itself, and 708 and 1,275 cycles when it wins one AES grant in four
-against a 128-cycle memory (`make test-reenc`). Every
-page of that bench run under those conditions, backpressure included, stays within the
-drain bound's allowance of 1,024 and 1,536 cycles.
+the AES pipelines to itself, and 673 and 1,275 cycles when it wins one AES grant in four
+against a 128-cycle memory (`make test-reenc`). Under those conditions a page whose every
+line fails its check once and is read again takes up to 976 and 1,524 cycles. Every page
+of that bench run, backpressure included, stays within the drain bound's allowance of
+1,024 and 1,536 cycles.
 
 Coverage of `rtl/` from every unit and top-level run of `make test`, measured by
 `make coverage`, against a target of 90 percent of lines and of branches on each build:
