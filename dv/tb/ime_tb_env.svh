@@ -69,6 +69,7 @@ class ime_tb_env;
     ime_tb_cover::declare("mem_w_stalled");
     ime_tb_cover::declare("mem_ar_stalled");
     ime_tb_cover::declare("mem_response_out_of_order");
+    ime_tb_cover::declare("mem_r_interleaved");
     ime_tb_cover::declare("mem_data_read");
     ime_tb_cover::declare("mem_data_write");
     for (int unsigned level = 0; level <= TreeLevels; level++) begin
@@ -129,6 +130,7 @@ class ime_tb_env;
     mem.require_quiet = 1'b1;
     mem.record_reads = 1'b0;
     mem.data_read_log.delete();
+    mem.data_write_log.delete();
     mem.counter_read_log.delete();
     mem.error_lines.delete();
     mem.read_error_lines.delete();

@@ -45,6 +45,11 @@ class ime_tb_mem;
   bit require_open;
   bit require_quiet;
   bit record_reads;
+  // Two data reads answered beat by beat in turn once both are due, the first named line
+  // first. AXI4 allows this across IDs, so the reads must be on two IDs.
+  mem_line_t pair_line[$];
+  ime_tb_mem_rsp pair_read[$];
+  bit pair_active;
 
   mem_ax_t aw_pending[$];
   longint unsigned aw_cycle[$];
@@ -74,8 +79,10 @@ class ime_tb_mem;
   longint unsigned data_writes;
   longint unsigned meta_reads;
   longint unsigned meta_writes;
-  // Every data read and the AR cycles of counter-block reads, while record_reads is set
+  // Every data read and write (last_beat is the B cycle) and the AR cycles of counter-block
+  // reads, while record_reads is set
   ime_tb_mem_rsp data_read_log[line_idx_t][$];
+  ime_tb_mem_rsp data_write_log[line_idx_t][$];
   longint unsigned counter_read_log[block_idx_t][$];
   longint unsigned access_count[mem_line_t];
   bit count_accesses;
@@ -148,6 +155,9 @@ class ime_tb_mem;
     b_current = null;
     r_current = null;
     r_offered = 1'b0;
+    pair_line.delete();
+    pair_read.delete();
+    pair_active = 1'b0;
     data_writes_out.delete();
     data_reads_out.delete();
     meta_write_id.delete();
@@ -238,6 +248,7 @@ class ime_tb_mem;
     foreach (list[i]) begin
       if (seen.exists(list[i].id)) continue;
       seen[list[i].id] = 1'b1;
+      if (paired(list[i])) continue;
       if (list[i].due <= cycle) begin
         candidates.push_back(i);
         if (!reorder) break;
@@ -270,6 +281,7 @@ class ime_tb_mem;
       rsp.b.resp = b_current.resp;
     end
 
+    if (r_current == null && pair_line.size() != 0) start_pair();
     if (r_current == null) r_current = pick(r_list);
     rsp.r_valid = r_current != null && ((r_hold && r_offered) || !rng.chance(r_gap));
     r_offered = rsp.r_valid;
@@ -314,6 +326,8 @@ class ime_tb_mem;
       b_current = null;
     end
     if (rsp.r_valid && req.r_ready) begin
+      ime_tb_mem_rsp taken = r_current;
+      bit taken_last = r_current.beat == BeatsPerLine - 1;
       r_offered = 1'b0;
       if (r_current.beat == 0) r_current.first_beat = cycle;
       if (r_current.beat == BeatsPerLine - 1) begin
@@ -341,6 +355,79 @@ class ime_tb_mem;
       end else begin
         r_current.beat++;
       end
+      if (pair_active) next_pair_beat(taken, taken_last);
+    end
+  endfunction
+
+  // Interleaved answers
+
+  function void interleave(mem_line_t first, mem_line_t second);
+    pair_line = '{first, second};
+    pair_read.delete();
+    pair_active = 1'b0;
+  endfunction
+
+  function bit paired(ime_tb_mem_rsp entry);
+    if (entry.write || is_meta(entry.addr)) return 1'b0;
+    foreach (pair_line[k]) if (pair_line[k] == mem_line_t'(entry.addr >> 6)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit pair_match(ime_tb_mem_rsp entry, int k);
+    return !entry.write && !is_meta(entry.addr) && mem_line_t'(entry.addr >> 6) == pair_line[k];
+  endfunction
+
+  // Both reads due and each the oldest of its ID
+  function void start_pair();
+    int found[2] = '{-1, -1};
+    bit seen[logic [ime_pkg::MemIdWidth-1:0]];
+    foreach (r_list[i]) begin
+      for (int k = 0; k < 2; k++) begin
+        if (found[k] < 0 && !seen.exists(r_list[i].id) && pair_match(r_list[i], k)) found[k] = i;
+      end
+      seen[r_list[i].id] = 1'b1;
+    end
+    if (found[0] < 0 || found[1] < 0) return;
+    if (r_list[found[0]].due > cycle || r_list[found[1]].due > cycle) return;
+    if (r_list[found[0]].id == r_list[found[1]].id) begin
+      tb_error($sformatf(
+               "reads of %h and %h to interleave share ID %h",
+               r_list[found[0]].addr,
+               r_list[found[1]].addr,
+               r_list[found[0]].id
+               ));
+    end
+    pair_read = '{r_list[found[0]], r_list[found[1]]};
+    if (found[0] > found[1]) begin
+      r_list.delete(found[0]);
+      r_list.delete(found[1]);
+    end else begin
+      r_list.delete(found[1]);
+      r_list.delete(found[0]);
+    end
+    pair_line.delete();
+    pair_active = 1'b1;
+    r_current   = pair_read[0];
+    ime_tb_cover::hit("mem_r_interleaved");
+  endfunction
+
+  function void next_pair_beat(ime_tb_mem_rsp taken, bit taken_last);
+    ime_tb_mem_rsp other = (taken == pair_read[0]) ? pair_read[$] : pair_read[0];
+    if (taken_last) begin
+      foreach (pair_read[i]) begin
+        if (pair_read[i] == taken) begin
+          pair_read.delete(i);
+          break;
+        end
+      end
+    end
+    if (pair_read.size() == 0) begin
+      pair_active = 1'b0;
+      r_current   = null;
+    end else if (pair_read.size() == 1) begin
+      r_current = pair_read[0];
+    end else begin
+      r_current = other;
     end
   endfunction
 
@@ -453,6 +540,10 @@ class ime_tb_mem;
         else data_writes_out[addr]--;
       end
       if (entry.version != null) model.on_mem_data_durable(entry.version);
+      if (record_reads) begin
+        entry.last_beat = cycle;
+        data_write_log[line_idx_t'(addr)].push_back(entry);
+      end
     end
   endfunction
 
