@@ -36,6 +36,9 @@ class ime_tb_tests;
         "top_read_latency_saturated",
         "top_read_latency_loaded",
         "top_read_latency_loaded_16mib",
+        "top_read_allowance_held",
+        "top_read_allowance_partial",
+        "top_read_allowance_zero",
         "top_perf_seq_read",
         "top_perf_random_write",
         "top_perf_random_write_16mib",
@@ -182,6 +185,7 @@ class ime_tb_tests;
     if (features_budget(name) != 0) return features_budget(name);
     if (records_budget(name) != 0) return records_budget(name);
     if (backlog_budget(name) != 0) return backlog_budget(name);
+    if (allowance_budget(name) != 0) return allowance_budget(name);
     case (name)
       "top_sweep_speed": return 600_000;
       "top_read_latency_loaded": begin
@@ -289,6 +293,9 @@ class ime_tb_tests;
       "top_read_latency_saturated": top_read_latency_saturated();
       "top_read_latency_loaded": read_latency_loaded(1'b0);
       "top_read_latency_loaded_16mib": read_latency_loaded(1'b1);
+      "top_read_allowance_held": top_read_allowance_held();
+      "top_read_allowance_partial": top_read_allowance_partial();
+      "top_read_allowance_zero": top_read_allowance_zero();
       "top_perf_seq_read": top_perf_seq_read();
       "top_perf_random_write": top_perf_random_write();
       "top_perf_random_write_16mib": top_perf_random_write_other(1'b0);
@@ -2569,4 +2576,5 @@ class ime_tb_tests;
   `include "ime_tb_tests_features.svh"
   `include "ime_tb_tests_records.svh"
   `include "ime_tb_tests_backlog.svh"
+  `include "ime_tb_tests_allowance.svh"
 endclass

@@ -1,0 +1,487 @@
+  // Cases on the read rule's allowance for other lines checked or offered ahead of a line,
+  // included in ime_tb_tests
+
+  // Figures of the allowance table by the kind of the other line
+  localparam int unsigned AllowRead = (DataWidth == 512) ? 1 : 4;
+  localparam int unsigned AllowPartial = (DataWidth == 512) ? 2 : 4;
+  localparam int unsigned AllowWrite = (DataWidth == 512) ? 1 : 0;
+  localparam int unsigned AllowRefused = (DataWidth == 512) ? 1 : 0;
+  localparam longint unsigned AllowNever = 64'hffff_ffff_ffff_ffff;
+
+  typedef enum {
+    AllowLineRead,
+    AllowLinePartial,
+    AllowLineWrite,
+    AllowLineRefused
+  } allow_kind_e;
+
+  // One host line as the allowance sees it, from port events only. It is open from its AR
+  // or AW handshake until its first R beat or its burst's B, and reaches the engine at the
+  // event that the allowance table gives for its kind.
+  typedef struct {
+    int unsigned txn;
+    int unsigned run;
+    line_idx_t line;
+    bit write;
+    allow_kind_e kind;
+    logic [7:0] id;
+    longint unsigned opened;
+    longint unsigned closed;
+    longint unsigned reached;
+    longint unsigned mem_ar;
+    longint unsigned mem_first;
+    longint unsigned mem_last;
+  } allow_line_t;
+
+  ime_tb_txn allow_sent[$];
+  longint unsigned allow_warm_end;
+
+  function longint unsigned allowance_budget(string name);
+    case (name)
+      "top_read_allowance_held": return 10_000;
+      "top_read_allowance_partial": return 6_000;
+      "top_read_allowance_zero": return 4_000;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Port events
+
+  function void allow_send(ime_tb_txn txn);
+    if (txn.write) env.host.write(txn);
+    else env.host.read(txn);
+    allow_sent.push_back(txn);
+  endfunction
+
+  function ime_tb_txn allow_read(line_idx_t line, int unsigned id);
+    ime_tb_txn txn = env.line_txn(1'b0, line);
+    txn.id = 8'(id);
+    return txn;
+  endfunction
+
+  // The first data read of a line issued in [from, end_cycle)
+  function bit allow_mem_read(line_idx_t line, longint unsigned from, longint unsigned end_cycle,
+                              output ime_tb_mem_rsp read);
+    read = null;
+    if (!env.mem.data_read_log.exists(line)) return 1'b0;
+    foreach (env.mem.data_read_log[line][i]) begin
+      read = env.mem.data_read_log[line][i];
+      if (read.issued >= from && read.issued < end_cycle) return 1'b1;
+    end
+    read = null;
+    return 1'b0;
+  endfunction
+
+  // The first data write of a line issued from a cycle whose B came by another
+  function bit allow_mem_write(line_idx_t line, longint unsigned from, longint unsigned end_cycle,
+                               output ime_tb_mem_rsp write);
+    write = null;
+    if (!env.mem.data_write_log.exists(line)) return 1'b0;
+    foreach (env.mem.data_write_log[line][i]) begin
+      write = env.mem.data_write_log[line][i];
+      if (write.issued >= from && write.last_beat <= end_cycle) return 1'b1;
+    end
+    write = null;
+    return 1'b0;
+  endfunction
+
+  function void allow_collect(output allow_line_t lines[$]);
+    lines.delete();
+    foreach (allow_sent[t]) begin
+      ime_tb_txn txn = allow_sent[t];
+      if (!txn.addr_done) continue;
+      for (int unsigned r = 0; r < txn.runs(); r++) begin
+        allow_line_t item;
+        ime_tb_mem_rsp access;
+        line_t data;
+        logic [63:0] mask;
+        item = '{
+            txn: t,
+            run: r,
+            line: txn.run_line[r],
+            write: txn.write,
+            kind: AllowLineRefused,
+            id: txn.id,
+            opened: txn.cycle_addr,
+            closed: AllowNever,
+            reached: txn.cycle_addr,
+            default: 0
+        };
+        if (txn.write) begin
+          txn.run_merge(r, data, mask);
+          if (txn.done) item.closed = txn.cycle_done;
+          if (mask != '1) begin
+            if (allow_mem_read(item.line, item.opened, item.closed, access)) begin
+              item.kind = AllowLinePartial;
+            end
+          end else if (allow_mem_write(item.line, item.opened, item.closed, access)) begin
+            item.kind = AllowLineWrite;
+          end
+        end else begin
+          if (txn.rcycle.size() > txn.run_first[r]) item.closed = txn.rcycle[txn.run_first[r]];
+          if (allow_mem_read(item.line, item.opened, item.closed, access))
+            item.kind = AllowLineRead;
+        end
+        if (access != null) begin
+          item.reached = access.last_beat;
+          if (!access.write) begin
+            item.mem_ar = access.issued;
+            item.mem_first = access.first_beat;
+            item.mem_last = access.last_beat;
+          end
+        end
+        lines.push_back(item);
+      end
+    end
+  endfunction
+
+  // Allowance
+
+  // Read lines in the order of the read channel
+  function bit allow_earlier(allow_line_t first, allow_line_t second);
+    return first.opened < second.opened || (first.txn == second.txn && first.run < second.run);
+  endfunction
+
+  function int unsigned allow_beats_before(allow_line_t item, longint unsigned end_cycle);
+    ime_tb_txn   txn = allow_sent[item.txn];
+    int unsigned count = 0;
+    if (txn.write) return 0;
+    for (int unsigned n = txn.run_first[item.run]; n <= txn.run_last[item.run]; n++) begin
+      if (n < txn.rcycle.size() && txn.rcycle[n] < end_cycle) count++;
+    end
+    return count;
+  endfunction
+
+  // A read line is at the head of its ID at its last memory R beat when no earlier line of
+  // the ID is still without an R beat
+  function bit allow_at_head(allow_line_t lines[$], int index);
+    foreach (lines[e]) begin
+      if (e == index || lines[e].write || lines[e].id != lines[index].id) continue;
+      if (allow_earlier(lines[e], lines[index]) && lines[e].closed > lines[index].mem_last) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // The count starts at the line's last memory R beat, or at the first R beat of the line
+  // before it on its ID if that comes later
+  function longint unsigned allow_count_start(allow_line_t lines[$], int index);
+    int previous = -1;
+    foreach (lines[e]) begin
+      if (e == index || lines[e].write || lines[e].id != lines[index].id) continue;
+      if (!allow_earlier(lines[e], lines[index])) continue;
+      if (previous < 0 || allow_earlier(lines[previous], lines[e])) previous = e;
+    end
+    if (previous >= 0 && lines[previous].closed != AllowNever &&
+        lines[previous].closed > lines[index].mem_last) begin
+      return lines[previous].closed;
+    end
+    return lines[index].mem_last;
+  endfunction
+
+  function int unsigned allow_reduced(int unsigned figure, int unsigned beats);
+    return beats >= figure ? 0 : figure - beats;
+  endfunction
+
+  function string allow_kind_name(allow_kind_e kind);
+    case (kind)
+      AllowLineRead: return "read";
+      AllowLinePartial: return "partial write";
+      AllowLineWrite: return "write";
+      default: return "refused";
+    endcase
+  endfunction
+
+  // Sum of the table's figures over the other lines open at the line's last memory R beat
+  // that reach the engine before its first R beat. On the large build the write and refused
+  // lines add at most one cycle, and one more for every eight read and partial-write lines
+  // counted, whatever their figure.
+  function int unsigned allow_figure(allow_line_t lines[$], int index, output string detail);
+    longint unsigned at = lines[index].mem_last;
+    longint unsigned first = lines[index].closed;
+    int unsigned ahead = 0;
+    int unsigned data_part = 0;
+    int unsigned other_part = 0;
+    detail = "";
+    foreach (lines[o]) begin
+      int unsigned figure;
+      int unsigned beats;
+      string name;
+      if (o == index || lines[o].opened > at || lines[o].closed <= at) continue;
+      if (lines[o].reached >= first) continue;
+      beats = allow_beats_before(lines[o], first);
+      case (lines[o].kind)
+        AllowLineRead: begin
+          ahead++;
+          if (lines[o].closed > first && allow_at_head(lines, o)) begin
+            name   = $sformatf("read %h on ID %0d", lines[o].line, lines[o].id);
+            detail = {detail, ", ", name, " offered after at the head of its ID 0"};
+            continue;
+          end
+          figure = allow_reduced(AllowRead, beats);
+          data_part += figure;
+        end
+        AllowLinePartial: begin
+          ahead++;
+          figure = AllowPartial;
+          data_part += figure;
+        end
+        AllowLineWrite: begin
+          figure = AllowWrite;
+          other_part += figure;
+        end
+        default: begin
+          figure = allow_reduced(AllowRefused, beats);
+          other_part += figure;
+        end
+      endcase
+      name =
+          $sformatf("%s %h on ID %0d", allow_kind_name(lines[o].kind), lines[o].line, lines[o].id);
+      detail = {detail, $sformatf(", %s %0d", name, figure)};
+    end
+    if (DataWidth == 512 && other_part > 1 + ahead / 8) other_part = 1 + ahead / 8;
+    return data_part + other_part;
+  endfunction
+
+  // A counter hit when the line's counter block was not read from memory since warming
+  function bit allow_counter_hit(allow_line_t item);
+    block_idx_t block = block_idx_t'(item.line >> 6);
+    if (!env.mem.counter_read_log.exists(block)) return 1'b1;
+    foreach (env.mem.counter_read_log[block][k]) begin
+      longint unsigned read = env.mem.counter_read_log[block][k];
+      if (read >= allow_warm_end && read <= item.mem_last) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // The read rule with its allowance on the first line of each given read. An expected
+  // allowance of -1 is not checked.
+  task allow_measure(string label, ime_tb_txn txns[$], int expected[$]);
+    allow_line_t lines[$];
+    longint unsigned worst = 0;
+    int unsigned worst_allowance = 0;
+    int unsigned over = 0;
+    string first_over = "";
+    allow_collect(lines);
+    foreach (txns[k]) begin
+      int index = -1;
+      longint unsigned start;
+      longint unsigned other = 0;
+      longint unsigned cycles;
+      int unsigned allowance;
+      string detail;
+      string text;
+      foreach (lines[i]) if (allow_sent[lines[i].txn] == txns[k] && lines[i].run == 0) index = i;
+      if (index < 0 || lines[index].kind != AllowLineRead || lines[index].closed == AllowNever) begin
+        tb_error($sformatf("%s: %s has no memory read or no R beat", label, txns[k].describe()));
+        continue;
+      end
+      if (lines[index].mem_first - lines[index].mem_ar < ReadRulePremise) begin
+        tb_error($sformatf(
+                 "%s: line %h answered %0d cycles after its memory AR, under the premise",
+                 label,
+                 lines[index].line,
+                 lines[index].mem_first - lines[index].mem_ar
+                 ));
+        continue;
+      end
+      if (!allow_counter_hit(lines[index])) begin
+        tb_error($sformatf("%s: line %h was not a counter hit", label, lines[index].line));
+        continue;
+      end
+
+      start = allow_count_start(lines, index);
+      for (longint unsigned c = start + 1; c < lines[index].closed; c++) begin
+        if (env.host.r_beat_line.exists(c) && env.host.r_beat_line[c] != lines[index].line) other++;
+      end
+      cycles = lines[index].closed - start - other;
+      allowance = allow_figure(lines, index, detail);
+      text = $sformatf(
+          "line %h on ID %0d: %0d cycles from cycle %0d to its first R beat at %0d (last memory beat %0d, AR %0d cycles before its first, %0d cycles of other lines' beats), allowance %0d%s",
+          lines[index].line,
+          lines[index].id,
+          cycles,
+          start,
+          lines[index].closed,
+          lines[index].mem_last,
+          lines[index].mem_first - lines[index].mem_ar,
+          other,
+          allowance,
+          detail
+      );
+      $display("MEASURED test-top-%s %s %s", BuildName, label, text);
+      if (expected[k] >= 0 && allowance != expected[k]) begin
+        tb_error($sformatf(
+                 "%s: the case sets up an allowance of %0d, the events give %0d",
+                 label,
+                 expected[k],
+                 allowance
+                 ));
+      end
+      if (cycles > worst) begin
+        worst = cycles;
+        worst_allowance = allowance;
+      end
+      if (cycles > 16 + allowance) begin
+        if (over++ == 0) first_over = text;
+        tb_info({"over 16 and its allowance: ", text});
+      end
+    end
+    $display("MEASURED test-top-%s %s read_latency_max %0d with allowance %0d over %0d lines",
+             BuildName, label, worst, worst_allowance, txns.size());
+    if (over != 0) begin
+      tb_miss("read_rule", $sformatf(
+              "%0d lines over 16 and their allowance (%s), the first %s", over, label, first_over));
+    end
+  endtask
+
+  // Setup
+
+  // Sixteen pages, the upper eight with their counter blocks cached. Memory answers in
+  // order at the premise and the host holds RREADY high.
+  task allow_setup(output bit ok);
+    line_idx_t warm[$];
+    boot_pages(0, 16, ok);
+    if (!ok) return;
+    quiet_knobs();
+    env.mem.latency = ReadRulePremise;
+    for (int unsigned p = 8; p < 16; p++) warm.push_back(line_idx_t'(64 * p));
+    warm_lines(warm, 1'b0);
+    env.mem.record_reads = 1'b1;
+    env.host.record_first_r = 1'b1;
+    allow_sent.delete();
+    allow_warm_end = cycle;
+  endtask
+
+  function line_idx_t allow_page_line(int unsigned page);
+    return line_idx_t'(64 * page + 1 + env.rng.below(63));
+  endfunction
+
+  // Memory sent the beats of two reads in turn, the first line's beat first
+  function void allow_check_pair(line_idx_t first, line_idx_t second, longint unsigned from);
+    ime_tb_mem_rsp first_read;
+    ime_tb_mem_rsp second_read;
+    bit first_found = allow_mem_read(first, from, AllowNever, first_read);
+    bit second_found = allow_mem_read(second, from, AllowNever, second_read);
+    if (!first_found || !second_found) begin
+      tb_error($sformatf("no memory reads of lines %h and %h to interleave", first, second));
+    end else if (second_read.first_beat != first_read.first_beat + 1 ||
+                 second_read.last_beat != first_read.last_beat + 1) begin
+      tb_error($sformatf("memory beats of lines %h and %h did not alternate", first, second));
+    end
+  endfunction
+
+  task allow_wait(ime_tb_txn txns[$], output bit ok);
+    foreach (txns[i]) begin
+      wait_txn(txns[i], 5000, ok);
+      if (!ok) return;
+    end
+    env.wait_idle(20000, ok);
+  endtask
+
+  // Cases
+
+  // A read waits on its ID behind a counter miss whose counter block memory holds back,
+  // while a read on another ID reaches the engine with it, their memory beats interleaved.
+  // Even rounds put the waiting read's beat first, odd rounds the other.
+  task top_read_allowance_held();
+    bit ok;
+    ime_tb_txn measured[$];
+    int expected[$];
+    allow_setup(ok);
+    if (!ok) return;
+    for (int unsigned round = 0; round < 4; round++) begin
+      line_idx_t held_line = allow_page_line(8 + 2 * round);
+      line_idx_t free_line = allow_page_line(9 + 2 * round);
+      ime_tb_txn miss = allow_read(allow_page_line(round), 1);
+      ime_tb_txn held = allow_read(held_line, 1);
+      ime_tb_txn free = allow_read(free_line, 2);
+      ime_tb_txn round_txns[$];
+      longint unsigned from;
+      env.mem.extra_latency[node_addr(0, 64'(round))] = 600;
+      allow_send(miss);
+      while (!miss.addr_done) @(posedge env.vif.clk);
+      from = cycle;
+      if (round % 2 == 0) env.mem.interleave(mem_line_t'(held_line), mem_line_t'(free_line));
+      else env.mem.interleave(mem_line_t'(free_line), mem_line_t'(held_line));
+      allow_send(held);
+      allow_send(free);
+      round_txns = '{miss, held, free};
+      allow_wait(round_txns, ok);
+      if (!ok) return;
+      env.mem.extra_latency.delete();
+      if (round % 2 == 0) allow_check_pair(held_line, free_line, from);
+      else allow_check_pair(free_line, held_line, from);
+      if (free.rcycle[0] > held.rcycle[0]) begin
+        tb_error($sformatf("round %0d: the read on ID 1 was offered before the one on ID 2", round
+                 ));
+      end
+      measured.push_back(held);
+      expected.push_back(-1);
+      measured.push_back(free);
+      expected.push_back(AllowRead);
+    end
+    allow_measure("allowance_held", measured, expected);
+    env.check_invariants();
+  endtask
+
+  // A narrow write, which reads its line first, and a read whose memory beats interleave
+  // with that read's. Even rounds put the write's beat first.
+  task top_read_allowance_partial();
+    bit ok;
+    ime_tb_txn measured[$];
+    int expected[$];
+    allow_setup(ok);
+    if (!ok) return;
+    for (int unsigned round = 0; round < 4; round++) begin
+      line_idx_t written_line = allow_page_line(8 + 2 * round);
+      line_idx_t measured_line = allow_page_line(9 + 2 * round);
+      ime_tb_txn write = new(
+          1'b1, 8'd3, addr_t'({written_line, 6'(8 * env.rng.below(8))}), 0, 3, ime_pkg::AxiBurstIncr
+      );
+      ime_tb_txn read = allow_read(measured_line, 4);
+      ime_tb_txn round_txns[$];
+      longint unsigned from = cycle;
+      write.fill_write(env.rng, 1'b0);
+      if (round % 2 == 0) env.mem.interleave(mem_line_t'(written_line), mem_line_t'(measured_line));
+      else env.mem.interleave(mem_line_t'(measured_line), mem_line_t'(written_line));
+      allow_send(write);
+      allow_send(read);
+      round_txns = '{write, read};
+      allow_wait(round_txns, ok);
+      if (!ok) return;
+      if (round % 2 == 0) allow_check_pair(written_line, measured_line, from);
+      else allow_check_pair(measured_line, written_line, from);
+      measured.push_back(read);
+      expected.push_back(AllowPartial);
+    end
+    allow_measure("allowance_partial", measured, expected);
+    env.check_invariants();
+  endtask
+
+  // Single-line reads, each alone on its ID, answered in order without interleaving. The
+  // allowance is zero for every line. The later rounds space the AR handshakes.
+  task top_read_allowance_zero();
+    bit ok;
+    ime_tb_txn measured[$];
+    int expected[$];
+    allow_setup(ok);
+    if (!ok) return;
+    for (int unsigned round = 0; round < 4; round++) begin
+      ime_tb_txn reads[$];
+      for (int unsigned k = 0; k < 6; k++) begin
+        reads.push_back(allow_read(allow_page_line(8 + (k + round) % 8), 10 + k));
+        allow_send(reads[$]);
+        if (round >= 2) env.wait_cycles(round);
+      end
+      allow_wait(reads, ok);
+      if (!ok) return;
+      foreach (reads[k]) begin
+        measured.push_back(reads[k]);
+        expected.push_back(0);
+      end
+    end
+    allow_measure("allowance_zero", measured, expected);
+    env.check_invariants();
+  endtask
