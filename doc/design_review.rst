@@ -545,7 +545,10 @@ case. The allowance of row W4 was derived after the review and has not been revi
      - The read rule now adds an allowance for other lines checked ahead of the line, and
        the offer time is derived stage by stage. The requirements' 16 cycles hold only
        where the allowance is zero, which the known issues list
-     - - No case measures a line with a nonzero allowance, and no bench computes it
+     - - ``top_read_allowance_held`` runs this case on both builds and checks each line
+         against 16 plus the allowance computed from port events (19 of 20 small, 13 of
+         17 large)
+       - ``top_read_allowance_partial`` does the same with a partial write's read ahead
    * - W5
      - The fault log never shows the failure that gave a page up
      - low

@@ -418,10 +418,11 @@ line can wait for its pads.
 
 The allowance pays for other lines that take the check stage or the output of the line
 data path ahead of the line. It is the sum of the figures in the table below over every
-other line that is still open at the line's last memory R beat and reaches the engine, by
-the event in the table, before the line's first R beat. A read line is open until its
-first R beat and a line of a write until its burst's B. A refused line is one answered
-SLVERR without a memory access. The figure of a read line, refused or not, is reduced by
+other line that has not closed by the line's last memory R beat and reaches the engine, by
+the event in the table, before the line's first R beat. A line opens at its AR or AW
+handshake. A read line closes at its first R beat and a line of a write at its burst's B.
+A line of a partial write counts twice, under its read's row and under the row of a
+write. A refused line is one answered SLVERR without a memory access. The figure of a read line, refused or not, is reduced by
 the number of its R beats offered before the line's first R beat, but not below zero. A
 read line with a memory read that is offered after the line counts only if it was not at
 the head of its ID when its own last memory R beat came, that is, if an earlier line of
@@ -453,8 +454,8 @@ its ID had no R beat yet.
      - 0
 
 On the large build the lines of the last two rows add together at most one cycle, and one
-more for every eight open lines of the first two rows that reach the engine before the
-line's first R beat, whatever their figure. With single-line reads, each at the head of
+more for every eight lines of the first two rows that count, whatever their figure and
+including reads that the head-of-ID rule leaves out. With single-line reads, each at the head of
 its ID and of four beats on the small build, and no writes, the allowance is zero. For
 example, in the small build the beats of two reads on other IDs interleave, and the first
 waits on its ID behind a counter miss. The second gets an allowance of 4 cycles and is

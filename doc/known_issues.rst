@@ -146,9 +146,11 @@ Failing cases and missed targets
   where the read allowance is zero. A counter-hit line can take 16 plus 4 cycles for each
   other line checked ahead of it on the small build, and 1 (2 for the read of a partial
   write, and 1 more after eight reads in a row while a write completion waits) on the
-  large build. The allowance is argued stage by stage from the RTL, not proved, and no
-  bench computes it. ``top_read_latency`` measures the raw latency of single-line reads,
-  each at the head of its ID, where the allowance is zero.
+  large build. The allowance is argued stage by stage from the RTL, not proved. The
+  ``top_read_allowance_*`` cases compute it from port events for a held read and a partial
+  write ahead of a line (19 cycles against 20 on the small build), but no case counts a
+  full-line write or a refused line in an allowance, or reaches the large build's cap on
+  those rows.
 - The memory premise of the read rule (76 cycles large, 84 small) is a derived worst case
   that no case reaches. On the large build it is loose, because it lets every pipeline be
   full of first passes at once, which one grant a cycle rules out.

@@ -524,6 +524,18 @@ case ends with the invariants below.
      - The same in a 16 MiB region, with a quarter of the write limit kept in full-line
        writes to the other pages, so that counter misses and update chains keep the CMAC
        work high
+   * - ``top_read_allowance_held``
+     - A read held on its ID behind a counter miss whose counter block memory delays 600
+       cycles, and a read on another ID whose memory beats interleave with it, four rounds
+       alternating which beat comes first, memory at the premise. Each line is checked
+       against 16 cycles plus the allowance that the bench computes from port events, 4 on
+       the small build and 1 on the large for the second read
+   * - ``top_read_allowance_partial``
+     - A narrow write and a read whose memory reads interleave beat by beat. The read is
+       checked against 16 plus its allowance, 4 small and 2 large
+   * - ``top_read_allowance_zero``
+     - Six single-line reads, each at the head of its ID, answered in order. The allowance
+       must come out zero and every line within 16
    * - ``top_perf_seq_read``
      - Sequential 64-byte reads over 256 warm pages (64 small). Measures lines a cycle
    * - ``top_perf_random_write``
@@ -1288,7 +1300,8 @@ Each figure is printed on a line starting with ``MEASURED`` and the make target'
        beat, with RREADY high and every read on its own ID. The worst case is compared.
        ``top_read_latency_loaded`` and ``top_read_latency_loaded_16mib`` count only
        cycles without another line's beat on the host R channel, with memory at the
-       premise, and check every line
+       premise, and check every line. ``top_read_allowance_*`` check lines with a nonzero
+       allowance against 16 plus it
      - 16 (both)
    * - Drain time
      - Every case that drains. Cycles from the first edge with ``pf_warn_ni`` low to

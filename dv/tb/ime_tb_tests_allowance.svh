@@ -17,7 +17,8 @@
 
   // One host line as the allowance sees it, from port events only. It is open from its AR
   // or AW handshake until its first R beat or its burst's B, and reaches the engine at the
-  // event that the allowance table gives for its kind.
+  // event that the allowance table gives for its kind. A partial write's line also reaches
+  // it at its memory B, as a line of a write.
   typedef struct {
     int unsigned txn;
     int unsigned run;
@@ -28,6 +29,7 @@
     longint unsigned opened;
     longint unsigned closed;
     longint unsigned reached;
+    longint unsigned written;
     longint unsigned mem_ar;
     longint unsigned mem_first;
     longint unsigned mem_last;
@@ -105,6 +107,7 @@
             opened: txn.cycle_addr,
             closed: AllowNever,
             reached: txn.cycle_addr,
+            written: AllowNever,
             default: 0
         };
         if (txn.write) begin
@@ -112,7 +115,11 @@
           if (txn.done) item.closed = txn.cycle_done;
           if (mask != '1) begin
             if (allow_mem_read(item.line, item.opened, item.closed, access)) begin
+              ime_tb_mem_rsp merged;
               item.kind = AllowLinePartial;
+              if (allow_mem_write(item.line, item.opened, item.closed, merged)) begin
+                item.written = merged.last_beat;
+              end
             end
           end else if (allow_mem_write(item.line, item.opened, item.closed, access)) begin
             item.kind = AllowLineWrite;
@@ -193,10 +200,10 @@
     endcase
   endfunction
 
-  // Sum of the table's figures over the other lines open at the line's last memory R beat
-  // that reach the engine before its first R beat. On the large build the write and refused
-  // lines add at most one cycle, and one more for every eight read and partial-write lines
-  // counted, whatever their figure.
+  // Sum of the table's figures over the other lines not closed by the line's last memory R
+  // beat that reach the engine before its first R beat. On the large build the write and
+  // refused lines add at most one cycle, and one more for every eight read and
+  // partial-write lines counted, whatever their figure.
   function int unsigned allow_figure(allow_line_t lines[$], int index, output string detail);
     longint unsigned at = lines[index].mem_last;
     longint unsigned first = lines[index].closed;
@@ -208,7 +215,7 @@
       int unsigned figure;
       int unsigned beats;
       string name;
-      if (o == index || lines[o].opened > at || lines[o].closed <= at) continue;
+      if (o == index || lines[o].closed <= at) continue;
       if (lines[o].reached >= first) continue;
       beats = allow_beats_before(lines[o], first);
       case (lines[o].kind)
@@ -226,6 +233,10 @@
           ahead++;
           figure = AllowPartial;
           data_part += figure;
+          if (lines[o].written < first) begin
+            figure += AllowWrite;
+            other_part += AllowWrite;
+          end
         end
         AllowLineWrite: begin
           figure = AllowWrite;

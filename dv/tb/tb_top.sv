@@ -78,6 +78,8 @@ module tb_top;
     end else begin
       ime_tb_tests::names(list);
     end
+    // An empty selection would pass with nothing run
+    if (list.size() == 0) $fatal(1, "no test selected");
     if ($value$plusargs("misses=%s", misses)) split_list(misses, entries);
     foreach (entries[i]) listed_misses[entries[i]] = 1'b1;
     #1;
