@@ -235,9 +235,8 @@ builds go through ccache where it is installed, with the cache in the build fold
 mutant's copy recompiles only the C++ files that its change touches.
 
 The last full run of ``.ci/run`` on an 8-core machine, in a fresh clone with an empty
-HOME, took 1,153 s and passed every step. It ran on the final sources except for documents
-(the README, the known issues, and the synthesis and verification documents), which
-``make doc`` checked afterwards.
+HOME, took 913 s and passed every step. It ran on the final sources except for documents
+(the README and the verification document), which ``make doc`` checked afterwards.
 
 .. list-table::
    :header-rows: 1
@@ -246,20 +245,20 @@ HOME, took 1,153 s and passed every step. It ran on the final sources except for
    * - Step
      - Wall time (s)
    * - ``make lint``, beside ``make test``
-     - 94
+     - 83
    * - ``make elab``, beside ``make test``
-     - 68
+     - 64
    * - ``make formal``, beside ``make test``
-     - 528 (24 proved)
+     - 452 (24 proved)
    * - ``make test``
-     - 673
+     - 544
    * - ``make coverage``, after ``make test``
-     - 24
+     - 16
    * - ``make mutants``, after ``make coverage``
-     - 456 (28 passed, 2 waived)
+     - 353 (28 passed, 2 waived)
 
-Inside ``make test`` the top-level large build took longest (``top-large`` 673 s, then
-``test-tree-large`` 582 s and ``top-small`` 374 s).
+Inside ``make test`` the tree levels' large bench took longest (``test-tree-large`` 544 s,
+then ``top-large`` 494 s and ``top-small`` 274 s).
 
 Features and their top-level cases
 ----------------------------------

@@ -118,8 +118,8 @@ Coverage of `rtl/` from every unit and top-level run of `make test`, measured by
 
 | Build | Lines | Branches |
 |---|---|---|
-| Large | 98.2% (4,988 of 5,082) | 96.0% (32,338 of 33,698) |
-| Small | 98.1% (4,999 of 5,097) | 95.8% (28,569 of 29,827) |
+| Large | 98.2% (5,014 of 5,108) | 96.0% (32,408 of 33,768) |
+| Small | 98.1% (5,025 of 5,123) | 95.8% (28,639 of 29,897) |
 
 Units of the small build, through `make synth-block BLOCK=<unit> CFG=small`, timed at the
 slow corner at 480 MHz (2,083 ps) before placement. The rows of `ime_tree_lvl`,
