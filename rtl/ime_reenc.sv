@@ -78,6 +78,7 @@ module ime_reenc #(
     output logic                [ime_pkg::BlockIdxWidth-1:0] done_block_o,
     output logic                [   ime_pkg::MajorWidth-1:0] done_major_o,
     output logic                                             done_ok_o,
+    output logic                                             gave_up_o,
     output logic                                             busy_o,
     output fault_t                                           fault_o
 );
@@ -620,6 +621,19 @@ module ime_reenc #(
     end
   end
 
+  // A given-up page leaves moved lines under (major+1, 0) that no block covers. Any later
+  // record would let a restored copy of the old page pass recovery and hand those IVs out
+  // again, so the flag bars every record until reset.
+  logic gave_up_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gave_up_q <= 1'b0;
+    end else if (given_up != '0) begin
+      gave_up_q <= 1'b1;
+    end
+  end
+
   assign start_ready_o = (state_q == StateIdle) && !stop_i;
   assign page_valid_o  = (state_q == StateActive);
   assign page_o        = page_q;
@@ -632,6 +646,7 @@ module ime_reenc #(
   assign done_block_o  = page_q;
   assign done_major_o  = new_major;
   assign done_ok_o     = ok_q;
+  assign gave_up_o     = gave_up_q;
   assign busy_o        = (state_q != StateIdle);
 
   // ---------------------------------------------------------------------------------------
@@ -797,6 +812,10 @@ module ime_reenc #(
   waiting_empty_when_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o |-> !retry_waiting)
   else $error("ime_reenc page done with a re-read still waiting");
+
+  gave_up_stays :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gave_up_o |=> gave_up_o)
+  else $error("ime_reenc given-up flag cleared before reset");
 
   no_write_after_failure :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -76,6 +76,7 @@ module tb_ime_reenc;
   logic         [  BlockIdxWidth-1:0] done_block;
   logic         [     MajorWidth-1:0] done_major;
   logic                               done_ok;
+  logic                               gave_up;
   logic                               busy;
   fault_t                             fault;
 
@@ -126,6 +127,7 @@ module tb_ime_reenc;
       .done_block_o     (done_block),
       .done_major_o     (done_major),
       .done_ok_o        (done_ok),
+      .gave_up_o        (gave_up),
       .busy_o           (busy),
       .fault_o          (fault)
   );
@@ -640,6 +642,7 @@ module tb_ime_reenc;
   // A page given up at its bad line, with the first failed line reported
   task automatic check_given_up(string name, bit ok, int bad, int first);
     check(!ok, {name, ": page not committed"});
+    check(gave_up, {name, ": give-up flag raised"});
     check(writes_to[bad] == 0, {name, ": failing line not written"});
     check(reads_of[bad] == 2, $sformatf(
           "%s: bad line read %0d times, once more after its failure", name, reads_of[bad]));
@@ -1050,6 +1053,60 @@ module tb_ime_reenc;
     end
   endtask
 
+  // The give-up flag stays clear for lines that pass their re-read, rises with a given-up
+  // page, holds across the next page and clears only at reset
+  task automatic test_give_up_flag();
+    int t0, t1;
+    int bad[$];
+    bit ok;
+    string name;
+    check(!gave_up, "give-up flag: clear after reset and pages without a give-up");
+
+    name = "give-up flag, lines that pass their re-read";
+    set_knobs(100, 100, 100, 100, 100, 100, 120);
+    done_percent = 100;
+    build_page(34'h9_0000, random_major());
+    while (bad.size() < 3) begin
+      int j;
+      j = $urandom_range(Lines - 1);
+      if (!bus_flip_once[j]) begin
+        bus_flip_once[j] = 1'b1;
+        bad.push_back(j);
+      end
+    end
+    clear_counts();
+    hand_off(t0);
+    wait_done(t1, ok);
+    check_rereads(name, bad, bad.size(), ok);
+    check(!gave_up, {name, ": flag clear"});
+
+    name = "give-up flag, bad line";
+    build_page(34'h9_0001, random_major());
+    on_read[12] = OnReadBad;
+    clear_counts();
+    hand_off(t0);
+    wait_done(t1, ok);
+    check_given_up(name, ok, on_read_line[12], on_read_line[12]);
+
+    name = "give-up flag, next page";
+    build_page(34'h9_0002, random_major());
+    clear_counts();
+    hand_off(t0);
+    wait_done(t1, ok);
+    check(ok, {name, ": committed"});
+    check_moved_page(name);
+    check(gave_up, {name, ": flag held"});
+
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(posedge clk);
+    @(negedge clk);
+    check(!gave_up, "give-up flag: cleared by reset");
+    repeat (2) @(posedge clk);
+    #0.3 rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+  endtask
+
   // No IV under the data key is used for two different (line, counter) contents
   function automatic void check_ivs(string name);
     int seen[logic [IvWidth-1:0]];
@@ -1104,6 +1161,7 @@ module tb_ime_reenc;
     test_reset_midway();
     test_write_error();
     test_stop_then_two();
+    test_give_up_flag();
 
     $display("%s: %0d passed, %0d failed", BuildName, passed, failed);
     if (failed != 0) $fatal(1, "ime_reenc tests failed");

@@ -51,6 +51,7 @@ module ime_reenc_syn
     output logic         [  BlockIdxWidth-1:0] done_block_o,
     output logic         [     MajorWidth-1:0] done_major_o,
     output logic                               done_ok_o,
+    output logic                               gave_up_o,
     output logic                               busy_o,
     output fault_t                             fault_o
 );
@@ -102,6 +103,7 @@ module ime_reenc_syn
       .done_block_o     (done_block_o),
       .done_major_o     (done_major_o),
       .done_ok_o        (done_ok_o),
+      .gave_up_o        (gave_up_o),
       .busy_o           (busy_o),
       .fault_o          (fault_o)
   );
