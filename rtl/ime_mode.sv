@@ -8,7 +8,8 @@
 // shutdown as it ends a drain: the write-backs stop, and the CLOSED record is asked for unless
 // a metadata check failed. Format commits a FORMATTING record, runs the sweep and commits
 // CLOSED, and recovery runs the sweep and commits CLOSED. A power-fail warning during either
-// halts the sweep and commits nothing.
+// halts the sweep and commits nothing. The top also raises meta_fail_i for a page that
+// re-encryption gave up, which bars the drain's and the shutdown's records in the same way.
 module ime_mode
   import ime_pkg::*;
 #(

@@ -213,6 +213,7 @@ module ime_top
   logic                                             verify_lock;
   logic                                             meta_error_q;
   logic                                             meta_fail;
+  logic                                             records_barred;
 
   // Counter cache side ports
   logic                                             inc_pending;
@@ -266,6 +267,7 @@ module ime_top
   logic                                             reenc_ghash_rsp_valid;
   ghash_rsp_t                                       reenc_ghash_rsp;
   logic                                             reenc_busy;
+  logic                                             reenc_gave_up;
   fault_t                                           reenc_fault;
   logic                                             pf_seen_q;
   logic                                             host_writes_open;
@@ -336,6 +338,12 @@ module ime_top
 
   assign meta_fail = verify_lock || meta_error_q;
 
+  // A page given up by re-encryption bars every later record as a failed metadata check
+  // does, so the newest record stays OPEN and the next boot locks. A CLOSED record would
+  // cover the page's old major, and a restored copy of the old page would then pass recovery
+  // and have its moved lines' IVs handed out again.
+  assign records_barred = meta_fail || reenc_gave_up;
+
   // Faults from every unit, a report is any kind other than none
   assign faults[0] = line_fault;
   assign faults[1] = ctr_fault_valid ? ctr_fault : '0;
@@ -375,7 +383,7 @@ module ime_top
       .mem_writes_idle_i (mem_writes_idle),
       .root_load_o       (root_load),
       .lock_i            (lock),
-      .meta_fail_i       (meta_fail),
+      .meta_fail_i       (records_barred),
       .pf_warn_ni        (pf_warn_ni),
       .write_ctr_i       (write_ctr),
       .write_done_i      (write_done),
@@ -699,7 +707,7 @@ module ime_top
       .root_value_i      (sweep_root),
       .running_i         (running),
       .lock_i            (lock),
-      .meta_fail_i       (meta_fail),
+      .meta_fail_i       (records_barred),
       .inc_pending_i     (inc_pending),
       .writes_open_o     (writes_open),
       .quiet_i           (nothing_live),
@@ -789,6 +797,7 @@ module ime_top
       .done_block_o     (reenc_done_block),
       .done_major_o     (reenc_done_major),
       .done_ok_o        (reenc_done_ok),
+      .gave_up_o        (reenc_gave_up),
       .busy_o           (reenc_busy),
       .fault_o          (reenc_fault)
   );
@@ -1016,6 +1025,21 @@ module ime_top
   recovery_ghash_while_busy :
   assert property (@(posedge clk_i) disable iff (!rst_n) rec_ghash_valid |-> sweep_busy)
   else $error("recovery asked for GHASH while not busy");
+
+  // Re-encryption writes a line under the new counter only while the newest record is OPEN,
+  // and after a give-up no record is written until reset, except by a format
+  localparam logic [3:0] StateFormatting = 4'd2;
+
+  reenc_writes_under_open_record :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+                   data_wr_valid[ReencData] |-> record.state == RecOpen)
+  else $error("re-encryption wrote a line while the newest record was not OPEN");
+
+  no_record_after_give_up :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+                   reenc_gave_up && nv_req_o.valid && nv_req_o.write |->
+                   mode_state == StateFormatting)
+  else $error("record written after a page was given up");
 
   // KEYS_READY falls only after a key handshake, so a command judged on it finds the keys
   keys_ready_falls_on_load :

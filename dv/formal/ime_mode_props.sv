@@ -112,11 +112,25 @@ module ime_mode_props
     end
   end
 
+  // A metadata failure or a given-up page seen in RUNNING or in a drain before its record
+  // was asked for. The drain then asks for no record.
+  logic drain_meta_failed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_meta_failed <= 1'b0;
+    end else if ((state_o == ModeRunning || draining) && !commit_valid_o && meta_fail_i) begin
+      drain_meta_failed <= 1'b1;
+    end
+  end
+
   logic clean_ok;
   logic record_ok;
+  logic drain_record_ok;
 
   assign clean_ok  = !(shutdown_locked && commit_valid_o && commit_state_o == RecClean);
   assign record_ok = !(shutdown_meta_failed && commit_valid_o);
+  assign drain_record_ok = !(drain_meta_failed && draining && commit_valid_o);
 
   logic counter_ok;
   logic commit_answered;
@@ -180,6 +194,8 @@ module ime_mode_props
       shutdown_no_clean_after_lock : assert (clean_ok);
       shutdown_no_record_after_meta_failure : assert (record_ok);
       shutdown_meta_failure_halts : cover (shutdown_meta_failed && drain_done_o);
+      drain_no_record_after_meta_failure : assert (drain_record_ok);
+      drain_meta_failure_halts : cover (drain_meta_failed && settled_last && drain_done_o);
       shutdown_lock_closes : cover (shutdown_locked && !shutdown_meta_failed && drain_done_o &&
                                     !draining);
     end
@@ -215,6 +231,10 @@ module ime_mode_props
   shutdown_no_record_after_meta_failure :
   assert property (@(posedge clk_i) disable iff (!rst_ni) record_ok)
   else $error("ime_mode_props record asked for after a metadata failure in the shutdown");
+
+  drain_no_record_after_meta_failure :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_record_ok)
+  else $error("ime_mode_props record asked for after a metadata failure or a give-up in a drain");
 `endif
 
 endmodule
