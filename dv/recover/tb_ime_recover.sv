@@ -568,10 +568,10 @@ module tb_ime_recover;
     finish("recover_root_mismatch", errors_at_start);
   endtask
 
-  // A re-encryption given up after a second failed check commits nothing, so the record's
-  // root and the stored block still name the old major while some lines of the page were
-  // already written under (major+1, 0). Recovery finds no trial for the first moved line and
-  // fails.
+  // Some lines of a page under (major+1, 0) while the record's root and the stored block
+  // still name the old major, as a given-up re-encryption leaves memory. The engine keeps
+  // the record OPEN after a give-up, so no boot recovers such an image, but recovery must
+  // still refuse it. It finds no trial for the first moved line and fails.
   task automatic test_recover_after_reenc_lock();
     int unsigned errors_at_start = errors;
     longint unsigned cycles;
