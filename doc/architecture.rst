@@ -521,7 +521,8 @@ The record state tells the next boot what memory can be trusted to hold:
 - CLEAN after an orderly shutdown. Every dirty block and node is in memory. The next
   boot runs at once with empty caches that fill on demand against the root.
 - CLOSED when no write is live: after a drain, an idle commit, the end of a recovery or a
-  format, and after a lock whose chains all passed. The next boot recovers.
+  format, and after a lock whose chains all passed. The next boot recovers. After a failed
+  counter-block or node check or a given-up page only a format commits again.
 - OPEN before the first increment while the newest record is not OPEN. The next boot
   locks the region.
 - FORMATTING at the start of a format. The next boot asks for a format.
@@ -531,6 +532,14 @@ after the last CLOSED commit would be ahead of the root, and a restored old memo
 would be accepted with repeated IVs. With it, the only way back from an unwarned loss is a
 format. An idle commit of a CLOSED record, after IDLE_CYCLES with nothing live, means that
 a reset at a quiet moment recovers without a warning.
+
+A page that re-encryption gives up leaves moved lines under (major+1, 0) that no block
+covers, while the root still holds the old major. A CLOSED record after that would let a
+memory that restored the old page pass recovery, and the page's next overflow would hand
+out (major+1, 0) again. ime_reenc therefore keeps a give-up flag until reset, and ime_top
+ORs it with the metadata failure into the inputs of ime_mode and ime_root that bar every
+commit. The page was handed over by an increment, which committed OPEN first, so the next
+boot locks and a format follows under a new generation.
 
 ime_root keeps one record, the newest, without its magic and reserved bits. At boot slot 0
 is read into it and only the seq and validity of slot 0 are kept aside. A valid slot 1
@@ -557,8 +566,8 @@ still waiting for anything get SLVERR. Reads are not waited for. A re-encryption
 progress completes. Every chain then ends, every write gets its B, and a CLOSED record is
 committed. Caches are not written back, because recovery makes up for them. A drain during
 format or recovery stops the sweep and commits nothing, so the next boot starts that step
-again. A drain while locked commits nothing unless the lock came from a data tag and every
-chain passes.
+again. A drain while locked commits nothing unless the lock came from a data tag, every
+chain passes and no page was given up.
 
 An orderly shutdown drains in the same way, then writes back every dirty counter block and
 node and commits CLEAN.
@@ -590,7 +599,8 @@ accepted, and it asks ime_root for the CLOSED and CLEAN commits.
    * - DRAINING
      - The host port is closed. The mode waits until every write that has its counter has
        had its memory B and every chain has ended, then asks for a CLOSED commit. If a
-       counter-block, node or root check has failed it commits nothing
+       counter-block, node or root check has failed or a page was given up it commits
+       nothing
    * - SHUTTING_DOWN
      - The counter cache and every tree level write back their dirty lines while the live
        writes and chains finish, and then a CLEAN record is committed. ``pf_warn_ni`` low
@@ -659,6 +669,11 @@ set marks the lines already read twice, and a line that fails again gives the pa
 Lines therefore overlap freely, and the AES share and the memory latency set the page
 time. The store is read from registers and only into an empty output stage, so that the
 macro pins come from flops, which costs a cycle between reads and about five cycles a line.
+On the small build a GHASH job takes four beats of the one multiplier, so a check holds
+the output stage for about 9 cycles. A page whose lines fail their first read needs two
+checks a line there and is set by its checks rather than by its AES share. Its re-reads
+take no AES work, so the drain bound's terms and totals stay as they are (the interface
+specification, section Re-encryption, derives the page's time).
 
 The moved bitmap goes to the line data path. A read answered from the old block (its
 major is the old one) of a moved line is decrypted under (major+1, 0). Once all 64 lines
@@ -733,7 +748,7 @@ later request get SLVERR with the poison pattern (every byte 0xDE). Writes accep
 the lock never reach memory. Writes that were already incremented finish and their chains
 end, and if every chain passes a CLOSED record is committed. That keeps a single bad read
 from making the region unrecoverable after reset. A failed metadata check withholds the
-commit, because the chains behind it can never pass.
+commit, because the chains behind it can never pass, and so does a given-up page.
 
 An error response from memory on a data line gives SLVERR and a ``FaultMemError`` report
 without a lock, since the engine cannot tell a media error from an attack on that line

@@ -1034,7 +1034,8 @@ Record states
      - Memory holds all metadata. Run at once with empty caches
    * - CLOSED
      - No write is live: after a drain, an idle commit, the end of a recovery or a format,
-       or a lock whose chains all passed
+       or a lock whose chains all passed. Never after a failed counter-block or node check
+       or a given-up page, except by a format
      - Counters in memory lag by less than N. Recover
    * - OPEN
      - Before the first increment while the newest record is not OPEN
@@ -1055,6 +1056,9 @@ After an unwarned power loss or a reset at any time after a write since the last
 the newest record is therefore OPEN, and the next boot locks the region with ``FaultOpenRecord``. This also covers an old
 memory image restored behind the engine's back, which would otherwise be accepted with
 repeated IVs. Format is the way back.
+
+The newest record also stays OPEN after a page has been given up in re-encryption (see
+Re-encryption), because from then until reset no record is committed except by a format.
 
 The stop-loss value in a record is never below the largest lag a counter block in memory
 can have. A raised N goes into the next record. A lowered N goes into a record only once
@@ -1314,7 +1318,8 @@ the normal rule.
        any other lock
    * - A line fails its check on its second read as well
      - No further line is written, the block is not committed, and the writes that wait
-       for the page get SLVERR. The next boot is described below the table
+       for the page get SLVERR. No record is committed until reset, except by a format.
+       The next boot is described below the table
    * - Memory answers the write of a line with an error
      - ``FaultMemError`` with the line index and no lock. The page completes
    * - The low 33 bits of the major are all set, so major+1 would change the format
@@ -1344,18 +1349,22 @@ read. The re-reads go to memory ahead of the page's next lines and overlap with 
 
 A page is given up when a line fails its check on its second read too, as when memory
 itself holds a bad line, and after a failed counter-block or node check. Lines already
-moved then stay in memory under (major+1, 0), while the counter block in memory and every
-record keep the old major. After a line check, the next boot that recovers from the lock's
-CLOSED record finds no matching trial for the first moved line or for the bad line, raises
-``FaultRecovery`` with that line's index and locks again. After a counter-block or node
-check the newest record stays OPEN (see Lock), and the boot locks with
-``FaultOpenRecord``. Either way the region must be formatted. ``test-recover`` runs such a recovery after a line check
-(``recover_after_reenc_lock``).
+moved then stay in memory under (major+1, 0), while the counter block in memory and the
+root keep the old major. From then until reset no record is committed, neither the
+lock's CLOSED record nor an idle commit nor the record of a drain or an orderly shutdown. A
+CLOSED record would cover the old major, so a memory that put the page's old lines back
+before the next boot would pass recovery, and the page's next overflow would write
+(major+1, 0) again with new plaintext. The increment that handed the page over committed
+an OPEN record first, so the newest record stays OPEN, the next boot locks with
+``FaultOpenRecord``, and the region must be formatted, which starts a new generation. A
+FORMAT while LOCKED (see Format) still runs and commits its records under the new
+generation.
 
 With the AES pipelines to itself and a memory latency of 100 cycles, a page takes about 530
 cycles in the large build and 850 in the small build from the hand-off to the end of its
-last write. The drain bound counts at most 1,024 cycles in the large build and 1,536 in
-the small build for one page, with memory answering within 128 cycles.
+last write. The drain bound allows one page whose lines pass their first check 1,024
+cycles in the large build and 1,536 in the small build, with memory answering within 128
+cycles.
 
 A page is 128 five-block jobs, 640 AES blocks. The AES arbiter grants one job a cycle, and
 a job takes its pipeline for one cycle a block (a CMAC job for its five passes). Outside a
@@ -1376,11 +1385,30 @@ grants take at most 64 jobs of five pipeline cycles each while the page's 128 jo
 its AES work ends within 960 cycles plus at most 64 cycles of CMAC passes already under
 way. With the first read and the last write and its B at 128 cycles each, the page ends
 within about 1,340 cycles of its first grant, inside its 1,536. On the large build's four
-pipelines the same rule gives about 600 cycles against 1,024. A failed line's re-read goes
-to memory ahead of the page's next lines, so a last line that fails once adds one memory
-read and one check, about 1,480 and 750 cycles. ``test-aes`` runs one page
-during a drain with every class asking and checks both the share and the AES time, and
-``test-reenc`` checks the page times with memory answering within 128 cycles.
+pipelines the same rule gives about 600 cycles against 1,024.
+
+A failed line costs one memory read and one more check, and no AES work, because its pads
+stay in the line store. Its re-read goes to memory ahead of the page's next lines, and
+re-reads overlap with each other and with the rest of the page, so a last line that fails
+once adds one memory read and one check, about 1,480 and 750 cycles. The checks
+themselves do not overlap. Each takes the store's output stage for two GHASH jobs, on the
+recovery port, which host reads and writes go ahead of. On the large build a job issues
+in one cycle and a check takes about 3 cycles, so a page whose every line fails once is
+still set by its AES work and ends within about 750 cycles. On the small build a job
+takes four beats of the one multiplier and a check about 9 cycles. Such a page then needs
+128 checks and 64 writes of about 2 cycles through the output stage, about 1,280 cycles
+after its first line is ready at about 135 cycles. The last line's re-read and check, its
+write and its B, and the GHASH beats of the host reads and writes still in flight in the
+drain (at most 40 jobs, 160 cycles) bring it to at most about 1,860 cycles, beyond the
+1,536 of a page whose lines pass. The drain bound still covers such a page. Its term for
+the page is the AES share of 640/P cycles, which the re-reads do not change, and the page
+runs beside the chain and miss terms and ends long before the bound of 3,656 cycles, so the
+totals stand.
+
+``test-aes`` runs one page during a drain with every class asking and checks both the
+share and the AES time, and ``test-reenc`` checks the page times with memory answering
+within 128 cycles. Its GHASH model takes a job every cycle on both builds, so its small
+figures for failed lines fall short of the small build's own.
 
 Power-fail drain
 ~~~~~~~~~~~~~~~~
@@ -1402,7 +1430,8 @@ When ``pf_warn_ni`` is sampled low in RUNNING, the engine enters DRAINING:
 4. A re-encryption in progress completes. There is at most one.
 5. Every chain reaches its end, and every metadata and data write receives its B. Caches
    are not written back, because recovery makes up for them.
-6. The engine commits a CLOSED record, enters HALTED and raises ``drain_done_o``.
+6. The engine commits a CLOSED record, enters HALTED and raises ``drain_done_o``. After a
+   failed counter-block or node check or a given-up page it commits nothing (see below).
 
 At the host port the drain takes effect in the first cycle of DRAINING, and the same rule
 holds in HALTED until reset. From that cycle on, no write line is passed on to the counter cache for its
@@ -1523,9 +1552,9 @@ In the other states a falling ``pf_warn_ni`` ends as follows, within the same bo
        formats or recovers again
    * - RUNNING and LOCKED
      - Wait for outstanding memory writes. If no counter-block or node check has
-       failed, a page in re-encryption completes and is committed, the live chains also
-       end and the drain commits CLOSED, which may follow the lock's own CLOSED record.
-       Otherwise nothing is committed. HALTED
+       failed and no page was given up, a page in re-encryption completes and is
+       committed, the live chains also end and the drain commits CLOSED, which may follow
+       the lock's own CLOSED record. Otherwise nothing is committed. HALTED
    * - SHUTTING_DOWN
      - The shutdown becomes a drain. Write-backs stop, and the drain commits CLOSED, or
        after a lock ends as in RUNNING and LOCKED
@@ -1549,7 +1578,8 @@ After a failed counter-block, node or root check nothing is released any more, s
 waiting for a buffer entry never ends. The drain then waits only for the memory B of every
 write that has its increment and of every metadata write already issued, and for the
 host's B responses. It commits nothing, raises ``drain_done_o`` and stays HALTED until
-reset.
+reset. A drain after a given-up page waits for the same writes and commits nothing
+either.
 
 In FORMATTING and RECOVERING the sweep issues no new request after the first clock edge
 at which ``pf_warn_ni`` is sampled low. The halt is registered, so a request may still be
@@ -1571,8 +1601,8 @@ commits a CLEAN record, enters HALTED and raises ``drain_done_o``. The shutdown 
 cycle bound.
 
 A lock during a shutdown ends it as a lock does, and the write-backs stop. After a failed
-counter-block or node check, or a memory error on a counter block or node, nothing is
-committed. The engine enters HALTED and raises ``drain_done_o`` once every write that has
+counter-block or node check, a memory error on a counter block or node, or a given-up page,
+nothing is committed. The engine enters HALTED and raises ``drain_done_o`` once every write that has
 its increment and every metadata write already issued has its memory B and the host has
 taken the B of every accepted write burst. After any other lock the engine commits the
 lock's CLOSED record instead of CLEAN once the live chains and writes have ended, and then
@@ -1591,17 +1621,20 @@ A failed check locks the region (see Faults). From the lock on:
 - The chains of writes that were already incremented run to their end, and their writes
   receive their B.
 - A page in re-encryption completes and is committed, unless a counter-block or node
-  check failed (see Re-encryption).
-- If every chain passed, a CLOSED record is committed once the live chains and writes have
-  ended, whatever IDLE_CYCLES holds. If a counter-block or node check failed, the chains
-  behind it cannot pass and nothing is committed. The newest record then stays as it was,
-  which is OPEN if any write was incremented since the last commit, and the next boot
-  locks again. A CLOSED record left in place leads to a recovery, which rebuilds the tree
-  from the counters and the lines.
+  check failed or the page is given up (see Re-encryption).
+- If every chain passed and no page was given up, a CLOSED record is committed once the
+  live chains and writes have ended, whatever IDLE_CYCLES holds. If a counter-block or
+  node check failed, the chains behind it cannot pass and nothing is committed. After a
+  given-up page nothing is committed either. The newest record then stays as it was,
+  which is OPEN if any write was incremented since the last commit, and always after a
+  given-up page, and the next boot locks again. A CLOSED record left in place leads to a
+  recovery, which rebuilds the tree from the counters and the lines.
 
 The lock holds until reset. After a lock caused by a data tag, the CLOSED record leads the
 next boot into recovery, which reads every line. A line that is still bad in memory then
-fails recovery and locks the region again. A transient fault on the bus does not.
+fails recovery and locks the region again. A transient fault on the bus does not. A line
+of a moving page that fails both its reads gives the page up, and the next boot locks on
+the OPEN record instead.
 
 Crypto formats
 --------------
