@@ -1394,13 +1394,14 @@ once adds one memory read and one check, about 1,480 and 750 cycles. The checks
 themselves do not overlap. Each takes the store's output stage for two GHASH jobs, on the
 recovery port, which host reads and writes go ahead of. On the large build a job issues
 in one cycle and a check takes about 3 cycles, so a page whose every line fails once is
-still set by its AES work and ends within about 750 cycles. On the small build a job
+still set by its AES work and ends within about 800 cycles. On the small build a job
 takes four beats of the one multiplier and a check about 9 cycles. Such a page then needs
-128 checks and 64 writes of about 2 cycles through the output stage, about 1,280 cycles
-after its first line is ready at about 135 cycles. The last line's re-read and check, its
-write and its B, and the GHASH beats of the host reads and writes still in flight in the
-drain (at most 40 jobs, 160 cycles) bring it to at most about 1,860 cycles, beyond the
-1,536 of a page whose lines pass. The drain bound still covers such a page. Its term for
+two checks and a write of about 2 cycles a line through the output stage, about 21 cycles
+a line with the waits for GHASH answers, or 1,350 cycles after its first line is ready at
+about 135 cycles. The last line's re-read and check, its write and its B add about 280
+cycles, and the GHASH beats of the host reads and writes still in flight in the drain (at
+most 40 jobs) up to 160, so the page ends within about 1,930 cycles, beyond the 1,536 of
+a page whose lines pass. The drain bound still covers such a page. Its term for
 the page is the AES share of 640/P cycles, which the re-reads do not change, and the page
 runs beside the chain and miss terms and ends long before the bound of 3,656 cycles, so the
 totals stand.
