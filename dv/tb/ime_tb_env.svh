@@ -152,6 +152,7 @@ class ime_tb_env;
     mem.extra_latency.delete();
     mem.flip_tag_once.delete();
     mem.flip_data_once.delete();
+    mem.flip_data_always.delete();
     nv.store  = nv_store;
     nv.stall  = 20;
     nv.writes = 0;

@@ -32,6 +32,8 @@ class ime_tb_mem;
   bit flip_tag_once[mem_line_t];
   // A data bit flipped on the bus for one read, memory keeps the good line
   int unsigned flip_data_once[mem_line_t];
+  // A data bit flipped on the bus on every read, as when memory holds the line bad
+  int unsigned flip_data_always[mem_line_t];
   int unsigned aw_stall;
   int unsigned w_stall;
   int unsigned ar_stall;
@@ -593,6 +595,9 @@ class ime_tb_mem;
       entry.data[flip_data_once[addr]] = ~entry.data[flip_data_once[addr]];
       flip_data_once.delete(addr);
       if (track_reads) flipped_read[addr] = cycle;
+    end
+    if (flip_data_always.exists(addr)) begin
+      entry.data[flip_data_always[addr]] = ~entry.data[flip_data_always[addr]];
     end
     r_list.push_back(entry);
   endfunction

@@ -35,6 +35,13 @@ class ime_tb_line_state;
   longint unsigned next_seq;
 endclass
 
+// First write of a line under an IV that memory received
+class ime_tb_iv_use;
+  line_t plain;
+  longint unsigned cycle;
+  string what;
+endclass
+
 class ime_tb_reenc_state;
   logic [ime_pkg::MajorWidth-1:0] new_major;
   logic [63:0] moved;
@@ -58,7 +65,10 @@ class ime_tb_model;
   ime_tb_line_state lines[line_idx_t];
   ime_tb_reenc_state reenc[block_idx_t];
   bit overflow_refused[block_idx_t];
-  bit iv_used[ime_pkg::iv_t];
+  ime_tb_iv_use iv_used[ime_pkg::iv_t];
+  // IV repeats seen, and the first of them
+  int unsigned iv_repeats;
+  ime_pkg::iv_t first_repeat;
   expect_mode_e mode;
   ime_pkg::axi_resp_e line_expect[line_idx_t];
   int unsigned skip_limit;
@@ -373,24 +383,40 @@ class ime_tb_model;
 
   // Memory side
 
-  function bit iv_check(ime_pkg::iv_t iv, string what);
-    if (iv_used.exists(
-            iv
-        ) || (covers_line(
-            iv.line
-        ) && iv == image.make_iv(
-            iv.line, image.first_ctr[block_idx_t'(iv.line>>6)]
-        ))) begin
+  // Every IV under which a line reached memory is kept with its plaintext, across resets and
+  // formats, and the image's own counters count as used
+  function bit iv_check(ime_pkg::iv_t iv, line_t plain, string what);
+    ime_tb_iv_use first;
+    ime_tb_iv_use entry;
+    if (iv_used.exists(iv)) begin
+      first = iv_used[iv];
+    end else if (covers_line(iv.line) &&
+                 iv == image.make_iv(iv.line, image.first_ctr[block_idx_t'(iv.line>>6)])) begin
+      first = new();
+      first.plain = image.init_plain(iv.line);
+      first.cycle = 0;
+      first.what = "the image";
+    end
+    if (first != null) begin
+      if (iv_repeats == 0) first_repeat = iv;
+      iv_repeats++;
       tb_error($sformatf(
-               "IV repeats under the data key: line %h major %h minor %0d (%s)",
+               "IV repeats under the data key: line %h major %h minor %0d (%s) with %s plaintext, first used at cycle %0d (%s)",
                iv.line,
                iv.major,
                iv.minor,
-               what
+               what,
+               first.plain == plain ? "the same" : "a different",
+               first.cycle,
+               first.what
                ));
       return 1'b0;
     end
-    iv_used[iv] = 1'b1;
+    entry = new();
+    entry.plain = plain;
+    entry.cycle = cycle;
+    entry.what = what;
+    iv_used[iv] = entry;
     return 1'b1;
   endfunction
 
@@ -452,7 +478,7 @@ class ime_tb_model;
                  ));
         return null;
       end
-      void'(iv_check(iv, "format"));
+      void'(iv_check(iv, '0, "format"));
       format_lines++;
       return add_version(line, '0, iv, null, 1'b0);
     end
@@ -483,7 +509,7 @@ class ime_tb_model;
           reenc[block].moved = '0;
           reenc[block].new_minor = '0;
         end
-        void'(iv_check(iv, "re-encryption"));
+        void'(iv_check(iv, plain, "re-encryption"));
         reenc[block].moved[line[5:0]] = 1'b1;
         version = add_version(line, plain, iv, state.versions[$].source, 1'b1);
         reenc_lines++;
@@ -504,7 +530,7 @@ class ime_tb_model;
         ime_tb_version version;
         for (int k = 0; k < i; k++) state.pending[k].refused = 1'b1;
         for (int k = 0; k <= i; k++) void'(state.pending.pop_front());
-        void'(iv_check(iv, "write"));
+        void'(iv_check(iv, merged, "write"));
         if (reenc.exists(block) && reenc[block].moved[line[5:0]]) begin
           reenc[block].new_minor[line[5:0]] = iv.minor;
         end else begin
@@ -565,6 +591,8 @@ class ime_tb_model;
   function void report_counter(line_idx_t line, ime_pkg::iv_t found, ime_pkg::iv_t expected,
                                bit repeated);
     if (repeated) begin
+      if (iv_repeats == 0) first_repeat = found;
+      iv_repeats++;
       tb_error($sformatf(
                "IV repeats under the data key: line %h written under %h/%0d again",
                line,
