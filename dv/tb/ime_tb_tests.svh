@@ -162,7 +162,9 @@ class ime_tb_tests;
         "top_lock_reenc_inflight",
         "top_lock_reenc_reboot",
         "top_reenc_bus_fault_lines",
-        "top_reenc_bus_fault_spread"
+        "top_reenc_bus_fault_spread",
+        "top_reenc_giveup_replay",
+        "top_reenc_giveup_drain"
     };
     // The worst-case drain is specified for the large build
     foreach (all[i])
@@ -186,6 +188,7 @@ class ime_tb_tests;
     if (records_budget(name) != 0) return records_budget(name);
     if (backlog_budget(name) != 0) return backlog_budget(name);
     if (allowance_budget(name) != 0) return allowance_budget(name);
+    if (giveup_budget(name) != 0) return giveup_budget(name);
     case (name)
       "top_sweep_speed": return 600_000;
       "top_read_latency_loaded": begin
@@ -408,6 +411,8 @@ class ime_tb_tests;
       "top_lock_reenc_reboot": top_lock_reenc_reboot();
       "top_reenc_bus_fault_lines": top_reenc_bus_fault_lines();
       "top_reenc_bus_fault_spread": top_reenc_bus_fault_spread();
+      "top_reenc_giveup_replay": top_reenc_giveup_replay();
+      "top_reenc_giveup_drain": top_reenc_giveup_drain();
       default: known = 1'b0;
     endcase
   endtask
@@ -2577,4 +2582,5 @@ class ime_tb_tests;
   `include "ime_tb_tests_records.svh"
   `include "ime_tb_tests_backlog.svh"
   `include "ime_tb_tests_allowance.svh"
+  `include "ime_tb_tests_giveup.svh"
 endclass
