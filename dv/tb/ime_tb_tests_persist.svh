@@ -689,12 +689,14 @@
     env.check_invariants();
   endtask
 
-  // A bad line in the page fails its check under the old counter during re-encryption
+  // A bad line in the page fails its check under the old counter during re-encryption, and
+  // again on its second read, so the page is given up and no record follows the lock
   task top_reenc_tamper_line();
     bit ok;
     block_idx_t blocks[$] = '{3, 4};
     block_idx_t hot[$] = '{3};
     line_idx_t bad = 64 * 3 + 30;
+    longint unsigned lock_at;
     near_limit_pages(blocks, hot, 9);
     env.boot_clean(ok);
     if (!ok) return;
@@ -706,13 +708,17 @@
       longint unsigned start = cycle;
       while (!env.vif.irq && cycle - start < 20000) @(posedge env.vif.clk);
     end
+    lock_at = cycle;
     env.expect_fault(ime_pkg::FaultDataTag, 0, 40'(bad));
     env.wait_idle(20000, ok);
     env.expect_locked_traffic(64 * 3, 128, 10);
+    env.wait_cycles(Cfg.drain_bound + env.idle_cycles + 1000);
+    check_no_record_since(lock_at, "after the page was given up");
   endtask
 
-  // Memory answers the re-encryption's read of one line with an error: a data-tag fault on
-  // that line, a lock, the overflowing write refused and the block not committed
+  // Memory answers the re-encryption's reads of one line with an error: a data-tag fault on
+  // that line, a lock, the overflowing write refused, the block not committed, and no record
+  // after the lock, because the line's second read fails too and the page is given up
   task top_reenc_read_error();
     bit ok;
     block_idx_t blocks[$] = '{3, 4};
@@ -722,6 +728,7 @@
     line_t value;
     tag_t user;
     ime_pkg::ctr_block_t stored;
+    longint unsigned lock_at;
     near_limit_pages(blocks, hot, 9);
     env.boot_clean(ok);
     if (!ok) return;
@@ -734,6 +741,7 @@
       longint unsigned start = cycle;
       while (!env.vif.irq && cycle - start < 20000) @(posedge env.vif.clk);
     end
+    lock_at = cycle;
     env.expect_fault(ime_pkg::FaultDataTag, 0, 40'(bad));
     wait_txn(txn, 20000, ok);
     if (!ok) return;
@@ -752,6 +760,8 @@
     end
     env.mem.read_error_lines.delete();
     env.expect_locked_traffic(64 * 3, 128, 10);
+    env.wait_cycles(Cfg.drain_bound + env.idle_cycles + 1000);
+    check_no_record_since(lock_at, "after the page was given up");
   endtask
 
   // An overflow with the major's low 33 bits all set: a counter fault, a lock, and neither
