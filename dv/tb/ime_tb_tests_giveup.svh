@@ -4,7 +4,7 @@
   function longint unsigned giveup_budget(string name);
     case (name)
       "top_reenc_giveup_replay": return 80_000;
-      "top_reenc_giveup_drain": return 40_000;
+      "top_reenc_giveup_drain": return 10_000;
       default: return 0;
     endcase
   endfunction
