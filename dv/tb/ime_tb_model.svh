@@ -38,7 +38,7 @@ endclass
 // First write of a line under an IV that memory received
 class ime_tb_iv_use;
   line_t plain;
-  longint unsigned cycle;
+  longint unsigned used_at;
   string what;
 endclass
 
@@ -394,7 +394,7 @@ class ime_tb_model;
                  iv == image.make_iv(iv.line, image.first_ctr[block_idx_t'(iv.line>>6)])) begin
       first = new();
       first.plain = image.init_plain(iv.line);
-      first.cycle = 0;
+      first.used_at = 0;
       first.what = "the image";
     end
     if (first != null) begin
@@ -407,14 +407,14 @@ class ime_tb_model;
                iv.minor,
                what,
                first.plain == plain ? "the same" : "a different",
-               first.cycle,
+               first.used_at,
                first.what
                ));
       return 1'b0;
     end
     entry = new();
     entry.plain = plain;
-    entry.cycle = cycle;
+    entry.used_at = cycle;
     entry.what = what;
     iv_used[iv] = entry;
     return 1'b1;
