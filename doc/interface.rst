@@ -1388,28 +1388,29 @@ within about 1,340 cycles of its first grant, inside its 1,536. On the large bui
 pipelines the same rule gives about 600 cycles against 1,024.
 
 A failed line costs one memory read and one more check, and no AES work, because its pads
-stay in the line store. Its re-read goes to memory ahead of the page's next lines, and
+stay in the line store. Its re-read goes to memory ahead of the page's next lines, and the
 re-reads overlap with each other and with the rest of the page, so a last line that fails
-once adds one memory read and one check, about 1,480 and 750 cycles. The checks
-themselves do not overlap. Each takes the store's output stage for two GHASH jobs, on the
-recovery port, which host reads and writes go ahead of. On the large build a job issues
-in one cycle and a check takes about 3 cycles, so a page whose every line fails once is
-still set by its AES work and ends within about 800 cycles. On the small build a job
-takes four beats of the one multiplier and a check about 9 cycles. Such a page then needs
-two checks and a write of about 2 cycles a line through the output stage, about 21 cycles
-a line with the waits for GHASH answers, or 1,350 cycles after its first line is ready at
-about 135 cycles. The last line's re-read and check, its write and its B add about 280
-cycles, and the GHASH beats of the host reads and writes still in flight in the drain (at
-most 40 jobs) up to 160, so the page ends within about 1,930 cycles, beyond the 1,536 of
-a page whose lines pass. The drain bound still covers such a page. Its term for
-the page is the AES share of 640/P cycles, which the re-reads do not change, and the page
-runs beside the chain and miss terms and ends long before the bound of 3,656 cycles, so the
-totals stand.
+once adds one memory read and one check, about 1,480 and 750 cycles. The checks do not
+overlap. Each takes the store's output stage for two GHASH jobs on the recovery port,
+which host reads and writes go ahead of.
+
+A page whose every line fails once therefore takes longer on the small build than the
+1,536 cycles of a page whose lines pass. There a job takes four beats of the one
+multiplier and a check about 9 cycles, so each line needs about 21 cycles for its two
+checks, its write and the waits for GHASH answers, or 1,350 cycles after the first line is
+ready at about 135 cycles. The last line's re-read, check, write and B add about 280
+cycles, and the GHASH beats of host lines still in flight in the drain (at most 40 jobs)
+up to 160, so the page ends within about 1,930 cycles. On the large build a job issues in
+one cycle and a check takes about 3 cycles, so such a page is still set by its AES work
+and ends within about 800 cycles. The drain bound covers both. Its term for the page is
+the page's AES share of 640/P cycles, which re-reads do not change, and the rest of the
+page runs beside the chain and miss terms. On the small build the page's own commit chain
+(at most the longest chain, 1,008 cycles), the last writes and the record then follow
+within about 3,120 cycles of the drain's start, inside the bound of 3,656.
 
 ``test-aes`` runs one page during a drain with every class asking and checks both the
 share and the AES time, and ``test-reenc`` checks the page times with memory answering
-within 128 cycles. Its GHASH model takes a job every cycle on both builds, so its small
-figures for failed lines fall short of the small build's own.
+within 128 cycles.
 
 Power-fail drain
 ~~~~~~~~~~~~~~~~

@@ -257,28 +257,29 @@ Other limits
   slots against a window of 4, so the rule does not hold there.
 - Software that resets the engine soon after the fault interrupt cannot tell from the
   registers whether the lock's CLOSED record has been committed or whether none will come
-  (after a metadata failure). Waiting for RECORD_SEQ to change covers the first case only.
+  (after a metadata failure or a given-up page). Waiting for RECORD_SEQ to change covers the first case only.
 
 - Every line of a moving page is read once more after a failed check, but only once. A
   bus fault that hits both reads of one line is taken as a bad line in memory, so the page
-  is given up and the next boot's recovery stops with ``FaultRecovery`` at the page's first
-  moved line.
-- A page given up because a line failed both its reads is followed by the lock's CLOSED
-  record, whose root covers the page's old major. Lines already moved are in memory under
-  (major+1, 0). A memory that puts back the page's old lines before the next boot passes
-  recovery, and the page's next re-encryption writes (major+1, 0) again, so IVs repeat for
-  every moved line whose plaintext has changed. Committing no record after a give-up, or
-  committing (major+1, all minors 0) anyway, would close it. No case runs it.
+  is given up, no record follows, and the next boot locks with ``FaultOpenRecord``. The
+  region must then be formatted, and its data is lost although memory holds it intact.
 - The fault log reports only a page's first failed check. A line that fails its second read
-  and gives the page up is not reported, and no register shows that the page was given up.
-- After a failed counter-block or node check, ``drain_done_o`` may rise before a page write
-  already offered to memory has its B, because that drain waits for the writes that hold
+  and gives the page up is not reported, and no register shows that the page was given up,
+  so software cannot tell a given-up page, after which no record will come, from a lock
+  whose CLOSED record is still on its way.
+- After a failed counter-block or node check or a given-up page, ``drain_done_o`` may rise
+  before a page write already offered to memory has its B, because that drain waits for the writes that hold
   increments and for metadata writes. This was found by reading the specification and was
   not checked in the RTL or by a case.
-- A page whose every line fails its check once ended within 8 cycles of its 1,024-cycle
-  share of the drain bound on the large build and within 12 of 1,536 on the small build
-  (``test-reenc``, one AES grant in four, memory at 128 cycles, seeds 1 to 12; make test
-  runs seed 5). That figure is measured, and no derivation covers it.
+- A page whose every line fails its check once is derived to end within about 800 cycles on
+  the large build and about 1,930 on the small build (interface specification,
+  Re-encryption), beyond the 1,536 cycles of a page whose lines pass. The small figure
+  takes its 21 cycles a line partly from a measurement, not from the stage timing alone.
+  ``test-reenc`` measures at most 1,002 and 1,504 cycles over seeds 1 to 12 (970 and 1,472
+  at seed 5, which ``make test`` runs), with one AES grant in four and memory at 128 cycles.
+  Its GHASH model takes a job every cycle on both builds, while the small build's one
+  multiplier takes four beats a job, so its small figures fall short of the small build's
+  own. A copy of the bench with a four-beat GHASH model, not kept, gave 1,773 cycles.
 - A ``pf_warn_ni`` within a few cycles of a lock during a shutdown's write-backs may let a
   write-back already taken by a tree level reach memory after ``drain_done_o``, because
   the drain after a metadata failure waits for the metadata writes already issued but not
@@ -287,9 +288,19 @@ Other limits
   port withdraws the request, against the rule that a request is held until it is
   transferred (the assertion ``commit_stable``). No case reaches that cycle.
 - The lock's CLOSED record may be committed after a chain has ended and before its check
-  has been judged in ``ime_pverify``. The record holds the trusted root, which never holds
-  an unverified update, and a check that then fails leaves a CLOSED record that leads the
-  next boot into recovery. No case shows this.
+  has been judged in ``ime_pverify``, so the record's root need not hold that chain's
+  update. With honest memory a reset before the chain passes then makes the next recovery
+  fail with ``FaultRoot`` and loses an acknowledged write. If the chain's check fails
+  after the record, and memory puts back the written line and its counter block before
+  the next boot, recovery passes at the old minor and the next write of the line uses
+  the same IV again. A page committed under lock is exposed the same way, because the
+  record waits for its chain to end, not to pass. Committing a CLOSED record only when
+  every started chain has passed would close it. This was found by reasoning from the
+  specification, and no case runs it.
+- An increment that waits for the OPEN record and the page it hands over are kept from
+  an idle CLOSED commit only by the counter cache's pending and idle flags and the
+  re-encryption busy flag, read from the RTL. No case runs IDLE_CYCLES at 0 with a single
+  overflowing write right after an idle commit.
 - A START written in the cycle in which ``pf_warn_ni`` is first sampled low in STOPPED
   sends the engine to HALTED, and ``ime_root`` still reads both record slots. Nothing is
   committed.

@@ -1035,11 +1035,29 @@ invariants.
        has moved. Each must be answered within 20,000 cycles
    * - ``top_reenc_tamper_line``
      - Another line of the page flipped in memory before the overflow. ``FaultDataTag``
-       with its index, lock, and no data write under the lock
+       with its index, lock, and no data write under the lock. The page is given up, and
+       for the drain bound plus IDLE_CYCLES plus 1,000 cycles after the lock no record is
+       committed and the newest record stays OPEN
    * - ``top_reenc_read_error``
      - Memory answers the re-encryption's read of another line of the page with SLVERR.
        ``FaultDataTag`` with its index, lock, SLVERR for the write that overflowed, the
-       counter block in memory keeps the old major, and no data write under the lock
+       counter block in memory keeps the old major, and no data write under the lock. No
+       record follows the lock, as above
+   * - ``top_reenc_giveup_replay``
+     - Line 0 of page 3 at minor 127 and line j at minor j in a 64 KiB region, memory
+       answering in 80 to 120 cycles, and every read of line 0 returning one data bit
+       flipped on the bus. A write to line 0 overflows, line 0 fails both its reads and
+       the page is given up after some lines have moved. No record follows and the newest
+       record stays OPEN. Memory then puts back the page's 64 lines as they were before
+       the move. After reset and START the boot locks with ``FaultOpenRecord`` and touches
+       no line, and the writes to the page get SLVERR. A FORMAT under the lock, reset and
+       START bring the region back under the next generation, and page 3 is written and
+       read back. The bench keeps every IV the engine wrote a line under, with its
+       plaintext, across resets, and fails on any IV used twice
+   * - ``top_reenc_giveup_drain``
+     - The same give-up, then ``pf_warn_ni`` falls 0 to 40 cycles after the lock. The
+       drain ends within its bound and commits nothing, and the boot after the power cut
+       locks with ``FaultOpenRecord``
    * - ``top_reenc_major_limit``
      - The major's low 33 bits all set and one minor at 127. The overflowing write gets
        SLVERR, ``FaultCounter`` with the block index, lock, and neither a data line nor

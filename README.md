@@ -108,10 +108,13 @@ the last column.
 
 Re-encryption of one page takes 532 cycles on the large build and 853 on the small one with
 the AES pipelines to itself, and 673 and 1,275 cycles when it wins one AES grant in four
-against a 128-cycle memory (`make test-reenc`). Under those conditions a page whose every
-line fails its check once and is read again takes up to 976 and 1,524 cycles. Every page
-of that bench run, backpressure included, stays within the drain bound's allowance of
-1,024 and 1,536 cycles.
+against a 128-cycle memory (`make test-reenc`). Every page whose lines pass stays within
+the drain bound's allowance of 1,024 and 1,536 cycles. A page whose every line fails its
+check once and is read again takes up to 1,002 and 1,504 cycles over seeds 1 to 12 there,
+but that bench's GHASH model is faster than the small build's, whose derived figure is
+about 1,930 cycles (see `doc/known_issues.rst`). A page given up because a line fails both
+of its reads is followed by no record until reset, so the next boot locks on the OPEN
+record and the region must be formatted.
 
 Coverage of `rtl/` from every unit and top-level run of `make test`, measured by
 `make coverage`, against a target of 90 percent of lines and of branches on each build:
