@@ -1,15 +1,17 @@
 // GHASH array for line tags
 //
 // A line tag is C1*H^5 + C2*H^4 + C3*H^3 + C4*H^2 + L*H xored with the mask E(J1), and
-// we compute the powers of H and L*H once per key on our own multipliers. With four
-// multipliers a line issues in one cycle, with one it takes four beats. The read port
-// wins every beat, so on the small build a write or recovery line can be split around a
-// read line, which is why every port keeps its own partial sum.
+// we compute the powers of H and L*H once per key on our own multipliers. Read lines come
+// as memory R beats, each multiplied by its own powers in the cycle it arrives, and the
+// read side applies the mask and compares. With four multipliers a line is one beat, with
+// one it takes four. A read beat wins the multipliers, so writes and recovery take the
+// cycles without one, and a read line's partial tag waits in a RAM row of its slot.
 
 module ime_ghash #(
     parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge,
     parameter type req_t = ime_pkg::ghash_req_t,
-    parameter type rsp_t = ime_pkg::ghash_rsp_t
+    parameter type rsp_t = ime_pkg::ghash_rsp_t,
+    parameter type beat_t = ime_pkg::data_rd_beat_t
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -17,10 +19,9 @@ module ime_ghash #(
     input  logic                           h_valid_i,
     input  logic [ime_pkg::BlockWidth-1:0] h_i,
     output logic                           powers_ready_o,
-    // Read port, highest priority
-    input  logic                           rd_req_valid_i,
-    output logic                           rd_req_ready_o,
-    input  req_t                           rd_req_i,
+    // Read beats, never refused, and the unmasked tag of each read line
+    input  logic                           rd_beat_valid_i,
+    input  beat_t                          rd_beat_i,
     output logic                           rd_rsp_valid_o,
     output rsp_t                           rd_rsp_o,
     // Write port
@@ -49,6 +50,8 @@ module ime_ghash #(
   localparam int unsigned PowerSteps = Powers;
   localparam int unsigned StepWidth = $clog2(PowerSteps);
   localparam logic [StepWidth-1:0] LastStep = StepWidth'(PowerSteps - 1);
+  localparam int unsigned ReadSlots = Cfg.rd_outstanding + Cfg.wr_outstanding;
+  localparam int unsigned ReadSlotWidth = $clog2(ReadSlots);
 
   // GCM length block for no AAD and 512 bits of ciphertext
   localparam logic [BlockWidth-1:0] LengthBlock = 128'h0000_0000_0000_0000_0000_0000_0000_0200;
@@ -59,7 +62,7 @@ module ime_ghash #(
     PortRecover = 2'd2
   } port_e;
 
-  typedef logic [BeatWidth-1:0] beat_t;
+  typedef logic [BeatWidth-1:0] beat_index_t;
 
   // Everything a line multiply carries besides its operands
   typedef struct packed {
@@ -75,8 +78,9 @@ module ime_ghash #(
   logic [Ports-1:0] req_valid;
   req_t             req       [Ports];
 
-  assign req_valid = {rec_req_valid_i, wr_req_valid_i, rd_req_valid_i};
-  assign req[PortRead] = rd_req_i;
+  // The read port's request slot is unused, its blocks come from the beat
+  assign req_valid = {rec_req_valid_i, wr_req_valid_i, rd_beat_valid_i};
+  assign req[PortRead] = '0;
   assign req[PortWrite] = wr_req_i;
   assign req[PortRecover] = rec_req_i;
 
@@ -100,7 +104,7 @@ module ime_ghash #(
 
   // Port grant, one port a cycle
   logic  [Ports-1:0] grant;
-  beat_t             beat_q     [Ports];
+  beat_index_t       beat_q     [Ports];
   logic  [Ports-1:0] last_beat;
   port_e             grant_port;
   logic              line_issue;
@@ -119,20 +123,21 @@ module ime_ghash #(
     for (int unsigned p = 0; p < Ports; p++) begin
       last_beat[p] = (32'(beat_q[p]) == Beats - 1);
     end
+    last_beat[PortRead] = rd_beat_i.last;
   end
 
   assign line_issue = (grant != '0);
   assign grant_port = grant[PortRead] ? PortRead : grant[PortWrite] ? PortWrite : PortRecover;
 
-  assign rd_req_ready_o = grant[PortRead] && last_beat[PortRead];
   assign wr_req_ready_o = grant[PortWrite] && last_beat[PortWrite];
   assign rec_req_ready_o = grant[PortRecover] && last_beat[PortRecover];
 
+  // The read port's beat index comes with the beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned p = 0; p < Ports; p++) beat_q[p] <= '0;
     end else begin
-      for (int unsigned p = 0; p < Ports; p++) begin
+      for (int unsigned p = 32'(PortWrite); p < Ports; p++) begin
         if (grant[p]) begin
           beat_q[p] <= last_beat[p] ? '0 : beat_q[p] + 1'b1;
         end
@@ -146,11 +151,13 @@ module ime_ghash #(
   logic  [BlockWidth-1:0]            mul_b         [Mults];
   logic  [     Mults-1:0]            mul_out_valid;
   logic  [BlockWidth-1:0]            mul_product   [Mults];
-  beat_t                             granted_beat;
+  beat_index_t                       granted_beat;
+  beat_index_t                       read_beat;
   logic  [     Beats-1:0]            beat_pick;
   logic  [     Ports-1:0][Beats-1:0] block_pick;
 
-  assign granted_beat = beat_q[grant_port];
+  assign read_beat    = beat_index_t'(rd_beat_i.beat);
+  assign granted_beat = grant[PortRead] ? read_beat : beat_q[grant_port];
 
   // Operands are an AND-OR over the one-hot grant and beat, and the power step never meets a
   // line in the same cycle
@@ -158,16 +165,16 @@ module ime_ghash #(
     beat_pick = '0;
     for (int unsigned p = 0; p < Ports; p++) begin
       for (int unsigned b = 0; b < Beats; b++) begin
-        block_pick[p][b] = grant[p] && (32'(beat_q[p]) == b);
+        block_pick[p][b] = grant[p] && (32'((p == 32'(PortRead)) ? read_beat : beat_q[p]) == b);
         beat_pick[b] |= block_pick[p][b];
       end
     end
     for (int unsigned m = 0; m < Mults; m++) begin
       mul_valid[m] = line_issue;
-      mul_a[m] = '0;
+      mul_a[m] = {BlockWidth{grant[PortRead]}} & line_block(rd_beat_i.data, m);
       mul_b[m] = '0;
       for (int unsigned b = 0; b < Beats; b++) begin
-        for (int unsigned p = 0; p < Ports; p++) begin
+        for (int unsigned p = 32'(PortWrite); p < Ports; p++) begin
           mul_a[m] |= {BlockWidth{block_pick[p][b]}} & req[p].cipher[b*Mults+m];
         end
         mul_b[m] |= {BlockWidth{beat_pick[b]}} & power_q[Powers-1-(b*Mults+m)];
@@ -200,11 +207,11 @@ module ime_ghash #(
     issue_side.port     = grant_port;
     issue_side.first    = (granted_beat == '0);
     issue_side.last     = last_beat[grant_port];
-    issue_side.tag      = '0;
+    issue_side.tag      = {GhashTagWidth{grant[PortRead]}} & GhashTagWidth'(rd_beat_i.tag);
     issue_side.mask     = '0;
     issue_side.check    = 1'b0;
     issue_side.expected = '0;
-    for (int unsigned p = 0; p < Ports; p++) begin
+    for (int unsigned p = 32'(PortWrite); p < Ports; p++) begin
       issue_side.tag |= {GhashTagWidth{grant[p]}} & req[p].tag;
       issue_side.mask |= {BlockWidth{grant[p]}} & req[p].mask;
       issue_side.check |= grant[p] & req[p].check;
@@ -323,21 +330,102 @@ module ime_ghash #(
 
   always_ff @(posedge length_hash_clk) length_hash_q <= mul_product[0];
 
-  // Sum, mask, truncate and compare
-  logic [BlockWidth-1:0] partial_sum;
-  logic [BlockWidth-1:0] full_tag;
-  logic [  TagWidth-1:0] line_tag;
+  // Sum, mask, truncate and compare. Only the first 64 bits of the tag are kept, so every
+  // sum is taken over the top half of the blocks.
+  localparam int unsigned HalfWidth = TagWidth;
+
+  // The low half of a block is never used
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [HalfWidth-1:0] top_half(logic [BlockWidth-1:0] block);
+    return block[BlockWidth-1-:HalfWidth];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [HalfWidth-1:0] partial_sum;
+  logic [HalfWidth-1:0] line_sum;
+  logic [HalfWidth-1:0] full_tag;
+  logic [ TagWidth-1:0] line_tag;
+
+  assign line_sum = partial_sum ^ top_half(product_sum);
 
   if (Beats > 1) begin : g_accumulate
-    logic [BlockWidth-1:0] acc_q[Ports];
+    logic [HalfWidth-1:0] acc_q[Ports];
+    logic [HalfWidth-1:0] read_partial;
 
-    assign partial_sum = out_side.first ? '0 : acc_q[out_side.port];
+    // Partial tag of each read slot, read a stage ahead from the slot in the side pipeline.
+    // A row written in the last two cycles is not yet in the RAM data, so the two writes
+    // are forwarded.
+    logic                     slot_we_q;
+    logic [ReadSlotWidth-1:0] slot_waddr_q;
+    logic [    HalfWidth-1:0] slot_wdata_q;
+    logic                     slot_we_old_q;
+    logic [ReadSlotWidth-1:0] slot_waddr_old_q;
+    logic [    HalfWidth-1:0] slot_wdata_old_q;
+    logic [    HalfWidth-1:0] slot_rdata;
+    logic [ReadSlotWidth-1:0] out_slot;
+    logic                     read_more;
+    logic                     slot_re_q;
+    logic [ReadSlotWidth-1:0] slot_raddr_q;
 
-    always_ff @(posedge clk_i) begin
-      if (out_line && !out_side.last) begin
-        acc_q[out_side.port] <= partial_sum ^ product_sum;
+    assign out_slot  = ReadSlotWidth'(out_side.tag);
+    assign read_more = out_line && (out_side.port == PortRead) && !out_side.last;
+
+    ime_ram_1r1w #(
+        .Depth(ReadSlots),
+        .Width(HalfWidth)
+    ) u_read_partial (
+        .clk_i  (clk_i),
+        .we_i   (slot_we_q),
+        .waddr_i(slot_waddr_q),
+        .wdata_i(slot_wdata_q),
+        .re_i   (slot_re_q),
+        .raddr_i(slot_raddr_q),
+        .rdata_o(slot_rdata)
+    );
+
+    always_comb begin
+      read_partial = slot_rdata;
+      if (slot_we_old_q && (slot_waddr_old_q == out_slot)) read_partial = slot_wdata_old_q;
+      if (slot_we_q && (slot_waddr_q == out_slot)) read_partial = slot_wdata_q;
+    end
+
+    assign partial_sum = out_side.first ? '0 :
+        (out_side.port == PortRead) ? read_partial : acc_q[out_side.port];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_re_q     <= 1'b0;
+        slot_raddr_q  <= '0;
+        slot_we_q     <= 1'b0;
+        slot_we_old_q <= 1'b0;
+      end else begin
+        slot_re_q     <= side_line_q[MulStages-3] && (side_q[MulStages-3].port == PortRead);
+        slot_raddr_q  <= ReadSlotWidth'(side_q[MulStages-3].tag);
+        slot_we_q     <= read_more;
+        slot_we_old_q <= slot_we_q;
       end
     end
+
+    // Loaded every cycle, the registered enables pick the row
+    always_ff @(posedge clk_i) begin
+      slot_waddr_q     <= out_slot;
+      slot_wdata_q     <= line_sum;
+      slot_waddr_old_q <= slot_waddr_q;
+      slot_wdata_old_q <= slot_wdata_q;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (out_line && !out_side.last && (out_side.port != PortRead)) begin
+        acc_q[out_side.port] <= line_sum;
+      end
+    end
+
+`ifndef SYNTHESIS
+    read_slot_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     rd_beat_valid_i |-> 32'(rd_beat_i.tag) < ReadSlots)
+    else $error("ime_ghash read beat for a slot beyond the read side's");
+`endif
   end else begin : g_single_beat
     logic unused_first;
 
@@ -346,8 +434,8 @@ module ime_ghash #(
     assign partial_sum  = '0;
   end
 
-  assign full_tag = partial_sum ^ product_sum ^ length_hash_q ^ out_side.mask;
-  assign line_tag = mac_entry(full_tag);
+  assign full_tag = line_sum ^ top_half(length_hash_q) ^ top_half(out_side.mask);
+  assign line_tag = mac_entry({full_tag, {(BlockWidth - HalfWidth) {1'b0}}});
 
   logic  rsp_valid_q;
   port_e rsp_port_q;
@@ -391,12 +479,15 @@ module ime_ghash #(
   assert property (@(posedge clk_i) (Mults == 1 || Mults == 2 || Mults == 4))
   else $error("ime_ghash needs 1, 2 or 4 multipliers");
 
-  rd_req_stable :
+  // A read beat is never refused, so it must not come before the powers are ready
+  read_beat_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_beat_valid_i |-> powers_ready_q)
+  else $error("ime_ghash read beat before the powers of H are ready");
+
+  read_beat_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rd_req_valid_i && !rd_req_ready_o |=> rd_req_valid_i && $stable(
-      rd_req_i
-  ))
-  else $error("ime_ghash read request changed while stalled");
+                   rd_beat_valid_i |-> rd_beat_i.last == (32'(rd_beat_i.beat) == Beats - 1))
+  else $error("ime_ghash read beat count does not match the multipliers");
 
   wr_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -64,10 +64,7 @@ module ime_line_dp #(
     output wbuf_req_t                               wbuf_req_o,
     input  logic                                    wbuf_rsp_valid_i,
     input  wbuf_rsp_t                               wbuf_rsp_i,
-    // GHASH read and write ports
-    output logic                                    ghash_rd_req_valid_o,
-    input  logic                                    ghash_rd_req_ready_i,
-    output ghash_req_t                              ghash_rd_req_o,
+    // GHASH read answers and write port
     input  logic                                    ghash_rd_rsp_valid_i,
     input  ghash_rsp_t                              ghash_rd_rsp_i,
     output logic                                    ghash_wr_req_valid_o,
@@ -162,7 +159,6 @@ module ime_line_dp #(
       .aes_rsp_t  (aes_rsp_t),
       .rd_req_t   (rd_req_t),
       .rd_rsp_t   (rd_rsp_t),
-      .ghash_req_t(ghash_req_t),
       .ghash_rsp_t(ghash_rsp_t)
   ) u_rd (
       .clk_i            (clk_i),
@@ -181,9 +177,6 @@ module ime_line_dp #(
       .data_req_o       (data_rd_req_o),
       .data_rsp_valid_i (data_rd_rsp_valid_i),
       .data_rsp_i       (data_rd_rsp_i),
-      .ghash_req_valid_o(ghash_rd_req_valid_o),
-      .ghash_req_ready_i(ghash_rd_req_ready_i),
-      .ghash_req_o      (ghash_rd_req_o),
       .ghash_rsp_valid_i(ghash_rd_rsp_valid_i),
       .ghash_rsp_i      (ghash_rd_rsp_i),
       .result_valid_o   (rd_result_valid),

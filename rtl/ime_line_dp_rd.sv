@@ -2,10 +2,11 @@
 //
 // A read asks ime_aes for its five blocks as soon as its counter is known and issues the
 // memory read at the AES grant, so its pads normally wait in the line store for the data.
-// Every line is written to the store as it arrives. A line with its pads in is read from
-// the store into the check stage as the line before it leaves, and any other line waits
-// with its slot marked. The check stage decrypts, hands the ciphertext to the GHASH read
-// port and keeps the plaintext until the answer is back, in request order.
+// GHASH takes the line's beats straight from the memory master and answers three cycles
+// after the whole line is written to the store. A line whose pads are in is read from the
+// store as it arrives and meets that answer in the check stage, which decrypts, applies the
+// mask and compares. Any other line waits until its answer is parked in a RAM and then takes
+// the store in a cycle without an arrival. Checked lines leave in check order.
 
 module ime_line_dp_rd #(
     parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge,
@@ -13,7 +14,6 @@ module ime_line_dp_rd #(
     parameter type aes_rsp_t = ime_pkg::aes_rsp_t,
     parameter type rd_req_t = ime_pkg::data_rd_req_t,
     parameter type rd_rsp_t = ime_pkg::data_rd_rsp_t,
-    parameter type ghash_req_t = ime_pkg::ghash_req_t,
     parameter type ghash_rsp_t = ime_pkg::ghash_rsp_t,
     localparam int unsigned Slots = Cfg.rd_outstanding + Cfg.wr_outstanding,
     localparam int unsigned SlotIdxWidth = $clog2(Slots),
@@ -38,10 +38,7 @@ module ime_line_dp_rd #(
     output rd_req_t                                       data_req_o,
     input  logic                                          data_rsp_valid_i,
     input  rd_rsp_t                                       data_rsp_i,
-    // GHASH read port
-    output logic                                          ghash_req_valid_o,
-    input  logic                                          ghash_req_ready_i,
-    output ghash_req_t                                    ghash_req_o,
+    // Unmasked tags of the lines read, from the GHASH read port
     input  logic                                          ghash_rsp_valid_i,
     input  ghash_rsp_t                                    ghash_rsp_i,
     // Checked line, plaintext is only meaningful when kind is FaultNone
@@ -56,12 +53,10 @@ module ime_line_dp_rd #(
 
   localparam int unsigned PadBlocks = 5;
   localparam int unsigned DataBlocks = 4;
-  localparam int unsigned Beats = 4 / Cfg.ghash_mults;
 
-  // GHASH answers 3 + Beats cycles after the request. The plaintext queue holds every
-  // line between its request and its result, so it also bounds the lines in the array.
-  // One spare entry lets the output give a cycle to a write without stalling reads.
-  localparam int unsigned PlainNeeded = (Beats + 5) / Beats + 2;
+  // The plaintext queue holds every line from its store read to its result. A line a cycle
+  // takes five entries on the way, and one spare lets the output give a cycle to a write.
+  localparam int unsigned PlainNeeded = 6;
 
   // We make the queue at least nine lines deep, so that its plaintext array is over the
   // 4,096-bit macro threshold. Twelve small register-file macros take less area than
@@ -81,16 +76,12 @@ module ime_line_dp_rd #(
   typedef struct packed {
     slot_t slot;
     logic  error;
+    logic  match;
   } plain_t;
 
   typedef logic [$clog2(PlainDepth)-1:0] plain_ptr_t;
 
   localparam plain_ptr_t LastPlainPtr = plain_ptr_t'(PlainDepth - 1);
-
-  typedef struct packed {
-    slot_t slot;
-    logic  match;
-  } check_t;
 
   // Pad requests, the memory read follows the grant
   pad_job_t       pad_job_in;
@@ -221,9 +212,9 @@ module ime_line_dp_rd #(
     end
   end
 
-  // Lines in the store waiting for the check stage or for their pads, taken round robin.
-  // The lowest request is found through a log-depth prefix OR, because an increment over
-  // every slot of the large build would not fit a cycle.
+  // Lines whose answer is parked and whose pads are in wait for the store, taken round
+  // robin. The lowest request is found through a log-depth prefix OR, because an increment
+  // over every slot of the large build would not fit a cycle.
   localparam int unsigned PrefixSteps = $clog2(Slots);
 
   typedef logic [Slots-1:0] slots_t;
@@ -247,6 +238,7 @@ module ime_line_dp_rd #(
   logic   wait_ready;
   slot_t  wait_slot;
   logic   wait_push;
+  slot_t  wait_push_slot;
   logic   wait_pop;
 
   assign wait_request = waiting_q & pads_in_q;
@@ -277,7 +269,7 @@ module ime_line_dp_rd #(
       waiting_q <= '0;
     end else begin
       for (int unsigned s = 0; s < Slots; s++) begin
-        if (wait_push && (slot_t'(data_rsp_i.tag) == slot_t'(s))) begin
+        if (wait_push && (wait_push_slot == slot_t'(s))) begin
           waiting_q[s] <= 1'b1;
         end else if (wait_pop && wait_gnt[s]) begin
           waiting_q[s] <= 1'b0;
@@ -286,100 +278,150 @@ module ime_line_dp_rd #(
     end
   end
 
-  // Store read. The read enable and row are flops, so we decide a read one cycle ahead. The
-  // GHASH read port wins every beat and takes a line in exactly Beats cycles, so we know
-  // when the line in the check stage will leave, and the next read lands as it does. Lines
-  // are only read while the plaintext queue has room for them, so that queue never stalls
-  // the check stage. Waiting lines go first, and an arriving line with its pads in may
-  // bypass them.
-  localparam int unsigned AgeWidth = (Beats > 1) ? $clog2(Beats) : 1;
+  // Store read. The read enable and row are flops, so we decide a read one cycle ahead. An
+  // arriving line with its pads in always takes the store, so its check meets its GHASH
+  // answer at a fixed distance. Waiting lines take the cycles without one. Lines are only
+  // read while the plaintext queue has room for them.
   localparam int unsigned FlightWidth = $clog2(PlainDepth + 1);
 
-  typedef logic [AgeWidth-1:0] age_t;
-
   logic                    read_q;
+  logic                    read_fast_q;
   slot_t                   read_slot_q;
-  logic                    check_valid_q;
-  slot_t                   check_slot_q;
-  age_t                    check_age_q;
-  logic                    check_leave_q;
-  logic                    check_advance;
-  logic                    check_next_valid;
-  age_t                    check_next_age;
   logic                    read_room;
   logic  [FlightWidth-1:0] flight_q;
   logic                    arrival_ready;
-  logic                    read_next;
   logic                    load_wait;
   logic                    load_arrival;
   logic                    result_take;
 
-  assign ram_read         = read_q;
-  assign ram_read_slot    = read_slot_q;
+  assign ram_read      = read_q;
+  assign ram_read_slot = read_slot_q;
 
-  // Line in the check stage in the next cycle, and whether it leaves in that cycle
-  assign check_next_valid = read_q || (check_valid_q && !check_leave_q);
-  assign check_next_age   = read_q ? '0 : check_age_q + 1'b1;
-  assign read_room        = !check_next_valid || (32'(check_next_age) == Beats - 1);
-  assign read_next        = read_room && (32'(flight_q) < PlainDepth);
-
-  assign arrival_ready    = data_rsp_valid_i && pads_in_q[slot_t'(data_rsp_i.tag)];
-  assign load_wait        = read_next && wait_ready;
-  assign load_arrival     = read_next && !wait_ready && arrival_ready;
-  assign wait_push        = data_rsp_valid_i && !load_arrival;
-  assign wait_pop         = load_wait;
+  assign read_room     = (32'(flight_q) < PlainDepth);
+  assign arrival_ready = data_rsp_valid_i && pads_in_q[slot_t'(data_rsp_i.tag)];
+  assign load_arrival  = read_room && arrival_ready;
+  assign load_wait     = read_room && !arrival_ready && wait_ready;
+  assign wait_pop      = load_wait;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_q        <= 1'b0;
-      read_slot_q   <= '0;
-      check_valid_q <= 1'b0;
-      check_slot_q  <= '0;
-      check_age_q   <= '0;
-      check_leave_q <= 1'b0;
-      flight_q      <= '0;
+      read_q      <= 1'b0;
+      read_fast_q <= 1'b0;
+      read_slot_q <= '0;
+      flight_q    <= '0;
     end else begin
-      read_q <= load_wait || load_arrival;
+      read_q      <= load_wait || load_arrival;
+      read_fast_q <= load_arrival;
       if (load_wait || load_arrival) begin
-        read_slot_q <= load_wait ? wait_slot : slot_t'(data_rsp_i.tag);
+        read_slot_q <= load_arrival ? slot_t'(data_rsp_i.tag) : wait_slot;
       end
-      check_valid_q <= check_next_valid;
-      check_age_q   <= check_next_age;
-      check_leave_q <= check_next_valid && (32'(check_next_age) == Beats - 1);
-      if (read_q) check_slot_q <= read_slot_q;
       flight_q <= flight_q + FlightWidth'(load_wait || load_arrival) - FlightWidth'(result_take);
     end
   end
 
-  // Decrypt and request the tag check
-  logic   [DataBlocks-1:0][BlockWidth-1:0] plain_blocks;
-  logic   [  TagWidth-1:0]                 line_user;
-  logic                                    line_error;
-  logic                                    plain_space;
-  plain_t                                  plain_in;
-  plain_t                                  plain_head;
-  logic                                    plain_valid;
+  // Check stage, one cycle a line on the store outputs
+  logic  check_valid_q;
+  logic  check_fast_q;
+  slot_t check_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_q <= 1'b0;
+      check_fast_q  <= 1'b0;
+      check_slot_q  <= '0;
+    end else begin
+      check_valid_q <= read_q;
+      check_fast_q  <= read_q && read_fast_q;
+      if (read_q) check_slot_q <= read_slot_q;
+    end
+  end
+
+  logic [DataBlocks-1:0][BlockWidth-1:0] plain_blocks;
+  logic [  TagWidth-1:0]                 check_expected;
 
   always_comb begin
     for (int unsigned b = 0; b < DataBlocks; b++) begin
       plain_blocks[b] = cipher_stored[b] ^ pad_stored[b+1];
     end
-    line_user            = user_stored;
-    line_error           = error_stored;
-
-    ghash_req_o          = '0;
-    ghash_req_o.tag      = GhashTagWidth'(check_slot_q);
-    ghash_req_o.mask     = pad_stored[0];
-    ghash_req_o.check    = 1'b1;
-    ghash_req_o.expected = line_user;
-    for (int unsigned b = 0; b < DataBlocks; b++) ghash_req_o.cipher[b] = cipher_stored[b];
-
-    plain_in.slot  = check_slot_q;
-    plain_in.error = line_error;
+    check_expected = user_stored ^ mac_entry(pad_stored[0]);
   end
 
-  assign ghash_req_valid_o = check_valid_q;
-  assign check_advance     = ghash_req_valid_o && ghash_req_ready_i;
+  // Compare stage. A line read on arrival meets its own answer here, and any other line
+  // finds its answer in the RAM, read with the check stage's row.
+  logic                  compare_valid_q;
+  logic                  compare_fast_q;
+  slot_t                 compare_slot_q;
+  logic                  compare_error_q;
+  logic   [TagWidth-1:0] compare_expected_q;
+  logic   [TagWidth-1:0] parked_tag;
+  logic   [TagWidth-1:0] line_tag;
+  logic                  park;
+  logic                  park_q;
+  slot_t                 park_slot_q;
+  logic   [TagWidth-1:0] park_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      compare_valid_q <= 1'b0;
+      compare_fast_q  <= 1'b0;
+      park_q          <= 1'b0;
+    end else begin
+      compare_valid_q <= check_valid_q;
+      compare_fast_q  <= check_fast_q;
+      park_q          <= park;
+    end
+  end
+
+  // Loaded every cycle, the registered valids qualify them
+  always_ff @(posedge clk_i) begin
+    compare_slot_q     <= check_slot_q;
+    compare_error_q    <= error_stored;
+    compare_expected_q <= check_expected;
+    park_slot_q        <= slot_t'(ghash_rsp_i.tag);
+    park_tag_q         <= ghash_rsp_i.tag_value;
+  end
+
+  // Answers that meet no line are parked, and their line then waits for the store
+  assign park           = ghash_rsp_valid_i && !compare_fast_q;
+  assign wait_push      = park_q;
+  assign wait_push_slot = park_slot_q;
+
+  ime_ram_1r1w #(
+      .Depth(Slots),
+      .Width(TagWidth)
+  ) u_parked_ram (
+      .clk_i  (clk_i),
+      .we_i   (park_q),
+      .waddr_i(park_slot_q),
+      .wdata_i(park_tag_q),
+      .re_i   (check_valid_q),
+      .raddr_i(check_slot_q),
+      .rdata_o(parked_tag)
+  );
+
+  assign line_tag = compare_fast_q ? ghash_rsp_i.tag_value : parked_tag;
+
+  // Result register ahead of the queue, so that a line is queued in the cycle after its
+  // plaintext is written and is never offered before the RAM can return it
+  logic   result_push_q;
+  plain_t result_q;
+  plain_t plain_head;
+  logic   plain_valid;
+  logic   plain_space;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_push_q <= 1'b0;
+    end else begin
+      result_push_q <= compare_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    result_q.slot  <= compare_slot_q;
+    result_q.error <= compare_error_q;
+    result_q.match <= (line_tag == compare_expected_q);
+  end
 
   logic [$clog2(PlainDepth + 1)-1:0] unused_plain_count;
 
@@ -390,19 +432,18 @@ module ime_line_dp_rd #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (check_advance),
+      .in_valid_i (result_push_q),
       .in_ready_o (plain_space),
-      .in_data_i  (plain_in),
+      .in_data_i  (result_q),
       .out_valid_o(plain_valid),
       .out_ready_i(result_take),
       .out_data_o (plain_head),
       .count_o    (unused_plain_count)
   );
 
-  // Plaintext in RAM beside the queue, written from registers in the cycle after the line
-  // leaves the check stage. The head is read again every cycle and the next entry on a pop,
-  // so the output follows the head two cycles after the line leaves. A GHASH answer takes
-  // at least four cycles, so the head is never taken before its data is read.
+  // Plaintext in RAM beside the queue, written from registers in the cycle after the check
+  // stage. The head is read again every cycle and the next entry on a pop, so the output
+  // follows the head two cycles after the check stage.
   plain_ptr_t                 plain_write_ptr_q;
   plain_ptr_t                 plain_read_ptr_q;
   plain_ptr_t                 plain_read_ptr_next;
@@ -417,7 +458,7 @@ module ime_line_dp_rd #(
       plain_write_ptr_q <= '0;
       plain_read_ptr_q  <= '0;
     end else begin
-      if (check_advance) begin
+      if (check_valid_q) begin
         plain_write_ptr_q <= (plain_write_ptr_q == LastPlainPtr) ? '0 : plain_write_ptr_q + 1'b1;
       end
       if (result_take) plain_read_ptr_q <= plain_read_ptr_next;
@@ -431,7 +472,7 @@ module ime_line_dp_rd #(
     if (!rst_ni) begin
       plain_write_q <= 1'b0;
     end else begin
-      plain_write_q <= check_leave_q;
+      plain_write_q <= check_valid_q;
     end
   end
 
@@ -454,47 +495,17 @@ module ime_line_dp_rd #(
       .rdata_o(plain_data)
   );
 
-  // GHASH answers that find the result stage busy wait here
-  check_t check_now;
-  check_t check_head;
-  logic   check_queued;
-  logic   check_space;
-  logic   check_push;
+  assign result_valid_o = plain_valid;
+  assign result_take    = result_valid_o && result_ready_i;
+  assign result_slot_o  = plain_head.slot;
+  assign result_data_o  = plain_data;
+  assign result_kind_o  = plain_head.error ? FaultMemError :
+      plain_head.match ? FaultNone : FaultDataTag;
 
-  assign check_now = '{slot: slot_t'(ghash_rsp_i.tag), match: ghash_rsp_i.match};
+  // Read answers carry no match, the compare is ours
+  logic unused_match;
 
-  logic [$clog2(PlainDepth + 1)-1:0] unused_check_count;
-
-  ime_fifo #(
-      .T    (check_t),
-      .Depth(PlainDepth)
-  ) u_check_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (check_push),
-      .in_ready_o (check_space),
-      .in_data_i  (check_now),
-      .out_valid_o(check_queued),
-      .out_ready_i(result_take && check_queued),
-      .out_data_o (check_head),
-      .count_o    (unused_check_count)
-  );
-
-  logic result_match;
-
-  assign result_valid_o = plain_valid && (check_queued || ghash_rsp_valid_i);
-  assign result_take = result_valid_o && result_ready_i;
-  assign check_push = ghash_rsp_valid_i && (check_queued || !result_take);
-  assign result_match = check_queued ? check_head.match : ghash_rsp_i.match;
-  assign result_slot_o = plain_head.slot;
-  assign result_data_o = plain_data;
-  assign result_kind_o = plain_head.error ? FaultMemError : result_match ? FaultNone : FaultDataTag;
-
-  // The answer tag only feeds the order check, the tag value is for writes
-  logic [TagWidth-1:0] unused_tag_value;
-
-  assign unused_tag_value = ghash_rsp_i.tag_value;
+  assign unused_match = ghash_rsp_i.match;
 
 `ifndef SYNTHESIS
   logic [Slots-1:0] reading_q;
@@ -528,14 +539,6 @@ module ime_line_dp_rd #(
   ))
   else $error("ime_line_dp_rd data read changed while stalled");
 
-  ghash_req_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ghash_req_valid_o && !ghash_req_ready_i |=>
-                   ghash_req_valid_o && $stable(
-      ghash_req_o
-  ))
-  else $error("ime_line_dp_rd GHASH request changed while stalled");
-
   result_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    result_valid_o && !result_ready_i |=>
@@ -554,23 +557,20 @@ module ime_line_dp_rd #(
   else $error("ime_line_dp_rd pad job finished twice");
 
   wait_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wait_push |-> !waiting_q[slot_t'(data_rsp_i.tag)])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_push |-> !waiting_q[wait_push_slot])
   else $error("ime_line_dp_rd line waits twice");
 
-  check_never_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) check_push |-> check_space)
-  else $error("ime_line_dp_rd check queue overflow");
-
-  check_has_plain :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ghash_rsp_valid_i |-> plain_valid)
-  else $error("ime_line_dp_rd GHASH answer without a line");
-
-  check_in_order :
+  // The line store has a line's data before GHASH answers for it
+  answer_after_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   result_valid_o |-> (check_queued ? check_head.slot : check_now.slot) ==
-                   plain_head.slot)
-  else $error("ime_line_dp_rd GHASH answers out of order");
+                   ghash_rsp_valid_i |-> !reading_q[slot_t'(ghash_rsp_i.tag)])
+  else $error("ime_line_dp_rd GHASH answer for a line still in memory");
+
+  fast_meets_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   compare_valid_q && compare_fast_q |->
+                   ghash_rsp_valid_i && slot_t'(ghash_rsp_i.tag) == compare_slot_q)
+  else $error("ime_line_dp_rd line read on arrival missed its GHASH answer");
 
   logic plain_written_q;
   plain_ptr_t plain_written_ptr_q;
@@ -595,12 +595,8 @@ module ime_line_dp_rd #(
                    result_valid_o |-> !(plain_write_q && plain_waddr_q == plain_read_ptr_q))
   else $error("ime_line_dp_rd plaintext taken in the cycle of its write");
 
-  check_leaves_as_told :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) check_advance == check_leave_q)
-  else $error("ime_line_dp_rd GHASH took a line out of its beat");
-
   plain_never_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) check_advance |-> plain_space)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_push_q |-> plain_space)
   else $error("ime_line_dp_rd plaintext queue overflow");
 
   check_stage_ready :

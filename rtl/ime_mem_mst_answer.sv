@@ -1,6 +1,7 @@
 // Answers of the memory master: read lines, data write responses and metadata write acks
 
-// R beats are gathered into whole lines, and a line is steered by its ID alone. The top bit
+// R beats are gathered into whole lines, and a line is steered by its ID alone. Each data
+// beat also goes out to its port as soon as it is registered. The top bit
 // gives the class, the bits above the tag give the port and the low bits are the requester's
 // own tag. The port valids are decoded while the line's last beat is registered, and every
 // metadata port gets its own tag register, so each answer leaves a flop that drives one unit.
@@ -63,6 +64,8 @@ module ime_mem_mst_answer
     output logic                              wr_free_o,
     output logic         [WriteSlotWidth-1:0] wr_slot_o,
     // Answers
+    output logic         [  NumDataPorts-1:0] data_rd_beat_valid_o,
+    output data_rd_beat_t                     data_rd_beat_o,
     output logic         [  NumDataPorts-1:0] data_rd_rsp_valid_o,
     output data_rd_rsp_t                      data_rd_rsp_o,
     output logic         [  NumDataPorts-1:0] data_wr_rsp_valid_o,
@@ -92,6 +95,10 @@ module ime_mem_mst_answer
   logic                     next_meta;
   logic [DataPortWidth-1:0] next_data_port;
   logic [MetaPortWidth-1:0] next_meta_port;
+  logic                     beat_valid;
+  logic [              1:0] beat_index;
+  logic                     beat_last;
+  logic [    DataWidth-1:0] beat_data;
 
   // Ready from the register after reset, answers to clients have no backpressure
   assign r_ready_o = active_i;
@@ -111,6 +118,10 @@ module ime_mem_mst_answer
       .r_last_i      (r_last_i),
       .r_user_i      (r_user_i),
       .slot_busy_i   (slot_busy_i),
+      .beat_valid_o  (beat_valid),
+      .beat_index_o  (beat_index),
+      .beat_last_o   (beat_last),
+      .beat_data_o   (beat_data),
       .resp_valid_o  (line_valid),
       .resp_slot_o   (line_slot_o),
       .resp_load_o   (line_load),
@@ -172,6 +183,18 @@ module ime_mem_mst_answer
   end
 
   assign meta_line_o = meta_line_q;
+
+  // Data beats, decoded from the registered ID
+  always_comb begin
+    for (int p = 0; p < NumDataPorts; p++) begin
+      data_rd_beat_valid_o[p] = beat_valid && !next_meta && (next_data_port == DataPortWidth'(p));
+    end
+    data_rd_beat_o      = '0;
+    data_rd_beat_o.tag  = MemTagWidth'(line_next_id[DataTagWidth-1:0]);
+    data_rd_beat_o.beat = beat_index;
+    data_rd_beat_o.last = beat_last;
+    data_rd_beat_o.data[DataWidth-1:0] = beat_data;
+  end
 
   always_comb begin
     data_rd_rsp_valid_o = data_valid_q;

@@ -1,10 +1,11 @@
 // Read data of the memory master: beats gathered per ID into whole lines
 
-// Every R beat is registered with its ID and read slot, then written into the lane RAM of its
-// beat at that slot. The last beat reads the earlier lanes back, so the whole line leaves one
-// cycle after it with the first beat's user bits and an error if any beat had one. The line's
-// ID is not registered here: the answer side registers its own valids and tag copies from
-// resp_next_id_o while resp_load_o is asserted.
+// Every R beat is registered with its ID, read slot and beat index, then written into the lane
+// RAM of its beat at that slot. The registered beat also leaves at once on the beat outputs.
+// The last beat reads the earlier lanes back, so the whole line leaves one cycle after it with
+// the first beat's user bits and an error if any beat had one. The line's ID is not registered
+// here: the answer side registers its own valids and tag copies from resp_next_id_o while
+// resp_load_o is asserted.
 module ime_mem_mst_rdata
   import ime_pkg::*;
 #(
@@ -25,6 +26,11 @@ module ime_mem_mst_rdata
     input  logic      [     TagWidth-1:0] r_user_i,
     // Read slots in use
     input  logic      [    ReadSlots-1:0] slot_busy_i,
+    // Registered beats, the ID is resp_next_id_o
+    output logic                          beat_valid_o,
+    output logic      [              1:0] beat_index_o,
+    output logic                          beat_last_o,
+    output logic      [    DataWidth-1:0] beat_data_o,
     // Whole lines
     output logic                          resp_valid_o,
     output logic      [ReadSlotWidth-1:0] resp_slot_o,
@@ -47,6 +53,8 @@ module ime_mem_mst_rdata
   logic                     r_last_q;
   logic                     r_more_q;
   logic [     TagWidth-1:0] r_user_q;
+  logic [    BeatWidth-1:0] r_beat_q;
+  logic [    BeatWidth-1:0] r_beat_next;
   logic [ReadSlotWidth-1:0] r_slot;
 
   logic                     resp_valid_q;
@@ -58,6 +66,10 @@ module ime_mem_mst_rdata
   assign resp_slot_o = resp_slot_q;
   assign resp_next_id_o = r_id_q;
   assign resp_error_o = resp_error_q;
+  assign beat_valid_o = r_valid_q;
+  assign beat_index_o = 2'(r_beat_q);
+  assign beat_last_o = r_last_q;
+  assign beat_data_o = r_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -69,6 +81,7 @@ module ime_mem_mst_rdata
       r_last_q  <= 1'b0;
       r_more_q  <= 1'b0;
       r_user_q  <= '0;
+      r_beat_q  <= '0;
     end else begin
       r_valid_q <= r_valid_i && r_ready_i;
       if (r_valid_i && r_ready_i) begin
@@ -79,6 +92,7 @@ module ime_mem_mst_rdata
         r_last_q  <= r_last_i;
         r_more_q  <= !r_last_i;
         r_user_q  <= r_user_i;
+        r_beat_q  <= r_beat_next;
       end
     end
   end
@@ -92,14 +106,22 @@ module ime_mem_mst_rdata
     logic [ TagWidth-1:0]                lane_user;
     logic                                r_first;
 
-    assign r_first = (beat_q[r_slot] == '0);
+    assign r_first = (r_beat_q == '0);
+    assign r_beat_next = beat_q[r_slot_i];
+
+    // Beats are counted as they are taken, so the index is a flop in the next cycle
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        beat_q <= '0;
+      end else if (r_valid_i && r_ready_i) begin
+        beat_q[r_slot_i] <= r_last_i ? '0 : beat_q[r_slot_i] + 1'b1;
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        beat_q  <= '0;
         error_q <= '0;
       end else if (r_valid_q) begin
-        beat_q[r_slot]  <= r_last_q ? '0 : beat_q[r_slot] + 1'b1;
         error_q[r_slot] <= r_last_q ? 1'b0 : (error_q[r_slot] || r_error_q);
       end
     end
@@ -123,7 +145,7 @@ module ime_mem_mst_rdata
           .Width(DataWidth)
       ) u_lane (
           .clk_i  (clk_i),
-          .req_i  (r_valid_q && (r_last_q || (beat_q[r_slot] == BeatWidth'(lane)))),
+          .req_i  (r_valid_q && (r_last_q || (r_beat_q == BeatWidth'(lane)))),
           .we_i   (r_more_q),
           .addr_i (r_slot),
           .wdata_i(r_data_q),
@@ -154,14 +176,13 @@ module ime_mem_mst_rdata
 `ifndef SYNTHESIS
     last_on_final_beat :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     r_valid_q |-> (r_last_q == (beat_q[r_slot] == BeatWidth'(Beats - 1))))
+                     r_valid_q |-> (r_last_q == (r_beat_q == BeatWidth'(Beats - 1))))
     else $error("RLAST does not match the beat count of a line");
 `endif
   end else begin : g_single
     logic [TagWidth-1:0] resp_user_q;
-    logic                unused_last;
 
-    assign unused_last = r_last_q;
+    assign r_beat_next = '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -436,6 +436,15 @@ package ime_pkg;
     logic                     match;
   } ghash_rsp_t;
 
+  // R beat of a data line read, forwarded from the memory master to the GHASH read port. The
+  // beat sits in the low bits of data in bus order, and tag is the reader's own tag.
+  typedef struct packed {
+    logic [MemTagWidth-1:0] tag;
+    logic [1:0]             beat;
+    logic                   last;
+    logic [LineWidth-1:0]   data;
+  } data_rd_beat_t;
+
   // Data lines to and from memory, tags in user bits
   typedef struct packed {
     logic [MemTagWidth-1:0]  tag;

@@ -152,9 +152,6 @@ module ime_top
   logic         [      HashPorts-1:0]               hash_ready;
   logic         [      HashPorts-1:0]               hash_rsp_valid;
   aes_rsp_t     [      HashPorts-1:0]               hash_rsp;
-  logic                                             ghash_rd_valid;
-  logic                                             ghash_rd_ready;
-  ghash_req_t                                       ghash_rd_req;
   logic                                             ghash_rd_rsp_valid;
   ghash_rsp_t                                       ghash_rd_rsp;
   logic                                             ghash_wr_valid;
@@ -170,6 +167,8 @@ module ime_top
   data_rd_req_t [      DataPorts-1:0]               data_rd_req;
   logic         [      DataPorts-1:0]               data_rd_rsp_valid;
   data_rd_rsp_t [      DataPorts-1:0]               data_rd_rsp;
+  logic         [      DataPorts-1:0]               data_rd_beat_valid;
+  data_rd_beat_t                                    data_rd_beat;
   logic         [      DataPorts-1:0]               data_wr_valid;
   logic         [      DataPorts-1:0]               data_wr_ready;
   data_wr_req_t [      DataPorts-1:0]               data_wr_req;
@@ -794,6 +793,10 @@ module ime_top
   );
 
   // The counter cache knows the pending page and its major, so it takes only the outcome
+  // Recovery and re-encryption check their lines on the recovery port, not from beats
+  logic unused_data_beats;
+  assign unused_data_beats = ^data_rd_beat_valid[DataPorts-1:1];
+
   logic unused_reenc;
   assign unused_reenc = ^{reenc_done_block, reenc_done_major, reenc_lock_valid};
 
@@ -835,9 +838,6 @@ module ime_top
       .wbuf_req_o          (wbuf_req),
       .wbuf_rsp_valid_i    (wbuf_rsp_valid),
       .wbuf_rsp_i          (wbuf_rsp),
-      .ghash_rd_req_valid_o(ghash_rd_valid),
-      .ghash_rd_req_ready_i(ghash_rd_ready),
-      .ghash_rd_req_o      (ghash_rd_req),
       .ghash_rd_rsp_valid_i(ghash_rd_rsp_valid),
       .ghash_rd_rsp_i      (ghash_rd_rsp),
       .ghash_wr_req_valid_o(ghash_wr_valid),
@@ -911,7 +911,7 @@ module ime_top
   assign rec_ghash_rsp         = ghash_rec_rsp;
   assign reenc_ghash_rsp       = ghash_rec_rsp;
 
-  // GHASH multipliers
+  // GHASH multipliers, read lines straight from the memory master's R beats
   ime_ghash #(
       .Cfg(Cfg)
   ) u_ghash (
@@ -920,9 +920,8 @@ module ime_top
       .h_valid_i      (h_valid),
       .h_i            (h_value),
       .powers_ready_o (powers_ready),
-      .rd_req_valid_i (ghash_rd_valid),
-      .rd_req_ready_o (ghash_rd_ready),
-      .rd_req_i       (ghash_rd_req),
+      .rd_beat_valid_i(data_rd_beat_valid[0]),
+      .rd_beat_i      (data_rd_beat),
       .rd_rsp_valid_o (ghash_rd_rsp_valid),
       .rd_rsp_o       (ghash_rd_rsp),
       .wr_req_valid_i (ghash_wr_valid),
@@ -955,6 +954,8 @@ module ime_top
       .data_rd_valid_i    (data_rd_valid),
       .data_rd_req_i      (data_rd_req),
       .data_rd_ready_o    (data_rd_ready),
+      .data_rd_beat_valid_o(data_rd_beat_valid),
+      .data_rd_beat_o      (data_rd_beat),
       .data_rd_rsp_valid_o(data_rd_rsp_valid),
       .data_rd_rsp_o      (data_rd_answer),
       .data_wr_valid_i    (data_wr_valid),

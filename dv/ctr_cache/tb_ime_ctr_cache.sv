@@ -184,6 +184,8 @@ module tb_ime_ctr_cache;
       .data_rd_valid_i    (1'b0),
       .data_rd_req_i      ('0),
       .data_rd_ready_o    (),
+      .data_rd_beat_valid_o(),
+      .data_rd_beat_o      (),
       .data_rd_rsp_valid_o(),
       .data_rd_rsp_o      (),
       .data_wr_valid_i    (1'b0),

@@ -13,6 +13,10 @@ module tb_ime_ghash;
 
   localparam int unsigned Beats = 4 / Cfg.ghash_mults;
   localparam int unsigned Latency = 3 + Beats;
+  // A read line is answered this many cycles after its last beat
+  localparam int unsigned ReadLatency = 4;
+  localparam int unsigned ReadSlots = Cfg.rd_outstanding + Cfg.wr_outstanding;
+  localparam int unsigned BeatBits = LineWidth / Beats;
   localparam int unsigned Keys = 2;
   localparam int unsigned Lines = 64;
   localparam int unsigned Ports = 3;
@@ -70,6 +74,8 @@ module tb_ime_ghash;
   ghash_req_t                  req          [Ports];
   logic       [     Ports-1:0] rsp_valid;
   ghash_rsp_t                  rsp          [Ports];
+  logic                        beat_valid;
+  data_rd_beat_t               beat;
 
   ime_ghash #(
       .Cfg(Cfg)
@@ -79,9 +85,8 @@ module tb_ime_ghash;
       .h_valid_i      (h_valid),
       .h_i            (h),
       .powers_ready_o (powers_ready),
-      .rd_req_valid_i (req_valid[PortRead]),
-      .rd_req_ready_o (req_ready[PortRead]),
-      .rd_req_i       (req[PortRead]),
+      .rd_beat_valid_i(beat_valid),
+      .rd_beat_i      (beat),
       .rd_rsp_valid_o (rsp_valid[PortRead]),
       .rd_rsp_o       (rsp[PortRead]),
       .wr_req_valid_i (req_valid[PortWrite]),
@@ -112,6 +117,13 @@ module tb_ime_ghash;
     logic match;
     int start;
   } pending_t;
+
+  // A read line sends its beats on its slot, and with interleaving several are open at once
+  typedef struct {
+    job_t job;
+    int   slot;
+    int   sent;
+  } open_t;
 
   job_t                         jobs          [Ports] [$];
   pending_t                     expect_q      [Ports] [$];
@@ -145,13 +157,79 @@ module tb_ime_ghash;
     return value;
   endfunction
 
-  // Drivers hold a request until it is taken. A job waits its gap in idle cycles first.
+  // Read beats. A new line opens after its gap while fewer than max_open are open, and each
+  // cycle one open line, the oldest or a random one, sends its next beat.
+  open_t open_q[$];
+  int    max_open = 1;
+  bit    interleave = 1'b0;
+  int    read_idle = 0;
+  int    next_slot = 0;
+
+  function automatic bit slot_open(int slot);
+    foreach (open_q[i]) if (open_q[i].slot == slot) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    beat_valid <= 1'b0;
+    beat       <= '0;
+    if (!rst_n) begin
+      open_q.delete();
+      read_idle <= 0;
+    end else begin
+      int pick;
+      if (jobs[PortRead].size() > 0 && open_q.size() < max_open &&
+          read_idle >= jobs[PortRead][0].gap) begin
+        open_t line;
+        while (slot_open(next_slot)) next_slot = (next_slot + 1) % ReadSlots;
+        line.job  = jobs[PortRead].pop_front();
+        line.slot = next_slot;
+        line.sent = 0;
+        next_slot = (next_slot + 1) % ReadSlots;
+        open_q.push_back(line);
+      end
+      if (open_q.size() > 0) begin
+        pick = interleave ? $urandom_range(open_q.size() - 1) : 0;
+        beat_valid <= 1'b1;
+        beat.tag  <= MemTagWidth'(open_q[pick].slot);
+        beat.beat <= 2'(open_q[pick].sent);
+        beat.last <= (open_q[pick].sent == Beats - 1);
+        beat.data <= LineWidth'(vec_cipher[open_q[pick].job.vector][open_q[pick].sent*BeatBits+:BeatBits]);
+        if (open_q[pick].sent == Beats - 1) begin
+          pending_t entry;
+          entry.req = '0;
+          entry.req.tag = GhashTagWidth'(open_q[pick].slot);
+          // The read port answers the unmasked tag, which the read side compares with the
+          // user bits and the mask
+          entry.tag_value = vec_user[open_q[pick].job.vector] ^ mac_entry(vec_mask[open_q[pick].job.vector]);
+          entry.match = 1'b1;
+          entry.start = cycle + 1;
+          expect_q[PortRead].push_back(entry);
+          accepted[PortRead]++;
+          last_accept[PortRead] = cycle + 1;
+          open_q.delete(pick);
+        end else begin
+          open_q[pick].sent++;
+        end
+        read_idle <= 0;
+      end else begin
+        read_idle <= read_idle + 1;
+      end
+    end
+  end
+
+  // Write and recovery drivers hold a request until it is taken. A job waits its gap in idle
+  // cycles first.
   bit drive_in_reset = 1'b0;
   int idle_cycles[Ports];
 
+  assign req_valid[PortRead] = 1'b0;
+  assign req_ready[PortRead] = 1'b0;
+  assign req[PortRead] = '0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int p = 0; p < Ports; p++) begin
+      for (int p = PortWrite; p < Ports; p++) begin
         idle_cycles[p] <= 0;
         req_valid[p]   <= drive_in_reset && (jobs[p].size() > 0);
         if (jobs[p].size() > 0) begin
@@ -160,7 +238,7 @@ module tb_ime_ghash;
         end
       end
     end else begin
-      for (int p = 0; p < Ports; p++) begin
+      for (int p = PortWrite; p < Ports; p++) begin
         logic taken;
         int   idle;
         taken = req_valid[p] && req_ready[p];
@@ -209,7 +287,7 @@ module tb_ime_ghash;
             if (latency < min_latency[p]) min_latency[p] = latency;
             check(
                 rsp[p].tag == entry.req.tag && rsp[p].tag_value == entry.tag_value &&
-                  rsp[p].match == entry.match,
+                  (p == PortRead || rsp[p].match == entry.match),
                 $sformatf(
                 "%s tag %0h: got value %h match %0b, want %h %0b",
                 PortName[p],
@@ -231,10 +309,10 @@ module tb_ime_ghash;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (req_valid[PortRead] && (req_ready[PortWrite] || req_ready[PortRecover])) rule_errors++;
+      if (beat_valid && (req_ready[PortWrite] || req_ready[PortRecover])) rule_errors++;
       if (req_valid[PortWrite] && req_ready[PortRecover]) rule_errors++;
       if ($countones(rsp_valid) > 1) rule_errors++;
-      if (!powers_ready && req_ready != '0) rule_errors++;
+      if (!powers_ready && (req_ready != '0 || beat_valid)) rule_errors++;
     end else if (req_ready != '0 || rsp_valid != '0 || powers_ready) begin
       rule_errors++;
     end
@@ -275,7 +353,7 @@ module tb_ime_ghash;
     while (cycle - start < limit) begin
       @(posedge clk);
       if (jobs[0].size() == 0 && jobs[1].size() == 0 && jobs[2].size() == 0 &&
-          req_valid == '0 && expect_q[0].size() == 0 && expect_q[1].size() == 0 &&
+          open_q.size() == 0 && req_valid == '0 && expect_q[0].size() == 0 && expect_q[1].size() == 0 &&
           expect_q[2].size() == 0) begin
         return;
       end
@@ -283,19 +361,39 @@ module tb_ime_ghash;
     check(1'b0, "traffic did not drain");
   endtask
 
-  // One line at a time on every port, latency must be exactly Latency
+  // One line at a time on every port, latency must be exactly Latency, or ReadLatency from
+  // a read line's last beat
   task automatic test_single();
     clear_stats();
+    max_open = 1;
+    interleave = 1'b0;
     for (int p = 0; p < Ports; p++) begin
+      int want;
+      want = (p == PortRead) ? ReadLatency : Latency;
       for (int i = 0; i < 8; i++) begin
         jobs[p].push_back(make_job(key_now, i + 8 * p, p, (i % 3) == 2, 0));
         drain(200);
         repeat (2) @(posedge clk);
       end
       check(answered[p] == 8, $sformatf("%s single lines answered", PortName[p]));
-      check(min_latency[p] == Latency && max_latency[p] == Latency, $sformatf(
-            "%s latency %0d..%0d, want %0d", PortName[p], min_latency[p], max_latency[p], Latency));
+      check(min_latency[p] == want && max_latency[p] == want, $sformatf(
+            "%s latency %0d..%0d, want %0d", PortName[p], min_latency[p], max_latency[p], want));
     end
+  endtask
+
+  // Read lines whose beats interleave, each answered ReadLatency after its last beat
+  task automatic test_interleaved();
+    clear_stats();
+    max_open = 4;
+    interleave = 1'b1;
+    for (int i = 0; i < Lines; i++) jobs[PortRead].push_back(make_job(key_now, i, PortRead, 1'b0, 0));
+    drain(Lines * Beats + 100);
+    check(answered[PortRead] == Lines, "interleaved reads answered");
+    check(min_latency[PortRead] == ReadLatency && max_latency[PortRead] == ReadLatency, $sformatf(
+          "interleaved read latency %0d..%0d, want %0d", min_latency[PortRead],
+          max_latency[PortRead], ReadLatency));
+    max_open = 1;
+    interleave = 1'b0;
   endtask
 
   // Back to back on one port, one line every Beats cycles
@@ -306,7 +404,7 @@ module tb_ime_ghash;
     first = cycle;
     drain(Lines * Beats + 100);
     check(answered[port] == Lines, $sformatf("%s back to back answered", PortName[port]));
-    check(max_latency[port] <= Latency + (Lines - 1) * Beats, $sformatf(
+    check(max_latency[port] <= ((port == PortRead) ? ReadLatency : Latency + (Lines - 1) * Beats), $sformatf(
           "%s back to back latency %0d", PortName[port], max_latency[port]));
     $display("MEASURED %s: %s port back to back, %0d lines accepted in %0d cycles", BuildName,
              PortName[port], Lines, last_accept[port] - first);
@@ -329,8 +427,8 @@ module tb_ime_ghash;
     for (int i = 0; i < 16; i++)
       jobs[PortRead].push_back(make_job(key_now, i + 32, PortRead, 1'b0, Beats + 2));
     drain(2000);
-    check(max_latency[PortRead] == Latency, $sformatf(
-          "read latency beside writes %0d, want %0d", max_latency[PortRead], Latency));
+    check(max_latency[PortRead] == ReadLatency, $sformatf(
+          "read latency beside writes %0d, want %0d", max_latency[PortRead], ReadLatency));
     check(answered[PortWrite] == 16 && answered[PortRecover] == 16,
           "writes and recoveries finish beside reads");
     $display("MEASURED %s: read latency beside writes and recoveries %0d cycles", BuildName,
@@ -340,6 +438,8 @@ module tb_ime_ghash;
   // Random traffic on all ports
   task automatic test_random(int count);
     clear_stats();
+    max_open = 3;
+    interleave = 1'b1;
     for (int i = 0; i < count; i++) begin
       int p;
       p = $urandom_range(Ports - 1);
@@ -360,6 +460,10 @@ module tb_ime_ghash;
     end
     drain(count * Beats * 4 + 200);
     check(answered[0] + answered[1] + answered[2] == count, "random traffic answered");
+    check(max_latency[PortRead] <= ReadLatency, $sformatf(
+          "random read latency %0d, want %0d", max_latency[PortRead], ReadLatency));
+    max_open = 1;
+    interleave = 1'b0;
   endtask
 
   // Reset with lines in flight, then a request in the first cycle after reset
@@ -379,24 +483,25 @@ module tb_ime_ghash;
     repeat (3) @(posedge clk);
     check(req_ready == '0 && rsp_valid == '0 && !powers_ready, "outputs quiet in reset");
     clear_stats();
-    // The request is presented in reset and stays through the first cycle after it
-    jobs[PortRead].push_back(make_job(key_now, 5, PortRead, 1'b0, 0));
+    // The request is presented in reset and stays through the first cycle after it. Read
+    // beats are never refused, so only a write can wait for the powers.
+    jobs[PortWrite].push_back(make_job(key_now, 5, PortWrite, 1'b0, 0));
     drive_in_reset = 1'b1;
     repeat (2) @(posedge clk);
-    check(req_valid[PortRead] && !req_ready[PortRead], "request held off in reset");
+    check(req_valid[PortWrite] && !req_ready[PortWrite], "request held off in reset");
     @(negedge clk);
     rst_n = 1'b1;
     drive_in_reset = 1'b0;
     waited = 0;
-    while (!(req_valid[PortRead] && req_ready[PortRead]) && waited < 8) begin
+    while (!(req_valid[PortWrite] && req_ready[PortWrite]) && waited < 8) begin
       @(posedge clk);
       waited++;
     end
-    check(accepted[PortRead] == 0, "no line accepted before the powers after reset");
-    check(req_valid[PortRead], "request presented in the first cycle after reset");
+    check(accepted[PortWrite] == 0, "no line accepted before the powers after reset");
+    check(req_valid[PortWrite], "request presented in the first cycle after reset");
     load_key(key_now);
     drain(200);
-    check(answered[PortRead] == 1, "request from the first cycle after reset answered");
+    check(answered[PortWrite] == 1, "request from the first cycle after reset answered");
   endtask
 
   string vec_dir;
@@ -436,6 +541,7 @@ module tb_ime_ghash;
     load_key(0);
     test_single();
     for (int p = 0; p < Ports; p++) test_back_to_back(p);
+    test_interleaved();
     test_priority();
     test_random(600);
     load_key(1);

@@ -87,9 +87,8 @@ module tb_ime_line_dp;
   logic                     line_done_ready;
   line_done_t               line_done;
   fault_t                   fault;
-  logic                     ghash_rd_req_valid;
-  logic                     ghash_rd_req_ready;
-  ghash_req_t               ghash_rd_req;
+  logic                     data_rd_beat_valid;
+  data_rd_beat_t            data_rd_beat;
   logic                     ghash_rd_rsp_valid;
   ghash_rsp_t               ghash_rd_rsp;
   logic                     ghash_wr_req_valid;
@@ -140,9 +139,6 @@ module tb_ime_line_dp;
       .wbuf_req_o          (wbuf_req),
       .wbuf_rsp_valid_i    (wbuf_rsp_valid),
       .wbuf_rsp_i          (wbuf_rsp),
-      .ghash_rd_req_valid_o(ghash_rd_req_valid),
-      .ghash_rd_req_ready_i(ghash_rd_req_ready),
-      .ghash_rd_req_o      (ghash_rd_req),
       .ghash_rd_rsp_valid_i(ghash_rd_rsp_valid),
       .ghash_rd_rsp_i      (ghash_rd_rsp),
       .ghash_wr_req_valid_o(ghash_wr_req_valid),
@@ -164,9 +160,8 @@ module tb_ime_line_dp;
       .h_valid_i      (h_valid),
       .h_i            (vec_h[0]),
       .powers_ready_o (powers_ready),
-      .rd_req_valid_i (ghash_rd_req_valid),
-      .rd_req_ready_o (ghash_rd_req_ready),
-      .rd_req_i       (ghash_rd_req),
+      .rd_beat_valid_i(data_rd_beat_valid),
+      .rd_beat_i      (data_rd_beat),
       .rd_rsp_valid_o (ghash_rd_rsp_valid),
       .rd_rsp_o       (ghash_rd_rsp),
       .wr_req_valid_i (ghash_wr_req_valid),
@@ -415,9 +410,17 @@ module tb_ime_line_dp;
     bit error;
   } mem_job_t;
 
-  mem_job_t mem_reads            [$];
-  mem_job_t mem_writes           [$];
-  int       last_read_rsp = -100;
+  // A read line in the middle of its beats
+  typedef struct {
+    data_rd_rsp_t rsp;
+    int           sent;
+  } mem_open_t;
+
+  mem_job_t  mem_reads            [$];
+  mem_job_t  mem_writes           [$];
+  mem_open_t mem_open             [$];
+  bit        line_answer_due = 1'b0;
+  data_rd_rsp_t line_answer;
   int       reads_issued = 0;
   int       writes_issued = 0;
 
@@ -426,9 +429,12 @@ module tb_ime_line_dp;
       data_rd_req_ready <= 1'b0;
       data_wr_req_ready <= 1'b0;
       data_rd_rsp_valid <= 1'b0;
+      data_rd_beat_valid <= 1'b0;
       data_wr_rsp_valid <= 1'b0;
       mem_reads.delete();
       mem_writes.delete();
+      mem_open.delete();
+      line_answer_due = 1'b0;
     end else begin
       // Read requests
       if (data_rd_req_valid && data_rd_req_ready) begin
@@ -446,9 +452,18 @@ module tb_ime_line_dp;
         reads_issued++;
       end
 
-      // Read data, one line a cycle at most, one per line time on the bus when paced
+      // Read data as the memory master hands it on: each R beat goes to GHASH, and the
+      // whole line follows a cycle after its last beat. One line is open at a time when
+      // paced, otherwise up to four whose beats interleave.
       data_rd_rsp_valid <= 1'b0;
-      if (!mem_hold_reads && (!mem_paced || cycle + 1 - last_read_rsp >= BusBeats)) begin
+      data_rd_beat_valid <= 1'b0;
+      if (line_answer_due) begin
+        data_rd_rsp_valid <= 1'b1;
+        data_rd_rsp <= line_answer;
+        txn[int'(line_answer.tag)].arrive = cycle + 1;
+        line_answer_due = 1'b0;
+      end
+      if (!mem_hold_reads && mem_open.size() < (mem_paced ? 1 : 4)) begin
         int pick;
         int ready_count;
         pick = -1;
@@ -480,11 +495,27 @@ module tb_ime_line_dp;
             end
             default: ;
           endcase
-          data_rd_rsp_valid <= 1'b1;
-          data_rd_rsp <= rsp;
-          txn[joint].arrive = cycle + 1;
-          last_read_rsp = cycle + 1;
+          mem_open.push_back('{rsp: rsp, sent: 0});
           mem_reads.delete(pick);
+        end
+      end
+      if (mem_open.size() > 0) begin
+        int pick;
+        int sent;
+        pick = mem_paced ? 0 : $urandom_range(mem_open.size() - 1);
+        sent = mem_open[pick].sent;
+        data_rd_beat_valid <= 1'b1;
+        data_rd_beat <= '0;
+        data_rd_beat.tag <= mem_open[pick].rsp.tag;
+        data_rd_beat.beat <= 2'(sent);
+        data_rd_beat.last <= (sent == BusBeats - 1);
+        data_rd_beat.data <= LineWidth'(mem_open[pick].rsp.data[sent*Cfg.data_width+:Cfg.data_width]);
+        if (sent == BusBeats - 1) begin
+          line_answer = mem_open[pick].rsp;
+          line_answer_due = 1'b1;
+          mem_open.delete(pick);
+        end else begin
+          mem_open[pick].sent++;
         end
       end
 
@@ -677,7 +708,7 @@ module tb_ime_line_dp;
       "queued check load",
       "data before pads",
       "read held for plaintext room",
-      "GHASH answer waits",
+      "GHASH answer parked",
       "write let past reads",
       "write data after pads",
       "write pads after data",
@@ -692,11 +723,10 @@ module tb_ime_line_dp;
       if (u_dut.u_rd.load_arrival) cov[CovFastLoad]++;
       if (u_dut.u_rd.load_wait) cov[CovQueuedLoad]++;
       if (data_rd_rsp_valid && !u_dut.u_rd.arrival_ready) cov[CovDataBeforePads]++;
-      if ((u_dut.u_rd.wait_ready || u_dut.u_rd.arrival_ready) && u_dut.u_rd.read_room &&
-          !u_dut.u_rd.read_next) begin
+      if ((u_dut.u_rd.wait_ready || u_dut.u_rd.arrival_ready) && !u_dut.u_rd.read_room) begin
         cov[CovReadHeld]++;
       end
-      if (u_dut.u_rd.check_push) cov[CovAnswerWaits]++;
+      if (u_dut.u_rd.park) cov[CovAnswerWaits]++;
       if (u_dut.out_load && u_dut.pick_other && u_dut.rd_result_valid) cov[CovStarveOverride]++;
       // The oldest line waits for its write data, for its pads, or for room after its tag
       begin

@@ -99,6 +99,8 @@ module tb_ime_mem_mst;
   logic                       writes_idle;
   logic                       meta_writes_idle;
   data_rd_rsp_t               data_rd_answer;
+  logic         [NumData-1:0] data_rd_beat_valid;
+  data_rd_beat_t              data_rd_beat;
   data_wr_rsp_t               data_wr_answer;
 
   // Data answers share one bus a class, and a port's valid picks it up
@@ -125,6 +127,8 @@ module tb_ime_mem_mst;
       .data_rd_valid_i    (data_rd_valid),
       .data_rd_req_i      (data_rd_req),
       .data_rd_ready_o    (data_rd_ready),
+      .data_rd_beat_valid_o(data_rd_beat_valid),
+      .data_rd_beat_o      (data_rd_beat),
       .data_rd_rsp_valid_o(data_rd_rsp_valid),
       .data_rd_rsp_o      (data_rd_answer),
       .data_wr_valid_i    (data_wr_valid),
@@ -250,6 +254,43 @@ module tb_ime_mem_mst;
     end
   end
 
+  // Each data read's beats leave on their port in order as they arrive, and the whole line
+  // follows in the cycle after the last one
+  localparam int unsigned BusBeats = LineWidth / Cfg.data_width;
+
+  logic [LineWidth-1:0] beat_line [NumData][int];
+  int                   beat_next [NumData][int];
+  int                   beat_ended[NumData][int];
+  int                   beats_seen = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NumData; p++) begin
+        beat_line[p].delete();
+        beat_next[p].delete();
+        beat_ended[p].delete();
+      end
+    end else begin
+      for (int p = 0; p < NumData; p++) begin
+        if (data_rd_beat_valid[p]) begin
+          int t;
+          int b;
+          t = int'(data_rd_beat.tag);
+          b = beat_next[p].exists(t) ? beat_next[p][t] : 0;
+          if (int'(data_rd_beat.beat) != b || data_rd_beat.last != (b == BusBeats - 1)) begin
+            fail($sformatf("data beat %0d of tag %0d on port %0d came as beat %0d last %0b", b, t,
+                           p, data_rd_beat.beat, data_rd_beat.last));
+          end
+          if (b == 0) beat_line[p][t] = '0;
+          beat_line[p][t][b*Cfg.data_width+:Cfg.data_width] = data_rd_beat.data[Cfg.data_width-1:0];
+          beat_next[p][t] = data_rd_beat.last ? 0 : b + 1;
+          if (data_rd_beat.last) beat_ended[p][t] = cycle;
+          beats_seen++;
+        end
+      end
+    end
+  end
+
   // Responses
   always @(posedge clk) begin
     if (rst_n) begin
@@ -257,6 +298,11 @@ module tb_ime_mem_mst;
         if (data_rd_rsp_valid[p]) begin
           int t;
           t = int'(data_rd_rsp[p].tag);
+          if (!beat_ended[p].exists(t) || beat_ended[p][t] != cycle - 1) begin
+            fail($sformatf("data line of tag %0d on port %0d not a cycle after its last beat", t, p));
+          end else if (!data_rd_rsp[p].error && beat_line[p][t] != data_rd_rsp[p].data) begin
+            fail($sformatf("data beats of tag %0d on port %0d differ from its line", t, p));
+          end
           if (!data_pending[p].exists(t) || data_pending[p][t].write) begin
             fail($sformatf("data read response on port %0d for unknown tag %0d", p, t));
           end else begin
@@ -1089,6 +1135,7 @@ module tb_ime_mem_mst;
     test_errors();
     test_reset();
 
+    if (beats_seen == 0) fail("no data read beat seen");
     if (!idle) fail("not idle at the end");
     if (!meta_writes_idle || meta_writes_open != 0) fail("metadata writes not idle at the end");
     end_bench("ime_mem_mst");
