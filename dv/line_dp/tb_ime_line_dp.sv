@@ -889,10 +889,9 @@ module tb_ime_line_dp;
           "read latency beside writes %0d above the budget of %0d", max_latency, LatencyBudget));
   endtask
 
-  // Two reads whose data land in consecutive cycles, so on the small build the second
-  // waits for the single multiplier behind the first
+  // Two reads released together, whose beats interleave on the small build, so that their
+  // lines land a cycle or two apart
   task automatic test_close_pair(int pairs);
-    bit known;
     set_quiet();
     mem_paced = 1'b0;
     reset_latency();
@@ -906,22 +905,12 @@ module tb_ime_line_dp;
       wait_idle("close pair");
     end
     $display(
-        "MEASURED %s: two reads landing a cycle apart, %0d lines, max %0d, mean %0.2f cycles (budget %0d)",
+        "MEASURED %s: two reads released together, %0d lines, max %0d, mean %0.2f cycles (budget %0d)",
         BuildName, latency_count, max_latency, real'(latency_sum) / real'(latency_count),
         LatencyBudget);
     check(latency_count == 2 * pairs, "every close pair latency measured");
-    known = $test$plusargs("known_close_pair");
-    if (max_latency > LatencyBudget) begin
-      if (known) begin
-        $display("known failures: %s close pair, read latency %0d above the budget of %0d",
-                 BuildName, max_latency, LatencyBudget);
-      end else begin
-        check(1'b0, $sformatf(
-              "close pair read latency %0d above the budget of %0d", max_latency, LatencyBudget));
-      end
-    end else if (known) begin
-      $display("NOTE %s: close pair, a known failure, now meets the budget", BuildName);
-    end
+    check(max_latency <= LatencyBudget, $sformatf(
+          "close pair read latency %0d above the budget of %0d", max_latency, LatencyBudget));
   endtask
 
   // Sequential reads with every slot in use, lines per cycle at the output

@@ -37,15 +37,12 @@ $(LINE_DP_BUILD)/%/tb: $(LINE_DP_SRC)
 
 .PHONY: test-line-dp lint-line-dp
 
-# The small build's close-pair case misses its latency budget today and is listed in the
-# known issues. It runs and is reported as a known failure without failing the target.
 test-line-dp: $(LINE_DP_VEC)/pow_h.hex
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j2 $(LINE_DP_BINS)
 	@set -e; for b in large small; do \
 	  echo "test-line-dp: run $$b"; \
-	  known=; [ $$b = small ] && known=+known_close_pair; \
 	  $(LINE_DP_BUILD)/$$b/tb +vectors=$(LINE_DP_VEC) +verilator+rand+reset+2 +verilator+seed+11 \
-	    $$known $(call cov_run,line_dp_$$b); \
+	    $(call cov_run,line_dp_$$b); \
 	done
 
 # Verilator and slang lint and Yosys elaboration of both builds
