@@ -5,8 +5,9 @@
 // GHASH takes the line's beats straight from the memory master and answers three cycles
 // after the whole line is written to the store. A line whose pads are in is read from the
 // store as it arrives and meets that answer in the check stage, which decrypts, applies the
-// mask and compares. Any other line waits until its answer is parked in a RAM and then takes
-// the store in a cycle without an arrival. Checked lines leave in check order.
+// mask and compares. Any other line waits for its pads and takes the store in a cycle
+// without an arrival, and its answer is parked in a RAM for it. Checked lines leave in check
+// order.
 
 module ime_line_dp_rd #(
     parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge,
@@ -212,8 +213,8 @@ module ime_line_dp_rd #(
     end
   end
 
-  // Lines whose answer is parked and whose pads are in wait for the store, taken round
-  // robin. The lowest request is found through a log-depth prefix OR, because an increment
+  // Lines in the store that were not read as they arrived wait for their pads and the
+  // store, taken round robin. The lowest request is found through a log-depth prefix OR, because an increment
   // over every slot of the large build would not fit a cycle.
   localparam int unsigned PrefixSteps = $clog2(Slots);
 
@@ -238,7 +239,6 @@ module ime_line_dp_rd #(
   logic   wait_ready;
   slot_t  wait_slot;
   logic   wait_push;
-  slot_t  wait_push_slot;
   logic   wait_pop;
 
   assign wait_request = waiting_q & pads_in_q;
@@ -269,7 +269,7 @@ module ime_line_dp_rd #(
       waiting_q <= '0;
     end else begin
       for (int unsigned s = 0; s < Slots; s++) begin
-        if (wait_push && (wait_push_slot == slot_t'(s))) begin
+        if (wait_push && (slot_t'(data_rsp_i.tag) == slot_t'(s))) begin
           waiting_q[s] <= 1'b1;
         end else if (wait_pop && wait_gnt[s]) begin
           waiting_q[s] <= 1'b0;
@@ -301,6 +301,7 @@ module ime_line_dp_rd #(
   assign arrival_ready = data_rsp_valid_i && pads_in_q[slot_t'(data_rsp_i.tag)];
   assign load_arrival  = read_room && arrival_ready;
   assign load_wait     = read_room && !arrival_ready && wait_ready;
+  assign wait_push     = data_rsp_valid_i && !load_arrival;
   assign wait_pop      = load_wait;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -347,7 +348,9 @@ module ime_line_dp_rd #(
   end
 
   // Compare stage. A line read on arrival meets its own answer here, and any other line
-  // finds its answer in the RAM, read with the check stage's row.
+  // finds its answer in the RAM, read with the check stage's row. A waiting line can be read
+  // from the cycle after it arrives, so its answer may still be in one of the two park
+  // registers instead.
   logic                  compare_valid_q;
   logic                  compare_fast_q;
   slot_t                 compare_slot_q;
@@ -359,16 +362,21 @@ module ime_line_dp_rd #(
   logic                  park_q;
   slot_t                 park_slot_q;
   logic   [TagWidth-1:0] park_tag_q;
+  logic                  park_old_q;
+  slot_t                 park_old_slot_q;
+  logic   [TagWidth-1:0] park_old_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       compare_valid_q <= 1'b0;
       compare_fast_q  <= 1'b0;
       park_q          <= 1'b0;
+      park_old_q      <= 1'b0;
     end else begin
       compare_valid_q <= check_valid_q;
       compare_fast_q  <= check_fast_q;
       park_q          <= park;
+      park_old_q      <= park_q;
     end
   end
 
@@ -379,12 +387,12 @@ module ime_line_dp_rd #(
     compare_expected_q <= check_expected;
     park_slot_q        <= slot_t'(ghash_rsp_i.tag);
     park_tag_q         <= ghash_rsp_i.tag_value;
+    park_old_slot_q    <= park_slot_q;
+    park_old_tag_q     <= park_tag_q;
   end
 
-  // Answers that meet no line are parked, and their line then waits for the store
-  assign park           = ghash_rsp_valid_i && !compare_fast_q;
-  assign wait_push      = park_q;
-  assign wait_push_slot = park_slot_q;
+  // Answers that meet no line are parked
+  assign park = ghash_rsp_valid_i && !compare_fast_q;
 
   ime_ram_1r1w #(
       .Depth(Slots),
@@ -399,7 +407,12 @@ module ime_line_dp_rd #(
       .rdata_o(parked_tag)
   );
 
-  assign line_tag = compare_fast_q ? ghash_rsp_i.tag_value : parked_tag;
+  always_comb begin
+    line_tag = parked_tag;
+    if (park_old_q && (park_old_slot_q == compare_slot_q)) line_tag = park_old_tag_q;
+    if (park_q && (park_slot_q == compare_slot_q)) line_tag = park_tag_q;
+    if (compare_fast_q) line_tag = ghash_rsp_i.tag_value;
+  end
 
   // Result register ahead of the queue, so that a line is queued in the cycle after its
   // plaintext is written and is never offered before the RAM can return it
@@ -557,7 +570,8 @@ module ime_line_dp_rd #(
   else $error("ime_line_dp_rd pad job finished twice");
 
   wait_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_push |-> !waiting_q[wait_push_slot])
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wait_push |-> !waiting_q[slot_t'(data_rsp_i.tag)])
   else $error("ime_line_dp_rd line waits twice");
 
   // The line store has a line's data before GHASH answers for it
@@ -565,6 +579,23 @@ module ime_line_dp_rd #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ghash_rsp_valid_i |-> !reading_q[slot_t'(ghash_rsp_i.tag)])
   else $error("ime_line_dp_rd GHASH answer for a line still in memory");
+
+  // A waiting line is compared only after its answer, which comes three cycles after the line
+  logic [Slots-1:0] answered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answered_q <= '0;
+    end else begin
+      if (accept_valid_i && accept_ready_o) answered_q[accept_slot_i] <= 1'b0;
+      if (ghash_rsp_valid_i) answered_q[slot_t'(ghash_rsp_i.tag)] <= 1'b1;
+    end
+  end
+
+  waiting_line_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   compare_valid_q && !compare_fast_q |-> answered_q[compare_slot_q])
+  else $error("ime_line_dp_rd waiting line compared before its GHASH answer");
 
   fast_meets_answer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

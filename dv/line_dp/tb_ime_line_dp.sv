@@ -692,6 +692,7 @@ module tb_ime_line_dp;
     CovDataBeforePads,
     CovReadHeld,
     CovAnswerWaits,
+    CovParkedEarly,
     CovStarveOverride,
     CovWriteDataLast,
     CovWritePadsLast,
@@ -709,6 +710,7 @@ module tb_ime_line_dp;
       "data before pads",
       "read held for plaintext room",
       "GHASH answer parked",
+      "waiting line meets its answer in a park register",
       "write let past reads",
       "write data after pads",
       "write pads after data",
@@ -727,6 +729,11 @@ module tb_ime_line_dp;
         cov[CovReadHeld]++;
       end
       if (u_dut.u_rd.park) cov[CovAnswerWaits]++;
+      if (u_dut.u_rd.compare_valid_q && !u_dut.u_rd.compare_fast_q &&
+          ((u_dut.u_rd.park_q && u_dut.u_rd.park_slot_q == u_dut.u_rd.compare_slot_q) ||
+           (u_dut.u_rd.park_old_q && u_dut.u_rd.park_old_slot_q == u_dut.u_rd.compare_slot_q))) begin
+        cov[CovParkedEarly]++;
+      end
       if (u_dut.out_load && u_dut.pick_other && u_dut.rd_result_valid) cov[CovStarveOverride]++;
       // The oldest line waits for its write data, for its pads, or for room after its tag
       begin
