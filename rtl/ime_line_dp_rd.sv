@@ -5,9 +5,8 @@
 // GHASH takes the line's beats straight from the memory master and answers three cycles
 // after the whole line is written to the store. A line whose pads are in is read from the
 // store as it arrives and meets that answer in the check stage, which decrypts, applies the
-// mask and compares. Any other line waits for its pads and takes the store in a cycle
-// without an arrival, and its answer is parked in a RAM for it. Checked lines leave in check
-// order.
+// mask and compares. Any other line waits in arrival order for its pads and the store, and
+// its answer is parked in a RAM for it. Checked lines leave in check order.
 
 module ime_line_dp_rd #(
     parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge,
@@ -213,75 +212,39 @@ module ime_line_dp_rd #(
     end
   end
 
-  // Lines in the store that were not read as they arrived wait for their pads and the
-  // store, taken round robin. The lowest request is found through a log-depth prefix OR, because an increment
-  // over every slot of the large build would not fit a cycle.
-  localparam int unsigned PrefixSteps = $clog2(Slots);
+  // Lines in the store that were not read as they arrived wait in arrival order for their
+  // pads and the store. No line is passed by a line that arrived after it, so a line waits
+  // only for its own pads and for lines that arrived before it.
+  slot_t                        wait_slot;
+  logic                         wait_valid;
+  logic                         wait_ready;
+  logic                         wait_space;
+  logic                         wait_push;
+  logic                         wait_pop;
+  logic [$clog2(Slots + 1)-1:0] unused_wait_count;
 
-  typedef logic [Slots-1:0] slots_t;
+  ime_fifo #(
+      .T    (slot_t),
+      .Depth(Slots)
+  ) u_wait_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (wait_push),
+      .in_ready_o (wait_space),
+      .in_data_i  (slot_t'(data_rsp_i.tag)),
+      .out_valid_o(wait_valid),
+      .out_ready_i(wait_pop),
+      .out_data_o (wait_slot),
+      .count_o    (unused_wait_count)
+  );
 
-  function automatic slots_t above(slots_t request);
-    slots_t result;
-    result = request << 1;
-    for (int unsigned k = 0; k < PrefixSteps; k++) result = result | (result << (1 << k));
-    return result;
-  endfunction
-
-  function automatic slots_t lowest(slots_t request);
-    return request & ~above(request);
-  endfunction
-
-  slots_t waiting_q;
-  slots_t wait_request;
-  slots_t wait_above_q;
-  slots_t wait_masked;
-  slots_t wait_gnt;
-  logic   wait_ready;
-  slot_t  wait_slot;
-  logic   wait_push;
-  logic   wait_pop;
-
-  assign wait_request = waiting_q & pads_in_q;
-  assign wait_masked  = wait_request & wait_above_q;
-  assign wait_gnt     = (wait_masked != '0) ? lowest(wait_masked) : lowest(wait_request);
-  assign wait_ready   = (wait_request != '0);
-
-  always_comb begin
-    wait_slot = '0;
-    for (int unsigned b = 0; b < SlotIdxWidth; b++) begin
-      for (int unsigned i = 0; i < Slots; i++) begin
-        if (((i >> b) & 1) != 0) wait_slot[b] = wait_slot[b] | wait_gnt[i];
-      end
-    end
-  end
-
-  // Slots above the one taken go first next time
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_above_q <= '0;
-    end else if (wait_pop) begin
-      wait_above_q <= above(wait_gnt);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      waiting_q <= '0;
-    end else begin
-      for (int unsigned s = 0; s < Slots; s++) begin
-        if (wait_push && (slot_t'(data_rsp_i.tag) == slot_t'(s))) begin
-          waiting_q[s] <= 1'b1;
-        end else if (wait_pop && wait_gnt[s]) begin
-          waiting_q[s] <= 1'b0;
-        end
-      end
-    end
-  end
+  assign wait_ready = wait_valid && pads_in_q[wait_slot];
 
   // Store read. The read enable and row are flops, so we decide a read one cycle ahead. An
-  // arriving line with its pads in always takes the store, so its check meets its GHASH
-  // answer at a fixed distance. Waiting lines take the cycles without one. Lines are only
-  // read while the plaintext queue has room for them.
+  // arriving line with its pads in takes the store when no line waits, so its check meets
+  // its GHASH answer at a fixed distance, and otherwise it queues behind the waiting lines.
+  // Lines are only read while the plaintext queue has room for them.
   localparam int unsigned FlightWidth = $clog2(PlainDepth + 1);
 
   logic                    read_q;
@@ -299,8 +262,8 @@ module ime_line_dp_rd #(
 
   assign read_room     = (32'(flight_q) < PlainDepth);
   assign arrival_ready = data_rsp_valid_i && pads_in_q[slot_t'(data_rsp_i.tag)];
-  assign load_arrival  = read_room && arrival_ready;
-  assign load_wait     = read_room && !arrival_ready && wait_ready;
+  assign load_arrival  = read_room && arrival_ready && !wait_valid;
+  assign load_wait     = read_room && wait_ready;
   assign wait_push     = data_rsp_valid_i && !load_arrival;
   assign wait_pop      = load_wait;
 
@@ -569,10 +532,9 @@ module ime_line_dp_rd #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) pads_done |-> !pads_in_q[pads_done_slot])
   else $error("ime_line_dp_rd pad job finished twice");
 
-  wait_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wait_push |-> !waiting_q[slot_t'(data_rsp_i.tag)])
-  else $error("ime_line_dp_rd line waits twice");
+  wait_never_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_push |-> wait_space)
+  else $error("ime_line_dp_rd wait queue overflow");
 
   // The line store has a line's data before GHASH answers for it
   answer_after_data :
