@@ -173,31 +173,44 @@ The read side keeps its lines in the line store (ime_line_store), which the writ
 and ime_reenc use as well. A row holds one line as it came from memory, with
 its user bits and error flag, and the five blocks of its pad job. Pad blocks are
 registered and written a cycle after they leave ime_aes, so every pad RAM pin comes from a
-flop, and the last block of a job marks the row's pads as in. When the last beat arrives,
-the line is written to its row. A line whose pads are in is read from the store in the
-next cycle, from a registered row and enable, into the check stage, where the ciphertext
-is xored with the pads and goes to the GHASH read port. The sum, the mask and the compare
-follow, and only a line whose tag matches is written to the reorder buffer.
+flop, and the last block of a job marks the row's pads as in.
 
-The read enable of the store has to be settled a cycle ahead, and the check stage holds the
-store's outputs while its line is on the GHASH port. We can still decide a cycle early,
-because the read port wins every multiplier beat and takes a line in exactly four cycles on
-the small build and one on the large build. The next line is read in the cycle the line in
-the check stage leaves, so the multiplier sees no gap between lines. Lines are only read
-while the plaintext queue has room for them, so that queue never holds up the check stage.
-Lines that arrive while the check stage is busy, or before their pads, are marked in a
-waiting bitmap and taken round robin. The plaintext waits for its answer in a RAM. It is
-registered as the line leaves the check stage and written a cycle later, still two cycles
-before the earliest GHASH answer, so the register costs no cycle.
+The tag is taken over the ciphertext, so GHASH needs no pad and does not wait for the
+line to be whole. The memory master hands every R beat of a data read to the GHASH read
+port in the cycle after it arrives, from the register the beat is taken into, with the
+reader's tag, the beat index and the last flag. The index is counted per read slot as the
+beat is taken, so it leaves a flop as well. A read beat always wins the multipliers and is
+multiplied by its own power of H at once. On the large build a beat is the whole line and
+the four multipliers take its four blocks. On the small build the single multiplier takes
+one block a beat, and the 64-bit partial tag of each read slot waits in a small RAM row of
+that slot between beats. Only the first 64 bits of a tag are kept, so only the top half of
+each product is summed. A row is read a stage before the product comes out, and the two
+writes that cannot be in that read yet are forwarded. Memory sends at most one beat a
+cycle, so the multiplier never falls behind, and every read line is answered exactly four
+cycles after its last beat with its unmasked tag. Writes and recovery use the multipliers
+in the cycles without a read beat, as before, when reads took every beat they asked for.
+
+The memory master writes the whole line into its row two cycles after its last beat. A
+line whose pads are in is read from the store at once, from a registered row and enable,
+so its check stage has the ciphertext, the pads and the user bits in the cycle the GHASH
+answer comes. The compare stage applies the mask, compares with the user bits, and hands
+the result to a register ahead of the plaintext queue. At most one line completes in a
+cycle. A line that arrives before its pads, while another line waits, or when the
+plaintext queue is full, joins a queue of waiting lines, and the store's read port takes
+them in arrival order. A line therefore waits there only for its own pads and for lines
+that arrived before it. We chose arrival order over a round robin because with a round
+robin a line a few cycles late for its pads could be passed by every line arriving after
+it. The GHASH answer of a waiting line is parked in a RAM by slot, and the compare stage
+takes it from there, or from one of the two park registers while the RAM write cannot yet
+be read. The plaintext waits for
+the output in a RAM, written from registers in the cycle after the check stage, and the
+queue entry follows a cycle later, so the head is never taken before its data can be read.
 
 The budget from the last memory beat to the first host beat is 16 cycles in both builds,
-with memory that answers no sooner than that premise and an allowance for lines checked
-ahead. The large build takes 13 and the small build 16, because its single multiplier needs
-four cycles for the products of a line. A line that finds the small build's multiplier busy
-waits up to four cycles for each line checked ahead of it. Lines from memory come at least
-four cycles apart unless the beats of two lines interleave, but a line whose pads come in
-after its data, or the read of a partial write, can meet any other line. The interface
-specification gives the allowance under Limits and flow control.
+with memory that answers no sooner than that premise. Both builds offer a line 12 cycles
+after its last memory beat. The check stages add no wait for other lines, and the
+output register of the line data path adds the allowance that the interface
+specification gives under Limits and flow control.
 
 A read line counts against the read limit from the moment the splitter cuts it off its
 burst, and its slot is given back when the host takes the last R beat of its line, not
@@ -789,7 +802,7 @@ GHASH over four ciphertext blocks and the length block is written as
 C1 H^5 + C2 H^4 + C3 H^3 + C4 H^2 + L H. H^2 to H^5 and L H are computed once when the
 data key is loaded. A line then needs four independent multiplies instead of a serial chain
 of five. The large build has four multipliers, one line a cycle. The small build has one,
-and read products take priority on it to hold the read latency budget.
+and read beats take priority on it, each multiplied as it arrives from memory.
 
 Each multiplier is cut into three stages and uses two levels of Karatsuba, so a product
 is nine 32 by 32 carry-less products. Each stage takes a third of the first operand's bits
@@ -874,7 +887,11 @@ An earlier version kept each read's port and tag in a small RAM read at the line
 beat. Its output drove every port's valid, and the whole large build missed 480 MHz on
 those paths alone. The interface specification lists the ranges under Memory IDs. The read slot of
 a line, used for the lane RAMs and the keys of reads in flight, is the port's first slot
-plus the tag, and it is worked out from the ID as the R beat arrives.
+plus the tag, and it is worked out from the ID as the R beat arrives. The beat's index in
+its line is counted per read slot at the same time and registered with the beat. Every
+registered data beat also leaves on a beat bus (``data_rd_beat_o``) with a valid for each
+data port, decoded from the same ID flops, and the line data path's port of it feeds the
+GHASH read port.
 
 A metadata write answer carries the written block or node index in the low 34 bits of its
 data, and its other data bits are those of the read line bus and mean nothing. The
@@ -906,9 +923,10 @@ Budgets
      - About 380 cycles on a counter miss, so 64 writes sustain about 0.16 lines a cycle
      -
    * - Read check latency
-     - Read register 1, GHASH 3, sum 1, compare 1, buffer 2, output 1, about 9 cycles,
-       with pads ready when memory answers no sooner than the premise of the interface
-       specification
+     - Beat register 1, GHASH 3, answer 1, compare 1, queue 1, output 1, reorder buffer 3,
+       R queue 1, 12 cycles on both builds, with pads in when the line reaches the line
+       store, which memory that answers no sooner than the premise of the interface
+       specification gives
      - At most 16 cycles
    * - Drain, large build
      - Derived term by term in the interface specification, 3,684 cycles with 64 update

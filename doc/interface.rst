@@ -411,55 +411,51 @@ On a counter hit, the first R beat of a line is offered at most 16 cycles after 
 memory R beat of that line, plus the allowance below, not counting cycles in which the
 port offers R beats of other lines. If the line before it on the same ID has its first R
 beat after that memory beat, the count starts at that R beat instead. This holds provided
-RREADY is high and memory's first R beat of the line comes at least 76 cycles after its AR
-handshake in the large build and at least 84 cycles in the small build. The engine starts
+RREADY is high and memory's first R beat of the line comes at least 75 cycles after its AR
+handshake in the large build and at least 80 cycles in the small build. The engine starts
 a line's pads together with its memory read, so with a memory that answers sooner the
 line can wait for its pads.
 
-The allowance pays for other lines that take the check stage or the output of the line
-data path ahead of the line. It is the sum of the figures in the table below over every
-other line that has not closed by the line's last memory R beat and reaches the engine, by
-the event in the table, before the line's first R beat. A line opens at its AR or AW
-handshake. A read line closes at its first R beat and a line of a write at its burst's B.
-A line of a partial write counts twice, under its read's row and under the row of a
-write. A refused line is one answered SLVERR without a memory access. The figure of a read line, refused or not, is reduced by
+The allowance pays for other lines that take the output register of the line data path
+ahead of the line. Before that register a line waits for other lines only within the four
+cycles that the premise leaves for its own pads, as derived below. The allowance is the
+sum of the figures in the table below over every other line that has not closed by the
+line's last memory R beat and reaches the engine, by the event in the table, before the
+line's first R beat. A line opens at its AR or AW handshake. A read line closes at its
+first R beat and a line of a write at its burst's B. A line of a partial write counts
+twice, under its read's row and under the row of a write. A refused line is one answered
+SLVERR without a memory access. The figure of a read line, refused or not, is reduced by
 the number of its R beats offered before the line's first R beat, but not below zero. A
 read line with a memory read that is offered after the line counts only if it was not at
 the head of its ID when its own last memory R beat came, that is, if an earlier line of
 its ID had no R beat yet.
 
-.. list-table:: Read allowance per other line, in cycles
+.. list-table:: Read allowance per other line, in cycles, both builds
    :header-rows: 1
-   :widths: 35 35 15 15
+   :widths: 40 40 20
 
    * - Other line
      - Reaches the engine with
-     - Large
-     - Small
+     - Cycles
    * - Read line with a memory read
      - Its last memory R beat
-     - 1
-     - 4
+     - 0
    * - Line of a partial write
      - The last memory R beat of its read
-     - 2
-     - 4
+     - 1
    * - Line of a write
      - Its memory B
      - 1
-     - 0
    * - Refused line
      - Its AR or AW handshake
      - 1
-     - 0
 
-On the large build the lines of the last two rows add together at most one cycle, and one
-more for every eight lines of the first two rows that count, whatever their figure and
-including reads that the head-of-ID rule leaves out. With single-line reads, each at the head of
-its ID and of four beats on the small build, and no writes, the allowance is zero. For
-example, in the small build the beats of two reads on other IDs interleave, and the first
-waits on its ID behind a counter miss. The second gets an allowance of 4 cycles and is
-offered at most 20 cycles after its last memory beat.
+The lines of the last two rows add together at most one cycle, and one more for every
+eight lines of the first two rows that count, whatever their figure and including reads
+that the head-of-ID rule leaves out. With reads alone the allowance is zero. For example,
+in the small build the beats of two reads on other IDs interleave, and the first waits on
+its ID behind a counter miss. The second is still offered at most 16 cycles after its
+last memory beat.
 
 We derive the premise from the longest wait of the line's pad job, term by term from the
 configuration, with P AES pipelines. The memory read is queued in the cycle the AES
@@ -483,15 +479,20 @@ three cycles later at the earliest. From that cycle the job waits for the follow
 - The last pad block leaves its pipeline 15 cycles after it enters. It is written into the
   line store a cycle later, and the line can be read for its check in the cycle after.
 
-With its pads in when its data reaches the line store, a line is offered 13 cycles after
-its last memory beat in the large build and 16 in the small build, stage by stage as in
-the table Offer time by stage. These are the offer times that ``top_read_latency``
-measures in ``make top-large`` and ``make top-small``. Each cycle the pads come in later
-delays the offer by a cycle, so they may come in up to 5 or 2 cycles after the last beat.
-A line of the small build ends three beats after its first. Key setup, recovery and format
-use the pipelines only in states where the port serves no read. During a drain, hashes and
-re-encryption go first at the arbiter, which delays the pad job and the memory read alike
-and changes no term.
+GHASH needs no pads, because it is taken over the ciphertext. The pads are needed when
+the line is read from the line store for its decryption and the tag mask. A line reaches
+the store two cycles after its last memory beat, and its store read is started in that
+cycle if its pads are in and no line waits. It is then offered 12 cycles after its last
+memory beat in both builds, stage by stage as in the table Offer time by stage. This is
+the offer time that ``top_read_latency`` measures in ``make test-top-large`` and ``make
+test-top-small``. Otherwise the line waits, and waiting lines are read in arrival order,
+each in the cycle its pads are in or in the cycle after the line ahead of it, whichever
+is later. If every line's pads come in at most four cycles after it reaches the store,
+every line is therefore read at most four cycles late and offered at most 16 cycles after
+its last memory beat. A line of the small build ends three beats after its first. Key
+setup, recovery and format use the pipelines only in states where the port serves no
+read. During a drain, hashes and re-encryption go first at the arbiter, which delays the
+pad job and the memory read alike and changes no term.
 
 .. list-table:: Read pad wait and memory premise by term, in cycles
    :header-rows: 1
@@ -527,12 +528,12 @@ and changes no term.
      - 3
    * - Pads in after the last memory beat
      - 2 + 16 - offer time
-     - 5
-     - 2
+     - 6
+     - 6
    * - Premise, first memory R beat after the AR handshake
      - pads in - AR - later beats - pads after the last beat
-     - 76
-     - 84
+     - 75
+     - 80
 
 .. list-table:: Offer time by stage, in cycles after the last memory R beat
    :header-rows: 1
@@ -541,19 +542,21 @@ and changes no term.
    * - Stage
      - Large
      - Small
-   * - Beat register and whole line out of the memory master, written to the line store
-     - 2
-     - 2
-   * - Store read, decided as the line arrives and issued from registers, into the check
-       stage
-     - 2
-     - 2
-   * - GHASH beats of the line after its first
-     - 0
+   * - Beat register of the memory master, the beat goes into the multipliers
+     - 1
+     - 1
+   * - Three multiplier stages
      - 3
-   * - Three multiplier stages and the answer register
-     - 4
-     - 4
+     - 3
+   * - GHASH answer register, which the line's compare stage takes
+     - 1
+     - 1
+   * - Result register, loaded from the compare stage
+     - 1
+     - 1
+   * - Head of the plaintext queue, with its plaintext read from RAM
+     - 1
+     - 1
    * - Output register of the line data path
      - 1
      - 1
@@ -564,19 +567,21 @@ and changes no term.
      - 1
      - 1
    * - Offer time
-     - 13
-     - 16
+     - 12
+     - 12
 
-The allowance follows from the two stages that lines share before the reorder buffer. The
-check stage takes a line every cycle on the large build and every four cycles on the small
-build, whose single multiplier needs four beats for a line. The GHASH read port wins every
-multiplier beat, so writes and recovery never hold it up. A line that arrives while
-another is checked, or whose pads come in after its data, waits in a bitmap that is served
-round robin by slot, so each other line goes ahead of it at most once. The output register
+The whole line leaves the memory master two cycles after its last beat and is read from
+the line store in the next cycle, so the check stage has the store's outputs, the
+ciphertext, the pads and the user bits, in the cycle the GHASH answer comes. Neither path
+is shared in a way that makes one line wait for another. The memory master hands on at most
+one R beat a cycle, and a read beat always takes the multipliers, so every read line is
+answered exactly four cycles after its last beat. At most one line completes in a cycle,
+and the line store's read port takes one line a cycle in arrival order, so a line waits
+there only for its own pads and for lines that arrived before it and waited for theirs.
+Writes and recovery use the multipliers in cycles without a read beat. The output register
 takes one completion a cycle. It holds a passing read of a partial write for a second
 cycle while the write buffer merges it, and after eight reads in a row it gives one cycle
-to a waiting write completion or refused line. On the small build reads leave the
-multiplier four cycles apart, so neither costs a read a cycle there. A line that is
+to a waiting write completion or refused line, which gives the allowance above. A line that is
 checked ahead of the line and then offered ahead of it is paid for by its own R beats,
 which are not counted. The reorder buffer and the R queue send a beat every cycle while
 RREADY is high, so they delay a line only while they send beats of other lines. A read at
