@@ -4,9 +4,10 @@
 // memory read at the AES grant, so its pads normally wait in the line store for the data.
 // GHASH takes the line's beats straight from the memory master and answers three cycles
 // after the whole line is written to the store. A line whose pads are in is read from the
-// store as it arrives and meets that answer in the check stage, which decrypts, applies the
-// mask and compares. Any other line waits in arrival order for its pads and the store, and
-// its answer is parked in a RAM for it. Checked lines leave in check order.
+// store as it arrives, while no other line waits, and meets that answer in the check stage,
+// which decrypts, applies the mask and compares. Any other line waits in arrival order for
+// its pads and the store, and its answer is parked in a RAM for it. Checked lines leave in
+// check order.
 
 module ime_line_dp_rd #(
     parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge,
