@@ -250,22 +250,20 @@ module ime_axi_slv
       .count_o    (unused_rd_count)
   );
 
-  // Routing of line_done. A passing read-modify-write read waits one cycle for its merge.
+  // Routing of line_done, one finished line taken every cycle
   logic line_done;
   logic rd_done;
   logic wr_done;
   logic wr_release;
-  logic merge_offered;
-  logic merge_ready;
+  logic merge_taken;
 
-  assign merge_offered = active_q && line_done_valid_i &&
-      (line_done_i.op == ime_pkg::LineRmwRead) && (line_done_i.resp == ime_pkg::AxiOkay);
-  assign line_done_ready_o = active_q && (!merge_offered || merge_ready);
+  assign line_done_ready_o = active_q;
   assign line_done = line_done_valid_i && line_done_ready_o;
+  assign merge_taken = line_done && (line_done_i.op == ime_pkg::LineRmwRead) &&
+      (line_done_i.resp == ime_pkg::AxiOkay);
   assign rd_done = line_done && (line_done_i.op == ime_pkg::LineRead);
   assign wr_done = line_done && (line_done_i.op != ime_pkg::LineRead);
-  assign wr_release = wr_done && !((line_done_i.op == ime_pkg::LineRmwRead) &&
-                                   (line_done_i.resp == ime_pkg::AxiOkay));
+  assign wr_release = wr_done && !merge_taken;
 
   // Read reorder buffer and R
   logic                   rd_free_valid;
@@ -356,10 +354,9 @@ module ime_axi_slv
       .done_op_i       (slot_done_op),
       .done_slot_i     (slot_done_slot),
       .done_resp_i     (slot_done_resp),
-      .merge_valid_i   (merge_offered),
+      .merge_valid_i   (merge_taken),
       .merge_slot_i    (WrSlotWidth'(line_done_i.slot)),
       .merge_data_i    (line_done_i.data),
-      .merge_ready_o   (merge_ready),
       .wbuf_req_valid_i(wbuf_req_valid_i),
       .wbuf_req_ready_o(wbuf_req_ready_o),
       .wbuf_req_i      (wbuf_req_i),

@@ -42,11 +42,10 @@ module ime_axi_slv_wbuf
     input  ime_pkg::line_op_e                             done_op_i,
     input  logic               [         WrSlotWidth-1:0] done_slot_i,
     input  ime_pkg::axi_resp_e                            done_resp_i,
-    // A passing read-modify-write read offered on line_done, taken once merged
+    // A passing read-modify-write read taken from line_done
     input  logic                                          merge_valid_i,
     input  logic               [         WrSlotWidth-1:0] merge_slot_i,
     input  logic               [  ime_pkg::LineWidth-1:0] merge_data_i,
-    output logic                                          merge_ready_o,
     // Buffer read port
     input  logic                                          wbuf_req_valid_i,
     output logic                                          wbuf_req_ready_o,
@@ -245,16 +244,17 @@ module ime_axi_slv_wbuf
       .count_o    (unused_queue_count)
   );
 
-  // Merge of a read-modify-write. The RAM is read in the first cycle the line is offered and
-  // written in the next, when the line is taken. The offered line stays stable meanwhile, so
-  // its data need not be copied.
-  logic merge_read;
-  logic merge_done;
-  entry_t ram_rdata;
-  entry_t merged;
+  // Merge of a read-modify-write. The RAM is read in the cycle the line is taken, and the
+  // merged line is written in the next from a copy of the read data, so line_done never
+  // waits for a merge. The copy is loaded every cycle and used only in a merge write.
+  logic                     merge_read;
+  logic                     merge_done;
+  logic   [WrSlotWidth-1:0] merge_slot_q;
+  logic   [  LineWidth-1:0] merge_data_q;
+  entry_t                   ram_rdata;
+  entry_t                   merged;
 
-  assign merge_read = merge_valid_i && !merge_write;
-  assign merge_ready_o = merge_write;
+  assign merge_read = merge_valid_i;
   assign merge_done = done_i && (done_op_i == ime_pkg::LineRmwRead) &&
       (done_resp_i == ime_pkg::AxiOkay);
   assign finish = done_i && !merge_done;
@@ -263,16 +263,22 @@ module ime_axi_slv_wbuf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      merge_write <= 1'b0;
+      merge_write  <= 1'b0;
+      merge_slot_q <= '0;
     end else begin
       merge_write <= merge_read;
+      if (merge_read) merge_slot_q <= merge_slot_i;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    merge_data_q <= merge_data_i;
   end
 
   always_comb begin
     merged.strb = '1;
     for (int unsigned i = 0; i < LineBytes; i++) begin
-      merged.data[8*i+:8] = ram_rdata.strb[i] ? ram_rdata.data[8*i+:8] : merge_data_i[8*i+:8];
+      merged.data[8*i+:8] = ram_rdata.strb[i] ? ram_rdata.data[8*i+:8] : merge_data_q[8*i+:8];
     end
   end
 
@@ -328,7 +334,7 @@ module ime_axi_slv_wbuf
   ) u_ram (
       .clk_i  (clk_i),
       .we_i   (merge_write || add),
-      .waddr_i(merge_write ? merge_slot_i : free_slot),
+      .waddr_i(merge_write ? merge_slot_q : free_slot),
       .wdata_i(ram_wdata),
       .re_i   (merge_read || req_take),
       .raddr_i(merge_read ? merge_slot_i : WrSlotWidth'(req.slot)),
@@ -362,7 +368,7 @@ module ime_axi_slv_wbuf
       slot_held_q <= slot_held_q & ~slot_release;
       if (finish && hold_slot) slot_held_q[done_slot_i] <= 1'b1;
       if (finish && !hold_slot) slot_busy_q[done_slot_i] <= 1'b0;
-      if (merge_write) merged_q[merge_slot_i] <= 1'b1;
+      if (merge_write) merged_q[merge_slot_q] <= 1'b1;
       if (merged_take_i) merged_q[merged_slot_o] <= 1'b0;
       if (add) begin
         slot_busy_q[free_slot]  <= 1'b1;
@@ -469,7 +475,8 @@ module ime_axi_slv_wbuf
 
   merge_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   merge_read |-> !merged_q[merge_slot_i] && slot_busy_q[merge_slot_i])
+                   merge_read |-> !merged_q[merge_slot_i] && slot_busy_q[merge_slot_i] &&
+                   !(merge_write && (merge_slot_q == merge_slot_i)))
   else $error("second read-modify-write read for one slot");
 
   no_store_in_drain :
@@ -478,8 +485,8 @@ module ime_axi_slv_wbuf
 
   merge_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   merge_write |-> merge_valid_i && merge_done && (done_slot_i == merge_slot_i))
-  else $error("read-modify-write line not taken in the cycle of its merge");
+                   merge_read |-> merge_done && (done_slot_i == merge_slot_i))
+  else $error("read-modify-write read merged without its line_done");
 
   line_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -224,6 +224,14 @@ module tb_axi_slv_bench #(
   longint first_address_cycle;
   longint last_response_cycle;
 
+  // Finished lines offered but not taken, and takes counted in a window
+  int done_stalls;
+  bit count_takes;
+  int take_count;
+  int take_rmw_count;
+  longint take_first;
+  longint take_last;
+
   // Knobs
   int r_ready_pct;
   int b_ready_pct;
@@ -800,9 +808,16 @@ module tb_axi_slv_bench #(
     end else begin
       // Completions first, a request of the same cycle cannot depend on them
       if (line_done_valid && line_done_ready) begin
+        if (count_takes) begin
+          take_count++;
+          if (line_done.op == ime_pkg::LineRmwRead) take_rmw_count++;
+          if (take_first < 0) take_first = cycle;
+          take_last = cycle;
+        end
         back_end_finish(done_cur, line_done);
         done_cur = null;
       end
+      if (line_done_valid && !line_done_ready) done_stalls++;
       if (line_req_valid && line_req_ready) back_end_accept(line_req);
       if (wbuf_rsp_valid) begin
         bit found;
@@ -1165,6 +1180,58 @@ module tb_axi_slv_bench #(
     be_lat_max = 30;
     for (int i = 0; i < 200; i++) random_burst(pct(50), rand_range(0, 3), 110, 2, 0);
     wait_idle(20000);
+  endtask
+
+  // Reads of partial writes on every write slot and some plain reads finish together. The
+  // port takes one a cycle, whatever its op, while the merges follow a cycle behind.
+  function automatic int back_end_waiting(ime_pkg::line_op_e op);
+    int n;
+    n = 0;
+    foreach (be_list[i]) if (be_list[i].op == op) n++;
+    if (done_cur != null && done_cur.op == op) n++;
+    return n;
+  endfunction
+
+  task automatic test_merge_stream();
+    int reads;
+    int waited;
+    phase = "merge stream";
+    default_knobs();
+    reads   = 4;
+    be_hold = 1;
+    for (int i = 0; i < WrSlots; i++) begin
+      send_write(i % 16, line_addr(700 + i) + 8, 0, 2, KindIncr, 0);
+    end
+    for (int i = 0; i < reads; i++) send_read(16 + i, line_addr(800 + i), 0, BusLog2, KindIncr);
+    waited = 0;
+    while ((back_end_waiting(ime_pkg::LineRmwRead) < WrSlots ||
+            back_end_waiting(ime_pkg::LineRead) < reads) && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < 5000, $sformatf(
+          "%0d partial writes' reads and %0d reads at the back end", WrSlots, reads));
+    repeat (8) @(negedge clk);
+    take_count = 0;
+    take_rmw_count = 0;
+    take_first = -1;
+    take_last = -1;
+    count_takes = 1;
+    be_hold = 0;
+    waited = 0;
+    while ((back_end_waiting(ime_pkg::LineRmwRead) != 0 ||
+            back_end_waiting(ime_pkg::LineRead) != 0) && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    count_takes = 0;
+    check(take_rmw_count == WrSlots, $sformatf(
+          "%0d of %0d partial writes' reads taken", take_rmw_count, WrSlots));
+    check(take_last - take_first + 1 == longint'(take_count), $sformatf(
+          "%0d finished lines taken in %0d cycles", take_count, take_last - take_first + 1));
+    $display("MEASURED %s build: %0d finished lines (%0d partial writes' reads) taken in %0d cycles",
+             ConfigName, take_count, take_rmw_count, take_last - take_first + 1);
+    wait_idle(5000);
   endtask
 
   task automatic test_burst_sweep();
@@ -1585,6 +1652,8 @@ module tb_axi_slv_bench #(
     max_wr_counted = 0;
     ar_accepted = 0;
     aw_accepted = 0;
+    done_stalls = 0;
+    count_takes = 0;
     ctl = '0;
     ctl.region_log2 = 6'(RegionLog2);
     default_knobs();
@@ -1604,6 +1673,7 @@ module tb_axi_slv_bench #(
     test_latency();
     test_throughput();
     test_collisions();
+    test_merge_stream();
     test_burst_sweep();
     test_capacity();
     test_limits();
@@ -1618,6 +1688,7 @@ module tb_axi_slv_bench #(
              ConfigName, max_be_reads, max_be_writes, cross_id_overtakes);
     $display("%s build: read lines counted max %0d, write lines counted max %0d", ConfigName,
              max_rd_counted, max_wr_counted);
+    check(done_stalls == 0, $sformatf("finished lines held for %0d cycles", done_stalls));
     $display("%s build: %0d passed, %0d failed", ConfigName, passed, failed);
     passed_o = passed;
     failed_o = failed;
