@@ -29,10 +29,14 @@ module ime_axi_slv
     output logic                                               line_req_valid_o,
     input  logic                                               line_req_ready_i,
     output ime_pkg::line_req_t                                 line_req_o,
-    // Finished lines from ime_line_dp
+    // Read-side lines from ime_line_dp
     input  logic                                               line_done_valid_i,
     output logic                                               line_done_ready_o,
     input  ime_pkg::line_done_t                                line_done_i,
+    // Finished writes and refused lines from ime_line_dp
+    input  logic                                               line_ack_valid_i,
+    output logic                                               line_ack_ready_o,
+    input  ime_pkg::line_ack_t                                 line_ack_i,
     // Write buffer reads from ime_line_dp
     input  logic                                               wbuf_req_valid_i,
     output logic                                               wbuf_req_ready_o,
@@ -250,20 +254,33 @@ module ime_axi_slv
       .count_o    (unused_rd_count)
   );
 
-  // Routing of line_done, one finished line taken every cycle
-  logic line_done;
-  logic rd_done;
-  logic wr_done;
-  logic wr_release;
-  logic merge_taken;
+  // Routing of finished lines, both ports taken every cycle. The line data path never
+  // offers a failed read-modify-write read beside a write slot finish, so the write
+  // buffer and the write hazards see one finish a cycle.
+  logic                   line_done;
+  logic                   line_ack;
+  logic                   rd_done;
+  logic                   rd_refused;
+  logic                   rmw_failed;
+  logic                   ack_finish;
+  logic                   wr_release;
+  logic                   merge_taken;
+  logic [WrSlotWidth-1:0] release_slot;
 
   assign line_done_ready_o = active_q;
+  assign line_ack_ready_o = active_q;
   assign line_done = line_done_valid_i && line_done_ready_o;
+  assign line_ack = line_ack_valid_i && line_ack_ready_o;
   assign merge_taken = line_done && (line_done_i.op == ime_pkg::LineRmwRead) &&
       (line_done_i.resp == ime_pkg::AxiOkay);
+  assign rmw_failed = line_done && (line_done_i.op == ime_pkg::LineRmwRead) &&
+      (line_done_i.resp != ime_pkg::AxiOkay);
   assign rd_done = line_done && (line_done_i.op == ime_pkg::LineRead);
-  assign wr_done = line_done && (line_done_i.op != ime_pkg::LineRead);
-  assign wr_release = wr_done && !merge_taken;
+  assign rd_refused = line_ack && (line_ack_i.op == ime_pkg::LineRead);
+  assign ack_finish = line_ack && (line_ack_i.op != ime_pkg::LineRead);
+  assign wr_release = rmw_failed || ack_finish;
+  assign release_slot = rmw_failed ? WrSlotWidth'(line_done_i.slot) :
+      WrSlotWidth'(line_ack_i.slot);
 
   // Read reorder buffer and R
   logic                   rd_free_valid;
@@ -283,6 +300,8 @@ module ime_axi_slv
       .done_slot_i    (RdSlotWidth'(line_done_i.slot)),
       .done_resp_i    (line_done_i.resp),
       .done_data_i    (line_done_i.data),
+      .refused_i      (rd_refused),
+      .refused_slot_i (RdSlotWidth'(line_ack_i.slot)),
       .r_valid_o      (host_rsp_o.r_valid),
       .r_ready_i      (host_req_i.r_ready),
       .r_id_o         (host_rsp_o.r.id),
@@ -305,24 +324,21 @@ module ime_axi_slv
   logic                                        wbuf_open;
 
   // In a drain the line at the head of the write queue, then a merged read-modify-write,
-  // is finished with SLVERR in a cycle without a write line_done
+  // is finished with SLVERR in a cycle without another write slot finish
   logic                                        drop_queued;
   logic                                        drop_merged;
   logic                                        slot_done;
-  ime_pkg::line_op_e                           slot_done_op;
   logic               [       WrSlotWidth-1:0] slot_done_slot;
   ime_pkg::axi_resp_e                          slot_done_resp;
 
-  assign drop_queued = drain_i && wr_valid && !wr_done;
-  assign drop_merged = drain_i && merged_valid && !wr_done && !drop_queued;
-  assign slot_done   = wr_done || drop_queued || drop_merged;
+  assign drop_queued = drain_i && wr_valid && !wr_release;
+  assign drop_merged = drain_i && merged_valid && !wr_release && !drop_queued;
+  assign slot_done   = wr_release || drop_queued || drop_merged;
 
   always_comb begin
-    slot_done_op   = line_done_i.op;
-    slot_done_slot = WrSlotWidth'(line_done_i.slot);
-    slot_done_resp = line_done_i.resp;
-    if (!wr_done) begin
-      slot_done_op   = ime_pkg::LineWrite;
+    slot_done_slot = release_slot;
+    slot_done_resp = rmw_failed ? line_done_i.resp : line_ack_i.resp;
+    if (!wr_release) begin
       slot_done_slot = drop_queued ? WrSlotWidth'(wr_line.slot) : merged_slot;
       slot_done_resp = ime_pkg::AxiSlverr;
     end
@@ -351,7 +367,6 @@ module ime_axi_slv
       .merged_grant_o  (merged_grant),
       .merged_take_i   (merged_take),
       .done_i          (slot_done),
-      .done_op_i       (slot_done_op),
       .done_slot_i     (slot_done_slot),
       .done_resp_i     (slot_done_resp),
       .merge_valid_i   (merge_taken),
@@ -392,10 +407,12 @@ module ime_axi_slv
       .rd_set_slot_i(rd_free_slot),
       .rd_clear_i(rd_done),
       .rd_clear_slot_i(RdSlotWidth'(line_done_i.slot)),
+      .rd_refused_clear_i(rd_refused),
+      .rd_refused_clear_slot_i(RdSlotWidth'(line_ack_i.slot)),
       .wr_set_i(wr_issue),
       .wr_set_slot_i(WrSlotWidth'(wr_line.slot)),
       .wr_clear_i(wr_release || drop_merged),
-      .wr_clear_slot_i(wr_release ? WrSlotWidth'(line_done_i.slot) : merged_slot),
+      .wr_clear_slot_i(wr_release ? release_slot : merged_slot),
       .wr_wait_set_i(line_req_valid_o && line_req_ready_i && (line_req_o.op == ime_pkg::LineWrite)),
       .wr_wait_set_slot_i(WrSlotWidth'(line_req_o.slot)),
       .wr_wait_clear_i(write_answer_valid_i),
@@ -545,6 +562,27 @@ module ime_axi_slv
                    (32'(line_done_i.slot) < Cfg.wr_outstanding))
   else $error("line_done slot out of range");
 
+  line_ack_slot_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   line_ack |-> (line_ack_i.op == ime_pkg::LineRead) ?
+                   (32'(line_ack_i.slot) < Cfg.rd_outstanding) :
+                   (32'(line_ack_i.slot) < Cfg.wr_outstanding))
+  else $error("line_ack slot out of range");
+
+  read_side_only_on_line_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   line_done_valid_i |-> line_done_i.op != ime_pkg::LineWrite)
+  else $error("write completion on the read-side port");
+
+  one_write_finish_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rmw_failed && ack_finish))
+  else $error("failed read-modify-write read and write slot finish in one cycle");
+
+  two_read_finishes_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_done && rd_refused |-> line_done_i.slot != line_ack_i.slot)
+  else $error("one read slot finished on both ports");
+
   one_line_request_a_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant & {Sources{issue}}))
   else $error("two line requests in one cycle");
@@ -567,7 +605,7 @@ module ime_axi_slv
 
   one_slot_finish_a_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {wr_done, drop_queued, drop_merged}
+      {wr_release, drop_queued, drop_merged}
   ))
   else $error("two write slots finished in one cycle");
 

@@ -27,6 +27,8 @@ module ime_axi_slv_hazard #(
     input  logic [             RdSlotWidth-1:0] rd_set_slot_i,
     input  logic                                rd_clear_i,
     input  logic [             RdSlotWidth-1:0] rd_clear_slot_i,
+    input  logic                                rd_refused_clear_i,
+    input  logic [             RdSlotWidth-1:0] rd_refused_clear_slot_i,
     input  logic                                wr_set_i,
     input  logic [             WrSlotWidth-1:0] wr_set_slot_i,
     input  logic                                wr_clear_i,
@@ -131,6 +133,7 @@ module ime_axi_slv_hazard #(
       wr_live_q <= '0;
     end else begin
       if (rd_clear_i) rd_live_q[rd_clear_slot_i] <= 1'b0;
+      if (rd_refused_clear_i) rd_live_q[rd_refused_clear_slot_i] <= 1'b0;
       if (rd_set_i) rd_live_q[rd_set_slot_i] <= 1'b1;
       if (wr_clear_i) wr_live_q[wr_clear_slot_i] <= 1'b0;
       if (wr_set_i) wr_live_q[wr_set_slot_i] <= 1'b1;
@@ -178,7 +181,9 @@ module ime_axi_slv_hazard #(
   else $error("write slot entered twice");
 
   rd_clear_live :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_clear_i |-> rd_live_q[rd_clear_slot_i])
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (rd_clear_i |-> rd_live_q[rd_clear_slot_i]) and
+                   (rd_refused_clear_i |-> rd_live_q[rd_refused_clear_slot_i]))
   else $error("read slot left without entering");
 
   wr_clear_live :

@@ -1,7 +1,8 @@
 // Read reorder buffer. A read slot holds one segment from its issue until the host has
-// taken its last beat. line_done writes the line into the RAM and marks the slot done, and
-// segments leave in per-ID order, one beat a cycle, from the head of every ID that has
-// its data. A segment answered with an error is done at once and sends poison.
+// taken its last beat. line_done writes the line into the RAM and marks the slot done, a
+// refused line marks it done with SLVERR in the same or any other cycle, and segments leave
+// in per-ID order, one beat a cycle, from the head of every ID that has its data. A segment
+// answered with an error is done at once and sends poison.
 
 module ime_axi_slv_rob
   import ime_axi_slv_pkg::*;
@@ -23,6 +24,9 @@ module ime_axi_slv_rob
     input  logic               [         RdSlotWidth-1:0] done_slot_i,
     input  ime_pkg::axi_resp_e                            done_resp_i,
     input  logic               [  ime_pkg::LineWidth-1:0] done_data_i,
+    // Refused line, answered SLVERR with poison and no data written
+    input  logic                                          refused_i,
+    input  logic               [         RdSlotWidth-1:0] refused_slot_i,
     // R channel
     output logic                                          r_valid_o,
     input  logic                                          r_ready_i,
@@ -257,6 +261,10 @@ module ime_axi_slv_rob
         done_q[done_slot_i] <= 1'b1;
         resp_q[done_slot_i] <= done_resp_i;
       end
+      if (refused_i) begin
+        done_q[refused_slot_i] <= 1'b1;
+        resp_q[refused_slot_i] <= ime_pkg::AxiSlverr;
+      end
       for (int unsigned s = 0; s < RdSlots; s++) begin
         if (alloc_i && free_grant[s]) begin
           busy_q[s]   <= 1'b1;
@@ -362,6 +370,12 @@ module ime_axi_slv_rob
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    done_i |-> busy_q[done_slot_i] && !done_q[done_slot_i])
   else $error("line_done for a read slot that is free or already done");
+
+  refused_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   refused_i |-> busy_q[refused_slot_i] && !done_q[refused_slot_i] &&
+                   !(done_i && (done_slot_i == refused_slot_i)))
+  else $error("refused line for a read slot that is free or already done");
 
   out_never_overflows :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stage_valid_q |-> out_ready)

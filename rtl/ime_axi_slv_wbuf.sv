@@ -37,9 +37,8 @@ module ime_axi_slv_wbuf
     output logic               [         WrSlotWidth-1:0] merged_slot_o,
     output logic               [             WrSlots-1:0] merged_grant_o,
     input  logic                                          merged_take_i,
-    // line_done of a write slot
+    // Finish of a write slot
     input  logic                                          done_i,
-    input  ime_pkg::line_op_e                             done_op_i,
     input  logic               [         WrSlotWidth-1:0] done_slot_i,
     input  ime_pkg::axi_resp_e                            done_resp_i,
     // A passing read-modify-write read taken from line_done
@@ -248,16 +247,13 @@ module ime_axi_slv_wbuf
   // merged line is written in the next from a copy of the read data, so line_done never
   // waits for a merge. The copy is loaded every cycle and used only in a merge write.
   logic                     merge_read;
-  logic                     merge_done;
   logic   [WrSlotWidth-1:0] merge_slot_q;
   logic   [  LineWidth-1:0] merge_data_q;
   entry_t                   ram_rdata;
   entry_t                   merged;
 
   assign merge_read = merge_valid_i;
-  assign merge_done = done_i && (done_op_i == ime_pkg::LineRmwRead) &&
-      (done_resp_i == ime_pkg::AxiOkay);
-  assign finish = done_i && !merge_done;
+  assign finish = done_i;
   assign finish_entry = slot_burst_q[done_slot_i];
   assign finish_resp = (done_resp_i == ime_pkg::AxiOkay) ? ime_pkg::AxiOkay : ime_pkg::AxiSlverr;
 
@@ -483,10 +479,10 @@ module ime_axi_slv_wbuf
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_i |-> !add)
   else $error("write line stored in a drain");
 
-  merge_taken :
+  merge_not_finished :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   merge_read |-> merge_done && (done_slot_i == merge_slot_i))
-  else $error("read-modify-write read merged without its line_done");
+                   merge_read |-> !(done_i && (done_slot_i == merge_slot_i)))
+  else $error("read-modify-write read merged and finished in one cycle");
 
   line_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -4,13 +4,15 @@
 // and the read half of a read-modify-write) or to the write side. A read of a line that
 // re-encryption has already moved takes (major+1, 0) in place of the counter it was given.
 // Both sides number their per-slot state jointly, read slots first and write slots after
-// them. Finished and refused lines meet in one registered output to the host slave, where
-// reads win unless a write or refusal has waited through a run of reads.
+// them. Read-side lines leave through one registered output to the host slave, one a
+// cycle, and finished writes and refused lines through another, so reads do not wait for
+// writes or refusals unless two failed lines meet.
 
 module ime_line_dp #(
     parameter ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge,
     parameter type line_ctr_t = ime_pkg::line_ctr_t,
     parameter type line_done_t = ime_pkg::line_done_t,
+    parameter type line_ack_t = ime_pkg::line_ack_t,
     parameter type aes_req_t = ime_pkg::aes_req_t,
     parameter type aes_rsp_t = ime_pkg::aes_rsp_t,
     parameter type rd_req_t = ime_pkg::data_rd_req_t,
@@ -75,10 +77,14 @@ module ime_line_dp #(
     output ghash_req_t                              ghash_wr_req_o,
     input  logic                                    ghash_wr_rsp_valid_i,
     input  ghash_rsp_t                              ghash_wr_rsp_i,
-    // Finished lines to ime_axi_slv
+    // Read-side lines to ime_axi_slv
     output logic                                    line_done_valid_o,
     input  logic                                    line_done_ready_i,
     output line_done_t                              line_done_o,
+    // Finished writes and refused lines to ime_axi_slv
+    output logic                                    line_ack_valid_o,
+    input  logic                                    line_ack_ready_i,
+    output line_ack_t                               line_ack_o,
     // Data faults, FaultNone when there is none
     output fault_t                                  fault_o
 );
@@ -93,10 +99,6 @@ module ime_line_dp #(
 
   // Lines at or above the largest region never get here, so the top bits are not kept
   localparam int unsigned KeptWidth = Cfg.region_log2_max - $clog2(LineBytes);
-
-  // Reads in a row before a waiting write or refusal takes the output
-  localparam int unsigned StarveLimit = 8;
-  localparam int unsigned StarveWidth = $clog2(StarveLimit + 1);
 
   typedef logic [SlotIdxWidth-1:0] slot_t;
   typedef logic [WrSlotIdxWidth-1:0] wr_slot_t;
@@ -269,114 +271,129 @@ module ime_line_dp #(
       .count_o    (unused_refused_count)
   );
 
-  // Output choice
-  logic                         out_load;
-  logic       [            1:0] other_req;
-  logic       [            1:0] other_gnt;
-  logic                         other_valid;
-  logic                         pick_other;
-  logic                         pick_read;
-  logic                         pick_write;
-  logic                         pick_refused;
-  logic                         unused_other_idx;
-  logic       [StarveWidth-1:0] starve_q;
-  logic                         starved;
-  logic                         done_valid_q;
-  line_done_t                   done_q;
+  // Read-side output, one line a cycle
+  logic       rd_load;
+  logic       rd_take;
+  logic       rd_fault;
+  logic       rd_rmw;
+  logic       read_yield;
+  logic       done_valid_q;
+  line_done_t done_q;
+  line_done_t done_next;
 
-  assign out_load  = !done_valid_q || line_done_ready_i;
-  assign other_req = {refused_valid, wr_done_valid};
-  assign starved   = (starve_q == StarveWidth'(StarveLimit));
+  assign rd_load         = !done_valid_q || line_done_ready_i;
+  assign rd_fault        = (rd_result_kind != FaultNone);
+  assign rd_rmw          = (32'(rd_result_slot) >= RdSlots);
+  assign rd_take         = rd_load && rd_result_valid && !read_yield;
+  assign rd_result_ready = rd_take;
 
-  ime_rr_arb #(
-      .N(2)
-  ) u_other_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (other_req),
-      .ack_i    (out_load && pick_other),
-      .gnt_o    (other_gnt),
-      .gnt_idx_o(unused_other_idx),
-      .valid_o  (other_valid)
-  );
-
-  assign pick_other      = other_valid && (!rd_result_valid || starved);
-  assign pick_read       = rd_result_valid && !pick_other;
-  assign pick_write      = pick_other && other_gnt[0];
-  assign pick_refused    = pick_other && other_gnt[1];
-  assign rd_result_ready = out_load && pick_read;
-  assign wr_done_ready   = out_load && pick_write;
-  assign refused_take    = out_load && pick_refused;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      starve_q <= '0;
-    end else if (out_load) begin
-      if (pick_other) begin
-        starve_q <= '0;
-      end else if (pick_read && other_valid && !starved) begin
-        starve_q <= starve_q + 1'b1;
-      end
-    end
-  end
-
-  // Next completion
-  line_done_t  done_next;
-  slot_t       done_joint_slot;
-  logic        done_fault;
-  fault_kind_e done_fault_kind;
-
-  // Only a read that passed carries its line, every other completion carries the poison
-  // pattern, so each data bit is one gate ahead of its flop
+  // A line that failed its check carries the poison pattern, so each data bit is one
+  // gate ahead of its flop
   always_comb begin
-    done_next       = '0;
-    done_joint_slot = '0;
-    done_fault      = 1'b0;
-    done_fault_kind = FaultNone;
-    done_next.data  = PoisonLine;
-    if (pick_read) begin
-      done_joint_slot = rd_result_slot;
-      if (32'(rd_result_slot) < RdSlots) begin
-        done_next.op   = LineRead;
-        done_next.slot = SlotWidth'(rd_result_slot);
-      end else begin
-        done_next.op   = LineRmwRead;
-        done_next.slot = SlotWidth'(rd_result_slot - slot_t'(RdSlots));
-      end
-      done_fault      = (rd_result_kind != FaultNone);
-      done_fault_kind = rd_result_kind;
-      done_next.resp  = done_fault ? AxiSlverr : AxiOkay;
-      if (!done_fault) done_next.data = rd_result_data;
-    end else if (pick_write) begin
-      done_joint_slot = slot_t'(RdSlots) + slot_t'(wr_done_slot);
-      done_fault      = wr_done_error;
-      done_fault_kind = FaultMemError;
-      done_next.op    = LineWrite;
-      done_next.slot  = SlotWidth'(wr_done_slot);
-      done_next.resp  = wr_done_error ? AxiSlverr : AxiOkay;
-    end else begin
-      done_next.op   = refused_head.op;
-      done_next.slot = refused_head.slot;
-      done_next.resp = AxiSlverr;
-    end
+    done_next      = '0;
+    done_next.op   = rd_rmw ? LineRmwRead : LineRead;
+    done_next.slot = rd_rmw ? SlotWidth'(rd_result_slot - slot_t'(RdSlots)) :
+        SlotWidth'(rd_result_slot);
+    done_next.resp = rd_fault ? AxiSlverr : AxiOkay;
+    done_next.data = rd_fault ? PoisonLine : rd_result_data;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_valid_q <= 1'b0;
-    end else if (out_load) begin
-      done_valid_q <= pick_read || pick_other;
+    end else if (rd_load) begin
+      done_valid_q <= rd_take;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (out_load && (pick_read || pick_other)) begin
-      done_q <= done_next;
-    end
+    if (rd_take) done_q <= done_next;
   end
 
   assign line_done_valid_o = done_valid_q;
   assign line_done_o       = done_q;
+
+  // Write and refusal output
+  logic            ack_load;
+  logic      [1:0] ack_req;
+  logic      [1:0] ack_gnt;
+  logic            ack_pending;
+  logic            ack_take;
+  logic            ack_write;
+  logic            ack_fault;
+  logic            ack_finishes_write;
+  logic            unused_ack_idx;
+  logic            clash;
+  logic            yielded_q;
+  logic            ack_valid_q;
+  line_ack_t       ack_q;
+  line_ack_t       ack_next;
+
+  assign ack_load = !ack_valid_q || line_ack_ready_i;
+  assign ack_req  = {refused_valid, wr_done_valid};
+
+  ime_rr_arb #(
+      .N(2)
+  ) u_ack_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (ack_req),
+      .ack_i    (ack_take),
+      .gnt_o    (ack_gnt),
+      .gnt_idx_o(unused_ack_idx),
+      .valid_o  (ack_pending)
+  );
+
+  assign ack_write          = ack_gnt[0];
+  assign ack_fault          = ack_write && wr_done_error;
+  assign ack_finishes_write = ack_write || (refused_head.op != LineRead);
+
+  // The host slave takes both outputs every cycle but only one fault and one write slot
+  // finish a cycle. A failed read-side line and a failed write, or a failed
+  // read-modify-write read and any finish of a write slot, therefore never load together.
+  // The write side gives way first and the read side in the next cycle, so neither waits
+  // more than one cycle for the other.
+  assign clash = rd_load && ack_load && rd_result_valid && ack_pending && rd_fault &&
+      (ack_fault || (rd_rmw && ack_finishes_write));
+  assign read_yield = clash && yielded_q;
+  assign ack_take = ack_load && ack_pending && !(clash && !yielded_q);
+  assign wr_done_ready = ack_take && ack_write;
+  assign refused_take = ack_take && ack_gnt[1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      yielded_q <= 1'b0;
+    end else begin
+      yielded_q <= clash && !yielded_q;
+    end
+  end
+
+  always_comb begin
+    if (ack_write) begin
+      ack_next.op   = LineWrite;
+      ack_next.slot = SlotWidth'(wr_done_slot);
+      ack_next.resp = wr_done_error ? AxiSlverr : AxiOkay;
+    end else begin
+      ack_next.op   = refused_head.op;
+      ack_next.slot = refused_head.slot;
+      ack_next.resp = AxiSlverr;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_valid_q <= 1'b0;
+    end else if (ack_load) begin
+      ack_valid_q <= ack_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ack_take) ack_q <= ack_next;
+  end
+
+  assign line_ack_valid_o = ack_valid_q;
+  assign line_ack_o       = ack_q;
 
   // A fault is reported once, in the cycle after its line is first offered. The index RAM
   // is read from registered enable and slot, so the kind waits a cycle for it.
@@ -387,7 +404,7 @@ module ime_line_dp #(
   fault_kind_e                 fault_out_q;
   logic        [KeptWidth-1:0] fault_line;
 
-  assign fault_load = out_load && (pick_read || pick_write) && done_fault;
+  assign fault_load = (rd_take && rd_fault) || (ack_take && ack_fault);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -397,9 +414,18 @@ module ime_line_dp #(
       fault_out_q  <= FaultNone;
     end else begin
       fault_read_q <= fault_load;
-      if (fault_load) fault_slot_q <= done_joint_slot;
-      fault_kind_q <= fault_load ? done_fault_kind : FaultNone;
-      fault_out_q  <= fault_kind_q;
+      if (fault_load) begin
+        fault_slot_q <= (rd_take && rd_fault) ? rd_result_slot :
+            slot_t'(RdSlots) + slot_t'(wr_done_slot);
+      end
+      if (!fault_load) begin
+        fault_kind_q <= FaultNone;
+      end else if (rd_take && rd_fault) begin
+        fault_kind_q <= rd_result_kind;
+      end else begin
+        fault_kind_q <= FaultMemError;
+      end
+      fault_out_q <= fault_kind_q;
     end
   end
 
@@ -445,9 +471,12 @@ module ime_line_dp #(
 `ifndef SYNTHESIS
   logic  [Slots-1:0] live_q;
   slot_t             done_slot_joint;
+  slot_t             ack_slot_joint;
 
   assign done_slot_joint = (done_q.op == LineRead) ? slot_t'(done_q.slot) :
       slot_t'(RdSlots) + slot_t'(done_q.slot);
+  assign ack_slot_joint = (ack_q.op == LineRead) ? slot_t'(ack_q.slot) :
+      slot_t'(RdSlots) + slot_t'(ack_q.slot);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -455,6 +484,7 @@ module ime_line_dp #(
     end else begin
       if (ctr_accept) live_q[ctr_slot] <= 1'b1;
       if (line_done_valid_o && line_done_ready_i) live_q[done_slot_joint] <= 1'b0;
+      if (line_ack_valid_o && line_ack_ready_i) live_q[ack_slot_joint] <= 1'b0;
     end
   end
 
@@ -473,6 +503,19 @@ module ime_line_dp #(
       line_done_o
   ))
   else $error("ime_line_dp completion changed while stalled");
+
+  line_ack_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   line_ack_valid_o && !line_ack_ready_i |=>
+                   line_ack_valid_o && $stable(
+      line_ack_o
+  ))
+  else $error("ime_line_dp write or refusal changed while stalled");
+
+  no_clash_loaded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(rd_take && rd_fault && ack_take && (ack_fault || (rd_rmw && ack_finishes_write))))
+  else $error("ime_line_dp two failed lines or two write slot finishes loaded together");
 
   op_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -502,6 +545,12 @@ module ime_line_dp #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    line_done_valid_o |-> live_q[done_slot_joint])
   else $error("ime_line_dp completion for a slot that is not live");
+
+  ack_for_live_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   line_ack_valid_o |-> live_q[ack_slot_joint] &&
+                   !(line_done_valid_o && done_slot_joint == ack_slot_joint))
+  else $error("ime_line_dp write or refusal for a slot that is not live");
 `endif
 
 endmodule

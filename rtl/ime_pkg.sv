@@ -380,6 +380,13 @@ package ime_pkg;
     logic [LineWidth-1:0] data;
   } line_done_t;
 
+  // Finished write or refused line back to the host slave, which carries no data
+  typedef struct packed {
+    line_op_e             op;
+    logic [SlotWidth-1:0] slot;
+    axi_resp_e            resp;
+  } line_ack_t;
+
   // Write data read from the host slave's buffer
   typedef struct packed {logic [SlotWidth-1:0] slot;} wbuf_req_t;
 

@@ -126,6 +126,9 @@ module ime_top
   logic                                             line_done_valid;
   logic                                             line_done_ready;
   line_done_t                                       line_done;
+  logic                                             line_ack_valid;
+  logic                                             line_ack_ready;
+  line_ack_t                                        line_ack;
   logic                                             wbuf_req_valid;
   logic                                             wbuf_req_ready;
   wbuf_req_t                                        wbuf_req;
@@ -398,7 +401,7 @@ module ime_top
   );
 
   assign write_ctr  = line_ctr_valid && line_ctr_ready && (line_ctr.op == LineWrite);
-  assign write_done = line_done_valid && line_done_ready && (line_done.op == LineWrite);
+  assign write_done = line_ack_valid && line_ack_ready && (line_ack.op == LineWrite);
   assign quiet      = ctr_idle && !chains_live && (level_idle == '1) && mem_idle && !reenc_busy;
 
   // Live work for the idle commit. A write is live from its increment until its memory B, and
@@ -506,6 +509,9 @@ module ime_top
       .line_done_valid_i   (line_done_valid),
       .line_done_ready_o   (line_done_ready),
       .line_done_i         (line_done),
+      .line_ack_valid_i    (line_ack_valid),
+      .line_ack_ready_o    (line_ack_ready),
+      .line_ack_i          (line_ack),
       .wbuf_req_valid_i    (wbuf_req_valid),
       .wbuf_req_ready_o    (wbuf_req_ready),
       .wbuf_req_i          (wbuf_req),
@@ -848,6 +854,9 @@ module ime_top
       .line_done_valid_o   (line_done_valid),
       .line_done_ready_i   (line_done_ready),
       .line_done_o         (line_done),
+      .line_ack_valid_o    (line_ack_valid),
+      .line_ack_ready_i    (line_ack_ready),
+      .line_ack_o          (line_ack),
       .fault_o             (line_fault)
   );
 

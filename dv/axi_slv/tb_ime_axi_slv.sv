@@ -57,6 +57,9 @@ module tb_axi_slv_bench #(
   logic                line_done_valid;
   logic                line_done_ready;
   ime_pkg::line_done_t line_done;
+  logic                line_ack_valid;
+  logic                line_ack_ready;
+  ime_pkg::line_ack_t  line_ack;
   logic                wbuf_req_valid;
   logic                wbuf_req_ready;
   ime_pkg::wbuf_req_t  wbuf_req;
@@ -95,6 +98,9 @@ module tb_axi_slv_bench #(
       .line_done_valid_i(line_done_valid),
       .line_done_ready_o(line_done_ready),
       .line_done_i      (line_done),
+      .line_ack_valid_i (line_ack_valid),
+      .line_ack_ready_o (line_ack_ready),
+      .line_ack_i       (line_ack),
       .wbuf_req_valid_i (wbuf_req_valid),
       .wbuf_req_ready_o (wbuf_req_ready),
       .wbuf_req_i       (wbuf_req),
@@ -179,6 +185,7 @@ module tb_axi_slv_bench #(
     longint            wbuf_at;
     int                state;
     line_t             data;
+    bit                refuse;
   endclass
 
   localparam int BeNeedData = 0;
@@ -226,6 +233,7 @@ module tb_axi_slv_bench #(
 
   // Finished lines offered but not taken, and takes counted in a window
   int done_stalls;
+  int both_takes;
   bit count_takes;
   int take_count;
   int take_rmw_count;
@@ -264,6 +272,7 @@ module tb_axi_slv_bench #(
   burst_c aw_cur;
   w_beat_c w_cur;
   be_c done_cur;
+  be_c ack_cur;
   be_c wbuf_cur;
   int reset_left;
 
@@ -479,6 +488,7 @@ module tb_axi_slv_bench #(
     e.slot = slot;
     e.line = line;
     e.state = BeReady;
+    e.refuse = error_line.exists(line) && (req.op != ime_pkg::LineWrite) && pct(50);
     e.ready_at = cycle + rand_range(be_lat_min, be_lat_max);
     if (pct(be_slow_pct)) e.ready_at += be_slow_lat;
     if (!rd_inflight.exists(line)) rd_inflight[line] = 0;
@@ -742,6 +752,7 @@ module tb_axi_slv_bench #(
     aw_cur = null;
     w_cur = null;
     done_cur = null;
+    ack_cur = null;
     wbuf_cur = null;
     last_r_order = ar_order;
   endfunction
@@ -758,6 +769,7 @@ module tb_axi_slv_bench #(
 
   // Cycle process: observe handshakes, update the model, drive the next cycle
   ime_pkg::line_done_t next_done;
+  ime_pkg::line_ack_t  next_ack;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -773,7 +785,7 @@ module tb_axi_slv_bench #(
       // Nothing is taken in reset
       check(
           !host_rsp.ar_ready && !host_rsp.aw_ready && !host_rsp.w_ready &&
-            !line_done_ready && !wbuf_req_ready,
+            !line_done_ready && !line_ack_ready && !wbuf_req_ready,
           "ready low in reset");
       check(!host_rsp.r_valid && !host_rsp.b_valid && !line_req_valid && !wbuf_rsp_valid,
             "valid low in reset");
@@ -781,6 +793,7 @@ module tb_axi_slv_bench #(
       drain <= 1'b0;
       line_req_ready <= 1'b0;
       line_done_valid <= 1'b0;
+      line_ack_valid <= 1'b0;
       wbuf_req_valid <= 1'b0;
       if (reset_left > 0) begin
         reset_left <= reset_left - 1;
@@ -817,7 +830,15 @@ module tb_axi_slv_bench #(
         back_end_finish(done_cur, line_done);
         done_cur = null;
       end
+      if (line_ack_valid && line_ack_ready) begin
+        ime_pkg::line_done_t ack_as_done;
+        ack_as_done = '{op: line_ack.op, slot: line_ack.slot, resp: line_ack.resp, data: '0};
+        back_end_finish(ack_cur, ack_as_done);
+        ack_cur = null;
+      end
       if (line_done_valid && !line_done_ready) done_stalls++;
+      if (line_ack_valid && !line_ack_ready) done_stalls++;
+      if (line_done_valid && line_done_ready && line_ack_valid && line_ack_ready) both_takes++;
       if (line_req_valid && line_req_ready) back_end_accept(line_req);
       if (wbuf_rsp_valid) begin
         bit found;
@@ -915,12 +936,15 @@ module tb_axi_slv_bench #(
 
       // Back end
       line_req_ready   <= pct(line_req_ready_pct);
+      // Reads and partial writes' reads on line_done, writes and refusals on line_ack. A line
+      // that fails goes either way, as a refused one does, but a failed partial write's read
+      // never meets a write slot finish.
       if (done_cur == null && !be_hold) begin
         int ready[$];
         ready.delete();
         foreach (be_list[i]) begin
           if (be_list[i].state == BeReady && be_list[i].ready_at <= cycle &&
-              !(be_list[i].op == ime_pkg::LineWrite && be_list[i].line == held_line)) begin
+              be_list[i].op != ime_pkg::LineWrite && !be_list[i].refuse) begin
             ready.push_back(i);
           end
         end
@@ -933,7 +957,32 @@ module tb_axi_slv_bench #(
           line_done <= next_done;
         end
       end
+      if (ack_cur == null && !be_hold) begin
+        int ready[$];
+        bit rmw_failed;
+        rmw_failed = (done_cur != null && done_cur.op == ime_pkg::LineRmwRead &&
+                      error_line.exists(done_cur.line));
+        ready.delete();
+        foreach (be_list[i]) begin
+          if (be_list[i].state == BeReady && be_list[i].ready_at <= cycle &&
+              (be_list[i].op == ime_pkg::LineWrite || be_list[i].refuse) &&
+              !(be_list[i].op == ime_pkg::LineWrite && be_list[i].line == held_line) &&
+              !(rmw_failed && be_list[i].op != ime_pkg::LineRead)) begin
+            ready.push_back(i);
+          end
+        end
+        if (ready.size() != 0) begin
+          int pick;
+          pick = ready[$urandom%ready.size()];
+          ack_cur = be_list[pick];
+          be_list.delete(pick);
+          next_done = done_of(ack_cur);
+          next_ack = '{op: next_done.op, slot: next_done.slot, resp: next_done.resp};
+          line_ack <= next_ack;
+        end
+      end
       line_done_valid <= (done_cur != null);
+      line_ack_valid <= (ack_cur != null);
       if (wbuf_cur == null) begin
         foreach (be_list[i]) begin
           if (wbuf_cur == null && be_list[i].state == BeNeedData && be_list[i].wbuf_at <= cycle)
@@ -1189,6 +1238,7 @@ module tb_axi_slv_bench #(
     n = 0;
     foreach (be_list[i]) if (be_list[i].op == op) n++;
     if (done_cur != null && done_cur.op == op) n++;
+    if (ack_cur != null && ack_cur.op == op) n++;
     return n;
   endfunction
 
@@ -1653,6 +1703,7 @@ module tb_axi_slv_bench #(
     ar_accepted = 0;
     aw_accepted = 0;
     done_stalls = 0;
+    both_takes = 0;
     count_takes = 0;
     ctl = '0;
     ctl.region_log2 = 6'(RegionLog2);
@@ -1689,6 +1740,9 @@ module tb_axi_slv_bench #(
     $display("%s build: read lines counted max %0d, write lines counted max %0d", ConfigName,
              max_rd_counted, max_wr_counted);
     check(done_stalls == 0, $sformatf("finished lines held for %0d cycles", done_stalls));
+    check(both_takes > 0, "a read-side line and a write or refusal taken in one cycle");
+    $display("%s build: read-side line and write or refusal taken together in %0d cycles",
+             ConfigName, both_takes);
     $display("%s build: %0d passed, %0d failed", ConfigName, passed, failed);
     passed_o = passed;
     failed_o = failed;

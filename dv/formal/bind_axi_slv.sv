@@ -23,5 +23,9 @@ bind ime_axi_slv ime_axi_slv_props #(
     .line_done_ready_o(line_done_ready_o),
     .line_done_op_i   (line_done_i.op),
     .line_done_slot_i (line_done_i.slot),
-    .line_done_okay_i (line_done_i.resp == ime_pkg::AxiOkay)
+    .line_done_okay_i (line_done_i.resp == ime_pkg::AxiOkay),
+    .line_ack_valid_i (line_ack_valid_i),
+    .line_ack_ready_o (line_ack_ready_o),
+    .line_ack_op_i    (line_ack_i.op),
+    .line_ack_slot_i  (line_ack_i.slot)
 );

@@ -1,8 +1,10 @@
 // ime_axi_slv at the formal size with the host port free but for handshake stability, and
 // the counter cache and line data path replaced by free inputs that answer only what is
 // outstanding: one write answer for each LineWrite, and one finished line for each request
-// of a slot, a write's only after its answer. A finished line is held until it is taken, and
-// no INCR burst crosses a 4 KiB boundary.
+// of a slot, a write's only after its answer. Reads and partial lines' reads finish on
+// line_done, writes and refusals on line_ack, and the two never carry a failed partial line's
+// read and a write slot finish together. A finished line is held until it is taken, and no
+// INCR burst crosses a 4 KiB boundary.
 
 module fv_axi_slv_once
   import ime_pkg::*;
@@ -37,6 +39,10 @@ module fv_axi_slv_once
     input line_op_e                 line_done_op_i,
     input logic                     line_done_slot_i,
     input logic                     line_done_okay_i,
+    input logic                     line_ack_valid_i,
+    input line_op_e                 line_ack_op_i,
+    input logic                     line_ack_slot_i,
+    input logic                     line_ack_okay_i,
     input logic                     wbuf_req_valid_i,
     input logic                     wbuf_req_slot_i,
     input logic                     write_answer_valid_i,
@@ -85,6 +91,8 @@ module fv_axi_slv_once
   line_req_t  line_req;
   logic       line_done_ready;
   line_done_t line_done;
+  logic       line_ack_ready;
+  line_ack_t  line_ack;
   logic       wbuf_req_ready;
   logic       wbuf_rsp_valid;
   wbuf_rsp_t  wbuf_rsp;
@@ -96,6 +104,9 @@ module fv_axi_slv_once
     line_done.op   = line_done_op_i;
     line_done.slot = SlotWidth'(line_done_slot_i);
     line_done.resp = line_done_okay_i ? AxiOkay : AxiSlverr;
+    line_ack.op    = line_ack_op_i;
+    line_ack.slot  = SlotWidth'(line_ack_slot_i);
+    line_ack.resp  = line_ack_okay_i ? AxiOkay : AxiSlverr;
     wbuf_req       = '{slot: SlotWidth'(wbuf_req_slot_i)};
   end
 
@@ -120,6 +131,9 @@ module fv_axi_slv_once
       .line_done_valid_i   (line_done_valid_i),
       .line_done_ready_o   (line_done_ready),
       .line_done_i         (line_done),
+      .line_ack_valid_i    (line_ack_valid_i),
+      .line_ack_ready_o    (line_ack_ready),
+      .line_ack_i          (line_ack),
       .wbuf_req_valid_i    (wbuf_req_valid_i),
       .wbuf_req_ready_o    (wbuf_req_ready),
       .wbuf_req_i          (wbuf_req),
@@ -141,9 +155,11 @@ module fv_axi_slv_once
   logic [RdSlots-1:0] read_open;
   logic               req_take;
   logic               done_take;
+  logic               ack_take;
 
   assign req_take  = line_req_valid && line_req_ready_i;
   assign done_take = line_done_valid_i && line_done_ready;
+  assign ack_take  = line_ack_valid_i && line_ack_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -163,6 +179,13 @@ module fv_axi_slv_once
           default:     answered[line_done_slot_i] <= 1'b0;
         endcase
       end
+      if (ack_take) begin
+        case (line_ack_op_i)
+          LineRead:    read_open[line_ack_slot_i] <= 1'b0;
+          LineRmwRead: rmw_open[line_ack_slot_i] <= 1'b0;
+          default:     answered[line_ack_slot_i] <= 1'b0;
+        endcase
+      end
       if (req_take) begin
         case (line_req.op)
           LineRead:    read_open[line_req.slot[0]] <= 1'b1;
@@ -179,6 +202,8 @@ module fv_axi_slv_once
   logic              w_held;
   logic              done_held;
   line_done_t        done_q;
+  logic              ack_held;
+  line_ack_t         ack_q;
   logic              wbuf_held;
   logic              wbuf_slot_q;
   host128_req_t      host_req_q;
@@ -193,6 +218,8 @@ module fv_axi_slv_once
       w_held     <= 1'b0;
       done_held  <= 1'b0;
       done_q     <= '0;
+      ack_held   <= 1'b0;
+      ack_q      <= '0;
       wbuf_held  <= 1'b0;
       wbuf_slot_q <= 1'b0;
       host_req_q <= '0;
@@ -205,6 +232,8 @@ module fv_axi_slv_once
       w_held     <= w_valid_i && !host_rsp.w_ready;
       done_held  <= line_done_valid_i && !line_done_ready;
       done_q     <= line_done;
+      ack_held   <= line_ack_valid_i && !line_ack_ready;
+      ack_q      <= line_ack;
       wbuf_held  <= wbuf_req_valid_i && !wbuf_req_ready;
       wbuf_slot_q <= wbuf_req_slot_i;
       host_req_q <= host_req;
@@ -220,6 +249,7 @@ module fv_axi_slv_once
       assume (!ar_held || (ar_valid_i && host_req.ar == host_req_q.ar));
       assume (!w_held || (w_valid_i && host_req.w == host_req_q.w));
       assume (!done_held || (line_done_valid_i && line_done == done_q));
+      assume (!ack_held || (line_ack_valid_i && line_ack == ack_q));
       assume (!wbuf_held || (wbuf_req_valid_i && wbuf_req_slot_i == wbuf_slot_q));
       assume (!aw_valid_i || aw_burst_i != AxiBurstIncr ||
               ((HostAddrWidth'(aw_addr_i[11:0]) +
@@ -233,8 +263,16 @@ module fv_axi_slv_once
               line_req.slot[0] != write_answer_slot_i);
       assume (!line_done_valid_i ||
               (line_done_op_i == LineRead && read_open[line_done_slot_i]) ||
-              (line_done_op_i == LineRmwRead && rmw_open[line_done_slot_i]) ||
-              (line_done_op_i == LineWrite && answered[line_done_slot_i]));
+              (line_done_op_i == LineRmwRead && rmw_open[line_done_slot_i]));
+      assume (!line_ack_valid_i ||
+              (line_ack_op_i == LineRead && read_open[line_ack_slot_i] && !line_ack_okay_i) ||
+              (line_ack_op_i == LineRmwRead && rmw_open[line_ack_slot_i] && !line_ack_okay_i) ||
+              (line_ack_op_i == LineWrite && answered[line_ack_slot_i]));
+      assume (!line_done_valid_i || !line_ack_valid_i ||
+              ((line_done_op_i == LineRead) != (line_ack_op_i == LineRead)) ||
+              line_done_slot_i != line_ack_slot_i);
+      assume (!line_done_valid_i || !line_ack_valid_i || line_done_op_i != LineRmwRead ||
+              line_done_okay_i || line_ack_op_i == LineRead);
     end
   end
 

@@ -40,7 +40,11 @@ module ime_axi_slv_props
     input logic                         line_done_ready_o,
     input line_op_e                     line_done_op_i,
     input logic     [    SlotWidth-1:0] line_done_slot_i,
-    input logic                         line_done_okay_i
+    input logic                         line_done_okay_i,
+    input logic                         line_ack_valid_i,
+    input logic                         line_ack_ready_o,
+    input line_op_e                     line_ack_op_i,
+    input logic     [    SlotWidth-1:0] line_ack_slot_i
 );
 
   localparam int unsigned BusSizeLog2 = $clog2(Cfg.data_width / 8);
@@ -147,17 +151,23 @@ module ime_axi_slv_props
   // Partial lines of the watched line whose merge read is out, by write slot
   logic [WrSlots-1:0] merge_watched;
   logic               refused;
+  logic               refused_ack;
   logic               done_merge;
+  logic               ack_merge;
 
+  // A partial line's read comes back on line_done, or on line_ack when it is refused
   assign done_merge = line_done_valid_i && line_done_ready_o && line_done_op_i == LineRmwRead;
+  assign ack_merge = line_ack_valid_i && line_ack_ready_o && line_ack_op_i == LineRmwRead;
   assign refused = done_merge && !line_done_okay_i &&
                    merge_watched[line_done_slot_i[WrIndexWidth-1:0]];
+  assign refused_ack = ack_merge && merge_watched[line_ack_slot_i[WrIndexWidth-1:0]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       merge_watched <= '0;
     end else begin
       if (done_merge) merge_watched[line_done_slot_i[WrIndexWidth-1:0]] <= 1'b0;
+      if (ack_merge) merge_watched[line_ack_slot_i[WrIndexWidth-1:0]] <= 1'b0;
       if (watch_set && line_req_valid_o && line_req_ready_i && line_req_o.op == LineRmwRead &&
           line_req_o.line == watch) begin
         merge_watched[line_req_o.slot[WrIndexWidth-1:0]] <= 1'b1;
@@ -173,7 +183,7 @@ module ime_axi_slv_props
       open_q     <= 1'b0;
       written    <= 1'b0;
     end else begin
-      owed       <= owed + 5'(segments) - 5'(write_out) - 5'(refused);
+      owed       <= owed + 5'(segments) - 5'(write_out) - 5'(refused) - 5'(refused_ack);
       drain_seen <= drain_seen || drain_i;
       crossed    <= crossed || (aw_take && aw_okay && aw_crossing);
       open_q     <= writes_open_o;
@@ -188,10 +198,12 @@ module ime_axi_slv_props
   logic [RdSlots-1:0]       read_slot_busy;
   logic                     req_take;
   logic                     done_take;
+  logic                     ack_take;
   logic                     req_write_slot;
 
   assign req_take = line_req_valid_o && line_req_ready_i;
   assign done_take = line_done_valid_i && line_done_ready_o;
+  assign ack_take = line_ack_valid_i && line_ack_ready_o;
   assign req_write_slot = line_req_o.op != LineRead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -207,12 +219,18 @@ module ime_axi_slv_props
         if (done_take && line_done_op_i != LineRead && line_done_slot_i == SlotWidth'(s)) begin
           write_slot_busy[s] <= 1'b0;
         end
+        if (ack_take && line_ack_op_i != LineRead && line_ack_slot_i == SlotWidth'(s)) begin
+          write_slot_busy[s] <= 1'b0;
+        end
         if (req_take && req_write_slot && line_req_o.slot == SlotWidth'(s)) begin
           write_slot_busy[s] <= 1'b1;
         end
       end
       for (int unsigned s = 0; s < RdSlots; s++) begin
         if (done_take && line_done_op_i == LineRead && line_done_slot_i == SlotWidth'(s)) begin
+          read_slot_busy[s] <= 1'b0;
+        end
+        if (ack_take && line_ack_op_i == LineRead && line_ack_slot_i == SlotWidth'(s)) begin
           read_slot_busy[s] <= 1'b0;
         end
         if (req_take && !req_write_slot && line_req_o.slot == SlotWidth'(s)) begin

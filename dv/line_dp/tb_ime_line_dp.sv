@@ -86,6 +86,9 @@ module tb_ime_line_dp;
   logic                     line_done_valid;
   logic                     line_done_ready;
   line_done_t               line_done;
+  logic                     line_ack_valid;
+  logic                     line_ack_ready;
+  line_ack_t                line_ack;
   fault_t                   fault;
   logic                     ghash_rd_req_valid;
   logic                     ghash_rd_req_ready;
@@ -153,6 +156,9 @@ module tb_ime_line_dp;
       .line_done_valid_o   (line_done_valid),
       .line_done_ready_i   (line_done_ready),
       .line_done_o         (line_done),
+      .line_ack_valid_o    (line_ack_valid),
+      .line_ack_ready_i    (line_ack_ready),
+      .line_ack_o          (line_ack),
       .fault_o             (fault)
   );
 
@@ -585,57 +591,62 @@ module tb_ime_line_dp;
   end
 
   // Completions and faults
+  function automatic void note_offer(line_op_e op, logic [SlotWidth-1:0] slot);
+    int joint;
+    joint = joint_slot(op, int'(slot));
+    if (joint < Slots && txn[joint].live && !txn[joint].seen) begin
+      txn[joint].seen = 1'b1;
+      if (txn[joint].arrive >= 0 && !txn[joint].refused) begin
+        int latency;
+        latency = cycle - txn[joint].arrive;
+        if (latency > max_latency) max_latency = latency;
+        latency_sum += latency;
+        latency_count++;
+      end
+    end
+  endfunction
+
+  // Read-side lines that were not refused come on line_done, everything else on line_ack
+  function automatic void take_done(line_op_e op, logic [SlotWidth-1:0] slot, axi_resp_e resp,
+                                    logic [LineWidth-1:0] data, bit read_port);
+    int joint;
+    joint = joint_slot(op, int'(slot));
+    if (joint >= Slots || !txn[joint].live) begin
+      check(1'b0, $sformatf("completion for a slot that is not live: op %0d slot %0d", op, slot));
+    end else begin
+      txn_t t;
+      axi_resp_e want;
+      t = txn[joint];
+      want = (t.refused || t.tamper != TamperNone) ? AxiSlverr : AxiOkay;
+      check(op == t.op && resp == want, $sformatf(
+            "completion op %0d slot %0d: resp %0d, want %0d", op, slot, resp, want));
+      check(read_port == (t.op != LineWrite && !t.refused), $sformatf(
+            "completion op %0d slot %0d on the wrong port", op, slot));
+      if (read_port) begin
+        check(data == ((want == AxiOkay) ? vec_plain[t.vector] : PoisonLine), $sformatf(
+              "read data of op %0d slot %0d (resp %0d)", op, slot, want));
+      end
+      txn[joint].live = 1'b0;
+      if (t.op == LineRead) free_rd.push_back(int'(slot));
+      else free_wr.push_back(int'(slot));
+      live_count--;
+      done_count++;
+      last_progress = cycle;
+    end
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_done_ready <= 1'b0;
+      line_ack_ready  <= 1'b0;
     end else begin
-      if (line_done_valid) begin
-        int joint;
-        joint = joint_slot(line_done.op, int'(line_done.slot));
-        if (joint < Slots && txn[joint].live && !txn[joint].seen) begin
-          txn[joint].seen = 1'b1;
-          if (txn[joint].arrive >= 0 && !txn[joint].refused) begin
-            int latency;
-            latency = cycle - txn[joint].arrive;
-            if (latency > max_latency) max_latency = latency;
-            latency_sum += latency;
-            latency_count++;
-          end
-        end
-      end
+      if (line_done_valid) note_offer(line_done.op, line_done.slot);
+      if (line_ack_valid) note_offer(line_ack.op, line_ack.slot);
       if (line_done_valid && line_done_ready) begin
-        int joint;
-        joint = joint_slot(line_done.op, int'(line_done.slot));
-        if (joint >= Slots || !txn[joint].live) begin
-          check(1'b0, $sformatf(
-                "completion for a slot that is not live: op %0d slot %0d",
-                line_done.op,
-                line_done.slot
-                ));
-        end else begin
-          txn_t t;
-          axi_resp_e want;
-          t = txn[joint];
-          want = (t.refused || t.tamper != TamperNone) ? AxiSlverr : AxiOkay;
-          check(line_done.op == t.op && line_done.resp == want, $sformatf(
-                "completion op %0d slot %0d: resp %0d, want %0d",
-                line_done.op,
-                line_done.slot,
-                line_done.resp,
-                want
-                ));
-          if (t.op != LineWrite) begin
-            check(line_done.data == ((want == AxiOkay) ? vec_plain[t.vector] : PoisonLine),
-                  $sformatf(
-                  "read data of op %0d slot %0d (resp %0d)", line_done.op, line_done.slot, want));
-          end
-          txn[joint].live = 1'b0;
-          if (t.op == LineRead) free_rd.push_back(int'(line_done.slot));
-          else free_wr.push_back(int'(line_done.slot));
-          live_count--;
-          done_count++;
-          last_progress = cycle;
-        end
+        take_done(line_done.op, line_done.slot, line_done.resp, line_done.data, 1'b1);
+      end
+      if (line_ack_valid && line_ack_ready) begin
+        take_done(line_ack.op, line_ack.slot, line_ack.resp, '0, 1'b0);
       end
       if (fault.kind != FaultNone) begin
         int found;
@@ -651,6 +662,7 @@ module tb_ime_line_dp;
         if (found >= 0) faults_expected.delete(found);
       end
       line_done_ready <= chance(done_ready_percent);
+      line_ack_ready  <= chance(done_ready_percent);
     end
   end
 
@@ -661,7 +673,8 @@ module tb_ime_line_dp;
     CovDataBeforePads,
     CovReadHeld,
     CovAnswerWaits,
-    CovStarveOverride,
+    CovBothOutputs,
+    CovClash,
     CovWriteDataLast,
     CovWritePadsLast,
     CovStagingFull,
@@ -678,7 +691,8 @@ module tb_ime_line_dp;
       "data before pads",
       "read held for plaintext room",
       "GHASH answer waits",
-      "write let past reads",
+      "read-side line and write or refusal loaded together",
+      "failed lines clash at the outputs",
       "write data after pads",
       "write pads after data",
       "staging full",
@@ -697,7 +711,8 @@ module tb_ime_line_dp;
         cov[CovReadHeld]++;
       end
       if (u_dut.u_rd.check_push) cov[CovAnswerWaits]++;
-      if (u_dut.out_load && u_dut.pick_other && u_dut.rd_result_valid) cov[CovStarveOverride]++;
+      if (u_dut.rd_take && u_dut.ack_take) cov[CovBothOutputs]++;
+      if (u_dut.clash) cov[CovClash]++;
       // The oldest line waits for its write data, for its pads, or for room after its tag
       begin
         logic head;
@@ -712,7 +727,9 @@ module tb_ime_line_dp;
       end
       if (u_dut.u_wr.skid_load) cov[CovPortSkid]++;
       if (data_wr_req_valid && !data_wr_req_ready) cov[CovMemWriteStall]++;
-      if (line_done_valid && !line_done_ready) cov[CovDoneStall]++;
+      if ((line_done_valid && !line_done_ready) || (line_ack_valid && !line_ack_ready)) begin
+        cov[CovDoneStall]++;
+      end
     end
   end
 
@@ -979,7 +996,8 @@ module tb_ime_line_dp;
     void'(issue(LineRead, 1'b0, TamperNone));
     repeat (3) @(posedge clk);
     check(
-        line_ctr_valid && !line_ctr_ready && !line_done_valid && !data_rd_req_valid &&
+        line_ctr_valid && !line_ctr_ready && !line_done_valid && !line_ack_valid &&
+          !data_rd_req_valid &&
           !data_wr_req_valid && !wbuf_req_valid && !rd_pad_req_valid && !wr_pad_req_valid &&
           fault.kind == FaultNone,
         "ports quiet in reset");
@@ -1045,11 +1063,11 @@ module tb_ime_line_dp;
 
     check(aes_jobs_total > 0 && reads_issued > 0 && writes_issued > 0,
           "traffic reached the stand-ins");
-    // Reads leave one GHASH array at most every four cycles, too slowly to starve a write or
-    // to fill the plaintext queue
+    // Reads leave one GHASH array at most every four cycles, too slowly to fill the
+    // plaintext queue
     for (int c = 0; c < CovPoints; c++) begin
       $display("COVER %s: %s %0d", BuildName, cov_name[c], cov[c]);
-      if (!(IsSmall && (c == CovStarveOverride || c == CovReadHeld))) begin
+      if (!(IsSmall && c == CovReadHeld)) begin
         check(cov[c] > 0, $sformatf("corner case not reached: %s", cov_name[c]));
       end
     end

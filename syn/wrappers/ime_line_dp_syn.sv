@@ -54,6 +54,9 @@ module ime_line_dp_syn
     output logic                             line_done_valid_o,
     input  logic                             line_done_ready_i,
     output line_done_t                       line_done_o,
+    output logic                             line_ack_valid_o,
+    input  logic                             line_ack_ready_i,
+    output line_ack_t                        line_ack_o,
     output fault_t                           fault_o
 );
 
@@ -107,6 +110,9 @@ module ime_line_dp_syn
       .line_done_valid_o   (line_done_valid_o),
       .line_done_ready_i   (line_done_ready_i),
       .line_done_o         (line_done_o),
+      .line_ack_valid_o    (line_ack_valid_o),
+      .line_ack_ready_i    (line_ack_ready_i),
+      .line_ack_o          (line_ack_o),
       .fault_o             (fault_o)
   );
 
