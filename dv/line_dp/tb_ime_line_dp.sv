@@ -675,6 +675,7 @@ module tb_ime_line_dp;
     CovAnswerWaits,
     CovBothOutputs,
     CovClash,
+    CovReadPastWaiting,
     CovWriteDataLast,
     CovWritePadsLast,
     CovStagingFull,
@@ -685,6 +686,9 @@ module tb_ime_line_dp;
   } cov_e;
 
   int cov[CovPoints];
+
+  // Read-side lines that the output could take and did not, outside a clash of failed lines
+  int reads_held;
   string cov_name[CovPoints] = '{
       "fast check load",
       "queued check load",
@@ -693,6 +697,7 @@ module tb_ime_line_dp;
       "GHASH answer waits",
       "read-side line and write or refusal loaded together",
       "failed lines clash at the outputs",
+      "read-side line loaded while a write or refusal waits",
       "write data after pads",
       "write pads after data",
       "staging full",
@@ -713,6 +718,8 @@ module tb_ime_line_dp;
       if (u_dut.u_rd.check_push) cov[CovAnswerWaits]++;
       if (u_dut.rd_take && u_dut.ack_take) cov[CovBothOutputs]++;
       if (u_dut.clash) cov[CovClash]++;
+      if (u_dut.rd_result_valid && u_dut.rd_load && !u_dut.rd_take && !u_dut.clash) reads_held++;
+      if (u_dut.rd_take && u_dut.ack_pending && !u_dut.ack_take) cov[CovReadPastWaiting]++;
       // The oldest line waits for its write data, for its pads, or for room after its tag
       begin
         logic head;
@@ -1061,6 +1068,8 @@ module tb_ime_line_dp;
     test_reset();
     test_random(300, 1'b1);
 
+    check(reads_held == 0, $sformatf("read-side lines held at the output for %0d cycles",
+                                     reads_held));
     check(aes_jobs_total > 0 && reads_issued > 0 && writes_issued > 0,
           "traffic reached the stand-ins");
     // Reads leave one GHASH array at most every four cycles, too slowly to fill the
