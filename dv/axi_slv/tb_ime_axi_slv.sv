@@ -57,6 +57,9 @@ module tb_axi_slv_bench #(
   logic                line_done_valid;
   logic                line_done_ready;
   ime_pkg::line_done_t line_done;
+  logic                line_ack_valid;
+  logic                line_ack_ready;
+  ime_pkg::line_ack_t  line_ack;
   logic                wbuf_req_valid;
   logic                wbuf_req_ready;
   ime_pkg::wbuf_req_t  wbuf_req;
@@ -95,6 +98,9 @@ module tb_axi_slv_bench #(
       .line_done_valid_i(line_done_valid),
       .line_done_ready_o(line_done_ready),
       .line_done_i      (line_done),
+      .line_ack_valid_i (line_ack_valid),
+      .line_ack_ready_o (line_ack_ready),
+      .line_ack_i       (line_ack),
       .wbuf_req_valid_i (wbuf_req_valid),
       .wbuf_req_ready_o (wbuf_req_ready),
       .wbuf_req_i       (wbuf_req),
@@ -179,6 +185,7 @@ module tb_axi_slv_bench #(
     longint            wbuf_at;
     int                state;
     line_t             data;
+    bit                refuse;
   endclass
 
   localparam int BeNeedData = 0;
@@ -224,6 +231,15 @@ module tb_axi_slv_bench #(
   longint first_address_cycle;
   longint last_response_cycle;
 
+  // Finished lines offered but not taken, and takes counted in a window
+  int done_stalls;
+  int both_takes;
+  bit count_takes;
+  int take_count;
+  int take_rmw_count;
+  longint take_first;
+  longint take_last;
+
   // Knobs
   int r_ready_pct;
   int b_ready_pct;
@@ -256,6 +272,7 @@ module tb_axi_slv_bench #(
   burst_c aw_cur;
   w_beat_c w_cur;
   be_c done_cur;
+  be_c ack_cur;
   be_c wbuf_cur;
   int reset_left;
 
@@ -471,6 +488,7 @@ module tb_axi_slv_bench #(
     e.slot = slot;
     e.line = line;
     e.state = BeReady;
+    e.refuse = error_line.exists(line) && (req.op != ime_pkg::LineWrite) && pct(50);
     e.ready_at = cycle + rand_range(be_lat_min, be_lat_max);
     if (pct(be_slow_pct)) e.ready_at += be_slow_lat;
     if (!rd_inflight.exists(line)) rd_inflight[line] = 0;
@@ -734,6 +752,7 @@ module tb_axi_slv_bench #(
     aw_cur = null;
     w_cur = null;
     done_cur = null;
+    ack_cur = null;
     wbuf_cur = null;
     last_r_order = ar_order;
   endfunction
@@ -750,6 +769,7 @@ module tb_axi_slv_bench #(
 
   // Cycle process: observe handshakes, update the model, drive the next cycle
   ime_pkg::line_done_t next_done;
+  ime_pkg::line_ack_t  next_ack;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -765,7 +785,7 @@ module tb_axi_slv_bench #(
       // Nothing is taken in reset
       check(
           !host_rsp.ar_ready && !host_rsp.aw_ready && !host_rsp.w_ready &&
-            !line_done_ready && !wbuf_req_ready,
+            !line_done_ready && !line_ack_ready && !wbuf_req_ready,
           "ready low in reset");
       check(!host_rsp.r_valid && !host_rsp.b_valid && !line_req_valid && !wbuf_rsp_valid,
             "valid low in reset");
@@ -773,6 +793,7 @@ module tb_axi_slv_bench #(
       drain <= 1'b0;
       line_req_ready <= 1'b0;
       line_done_valid <= 1'b0;
+      line_ack_valid <= 1'b0;
       wbuf_req_valid <= 1'b0;
       if (reset_left > 0) begin
         reset_left <= reset_left - 1;
@@ -800,9 +821,24 @@ module tb_axi_slv_bench #(
     end else begin
       // Completions first, a request of the same cycle cannot depend on them
       if (line_done_valid && line_done_ready) begin
+        if (count_takes) begin
+          take_count++;
+          if (line_done.op == ime_pkg::LineRmwRead) take_rmw_count++;
+          if (take_first < 0) take_first = cycle;
+          take_last = cycle;
+        end
         back_end_finish(done_cur, line_done);
         done_cur = null;
       end
+      if (line_ack_valid && line_ack_ready) begin
+        ime_pkg::line_done_t ack_as_done;
+        ack_as_done = '{op: line_ack.op, slot: line_ack.slot, resp: line_ack.resp, data: '0};
+        back_end_finish(ack_cur, ack_as_done);
+        ack_cur = null;
+      end
+      if (line_done_valid && !line_done_ready) done_stalls++;
+      if (line_ack_valid && !line_ack_ready) done_stalls++;
+      if (line_done_valid && line_done_ready && line_ack_valid && line_ack_ready) both_takes++;
       if (line_req_valid && line_req_ready) back_end_accept(line_req);
       if (wbuf_rsp_valid) begin
         bit found;
@@ -900,12 +936,15 @@ module tb_axi_slv_bench #(
 
       // Back end
       line_req_ready   <= pct(line_req_ready_pct);
+      // Reads and partial writes' reads on line_done, writes and refusals on line_ack. A line
+      // that fails goes either way, as a refused one does, but a failed partial write's read
+      // never meets a write slot finish.
       if (done_cur == null && !be_hold) begin
         int ready[$];
         ready.delete();
         foreach (be_list[i]) begin
           if (be_list[i].state == BeReady && be_list[i].ready_at <= cycle &&
-              !(be_list[i].op == ime_pkg::LineWrite && be_list[i].line == held_line)) begin
+              be_list[i].op != ime_pkg::LineWrite && !be_list[i].refuse) begin
             ready.push_back(i);
           end
         end
@@ -918,7 +957,32 @@ module tb_axi_slv_bench #(
           line_done <= next_done;
         end
       end
+      if (ack_cur == null && !be_hold) begin
+        int ready[$];
+        bit rmw_failed;
+        rmw_failed = (done_cur != null && done_cur.op == ime_pkg::LineRmwRead &&
+                      error_line.exists(done_cur.line));
+        ready.delete();
+        foreach (be_list[i]) begin
+          if (be_list[i].state == BeReady && be_list[i].ready_at <= cycle &&
+              (be_list[i].op == ime_pkg::LineWrite || be_list[i].refuse) &&
+              !(be_list[i].op == ime_pkg::LineWrite && be_list[i].line == held_line) &&
+              !(rmw_failed && be_list[i].op != ime_pkg::LineRead)) begin
+            ready.push_back(i);
+          end
+        end
+        if (ready.size() != 0) begin
+          int pick;
+          pick = ready[$urandom%ready.size()];
+          ack_cur = be_list[pick];
+          be_list.delete(pick);
+          next_done = done_of(ack_cur);
+          next_ack = '{op: next_done.op, slot: next_done.slot, resp: next_done.resp};
+          line_ack <= next_ack;
+        end
+      end
       line_done_valid <= (done_cur != null);
+      line_ack_valid <= (ack_cur != null);
       if (wbuf_cur == null) begin
         foreach (be_list[i]) begin
           if (wbuf_cur == null && be_list[i].state == BeNeedData && be_list[i].wbuf_at <= cycle)
@@ -1165,6 +1229,59 @@ module tb_axi_slv_bench #(
     be_lat_max = 30;
     for (int i = 0; i < 200; i++) random_burst(pct(50), rand_range(0, 3), 110, 2, 0);
     wait_idle(20000);
+  endtask
+
+  // Reads of partial writes on every write slot and some plain reads finish together. The
+  // port takes one a cycle, whatever its op, while the merges follow a cycle behind.
+  function automatic int back_end_waiting(ime_pkg::line_op_e op);
+    int n;
+    n = 0;
+    foreach (be_list[i]) if (be_list[i].op == op) n++;
+    if (done_cur != null && done_cur.op == op) n++;
+    if (ack_cur != null && ack_cur.op == op) n++;
+    return n;
+  endfunction
+
+  task automatic test_merge_stream();
+    int reads;
+    int waited;
+    phase = "merge stream";
+    default_knobs();
+    reads   = 4;
+    be_hold = 1;
+    for (int i = 0; i < WrSlots; i++) begin
+      send_write(i % 16, line_addr(700 + i) + 8, 0, 2, KindIncr, 0);
+    end
+    for (int i = 0; i < reads; i++) send_read(16 + i, line_addr(800 + i), 0, BusLog2, KindIncr);
+    waited = 0;
+    while ((back_end_waiting(ime_pkg::LineRmwRead) < WrSlots ||
+            back_end_waiting(ime_pkg::LineRead) < reads) && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < 5000, $sformatf(
+          "%0d partial writes' reads and %0d reads at the back end", WrSlots, reads));
+    repeat (8) @(negedge clk);
+    take_count = 0;
+    take_rmw_count = 0;
+    take_first = -1;
+    take_last = -1;
+    count_takes = 1;
+    be_hold = 0;
+    waited = 0;
+    while ((back_end_waiting(ime_pkg::LineRmwRead) != 0 ||
+            back_end_waiting(ime_pkg::LineRead) != 0) && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    count_takes = 0;
+    check(take_rmw_count == WrSlots, $sformatf(
+          "%0d of %0d partial writes' reads taken", take_rmw_count, WrSlots));
+    check(take_last - take_first + 1 == longint'(take_count), $sformatf(
+          "%0d finished lines taken in %0d cycles", take_count, take_last - take_first + 1));
+    $display("MEASURED %s build: %0d finished lines (%0d partial writes' reads) taken in %0d cycles",
+             ConfigName, take_count, take_rmw_count, take_last - take_first + 1);
+    wait_idle(5000);
   endtask
 
   task automatic test_burst_sweep();
@@ -1585,6 +1702,9 @@ module tb_axi_slv_bench #(
     max_wr_counted = 0;
     ar_accepted = 0;
     aw_accepted = 0;
+    done_stalls = 0;
+    both_takes = 0;
+    count_takes = 0;
     ctl = '0;
     ctl.region_log2 = 6'(RegionLog2);
     default_knobs();
@@ -1604,6 +1724,7 @@ module tb_axi_slv_bench #(
     test_latency();
     test_throughput();
     test_collisions();
+    test_merge_stream();
     test_burst_sweep();
     test_capacity();
     test_limits();
@@ -1618,6 +1739,10 @@ module tb_axi_slv_bench #(
              ConfigName, max_be_reads, max_be_writes, cross_id_overtakes);
     $display("%s build: read lines counted max %0d, write lines counted max %0d", ConfigName,
              max_rd_counted, max_wr_counted);
+    check(done_stalls == 0, $sformatf("finished lines held for %0d cycles", done_stalls));
+    check(both_takes > 0, "a read-side line and a write or refusal taken in one cycle");
+    $display("%s build: read-side line and write or refusal taken together in %0d cycles",
+             ConfigName, both_takes);
     $display("%s build: %0d passed, %0d failed", ConfigName, passed, failed);
     passed_o = passed;
     failed_o = failed;
