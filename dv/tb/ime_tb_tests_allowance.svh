@@ -1,24 +1,19 @@
-  // Cases on the read rule's allowance for other lines checked or offered ahead of a line,
-  // included in ime_tb_tests
+  // Cases on the read rule with other lines checked or offered ahead of a line, included in
+  // ime_tb_tests
 
-  // Figures of the allowance table by the kind of the other line
-  localparam int unsigned AllowRead = (DataWidth == 512) ? 1 : 4;
-  localparam int unsigned AllowPartial = (DataWidth == 512) ? 2 : 4;
-  localparam int unsigned AllowWrite = (DataWidth == 512) ? 1 : 0;
-  localparam int unsigned AllowRefused = (DataWidth == 512) ? 1 : 0;
   localparam longint unsigned AllowNever = 64'hffff_ffff_ffff_ffff;
 
+  // A read or a partial write with its memory read, a full write, or a line without a
+  // memory read
   typedef enum {
     AllowLineRead,
     AllowLinePartial,
     AllowLineWrite,
-    AllowLineRefused
+    AllowLineUnread
   } allow_kind_e;
 
-  // One host line as the allowance sees it, from port events only. It is open from its AR
-  // or AW handshake until its first R beat or its burst's B, and reaches the engine at the
-  // event that the allowance table gives for its kind. A partial write's line also reaches
-  // it at its memory B, as a line of a write.
+  // One host line from port events only. It is open from its AR or AW handshake until its
+  // first R beat or its burst's B.
   typedef struct {
     int unsigned txn;
     int unsigned run;
@@ -28,8 +23,6 @@
     logic [7:0] id;
     longint unsigned opened;
     longint unsigned closed;
-    longint unsigned reached;
-    longint unsigned written;
     longint unsigned mem_ar;
     longint unsigned mem_first;
     longint unsigned mem_last;
@@ -74,19 +67,6 @@
     return 1'b0;
   endfunction
 
-  // The first data write of a line issued from a cycle whose B came by another
-  function bit allow_mem_write(line_idx_t line, longint unsigned from, longint unsigned end_cycle,
-                               output ime_tb_mem_rsp write);
-    write = null;
-    if (!env.mem.data_write_log.exists(line)) return 1'b0;
-    foreach (env.mem.data_write_log[line][i]) begin
-      write = env.mem.data_write_log[line][i];
-      if (write.issued >= from && write.last_beat <= end_cycle) return 1'b1;
-    end
-    write = null;
-    return 1'b0;
-  endfunction
-
   function void allow_collect(output allow_line_t lines[$]);
     lines.delete();
     foreach (allow_sent[t]) begin
@@ -102,12 +82,10 @@
             run: r,
             line: txn.run_line[r],
             write: txn.write,
-            kind: AllowLineRefused,
+            kind: AllowLineUnread,
             id: txn.id,
             opened: txn.cycle_addr,
             closed: AllowNever,
-            reached: txn.cycle_addr,
-            written: AllowNever,
             default: 0
         };
         if (txn.write) begin
@@ -115,13 +93,9 @@
           if (txn.done) item.closed = txn.cycle_done;
           if (mask != '1) begin
             if (allow_mem_read(item.line, item.opened, item.closed, access)) begin
-              ime_tb_mem_rsp merged;
               item.kind = AllowLinePartial;
-              if (allow_mem_write(item.line, item.opened, item.closed, merged)) begin
-                item.written = merged.last_beat;
-              end
             end
-          end else if (allow_mem_write(item.line, item.opened, item.closed, access)) begin
+          end else begin
             item.kind = AllowLineWrite;
           end
         end else begin
@@ -130,33 +104,20 @@
             item.kind = AllowLineRead;
         end
         if (access != null) begin
-          item.reached = access.last_beat;
-          if (!access.write) begin
-            item.mem_ar = access.issued;
-            item.mem_first = access.first_beat;
-            item.mem_last = access.last_beat;
-          end
+          item.mem_ar = access.issued;
+          item.mem_first = access.first_beat;
+          item.mem_last = access.last_beat;
         end
         lines.push_back(item);
       end
     end
   endfunction
 
-  // Allowance
+  // Read rule
 
   // Read lines in the order of the read channel
   function bit allow_earlier(allow_line_t first, allow_line_t second);
     return first.opened < second.opened || (first.txn == second.txn && first.run < second.run);
-  endfunction
-
-  function int unsigned allow_beats_before(allow_line_t item, longint unsigned end_cycle);
-    ime_tb_txn   txn = allow_sent[item.txn];
-    int unsigned count = 0;
-    if (txn.write) return 0;
-    for (int unsigned n = txn.run_first[item.run]; n <= txn.run_last[item.run]; n++) begin
-      if (n < txn.rcycle.size() && txn.rcycle[n] < end_cycle) count++;
-    end
-    return count;
   endfunction
 
   // A read line is at the head of its ID at its last memory R beat when no earlier line of
@@ -187,74 +148,6 @@
     return lines[index].mem_last;
   endfunction
 
-  function int unsigned allow_reduced(int unsigned figure, int unsigned beats);
-    return beats >= figure ? 0 : figure - beats;
-  endfunction
-
-  function string allow_kind_name(allow_kind_e kind);
-    case (kind)
-      AllowLineRead: return "read";
-      AllowLinePartial: return "partial write";
-      AllowLineWrite: return "write";
-      default: return "refused";
-    endcase
-  endfunction
-
-  // Sum of the table's figures over the other lines not closed by the line's last memory R
-  // beat that reach the engine before its first R beat. On the large build the write and
-  // refused lines add at most one cycle, and one more for every eight read and
-  // partial-write lines counted, whatever their figure.
-  function int unsigned allow_figure(allow_line_t lines[$], int index, output string detail);
-    longint unsigned at = lines[index].mem_last;
-    longint unsigned first = lines[index].closed;
-    int unsigned ahead = 0;
-    int unsigned data_part = 0;
-    int unsigned other_part = 0;
-    detail = "";
-    foreach (lines[o]) begin
-      int unsigned figure;
-      int unsigned beats;
-      string name;
-      if (o == index || lines[o].closed <= at) continue;
-      if (lines[o].reached >= first) continue;
-      beats = allow_beats_before(lines[o], first);
-      case (lines[o].kind)
-        AllowLineRead: begin
-          ahead++;
-          if (lines[o].closed > first && allow_at_head(lines, o)) begin
-            name   = $sformatf("read %h on ID %0d", lines[o].line, lines[o].id);
-            detail = {detail, ", ", name, " offered after at the head of its ID 0"};
-            continue;
-          end
-          figure = allow_reduced(AllowRead, beats);
-          data_part += figure;
-        end
-        AllowLinePartial: begin
-          ahead++;
-          figure = AllowPartial;
-          data_part += figure;
-          if (lines[o].written < first) begin
-            figure += AllowWrite;
-            other_part += AllowWrite;
-          end
-        end
-        AllowLineWrite: begin
-          figure = AllowWrite;
-          other_part += figure;
-        end
-        default: begin
-          figure = allow_reduced(AllowRefused, beats);
-          other_part += figure;
-        end
-      endcase
-      name =
-          $sformatf("%s %h on ID %0d", allow_kind_name(lines[o].kind), lines[o].line, lines[o].id);
-      detail = {detail, $sformatf(", %s %0d", name, figure)};
-    end
-    if (DataWidth == 512 && other_part > 1 + ahead / 8) other_part = 1 + ahead / 8;
-    return data_part + other_part;
-  endfunction
-
   // A counter hit when the line's counter block was not read from memory since warming
   function bit allow_counter_hit(allow_line_t item);
     block_idx_t block = block_idx_t'(item.line >> 6);
@@ -266,84 +159,93 @@
     return 1'b1;
   endfunction
 
-  // The read rule with its allowance on the first line of each given read. An expected
-  // allowance of -1 is not checked.
-  task allow_measure(string label, ime_tb_txn txns[$], int expected[$]);
+  function int allow_find(allow_line_t lines[$], ime_tb_txn txn, int unsigned line_run = 0);
+    foreach (lines[i]) if (allow_sent[lines[i].txn] == txn && lines[i].run == line_run) return i;
+    return -1;
+  endfunction
+
+  // A measured line must be a read line with a memory read at the premise and a counter hit
+  function bit allow_measurable(string label, allow_line_t lines[$], int index, ime_tb_txn txn);
+    if (index < 0 || lines[index].kind != AllowLineRead || lines[index].closed == AllowNever) begin
+      tb_error($sformatf("%s: %s has no memory read or no R beat", label, txn.describe()));
+      return 1'b0;
+    end
+    if (lines[index].mem_first - lines[index].mem_ar < ReadRulePremise) begin
+      tb_error($sformatf(
+               "%s: line %h answered %0d cycles after its memory AR, under the premise",
+               label,
+               lines[index].line,
+               lines[index].mem_first - lines[index].mem_ar
+               ));
+      return 1'b0;
+    end
+    if (!allow_counter_hit(lines[index])) begin
+      tb_error($sformatf("%s: line %h was not a counter hit", label, lines[index].line));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Cycles from the count start to the line's first R beat, less the cycles in which the
+  // host took R beats of other lines
+  function longint unsigned allow_cycles(allow_line_t lines[$], int index, output string text);
+    longint unsigned start = allow_count_start(lines, index);
+    longint unsigned other = 0;
+    longint unsigned cycles;
+    for (longint unsigned c = start + 1; c < lines[index].closed; c++) begin
+      if (env.host.r_beat_line.exists(c) && env.host.r_beat_line[c] != lines[index].line) other++;
+    end
+    cycles = lines[index].closed - start - other;
+    text = $sformatf(
+        "line %h on ID %0d: %0d cycles from cycle %0d to its first R beat at %0d (last memory beat %0d, AR %0d cycles before its first, %0d cycles of other lines' beats)",
+        lines[index].line,
+        lines[index].id,
+        cycles,
+        start,
+        lines[index].closed,
+        lines[index].mem_last,
+        lines[index].mem_first - lines[index].mem_ar,
+        other
+    );
+    return cycles;
+  endfunction
+
+  // The read rule on the first line of each given read, at most 16 cycles whatever other
+  // lines were checked or offered ahead
+  task allow_measure(string label, ime_tb_txn txns[$]);
     allow_line_t lines[$];
     longint unsigned worst = 0;
-    int unsigned worst_allowance = 0;
+    string worst_text = "none";
+    int unsigned count = 0;
     int unsigned over = 0;
     string first_over = "";
     allow_collect(lines);
     foreach (txns[k]) begin
-      int index = -1;
-      longint unsigned start;
-      longint unsigned other = 0;
+      int index = allow_find(lines, txns[k]);
       longint unsigned cycles;
-      int unsigned allowance;
-      string detail;
       string text;
-      foreach (lines[i]) if (allow_sent[lines[i].txn] == txns[k] && lines[i].run == 0) index = i;
-      if (index < 0 || lines[index].kind != AllowLineRead || lines[index].closed == AllowNever) begin
-        tb_error($sformatf("%s: %s has no memory read or no R beat", label, txns[k].describe()));
-        continue;
-      end
-      if (lines[index].mem_first - lines[index].mem_ar < ReadRulePremise) begin
-        tb_error($sformatf(
-                 "%s: line %h answered %0d cycles after its memory AR, under the premise",
-                 label,
-                 lines[index].line,
-                 lines[index].mem_first - lines[index].mem_ar
-                 ));
-        continue;
-      end
-      if (!allow_counter_hit(lines[index])) begin
-        tb_error($sformatf("%s: line %h was not a counter hit", label, lines[index].line));
-        continue;
-      end
-
-      start = allow_count_start(lines, index);
-      for (longint unsigned c = start + 1; c < lines[index].closed; c++) begin
-        if (env.host.r_beat_line.exists(c) && env.host.r_beat_line[c] != lines[index].line) other++;
-      end
-      cycles = lines[index].closed - start - other;
-      allowance = allow_figure(lines, index, detail);
-      text = $sformatf(
-          "line %h on ID %0d: %0d cycles from cycle %0d to its first R beat at %0d (last memory beat %0d, AR %0d cycles before its first, %0d cycles of other lines' beats), allowance %0d%s",
-          lines[index].line,
-          lines[index].id,
-          cycles,
-          start,
-          lines[index].closed,
-          lines[index].mem_last,
-          lines[index].mem_first - lines[index].mem_ar,
-          other,
-          allowance,
-          detail
-      );
+      if (!allow_measurable(label, lines, index, txns[k])) continue;
+      cycles = allow_cycles(lines, index, text);
+      count++;
       $display("MEASURED test-top-%s %s %s", BuildName, label, text);
-      if (expected[k] >= 0 && allowance != expected[k]) begin
-        tb_error($sformatf(
-                 "%s: the case sets up an allowance of %0d, the events give %0d",
-                 label,
-                 expected[k],
-                 allowance
-                 ));
-      end
-      if (cycles > worst) begin
+      if (cycles > worst || count == 1) begin
         worst = cycles;
-        worst_allowance = allowance;
+        worst_text = text;
       end
-      if (cycles > 16 + allowance) begin
+      if (cycles > 16) begin
         if (over++ == 0) first_over = text;
-        tb_info({"over 16 and its allowance: ", text});
+        tb_info({"over 16: ", text});
       end
     end
-    $display("MEASURED test-top-%s %s read_latency_max %0d with allowance %0d over %0d lines",
-             BuildName, label, worst, worst_allowance, txns.size());
+    if (count == 0) begin
+      tb_error($sformatf("%s: no line measured", label));
+      return;
+    end
+    $display("MEASURED test-top-%s %s read_latency_max %0d over %0d of %0d lines (limit 16), the worst %s",
+             BuildName, label, worst, count, txns.size(), worst_text);
     if (over != 0) begin
       tb_miss("read_rule", $sformatf(
-              "%0d lines over 16 and their allowance (%s), the first %s", over, label, first_over));
+              "%0d lines over 16 (%s), the first %s", over, label, first_over));
     end
   endtask
 
@@ -399,7 +301,6 @@
   task top_read_allowance_held();
     bit ok;
     ime_tb_txn measured[$];
-    int expected[$];
     allow_setup(ok);
     if (!ok) return;
     for (int unsigned round = 0; round < 4; round++) begin
@@ -429,11 +330,9 @@
                  ));
       end
       measured.push_back(held);
-      expected.push_back(-1);
       measured.push_back(free);
-      expected.push_back(AllowRead);
     end
-    allow_measure("allowance_held", measured, expected);
+    allow_measure("allowance_held", measured);
     env.check_invariants();
   endtask
 
@@ -442,7 +341,6 @@
   task top_read_allowance_partial();
     bit ok;
     ime_tb_txn measured[$];
-    int expected[$];
     allow_setup(ok);
     if (!ok) return;
     for (int unsigned round = 0; round < 4; round++) begin
@@ -465,18 +363,16 @@
       if (round % 2 == 0) allow_check_pair(written_line, measured_line, from);
       else allow_check_pair(measured_line, written_line, from);
       measured.push_back(read);
-      expected.push_back(AllowPartial);
     end
-    allow_measure("allowance_partial", measured, expected);
+    allow_measure("allowance_partial", measured);
     env.check_invariants();
   endtask
 
   // Single-line reads, each alone on its ID, answered in order without interleaving. The
-  // allowance is zero for every line. The later rounds space the AR handshakes.
+  // later rounds space the AR handshakes.
   task top_read_allowance_zero();
     bit ok;
     ime_tb_txn measured[$];
-    int expected[$];
     allow_setup(ok);
     if (!ok) return;
     for (int unsigned round = 0; round < 4; round++) begin
@@ -488,11 +384,9 @@
       end
       allow_wait(reads, ok);
       if (!ok) return;
-      foreach (reads[k]) begin
-        measured.push_back(reads[k]);
-        expected.push_back(0);
-      end
+      foreach (reads[k]) measured.push_back(reads[k]);
     end
-    allow_measure("allowance_zero", measured, expected);
+    allow_measure("allowance_zero", measured);
     env.check_invariants();
   endtask
+
