@@ -39,6 +39,10 @@ class ime_tb_tests;
         "top_read_allowance_held",
         "top_read_allowance_partial",
         "top_read_allowance_zero",
+        "top_read_check_partial_ahead",
+        "top_read_check_held_ahead",
+        "top_read_check_partials_ahead",
+        "top_read_check_random",
         "top_perf_seq_read",
         "top_perf_random_write",
         "top_perf_random_write_16mib",
@@ -296,6 +300,10 @@ class ime_tb_tests;
       "top_read_allowance_held": top_read_allowance_held();
       "top_read_allowance_partial": top_read_allowance_partial();
       "top_read_allowance_zero": top_read_allowance_zero();
+      "top_read_check_partial_ahead": top_read_check_partial_ahead();
+      "top_read_check_held_ahead": top_read_check_held_ahead();
+      "top_read_check_partials_ahead": top_read_check_partials_ahead();
+      "top_read_check_random": top_read_check_random();
       "top_perf_seq_read": top_perf_seq_read();
       "top_perf_random_write": top_perf_random_write();
       "top_perf_random_write_16mib": top_perf_random_write_other(1'b0);

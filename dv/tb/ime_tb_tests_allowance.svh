@@ -36,6 +36,10 @@
       "top_read_allowance_held": return 10_000;
       "top_read_allowance_partial": return 6_000;
       "top_read_allowance_zero": return 4_000;
+      "top_read_check_partial_ahead", "top_read_check_held_ahead",
+      "top_read_check_partials_ahead":
+      return 4_000;
+      "top_read_check_random": return 45_000;
       default: return 0;
     endcase
   endfunction
@@ -390,3 +394,384 @@
     env.check_invariants();
   endtask
 
+  // Layouts with lines checked ahead
+
+  // A request of a layout, whose address handshake comes the given number of cycles after
+  // the layout's first. A write's W beat is held until w_gap cycles after its AW.
+  typedef struct {
+    ime_tb_txn txn;
+    int unsigned at;
+    int unsigned w_gap;
+  } ahead_step_t;
+
+  localparam int unsigned AheadLatency = 87;
+
+  longint unsigned ahead_w_done[int unsigned];
+
+  // A 64 KiB region with pages 0 to 7 warmed by one read each. Memory answers every read 87
+  // cycles after its AR, over the premise of both builds, in order, and RREADY stays high.
+  task ahead_setup(output bit ok);
+    line_idx_t warm[$];
+    boot_pages(0, 16, ok);
+    if (!ok) return;
+    quiet_knobs();
+    env.mem.latency = AheadLatency;
+    for (int unsigned p = 0; p < 8; p++) warm.push_back(line_idx_t'(64 * p));
+    warm_lines(warm, 1'b0);
+    env.mem.record_reads = 1'b1;
+    env.host.record_first_r = 1'b1;
+    allow_sent.delete();
+    ahead_w_done.delete();
+    allow_warm_end = cycle;
+  endtask
+
+  // One beat with a byte strobe clear, so that the engine reads the line to merge it
+  function ime_tb_txn ahead_partial(line_idx_t line, int unsigned id, int unsigned beat = 0);
+    ime_tb_txn txn = new(
+        1'b1, 8'(id), addr_t'({line, 6'h0}) + addr_t'(beat * DataBytes), 0, SizeLog2,
+        ime_pkg::AxiBurstIncr
+    );
+    txn.fill_write(env.rng, 1'b1);
+    if (txn.wstrb[0] == '1) txn.wstrb[0] &= ~(strb_t'(1) << env.rng.below(DataBytes));
+    return txn;
+  endfunction
+
+  task ahead_release(ime_tb_txn txn, int unsigned gap);
+    fork
+      begin
+        while (!txn.addr_done || cycle + 1 < txn.cycle_addr + gap) begin
+          @(negedge env.vif.clk);
+          #2;
+        end
+        txn.w_hold_at = 32'hffff_ffff;
+        while (txn.w_sent < txn.beats()) begin
+          @(negedge env.vif.clk);
+          #2;
+        end
+        ahead_w_done[txn.serial] = cycle;
+      end
+    join_none
+  endtask
+
+  // Each request is queued in the cycle before its handshake. The models drive at the
+  // falling edge and sample just after it, so the queue is filled two time units later.
+  task ahead_send(ahead_step_t steps[$]);
+    longint unsigned first;
+    int unsigned sent = 0;
+    @(negedge env.vif.clk);
+    #2;
+    first = cycle + 1;
+    while (sent < steps.size()) begin
+      foreach (steps[i]) begin
+        if (first + steps[i].at != cycle + 1) continue;
+        if (steps[i].txn.write) begin
+          steps[i].txn.w_hold_at = 0;
+          ahead_release(steps[i].txn, steps[i].w_gap);
+        end
+        allow_send(steps[i].txn);
+        sent++;
+      end
+      @(negedge env.vif.clk);
+      #2;
+    end
+  endtask
+
+  task ahead_wait(ahead_step_t steps[$], output bit ok);
+    ime_tb_txn txns[$];
+    foreach (steps[i]) txns.push_back(steps[i].txn);
+    allow_wait(txns, ok);
+  endtask
+
+  function longint ahead_at(longint unsigned event_cycle, longint unsigned zero);
+    return longint'(event_cycle) - longint'(zero);
+  endfunction
+
+  // Every line's port events, in cycles from the measured read's AR handshake
+  function void ahead_layout(string label, ime_tb_txn measured);
+    allow_line_t lines[$];
+    longint unsigned zero = measured.cycle_addr;
+    allow_collect(lines);
+    foreach (lines[i]) begin
+      ime_tb_txn txn = allow_sent[lines[i].txn];
+      string text = $sformatf("%s line %h on ID %0d: %s at %0d",
+                              txn.write ? "write" : "read", lines[i].line, lines[i].id,
+                              txn.write ? "AW" : "AR", ahead_at(lines[i].opened, zero));
+      if (txn.write && ahead_w_done.exists(txn.serial)) begin
+        text = {text, $sformatf(", last W beat at %0d", ahead_at(ahead_w_done[txn.serial], zero))};
+      end
+      if (lines[i].kind == AllowLineRead || lines[i].kind == AllowLinePartial) begin
+        text = {text, $sformatf(", memory AR at %0d, memory beats %0d to %0d",
+                                ahead_at(lines[i].mem_ar, zero), ahead_at(lines[i].mem_first, zero),
+                                ahead_at(lines[i].mem_last, zero))};
+      end
+      if (!txn.write && lines[i].closed != AllowNever) begin
+        text = {text, $sformatf(", first host R beat at %0d", ahead_at(lines[i].closed, zero))};
+      end
+      if (txn.write && txn.done) begin
+        text = {text, $sformatf(", B at %0d", ahead_at(txn.cycle_done, zero))};
+      end
+      $display("LAYOUT test-top-%s %s %s", BuildName, label, text);
+    end
+  endfunction
+
+  // The read rule on a layout's measured line, which must be alone at the head of its ID
+  task ahead_measure(string label, ime_tb_txn measured);
+    allow_line_t lines[$];
+    int index;
+    longint unsigned cycles;
+    string text;
+    ahead_layout(label, measured);
+    allow_collect(lines);
+    index = allow_find(lines, measured);
+    if (!allow_measurable(label, lines, index, measured)) return;
+    if (!allow_at_head(lines, index)) begin
+      tb_error($sformatf("%s: an earlier line of ID %0d waited at the last memory beat of %h",
+                         label, lines[index].id, lines[index].line));
+      return;
+    end
+    cycles = allow_cycles(lines, index, text);
+    $display("MEASURED test-top-%s %s read_latency %0d (limit 16), %s", BuildName, label, cycles,
+             text);
+    if (cycles > 16) tb_miss("read_rule", $sformatf("%0d cycles over 16 (%s), %s", cycles, label,
+                                                    text));
+  endtask
+
+  // A partial write's read interleaved with a counter-hit read on another ID. Its last
+  // memory beat comes a cycle before the read's on the small build.
+  task top_read_check_partial_ahead();
+    bit ok;
+    ime_tb_txn read;
+    ime_tb_txn write;
+    ahead_step_t steps[$];
+    ahead_setup(ok);
+    if (!ok) return;
+    read  = allow_read(line_idx_t'('h16c), 2);
+    write = ahead_partial(line_idx_t'('h91), 1);
+    if (BeatsPerLine > 1) env.mem.interleave(mem_line_t'('h91), mem_line_t'('h16c));
+    steps = '{'{read, 0, 0}, '{write, 2, 2}};
+    ahead_send(steps);
+    ahead_wait(steps, ok);
+    if (!ok) return;
+    if (BeatsPerLine > 1) allow_check_pair(line_idx_t'('h91), line_idx_t'('h16c), read.cycle_addr);
+    ahead_measure("read_check_partial_ahead", read);
+    env.check_invariants();
+  endtask
+
+  // A cached line held on its ID behind a counter miss, interleaved with a counter-hit read
+  // on another ID, whose last memory beat comes a cycle after the held line's
+  task top_read_check_held_ahead();
+    bit ok;
+    ime_tb_txn miss;
+    ime_tb_txn held;
+    ime_tb_txn read;
+    ahead_step_t steps[$];
+    ahead_setup(ok);
+    if (!ok) return;
+    miss = allow_read(line_idx_t'('h2dc), 5);
+    held = allow_read(line_idx_t'('hbd), 5);
+    read = allow_read(line_idx_t'('h138), 2);
+    if (BeatsPerLine > 1) env.mem.interleave(mem_line_t'('hbd), mem_line_t'('h138));
+    steps = '{'{miss, 0, 0}, '{held, 1, 0}, '{read, 2, 0}};
+    ahead_send(steps);
+    ahead_wait(steps, ok);
+    if (!ok) return;
+    if (BeatsPerLine > 1) allow_check_pair(line_idx_t'('hbd), line_idx_t'('h138), miss.cycle_addr);
+    if (held.rcycle[0] < read.rcycle[0]) begin
+      tb_error("the read held on ID 5 was offered before the measured read");
+    end
+    ahead_measure("read_check_held_ahead", read);
+    env.check_invariants();
+  endtask
+
+  // Six partial writes on IDs 1 to 6, each W beat two cycles after its AW, whose reads reach
+  // memory just ahead of a counter-hit read on ID 8. On the small build the last written
+  // line's beats interleave with the read's.
+  task top_read_check_partials_ahead();
+    bit ok;
+    ime_tb_txn read;
+    line_idx_t written[6] = '{'h011, 'h05a, 'h0a3, 'h0e7, 'h16c, 'h1b5};
+    ahead_step_t steps[$];
+    ahead_setup(ok);
+    if (!ok) return;
+    foreach (written[k]) steps.push_back('{ahead_partial(written[k], k + 1), k, 2});
+    read = allow_read(line_idx_t'('h116), 8);
+    steps.push_back('{read, 7, 0});
+    if (BeatsPerLine > 1) env.mem.interleave(mem_line_t'(written[5]), mem_line_t'('h116));
+    ahead_send(steps);
+    ahead_wait(steps, ok);
+    if (!ok) return;
+    if (BeatsPerLine > 1) allow_check_pair(written[5], line_idx_t'('h116), read.cycle_addr);
+    ahead_measure("read_check_partials_ahead", read);
+    env.check_invariants();
+  endtask
+
+  // Random mix
+
+  function bit ahead_line_free(line_idx_t first, int unsigned count, ref ime_tb_txn open[$]);
+    foreach (open[i]) begin
+      if (open[i].done) continue;
+      foreach (open[i].run_line[r]) begin
+        if (open[i].run_line[r] >= first && open[i].run_line[r] < first + count) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  localparam int unsigned PairWait = 1000;
+
+  // A read, or a write that merges into its line, reads its first line from memory
+  function bit ahead_reads_memory(ime_tb_txn txn);
+    line_t data;
+    logic [63:0] mask;
+    if (!txn.write) return 1'b1;
+    txn.run_merge(0, data, mask);
+    return mask != '1;
+  endfunction
+
+  // A pair of lines that memory has not started to interleave is dropped after a while, in
+  // case the engine never reads one of them. Memory holds back both lines until it starts.
+  function void ahead_pair_expire(longint unsigned armed);
+    if (BeatsPerLine > 1 && env.mem.pair_line.size() != 0 && cycle - armed > PairWait) begin
+      env.mem.pair_line.delete();
+    end
+  endfunction
+
+  // A request on one of eight IDs over the warm pages, its lines in no open request
+  function ime_tb_txn ahead_random_request(ref ime_tb_txn open[$], input bit partial);
+    int unsigned pick = partial ? 60 : int'(env.rng.below(100));
+    int unsigned id = int'(env.rng.below(8));
+    int unsigned count = (pick < 40 || pick >= 55) ? 1 : int'(env.rng.range(2, 4));
+    line_idx_t first;
+    ime_tb_txn txn;
+    do begin
+      first = line_idx_t'(64 * env.rng.below(8) + env.rng.below(64 - count + 1));
+    end while (!ahead_line_free(first, count, open));
+    if (pick < 55) begin
+      txn = new(1'b0, 8'(id), addr_t'({first, 6'h0}), count * BeatsPerLine - 1, SizeLog2,
+                ime_pkg::AxiBurstIncr);
+    end else if (pick < 90) begin
+      txn = ahead_partial(first, id, int'(env.rng.below(BeatsPerLine)));
+    end else begin
+      txn = env.line_txn(1'b1, first);
+      txn.id = 8'(id);
+    end
+    return txn;
+  endfunction
+
+  // Reads of one line and of two to four lines, partial writes of one beat and full-line
+  // writes on eight shared IDs over the warm pages. They are sent a cycle apart in groups of
+  // up to six partial writes and then one to three requests of any kind, with at most 16
+  // requests open and no line in two of them. Memory answers at the premise and up to two
+  // cycles later. On the small build two requests sent one after the other, each with a
+  // memory read, get the beats of their first lines interleaved whenever memory has no other
+  // pair waiting.
+  task top_read_check_random();
+    localparam int unsigned Requests = 600;
+    localparam int unsigned Open = 16;
+    bit ok;
+    ime_tb_txn open[$];
+    ime_tb_txn previous;
+    allow_line_t lines[$];
+    longint unsigned armed = 0;
+    longint unsigned worst = 0;
+    string worst_text = "none";
+    string first_over = "";
+    int unsigned measured = 0;
+    int unsigned over = 0;
+    int unsigned behind = 0;
+    int unsigned misses = 0;
+    int unsigned pairs = 0;
+    int unsigned sent = 0;
+    ahead_setup(ok);
+    if (!ok) return;
+    env.mem.latency = ReadRulePremise;
+    env.mem.jitter  = 2;
+
+    while (sent < Requests) begin
+      int unsigned lead = int'(env.rng.below(7));
+      int unsigned group = lead + int'(env.rng.range(1, 3));
+      while (count_open(open) + group > Open) begin
+        ahead_pair_expire(armed);
+        @(posedge env.vif.clk);
+      end
+      ahead_pair_expire(armed);
+      drop_done(open);
+      for (int unsigned k = 0; k < group && sent < Requests; k++) begin
+        ime_tb_txn txn = ahead_random_request(open, k < lead);
+        allow_send(txn);
+        open.push_back(txn);
+        sent++;
+
+        // Interleaving
+        if (BeatsPerLine > 1 && previous != null && ahead_reads_memory(txn) &&
+            ahead_reads_memory(previous) && env.mem.pair_line.size() == 0 &&
+            !env.mem.pair_active) begin
+          if (env.rng.chance(50)) begin
+            env.mem.interleave(mem_line_t'(previous.run_line[0]), mem_line_t'(txn.run_line[0]));
+          end else begin
+            env.mem.interleave(mem_line_t'(txn.run_line[0]), mem_line_t'(previous.run_line[0]));
+          end
+          armed = cycle;
+          pairs++;
+        end
+        previous = txn;
+        @(posedge env.vif.clk);
+      end
+      env.wait_cycles(env.rng.below(13));
+    end
+    env.wait_cycles(PairWait);
+    env.mem.pair_line.delete();
+    foreach (open[i]) begin
+      wait_txn(open[i], 20000, ok);
+      if (!ok) return;
+    end
+    env.wait_idle(20000, ok);
+    if (!ok) return;
+
+    // Every counter-hit read line at the head of its ID
+    allow_collect(lines);
+    foreach (lines[i]) begin
+      longint unsigned cycles;
+      string text;
+      if (lines[i].write) continue;
+      if (lines[i].kind != AllowLineRead || lines[i].closed == AllowNever) begin
+        tb_error($sformatf("read line %h on ID %0d has no memory read or no R beat",
+                           lines[i].line, lines[i].id));
+        continue;
+      end
+      if (lines[i].mem_first - lines[i].mem_ar < ReadRulePremise) begin
+        tb_error($sformatf("line %h answered %0d cycles after its memory AR, under the premise",
+                           lines[i].line, lines[i].mem_first - lines[i].mem_ar));
+        continue;
+      end
+      if (!allow_counter_hit(lines[i])) begin
+        misses++;
+        continue;
+      end
+      if (!allow_at_head(lines, i)) begin
+        behind++;
+        continue;
+      end
+      cycles = allow_cycles(lines, i, text);
+      measured++;
+      if (cycles > worst || measured == 1) begin
+        worst = cycles;
+        worst_text = text;
+      end
+      if (cycles > 16) begin
+        if (over++ == 0) first_over = text;
+        if (over <= 20) tb_info({"over 16: ", text});
+      end
+    end
+    $display(
+        "MEASURED test-top-%s read_check_random read_latency_max %0d over %0d lines (limit 16), %0d behind an earlier line of their ID and %0d counter misses not measured, %0d interleaved pairs, the worst %s",
+        BuildName, worst, measured, behind, misses, pairs, worst_text);
+    if (measured < Requests / 8) begin
+      tb_error($sformatf("only %0d read lines measured of %0d requests", measured, Requests));
+    end
+    if (over != 0) begin
+      tb_miss("read_rule", $sformatf("%0d lines over 16 (read_check_random), the first %s", over,
+                                     first_over));
+    end
+    env.check_invariants();
+  endtask
