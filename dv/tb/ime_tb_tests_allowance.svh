@@ -764,7 +764,7 @@
       end
     end
     $display(
-        "MEASURED test-top-%s read_check_random read_latency_max %0d over %0d lines (limit 16), %0d behind an earlier line of their ID and %0d counter misses not measured, %0d interleaved pairs, the worst %s",
+        "MEASURED test-top-%s read_check_random read_latency_max %0d over %0d lines (limit 16), %0d behind an earlier line of their ID and %0d counter misses not measured, %0d pairs set to interleave, the worst %s",
         BuildName, worst, measured, behind, misses, pairs, worst_text);
     if (measured < Requests / 8) begin
       tb_error($sformatf("only %0d read lines measured of %0d requests", measured, Requests));
