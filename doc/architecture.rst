@@ -208,9 +208,11 @@ queue entry follows a cycle later, so the head is never taken before its data ca
 
 The budget from the last memory beat to the first host beat is 16 cycles in both builds,
 with memory that answers no sooner than that premise. Both builds offer a line 12 cycles
-after its last memory beat. The check stages add no wait for other lines, and the
-output register of the line data path adds the allowance that the interface
-specification gives under Limits and flow control.
+after its last memory beat. The check stages add no wait for other lines. The line data
+path has one output register for reads and partial writes' reads and another for write
+completions and refused lines, and the host slave takes both every cycle, so no other line
+costs a read a cycle there. The one exception, after a failed check, is given in the
+interface specification under Limits and flow control.
 
 A read line counts against the read limit from the moment the splitter cuts it off its
 burst, and its slot is given back when the host takes the last R beat of its line, not
@@ -642,7 +644,7 @@ still in the slave's line-request queue, which the other two do not see. Lines w
 after reset on the large build for about 256 cycles, while the counter cache clears its tag
 sets. In DRAINING and HALTED the host slave passes no write line to the
 counter cache. A line in its write queue and a merged read-modify-write are finished with
-SLVERR, one in each cycle without a write line_done, and a line whose W data completes in
+SLVERR, one in each cycle without another write slot finish, and a line whose W data completes in
 the drain takes no slot and only marks its burst SLVERR. Lines that wait in the counter
 cache for a credit or a counter fill are replayed in the drain and refused.
 

@@ -408,54 +408,21 @@ waits in the engine until the host takes it. A long stall of RREADY or BREADY ho
 and slows the port but never loses or reorders data.
 
 On a counter hit, the first R beat of a line is offered at most 16 cycles after the last
-memory R beat of that line, plus the allowance below, not counting cycles in which the
-port offers R beats of other lines. If the line before it on the same ID has its first R
-beat after that memory beat, the count starts at that R beat instead. This holds provided
-RREADY is high and memory's first R beat of the line comes at least 75 cycles after its AR
-handshake in the large build and at least 80 cycles in the small build. The engine starts
-a line's pads together with its memory read, so with a memory that answers sooner the
-line can wait for its pads.
+memory R beat of that line, not counting cycles in which the port offers R beats of other
+lines. If the line before it on the same ID has its first R beat after that memory beat,
+the count starts at that R beat instead. This holds provided RREADY is high and memory's
+first R beat of the line comes at least 75 cycles after its AR handshake in the large
+build and at least 80 cycles in the small build. The engine starts a line's pads together
+with its memory read, so with a memory that answers sooner the line can wait for its pads.
 
-The allowance pays for other lines that take the output register of the line data path
-ahead of the line. Before that register a line waits for other lines only within the four
-cycles that the premise leaves for its own pads, as derived below. The allowance is the
-sum of the figures in the table below over every other line that has not closed by the
-line's last memory R beat and reaches the engine, by the event in the table, before the
-line's first R beat. A line opens at its AR or AW handshake. A read line closes at its
-first R beat and a line of a write at its burst's B. A line of a partial write counts
-twice, under its read's row and under the row of a write. A refused line is one answered
-SLVERR without a memory access. The figure of a read line, refused or not, is reduced by
-the number of its R beats offered before the line's first R beat, but not below zero. A
-read line with a memory read that is offered after the line counts only if it was not at
-the head of its ID when its own last memory R beat came, that is, if an earlier line of
-its ID had no R beat yet.
-
-.. list-table:: Read allowance per other line, in cycles, both builds
-   :header-rows: 1
-   :widths: 40 40 20
-
-   * - Other line
-     - Reaches the engine with
-     - Cycles
-   * - Read line with a memory read
-     - Its last memory R beat
-     - 0
-   * - Line of a partial write
-     - The last memory R beat of its read
-     - 1
-   * - Line of a write
-     - Its memory B
-     - 1
-   * - Refused line
-     - Its AR or AW handshake
-     - 1
-
-The lines of the last two rows add together at most one cycle, and one more for every
-eight lines of the first two rows that count, whatever their figure and including reads
-that the head-of-ID rule leaves out. With reads alone the allowance is zero. For example,
-in the small build the beats of two reads on other IDs interleave, and the first waits on
-its ID behind a counter miss. The second is still offered at most 16 cycles after its
-last memory beat.
+Other lines checked around the line add nothing to these 16 cycles, whether they are
+reads held behind an earlier line of their ID, reads of partial writes, write completions
+or refused lines. For example, in the small build the beats of a read and of a partial
+write's read on other IDs interleave, and the read's last beat comes one cycle after the
+other's. The read is still offered at most 16 cycles after its last memory beat. The one
+exception follows a failed check. A read-side line that failed its check and meets a
+failed write at the host slave gives way for a cycle, so a line behind two such failed
+lines can be offered one cycle later.
 
 We derive the premise from the longest wait of the line's pad job, term by term from the
 configuration, with P AES pipelines. The memory read is queued in the cycle the AES
@@ -578,15 +545,21 @@ one R beat a cycle, and a read beat always takes the multipliers, so every read 
 answered exactly four cycles after its last beat. At most one line completes in a cycle,
 and the line store's read port takes one line a cycle in arrival order, so a line waits
 there only for its own pads and for lines that arrived before it and waited for theirs.
-Writes and recovery use the multipliers in cycles without a read beat. The output register
-takes one completion a cycle. It holds a passing read of a partial write for a second
-cycle while the write buffer merges it, and after eight reads in a row it gives one cycle
-to a waiting write completion or refused line, which gives the allowance above. A line that is
-checked ahead of the line and then offered ahead of it is paid for by its own R beats,
-which are not counted. The reorder buffer and the R queue send a beat every cycle while
-RREADY is high, so they delay a line only while they send beats of other lines. A read at
-the head of its ID that is checked ahead of the line but offered after it has been passed
-over in the reorder buffer for at least as many cycles of other lines' beats.
+Writes and recovery use the multipliers in cycles without a read beat.
+
+The line data path has two output registers. One takes a read or a partial write's read
+every cycle, and the host slave takes it every cycle, merging a partial write's read into
+the write buffer a cycle later from its own copy, so a line that is not offered on R costs
+a later read no cycle there. Write completions and refused lines leave through the other
+register and never delay a read. The host slave takes one fault report and one write slot
+finish a cycle, which gives the exception above for failed lines. A write completion or
+refused line is offered at most two cycles after it is ready, or four when one of the
+other kind is ahead of it. A line that is checked ahead of the line and then offered ahead
+of it is paid for by its own R beats, which are not counted. The reorder buffer and the R
+queue send a beat every cycle while RREADY is high, so they delay a line only while they
+send beats of other lines. A read at the head of its ID that is checked ahead of the line
+but offered after it has been passed over in the reorder buffer for at least as many
+cycles of other lines' beats.
 
 Memory port
 -----------

@@ -137,23 +137,40 @@ Failing cases and missed targets
 - The netlist with clock gates has been through ``make gate-reset`` (it passes on the last
   small build), but not through ``make gate-test`` or layout. Clock-tree synthesis must
   balance the eight gated branches of the two units.
-- ``test-line-dp`` case ``test_close_pair`` fails on the small build. Two lines that finish
-  one cycle apart share the single multiplier, and the second takes 13 cycles against the
-  unit bench's budget of 10. At the top level the second line is within the read
-  allowance of the interface specification, Limits and flow control (4 cycles), but no
-  top-level case measures a line with a nonzero allowance.
-- The requirements' 16 cycles from the last memory beat to the first host beat hold only
-  where the read allowance is zero. A counter-hit line can take 16 plus 4 cycles for each
-  other line checked ahead of it on the small build, and 1 (2 for the read of a partial
-  write, and 1 more after eight reads in a row while a write completion waits) on the
-  large build. The allowance is argued stage by stage from the RTL, not proved. The
-  ``top_read_allowance_*`` cases compute it from port events for a held read and a partial
-  write ahead of a line (19 cycles against 20 on the small build), but no case counts a
-  full-line write or a refused line in an allowance, or reaches the large build's cap on
-  those rows.
-- The memory premise of the read rule (76 cycles large, 84 small) is a derived worst case
+- The read rule of the interface specification (Limits and flow control) holds with no
+  allowance for other lines, except that a read behind two failed read-side lines that
+  each meet a failed write at the host slave can be offered one cycle later. The offer time
+  (12 cycles on both builds) and the wait of a line for lines ahead of it are argued stage
+  by stage from the RTL, not proved. No top-level case puts a line's pads one to four
+  cycles late, which is where the premise's slack goes, and that path is reached only in
+  ``test-line-dp``. A line that finds the plaintext queue full also waits in the arrival
+  queue, which is argued not to happen at the premise, not proved.
+- A read line's partial tag starts again at the beat its slot's counter numbers 0 and is
+  answered at RLAST, so a burst with more or fewer beats than a line fails its check,
+  because the released line is the one the memory master gathered from those same
+  counted beats. That is read from the RTL, and no case sends a surplus or short burst.
+  Such a burst is reported as a tag failure, not as a memory error, and the interface
+  specification's Memory port section says nothing of it.
+- Read beats win the GHASH multipliers in every cycle, so in a drain up to 128 beats of
+  reads already in flight on the small build go ahead of the writes that hold increments
+  and of a moving page. The drain bound's terms do not count multiplier time.
+- Whether lines that missed the counter cache can all be released to the check together
+  when their chain passes, and then hold a counter-hit line, was not checked in the RTL.
+  Every read-rule case ran with no counter misses among its measured lines.
+- The read rule is measured on lines answered OKAY. Under a lock the lines in flight are
+  answered SLVERR, and no case measures how soon.
+- The memory premise of the read rule (75 cycles large, 80 small) is a derived worst case
   that no case reaches. On the large build it is loose, because it lets every pipeline be
   full of first passes at once, which one grant a cycle rules out.
+- Waiting lines are read from the line store in arrival order, so with a memory faster
+  than the premise a line late for its pads holds up every line that arrived after it. In
+  ``test-line-dp``, whose memory answers in 2 to 120 cycles, the large build's mean read
+  latency rose from 12 to 14 cycles to 25 to 28 (the small build's fell from 15 to 11 or
+  12). The top-level cases all run memory at or above the premise.
+- The read check costs the large build cells: ``ime_line_dp`` grew by 1,008 cells (its
+  192-entry arrival queue is in flops) and ``ime_mem_mst`` by 2,135, in ``make
+  synth-block`` runs. The host slave keeps a partial write's 512-bit read data in flops for
+  the cycle before its merge, a wide value outside a RAM.
 - The whole large build misses 480 MHz at the slow corner before placement (``make
   synth-large``). Its best run of this round missed by 220.2 ps on 31 endpoints, all in
   tree levels 1 to 3 (the set decode of the tag flops on the victim's path), before the
@@ -223,9 +240,6 @@ Failing cases and missed targets
   ``top_shutdown_pf_worst`` the drain fell from 3,666 to 1,984 cycles on the large build.
   The bench prints how many metadata writes were issued after ``pf_warn_ni`` but does not
   check it.
-- The small build's read latency is 16 cycles from the last memory beat to the first host
-  beat, exactly the limit (``top_read_latency`` and ``top_read_latency_saturated`` in
-  ``make top-small``).
 - The reworked recovery and format are slower on the large build. ``top_sweep_speed`` in
   ``make top-large`` gives 0.189 lines a cycle for recovery at N = 4 and 0.245 for format,
   against 0.432 and 0.456 before. All trials of a line go out back to back through one AES
@@ -319,10 +333,7 @@ Other limits
   that did not reach the root. It was not seen again and has not been analysed.
 - ``top_shutdown_pf_worst`` checks the record and memory after each drain, but not the
   response of each write line in flight, which only ``top_drain_full_credits`` checks.
-- Other known lists do less than the top-level and tree lists. The line data path bench's
-  ``+known_close_pair`` masks only the close-pair budget, but a close pair that passes
-  prints a note and does not fail, so the entry can outlive its reason.
-  ``COVERAGE_KNOWN`` and ``dv/coverage/unhit_cover.tsv`` (both empty) do not fail when a
+- Other known lists do less than the top-level and tree lists. ``COVERAGE_KNOWN`` and ``dv/coverage/unhit_cover.tsv`` (both empty) do not fail when a
   listed figure is met or a listed cover point is hit. A waived mutant row that survives
   counts as skipped whatever the cause, so its waiver would also hide a time-out, a failed
   build or a line that has gone.

@@ -13,7 +13,7 @@ package ime_tb_base_pkg;
   typedef ime_pkg::mem128_ax_t mem_ax_t;
   typedef ime_pkg::mem128_w_t mem_w_t;
   // Fewest cycles from a memory AR to its first R beat under which the read rule holds
-  localparam int unsigned ReadRulePremise = 84;
+  localparam int unsigned ReadRulePremise = 80;
 `else
   localparam ime_pkg::ime_cfg_t Cfg = ime_pkg::CfgLarge;
   localparam string BuildName = "large";
@@ -25,7 +25,7 @@ package ime_tb_base_pkg;
   typedef ime_pkg::mem512_ax_t mem_ax_t;
   typedef ime_pkg::mem512_w_t mem_w_t;
   // Fewest cycles from a memory AR to its first R beat under which the read rule holds
-  localparam int unsigned ReadRulePremise = 76;
+  localparam int unsigned ReadRulePremise = 75;
 `endif
 
   localparam int unsigned DataWidth = Cfg.data_width;
