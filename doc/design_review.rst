@@ -516,9 +516,13 @@ case. The allowance of row W4 was derived after the review and has not been revi
        passes recovery, and the page's next re-encryption repeats the IVs of its moved
        lines
      - high
-     - Not built. Committing no record after a give-up, or committing (major+1, all
-       minors 0) anyway, would close it
-     - - No case. The known issues list carries it
+     - After a give-up no record is committed until reset, except by a format, so the
+       newest record stays OPEN and the next boot locks with ``FaultOpenRecord``
+     - - ``top_reenc_giveup_replay`` runs the case on both builds with an IV check across
+         resets, and ``top_reenc_giveup_drain`` drains after the give-up. Both failed
+         before the change
+       - ``top_reenc_tamper_line`` and ``top_reenc_read_error`` check that no record
+         follows the lock
    * - W2
      - Nothing stated makes a page's hand-off wait for an OPEN record, so a page could
        move lines after a CLEAN boot and a reset would then repeat IVs
@@ -542,13 +546,13 @@ case. The allowance of row W4 was derived after the review and has not been revi
        a counter miss on its own ID waits for the multiplier and is offered about 20
        cycles after its last beat, and the large build can give 17
      - medium
-     - The read rule now adds an allowance for other lines checked ahead of the line, and
-       the offer time is derived stage by stage. The requirements' 16 cycles hold only
-       where the allowance is zero, which the known issues list
+     - Read lines are hashed as their beats arrive, and reads have an output register of
+       the line data path to themselves, so no other line costs a read a cycle. The read
+       rule has no allowance
      - - ``top_read_allowance_held`` runs this case on both builds and checks each line
-         against 16 plus the allowance computed from port events (19 of 20 small, 13 of
-         17 large)
-       - ``top_read_allowance_partial`` does the same with a partial write's read ahead
+         against 16 (12 on both builds)
+       - ``top_read_allowance_partial`` and ``top_read_check_*`` do the same with partial
+         writes' reads and held reads just ahead
    * - W5
      - The fault log never shows the failure that gave a page up
      - low
@@ -563,8 +567,10 @@ case. The allowance of row W4 was derived after the review and has not been revi
    * - W7
      - The page time in the interface specification left out a failed line's re-read
      - low
-     - The specification gives the page time with a last line that fails once. A page
-       whose every line fails once is measured only, which the known issues list
+     - The specification gives the page time with a last line that fails once and derives
+       that of a page whose every line fails once, about 1,930 cycles on the small build,
+       with its place in the drain bound. Part of that derivation rests on a measurement,
+       which the known issues list
      - - ``test-reenc`` times a page whose every line fails once against its share
    * - W8
      - The small build's issue queue was given as one job ahead in the architecture and two
@@ -585,6 +591,93 @@ case. The allowance of row W4 was derived after the review and has not been revi
      - low
      - The verification document now names bit 10
      - - None, a document change
+
+Review of the record bar after a give-up and the read check
+-----------------------------------------------------------
+
+One reviewer who had no part in these revisions read the requirements, the architecture,
+the interface specification and the known issues, without the RTL or the bench, and
+worked cases through two planned changes: no record after a given-up page, and read lines
+hashed as their beats arrive with no read allowance. Every finding is by reasoning. Rows
+X1 to X9 give what was done with each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 27 7 24 37
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Tests and state
+   * - X1
+     - The lock's CLOSED record can be committed after a chain ends and before it passes.
+       If the check then fails and memory puts back the line and its counter block,
+       recovery passes and an IV repeats. A page committed under lock is exposed the same
+       way
+     - high
+     - Not built. Committing a CLOSED record only when every started chain has passed
+       would close it
+     - - No case. The known issues list carries it
+   * - X2
+     - With IDLE_CYCLES at 0 an idle CLOSED commit could fall between the OPEN commit and
+       the page's hand-off
+     - medium
+     - None built. The counter cache's pending and idle flags and the re-encryption busy
+       flag keep the idle commit off, read from the RTL
+     - - No case with IDLE_CYCLES at 0. The known issues list it
+   * - X3
+     - A FORMAT after a give-up would either hang on the record bar or sweep without a
+       record of its generation
+     - medium
+     - The bar lets a format commit its own records, which are of the next generation
+     - - ``top_reenc_giveup_replay`` formats under the lock after the locked boot. A
+         FORMAT in RUNNING and LOCKED right after a give-up is not run, so no case shows
+         a format committing its records while the bar is up
+   * - X4
+     - An orderly shutdown while a page moves could ask for CLEAN before the page is
+       given up
+     - high if reachable
+     - None needed. The shutdown waits for quiet, which includes re-encryption busy, and
+       for the host's B of the overflowing write, read from the RTL
+     - - ``top_reenc_pf_points`` and the shutdown cases. No case gives a page up during a
+         shutdown
+   * - X5
+     - The bar must hold from the cycle the page stops counting as busy
+     - medium
+     - The give-up flag rises while the page is still busy, which blocks every CLOSED
+       commit
+     - - ``ime_top`` asserts that no record is written after a give-up except by a format
+   * - X6
+     - A surplus or short R burst could make the checked beats differ from the released
+       line
+     - high
+     - None needed. A slot's partial tag starts again at its beat 0 and is answered at
+       RLAST, and the released line is gathered from the same counted beats, so such a
+       burst fails its check
+     - - No case sends a surplus or short burst. The known issues list it
+   * - X7
+     - With no allowance, a line's own late pads and another line served first at the
+       check, or a write turn at the output, could give 17 cycles
+     - medium
+     - Waiting lines are read in arrival order, and write completions and refused lines
+       have their own output register
+     - - ``test-line-dp`` reaches lines whose pads come late. No top-level case does
+   * - X8
+     - Partial writes' reads released together, or merges at half rate, could fill the
+       plaintext queue
+     - medium
+     - The host slave takes every completion in the cycle it is offered and merges from
+       its own copy a cycle later
+     - - ``test-axi-slv`` ``test_merge_stream`` takes every write slot's partial read and
+         four reads together, one a cycle. Lines that miss the counter cache released
+         together were not checked, which the known issues list
+   * - X9
+     - Read beats take the multiplier first, also in a drain, and the drain bound does not
+       count multiplier time
+     - low
+     - Not built
+     - - The known issues list it
 
 Proofs
 ------

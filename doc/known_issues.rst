@@ -277,6 +277,10 @@ Other limits
   bus fault that hits both reads of one line is taken as a bad line in memory, so the page
   is given up, no record follows, and the next boot locks with ``FaultOpenRecord``. The
   region must then be formatted, and its data is lost although memory holds it intact.
+- A FORMAT while the region is locked in RUNNING right after a given-up page is meant to
+  commit its own FORMATTING and CLOSED records under the next generation, past the bar on
+  every other record. No case runs it. After a failed counter-block or node check the
+  format waits for chains that never end, as before.
 - The fault log reports only a page's first failed check. A line that fails its second read
   and gives the page up is not reported, and no register shows that the page was given up,
   so software cannot tell a given-up page, after which no record will come, from a lock

@@ -527,14 +527,27 @@ case ends with the invariants below.
      - A read held on its ID behind a counter miss whose counter block memory delays 600
        cycles, and a read on another ID whose memory beats interleave with it, four rounds
        alternating which beat comes first, memory at the premise. Each line is checked
-       against 16 cycles plus the allowance that the bench computes from port events, 4 on
-       the small build and 1 on the large for the second read
+       against 16 cycles
    * - ``top_read_allowance_partial``
      - A narrow write and a read whose memory reads interleave beat by beat. The read is
-       checked against 16 plus its allowance, 4 small and 2 large
+       checked against 16 cycles
    * - ``top_read_allowance_zero``
-     - Six single-line reads, each at the head of its ID, answered in order. The allowance
-       must come out zero and every line within 16
+     - Six single-line reads, each at the head of its ID, answered in order, every line
+       within 16 cycles
+   * - ``top_read_check_partial_ahead``
+     - Eight pages warmed, memory at 87 cycles. A read on ID 2, and two cycles later a
+       one-beat narrow write on ID 1 to another page, whose memory beats interleave with
+       the read's on the small build, the write's first. The read within 16 cycles
+   * - ``top_read_check_held_ahead``
+     - The same with a read on ID 5 held behind a counter miss on ID 5, and the read on
+       ID 2 whose last beat comes one cycle after the held read's
+   * - ``top_read_check_partials_ahead``
+     - Six one-beat narrow writes on IDs 1 to 6 to six other pages, then a read on ID 8,
+       whose memory read comes right after the writes' six. The read within 16 cycles
+   * - ``top_read_check_random``
+     - A seeded mix of one-line and multi-line reads on shared IDs, narrow writes and
+       full-line writes to warm pages, memory at the premise with beats interleaved on the
+       small build. Every counter-hit line at the head of its ID within 16 cycles
    * - ``top_perf_seq_read``
      - Sequential 64-byte reads over 256 warm pages (64 small). Measures lines a cycle
    * - ``top_perf_random_write``
@@ -1317,8 +1330,8 @@ Each figure is printed on a line starting with ``MEASURED`` and the make target'
        beat, with RREADY high and every read on its own ID. The worst case is compared.
        ``top_read_latency_loaded`` and ``top_read_latency_loaded_16mib`` count only
        cycles without another line's beat on the host R channel, with memory at the
-       premise, and check every line. ``top_read_allowance_*`` check lines with a nonzero
-       allowance against 16 plus it
+       premise, and check every line, as do ``top_read_allowance_*`` and
+       ``top_read_check_*`` with other lines checked just ahead
      - 16 (both)
    * - Drain time
      - Every case that drains. Cycles from the first edge with ``pf_warn_ni`` low to
@@ -1955,9 +1968,10 @@ of the root, ``chains_live``, ``lock`` and ``mode_state``. ``fv_meta_path`` wire
 signals itself. Apart from ``ime_ctr_cache_pipe_props`` below, every other checker and
 proof top uses only the ports of its unit.
 ``ime_axi_slv_props`` reads the AW channel, ``ctl_i.region_log2``, ``running_i``,
-``lock_i``, ``drain_i``, ``writes_open_o``, the line request port and ``line_done_i`` (op,
-slot and response) of ``ime_axi_slv``. ``ime_ctr_cache_props`` reads the request port,
-the counter port, the metadata request port and ``write_answer_valid_o`` with its slot.
+``lock_i``, ``drain_i``, ``writes_open_o``, the line request port, ``line_done_i`` and
+``line_ack_i`` (op, slot and response) of ``ime_axi_slv``. ``ime_ctr_cache_props`` reads
+the request port, the counter port, the metadata request port and ``write_answer_valid_o``
+with its slot.
 
 ``ime_ctr_cache_update_props`` reads the ports of ``ime_ctr_cache_update``, the fourth
 stage inside ``ime_ctr_cache_pipe``, and only ``fv_minor_step`` binds it

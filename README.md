@@ -88,10 +88,10 @@ the last column.
 | Figure | Target | Large | Small | Case |
 |---|---|---|---|---|
 | Sequential 64-byte reads, warm counter cache (lines a cycle) | at least 0.75, large | 0.800 | 0.200 | top_perf_seq_read |
-| Last memory beat to first host beat, counter hit (cycles) | at most 16 | 13 | 16 | top_read_latency |
-| The same with the AES pipelines saturated (cycles) | at most 16 | 13 | 16 | top_read_latency_saturated |
-| The same under mixed reads and writes, memory at the premise of the interface specification, other lines' beats not counted (cycles) | at most 16 | 13 | 16 | top_read_latency_loaded, top_read_latency_loaded_16mib |
-| The same with a held read or a partial write's read checked ahead, memory at the premise (cycles) | at most 16 | 14 | 19, missed (within the specification's allowance of 4) | top_read_allowance_held, top_read_allowance_partial |
+| Last memory beat to first host beat, counter hit (cycles) | at most 16 | 12 | 12 | top_read_latency |
+| The same with the AES pipelines saturated (cycles) | at most 16 | 12 | 12 | top_read_latency_saturated |
+| The same under mixed reads and writes, memory at the premise of the interface specification, other lines' beats not counted (cycles) | at most 16 | 12 | 12 | top_read_latency_loaded, top_read_latency_loaded_16mib |
+| The same with held reads and partial writes' reads checked just ahead, memory at the premise, beats interleaved on the small build (cycles) | at most 16 | 12 | 12 | top_read_allowance_held, top_read_allowance_partial, top_read_check_partial_ahead, top_read_check_held_ahead, top_read_check_partials_ahead, top_read_check_random |
 | Random full-line writes, 512 GiB region, window whose nodes fit every level's cache (lines a cycle) | at least 0.07, large | 0.0671, missed | 0.0187 | top_perf_random_write |
 | Mean counter-miss hold at that load (cycles) | at most 230 mean | 214.0 | 209.4 | top_perf_random_write |
 | Random writes over a 16 MiB window (lines a cycle) | none | 0.0794 | 0.0068 | top_perf_random_write_16mib |
