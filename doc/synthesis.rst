@@ -1787,6 +1787,58 @@ The worst path of every run goes from the major's increment to the ports ``aes_r
 ``done_major_o``, which the change does not touch. The re-read sets' own worst paths have
 about +1,030 ps of slack.
 
+Unit runs of the read check by beat and the two outputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units that changed when read lines came to be hashed as their beats arrive, when
+write completions and refused lines got an output of their own, and when a given-up page
+came to bar every record were run alone through ``make synth-block`` with two cores. The
+before figures are of the sources before these changes. The ``ime_line_dp`` and
+``ime_axi_slv`` after figures are of the final sources, and the others of the same unit
+sources on their own branch. ``ime_reenc`` was run on the small build only, and
+``ime_root`` did not change, so its layout below still stands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Unit and build
+     - Before, cells and slack (ps)
+     - After, cells and slack (ps)
+   * - ``ime_ghash``, small
+     - 29,361, +671.9
+     - 29,716, +666.6
+   * - ``ime_ghash``, large
+     - 89,366, +639.0
+     - 88,564, +629.9
+   * - ``ime_line_dp``, small
+     - 18,431, +531.7
+     - 19,540, +486.7
+   * - ``ime_line_dp``, large
+     - 43,356, +285.7
+     - 44,862, +312.7
+   * - ``ime_mem_mst``, small
+     - 36,925, +436.1
+     - 37,620, +450.0
+   * - ``ime_mem_mst``, large
+     - 49,222, +380.9
+     - 51,357, +401.3
+   * - ``ime_axi_slv``, small
+     - 30,771, +521.5
+     - 30,013, +667.2
+   * - ``ime_axi_slv``, large
+     - 96,454, +470.7
+     - 95,993, +466.9
+   * - ``ime_reenc``, small
+     - 8,498, +311.6
+     - 8,496, +367.6
+
+The small build's GHASH keeps each read slot's 64-bit partial tag in one 64 by 64 RAM,
+whose pins are driven straight from flops, and its hold slack is -1.6 ps before layout.
+The large ``ime_line_dp`` grew mostly by its 192-entry arrival queue, which is in flops.
+The large ``ime_mem_mst`` change is only the beat outputs and their decode, and the cause
+of its 2,135 more cells was not found. Hold slack is -30.0 ps in every other run.
+
 Layout
 ------
 

@@ -125,25 +125,23 @@ Coverage of `rtl/` from every unit and top-level run of `make test`, measured by
 | Small | 98.1% (5,025 of 5,123) | 95.8% (28,639 of 29,897) |
 
 Units of the small build, through `make synth-block BLOCK=<unit> CFG=small`, timed at the
-slow corner at 480 MHz (2,083 ps) before placement. The rows of `ime_tree_lvl`,
-`ime_ctr_cache`, `ime_pverify`, `ime_root` and `ime_reenc` come from runs on the current
-sources, and the others from earlier runs, whose sources differ from the current ones in
-`ime_mem_mst` by one status output:
+slow corner at 480 MHz (2,083 ps) before placement, each from a run on the unit's current
+sources:
 
 | Unit | Standard cells | Budget | Setup slack (ps) |
 |---|---|---|---|
 | `ime_tree_lvl`, level 1 | 53,037 | 10,000 | +435.6 |
 | `ime_tree_lvl`, level 4 | 23,676 | 50,000 for seven levels | +562.0 |
 | `ime_aes` | 62,692 | 56,000 | +657.9 |
-| `ime_mem_mst` | 38,049 | 5,000 | +549.8 |
+| `ime_mem_mst` | 37,620 | 5,000 | +450.0 |
 | `ime_ctr_cache` | 36,191 | 10,000 | +53.3 |
-| `ime_axi_slv` (hierarchy kept) | 33,865 | 9,000 | +541.1 |
-| `ime_ghash` | 29,361 | 30,000 | +671.9 |
+| `ime_axi_slv` | 30,013 | 9,000 | +667.2 |
+| `ime_ghash` | 29,716 | 30,000 | +666.6 |
 | `ime_recover` | 16,800 | 7,000 | +194.5 |
 | `ime_pverify` | 10,795 | 4,000 | +1,012.6 |
 | `ime_root` | 5,273 | 3,000 | +651.5 |
-| `ime_line_dp` | 19,107 | 7,000 | +531.4 |
-| `ime_reenc` | 8,498 | 4,000 | +311.6 |
+| `ime_line_dp` | 19,540 | 7,000 | +486.7 |
+| `ime_reenc` | 8,496 | 4,000 | +367.6 |
 
 The last whole builds, through `make synth-small` and `make synth-large` (the two halves of
 `make synth`), on the sources before the fold into full speculative buffers and the changes
