@@ -176,7 +176,13 @@ def read_tsv(path, columns):
 
 
 def read_table():
-    return read_tsv(TABLE, COLUMNS)
+    # Two rows with one id would share a work folder and clobber each other's copy
+    rows = read_tsv(TABLE, COLUMNS)
+    ids = [row["id"] for row in rows]
+    repeated = sorted({i for i in ids if ids.count(i) > 1}, key=int)
+    if repeated:
+        sys.exit(f"mutants: rows {' '.join(repeated)} appear more than once in {TABLE}")
+    return rows
 
 
 def write_table(rows):
