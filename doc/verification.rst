@@ -235,7 +235,7 @@ builds go through ccache where it is installed, with the cache in the build fold
 mutant's copy recompiles only the C++ files that its change touches.
 
 The last full run of ``.ci/run`` on an 8-core machine, in a fresh clone with an empty
-HOME, took 913 s and passed every step. It ran on the final sources except for documents
+HOME, took 1,474 s and passed every step. It ran on the final sources except for documents
 (the README and the verification document), which ``make doc`` checked afterwards.
 
 .. list-table::
@@ -245,20 +245,20 @@ HOME, took 913 s and passed every step. It ran on the final sources except for d
    * - Step
      - Wall time (s)
    * - ``make lint``, beside ``make test``
-     - 83
+     - 132
    * - ``make elab``, beside ``make test``
-     - 64
+     - 91
    * - ``make formal``, beside ``make test``
-     - 452 (24 proved)
+     - 716 (24 proved)
    * - ``make test``
-     - 544
+     - 909
    * - ``make coverage``, after ``make test``
-     - 16
+     - 25
    * - ``make mutants``, after ``make coverage``
-     - 353 (28 passed, 2 waived)
+     - 540 (28 passed, 2 waived)
 
-Inside ``make test`` the tree levels' large bench took longest (``test-tree-large`` 544 s,
-then ``top-large`` 494 s and ``top-small`` 274 s).
+Inside ``make test`` the large top-level bench took longest (``top-large`` 909 s, then
+``test-tree-large`` 800 s and ``top-small`` 567 s).
 
 Features and their top-level cases
 ----------------------------------

@@ -121,8 +121,8 @@ Coverage of `rtl/` from every unit and top-level run of `make test`, measured by
 
 | Build | Lines | Branches |
 |---|---|---|
-| Large | 98.2% (5,014 of 5,108) | 96.0% (32,408 of 33,768) |
-| Small | 98.1% (5,025 of 5,123) | 95.8% (28,639 of 29,897) |
+| Large | 98.2% (5,046 of 5,140) | 95.9% (32,550 of 33,924) |
+| Small | 98.1% (5,081 of 5,179) | 95.8% (28,921 of 30,179) |
 
 Units of the small build, through `make synth-block BLOCK=<unit> CFG=small`, timed at the
 slow corner at 480 MHz (2,083 ps) before placement, each from a run on the unit's current
