@@ -902,6 +902,18 @@ module tb_ime_reenc;
     check_given_up(name, ok, bad, flip);
   endtask
 
+  // Distinct random lines of the page, each flipped on its first read only
+  task automatic flip_random_lines(int count, ref int lines[$]);
+    while (lines.size() < count) begin
+      int j;
+      j = $urandom_range(Lines - 1);
+      if (!bus_flip_once[j]) begin
+        bus_flip_once[j] = 1'b1;
+        lines.push_back(j);
+      end
+    end
+  endtask
+
   // Many lines fail once while the read port stalls, so their re-reads wait together
   task automatic test_rereads_stalled();
     int t0, t1;
@@ -915,14 +927,7 @@ module tb_ime_reenc;
     done_percent = 100;
     build_page(34'h6_1300, random_major());
     want = 16;
-    while (bad.size() < want) begin
-      int j;
-      j = $urandom_range(Lines - 1);
-      if (!bus_flip_once[j]) begin
-        bus_flip_once[j] = 1'b1;
-        bad.push_back(j);
-      end
-    end
+    flip_random_lines(want, bad);
     bad.sort();
     clear_counts();
     fork
@@ -1066,14 +1071,7 @@ module tb_ime_reenc;
     set_knobs(100, 100, 100, 100, 100, 100, 120);
     done_percent = 100;
     build_page(34'h9_0000, random_major());
-    while (bad.size() < 3) begin
-      int j;
-      j = $urandom_range(Lines - 1);
-      if (!bus_flip_once[j]) begin
-        bus_flip_once[j] = 1'b1;
-        bad.push_back(j);
-      end
-    end
+    flip_random_lines(3, bad);
     clear_counts();
     hand_off(t0);
     wait_done(t1, ok);
